@@ -1,0 +1,193 @@
+Gossan-SGM architecture
+=======================
+
+The engine is a chain of line-buffered units that each move one pixel every
+two cycles. There is one clock domain and no frame buffer. Its latency is a
+fixed number of source rows, and ``gsn_top`` paces the output so that the lag
+is the same for every row (see the interface specification, Row schedule and
+lag).
+
+::
+
+  s_axis_left  -> framer L -> gsn_rect L --+
+                                           +-> gsn_census -> gsn_cost -> gsn_agg -> gsn_select -> gsn_lrc -> gsn_refine -> output buffer -> m_axis_out
+  s_axis_right -> framer R -> gsn_rect R --+                                                                               |
+                                                                                                                           v map words
+  s_apb <-> gsn_regs                         gsn_dma <-> m_axi  (map writes now, grid and previous-map reads later)
+
+Units
+-----
+
+============== ======================================================================= ==========================================
+Unit           Job                                                                     State it owns
+============== ======================================================================= ==========================================
+gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, two-row output
+               output pacer, output stream, lag measurement, pipeline freeze           buffer, one line per eye for padding
+gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
+gsn_rect       Source line cache, sampler, reach, clamp flags (two instances)          64-row cache in four banks
+gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
+gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows
+gsn_agg        Path recurrences on the two-row wavefront, 10-bit sums                  Left-path state per row stream
+gsn_select     WTA, uniqueness, subpixel fit, right-view running minimum               Diagonal minima per row stream
+gsn_lrc        Left-right check, confidence                                            Delay line and right ring per row stream
+gsn_refine     Cross arms, horizontal vote, record ring, raster hand-off               Record ring
+gsn_dma        AXI4 master, map write combining (read clients later)                   Write buffer
+============== ======================================================================= ==========================================
+
+RAMs sit behind ``gsn_ram_sp`` (one port) and ``gsn_ram_1r1w``. Both have a
+one-cycle read latency and hold their read data while not enabled, which is how
+a frozen pipeline keeps its RAM outputs. Arrays over 4,096 bits are tiled from
+the PDK's macros when ``GSN_MACROS`` is defined, and are behavioral otherwise.
+
+Pipeline freeze
+---------------
+
+Everything between the read side of the rectifiers and the input side of
+``gsn_refine`` advances only in cycles where ``pipe_en`` is high. Every register
+of that part updates under ``pipe_en``, and every RAM of it is enabled only
+under it, so a freeze is exact and loses nothing. ``gsn_top`` drives
+``pipe_en`` from a register, and a unit that needs a freeze asserts its hold
+request early enough to absorb two more enabled cycles. Only ``gsn_refine``
+requests a freeze, when its record ring cannot take another row because the
+output buffer is full. The input framers, the cache write side, the output
+buffer, the output stream and the DMA never freeze.
+
+Slot streams
+------------
+
+From the census to ``gsn_refine`` data moves in slots of two enabled cycles.
+Slots alternate between the two rows of a pair: row A = 2p and row B = 2p+1.
+Each row stream therefore advances one pixel every four cycles, and every path
+recurrence has four cycles to close. Row B trails row A by ``GSN_SKEW`` (8)
+pixels, so in one slot pair A is at column x and B at column x - 8. A pair runs
+its pixel counter from 0 to W + 7 and the next pair starts no earlier than the
+end of the previous one.
+
+Every slot stream carries a ``strobe`` in the first cycle of each slot, whether
+or not the slot holds a pixel, so delay lines keep draining between rows. The
+sideband is the same on every slot stream:
+
+============ ====== ===============================================================
+Signal       Width  Meaning
+============ ====== ===============================================================
+``strobe``   1      First cycle of a slot (every second enabled cycle)
+``slot_b``   1      0 for row A, 1 for row B
+``valid``    1      The slot holds a pixel
+``row``      12     Row of the pixel
+``col``      12     Column of the pixel
+``tag``      1      Frame tag (active bank)
+``first``    1      Column 0
+``last``     1      Column W-1
+``last_row`` 1      Row H-1
+``luma8``    8      Left rectified luma bits 11:4
+``clamp``    1      Left rectified sample was clamped
+============ ====== ===============================================================
+
+A unit passes the sideband along with its data and keeps the strobe cadence.
+Each unit selects the active bank of its data with ``tag`` from the two
+vectors ``cfg_bank0`` and ``cfg_bank1`` (fields ``GSN_CFG_*`` in
+``rtl/gsn_defs.vh``).
+
+Unit interfaces
+---------------
+
+Framer to rectifier (one per eye, in ``gsn_top``)
+  ``src_valid``, ``src_ready``, ``src_luma[11:0]`` (aligned to 12 bits),
+  ``src_row``, ``src_col``, ``src_tag``. Exactly W pixels per row and H rows per
+  frame, in order. ``src_ready`` is low only when the cache slot of the row
+  would overwrite a row still inside the span of a row not yet read.
+
+Sequencer to rectifiers
+  ``row_start`` (pulse), ``row_index``, ``row_tag``. The rectifier reports the
+  reach of the next row to be started as ``reach_valid`` and ``reach[12:0]``
+  (signed, unclamped), and ``row_done`` when it has emitted a row. Both
+  rectifiers get the same commands and produce their rows in lockstep, one
+  pixel every two enabled cycles: ``rect_valid``, ``rect_luma[11:0]``,
+  ``rect_clamp``, ``rect_row``, ``rect_col``, ``rect_tag``.
+
+Sequencer to census
+  ``pair_start`` (pulse), ``pair_index``, ``pair_tag``. The census reports
+  ``census_row_free`` (a ring row is free for the next rectified row) and
+  ``census_idle`` (no pair running). The census itself makes sure a slot never
+  reads a ring column that the rectifier has not written yet.
+
+Census to cost
+  Slot stream plus ``left_sig[61:0]``, ``right_sig[61:0]`` (signature at column
+  ``col - SEARCH_OFFSET``), ``right_valid`` (that column is 0 or more) and
+  ``edge[3:0]``.
+
+Cost to aggregation
+  Slot stream. In the strobe cycle ``cost_data`` holds candidates 0 to D/2-1
+  (6 bits each, candidate k at bits 6k+5:6k) and ``cost_invalid`` their invalid
+  flags. In the next enabled cycle the same signals hold candidates D/2 to D-1.
+  ``edge[3:0]`` travels alongside.
+
+Aggregation to select
+  Slot stream plus ``agg_sum[D*10-1:0]`` (candidate d at bits 10d+9:10d) and
+  ``agg_invalid[D-1:0]``, once per slot.
+
+Select to left-right check
+  Internal to the pair ``gsn_select`` and ``gsn_lrc``. The right-view minima of
+  a row stream come out one completed column per slot, and at the end of a row
+  all the minima still open come out in parallel, so the row's tail is not held
+  up.
+
+Left-right check to refinement
+  Slot stream plus ``lrc_disp[15:0]``, ``lrc_conf[7:0]``, ``lrc_ok`` (valid
+  pixel) and ``lrc_index`` (``d*``).
+
+Refinement to output buffer
+  A ready/valid raster stream: ``out_valid``, ``out_ready``, ``out_word[31:0]``,
+  ``out_row``, ``out_col``, ``out_tag``. ``gsn_refine`` emits row y once row
+  ``min(y + 8, H - 1)`` of its input is complete, which is where the vertical
+  vote will need it, and asserts ``refine_hold`` when its ring is full.
+
+Output buffer to DMA
+  ``map_valid``, ``map_word``, ``map_row``, ``map_col``, ``map_tag`` in the
+  cycle a word leaves on ``m_axis_out``. The DMA never pushes back. It reports
+  ``dma_drop``, ``dma_write_error``, ``dma_read_error`` and ``dma_frame_done``
+  (the B response of a frame's last burst) as pulses.
+
+Registers
+  ``gsn_regs`` gives ``go``, ``cfg_bank0``, ``cfg_bank1`` and the two
+  interrupts. ``gsn_top`` gives it ``frame_accept`` with ``accept_tag`` (load
+  that bank from the committed set), ``frame_done``, ``frames_in_flight``, a
+  vector of error pulses indexed by the ``GSN_ERR_*`` bits, one count pulse per
+  counter, and ``row_lag_valid`` with ``row_lag``.
+
+Schedule
+--------
+
+The sequencer starts rectified row y when both eyes hold source row
+``min(max(r(y), 0), H - 1)``, the census has a free ring row and ``pipe_en`` is
+high. It starts pair p once rectified row ``min(2p + 4, H - 1)`` has started
+and the census is idle. For a pair whose row ``2p + 4`` lies past the frame
+it also waits for the virtual row event ``E(2p + 4)``, so the bottom pairs keep
+the normal cadence instead of running ahead of the pacer.
+
+A pair of rows takes ``4 (W + 8)`` enabled cycles and a source pair
+``2 (2W + 128)`` at the fastest, so the chain keeps up with the input with 224
+cycles to spare per pair. Up to 16 ring rows in the census and the record ring
+of ``gsn_refine`` let the next frame's first rows enter while the last rows of
+the previous frame are finished, so back-to-back frames with no vertical
+blanking keep ``tready`` high.
+
+Budget of the lag at full size, with P = 3968. Row y leaves once row y + 8,
+the A row of the pair that needs source row y + 12, is complete:
+
+============================================= ==========
+Contribution (row y even)                     Cycles
+============================================= ==========
+Wait for source row r(y) + 12                 47,616
+Row y + 8 through the census, 4W              7,680
+Census, aggregation and select pipelines      about 100
+Left-right delay, 128 slots of 4 cycles       512
+Refine window and record ring hand-off        about 100
+Row y leaving, 2W                             3,840
+Total                                         about 59,850
+Paced lag, ``12P + 6W + 4D + 1024``            60,672
+Limit, 16P                                    63,488
+============================================= ==========
+
+The pacer holds each row for the difference, about 800 cycles, so small
+changes in the pipelines never show in the lag.

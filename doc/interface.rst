@@ -1,0 +1,573 @@
+Gossan-SGM interface specification
+==================================
+
+Gossan-SGM takes two genlocked luma streams from a stereo camera pair and
+returns one disparity and confidence word per pixel of the left view, in
+raster order, a fixed number of rows after the source rows it depends on.
+It rectifies both views through a calibration grid, matches 9x7 census
+signatures over ``NUM_DISP`` disparities, aggregates costs along four
+semi-global paths, picks the winner with a 1/16-pixel fit, checks it against
+the right view, refines it by cross-based voting and writes the result both to
+an output stream and, over AXI4, to a map in memory. This document is what is
+seen at the ports and registers. It is the reference for the reference model
+and the testbench, so every rule the tests depend on is stated here exactly.
+
+Everything runs on one clock ``clk`` (480 MHz) with one synchronous,
+active-low reset ``rst_n``.
+
+Build sizes
+-----------
+
+The size of an instance is fixed when it is built.
+
+============== =========================== ========= ========= ==========
+Parameter      Meaning                     Full size Layout    Proofs
+============== =========================== ========= ========= ==========
+``IMG_WIDTH``  W, columns of a frame       1920      640       12
+``IMG_HEIGHT`` H, rows of a frame          1200      1200      8
+``NUM_DISP``   D, disparities searched     128       32        8
+============== =========================== ========= ========= ==========
+
+W must be a multiple of 4 and at least 12, H at least 8 and D a power of two
+from 8 to 128. The text below writes W, H and D for these values.
+
+Ports
+-----
+
+================================= ===== ====== =========================================
+Port                              Dir   Width  Description
+================================= ===== ====== =========================================
+``clk``                           in    1      Clock
+``rst_n``                         in    1      Synchronous reset, active low
+``s_axis_left_tdata``             in    16     Left luma, bits 11:0 used (see below)
+``s_axis_left_tvalid``            in    1
+``s_axis_left_tready``            out   1
+``s_axis_left_tuser``             in    1      Start of frame, on the first pixel
+``s_axis_left_tlast``             in    1      End of line, on the last pixel of a line
+``s_axis_right_*``                            Same as the left input
+``m_axis_out_tdata``              out   32     Output word
+``m_axis_out_tvalid``             out   1
+``m_axis_out_tready``             in    1
+``m_axis_out_tuser``              out   1      First pixel of a frame
+``m_axis_out_tlast``              out   1      Last pixel of a row
+``m_axi_awid``                    out   4      Always 0
+``m_axi_awaddr``                  out   32
+``m_axi_awlen``                   out   8      Always 3 (four beats)
+``m_axi_awsize``                  out   3      Always 4 (16 bytes)
+``m_axi_awburst``                 out   2      Always 1 (INCR)
+``m_axi_awlock``                  out   1      Always 0
+``m_axi_awcache``                 out   4      Always 4'b0011
+``m_axi_awprot``                  out   3      Always 0
+``m_axi_awqos``                   out   4      Always 0
+``m_axi_awvalid``, ``awready``    out/in 1
+``m_axi_wdata``                   out   128
+``m_axi_wstrb``                   out   16
+``m_axi_wlast``                   out   1
+``m_axi_wvalid``, ``wready``      out/in 1
+``m_axi_bid``                     in    4
+``m_axi_bresp``                   in    2
+``m_axi_bvalid``, ``bready``      in/out 1
+``m_axi_arid``                    out   4      1 left grid, 2 right grid, 3 previous map
+``m_axi_araddr``                  out   32
+``m_axi_arlen``                   out   8      Always 3
+``m_axi_arsize``                  out   3      Always 4
+``m_axi_arburst``                 out   2      Always 1
+``m_axi_arlock``, ``arcache``,    out          As on the write side
+``arprot``, ``arqos``
+``m_axi_arvalid``, ``arready``    out/in 1
+``m_axi_rid``                     in    4
+``m_axi_rdata``                   in    128
+``m_axi_rresp``                   in    2
+``m_axi_rlast``                   in    1
+``m_axi_rvalid``, ``rready``      in/out 1
+``s_apb_psel``                    in    1
+``s_apb_penable``                 in    1
+``s_apb_paddr``                   in    12     Byte address, bits 1:0 ignored
+``s_apb_pwrite``                  in    1
+``s_apb_pwdata``                  in    32
+``s_apb_pstrb``                   in    4
+``s_apb_pprot``                   in    3      Ignored
+``s_apb_prdata``                  out   32
+``s_apb_pready``                  out   1
+``s_apb_pslverr``                 out   1
+``irq_done``                      out   1      Level, ``IRQ_STATUS.DONE & IRQ_ENABLE.DONE``
+``irq_error``                     out   1      Level, ``IRQ_STATUS.ERROR & IRQ_ENABLE.ERROR``
+================================= ===== ====== =========================================
+
+Streams follow the AXI4-Stream rules: a beat moves in a cycle where ``tvalid``
+and ``tready`` are both high, and a source holds ``tdata`` and its sideband
+steady while ``tvalid`` is high and ``tready`` is low. The AXI4 master follows
+the AXI4 protocol with the fixed fields listed.
+
+Input pixels
+~~~~~~~~~~~~
+
+An input pixel has ``INPUT_BITS`` significant bits (8 to 12) right-justified in
+``tdata``. Higher bits are ignored. Inside the engine a pixel is left-aligned to
+12 bits::
+
+    p12 = (tdata & ((1 << INPUT_BITS) - 1)) << (12 - INPUT_BITS)
+
+Every luma value below, thresholds included, is on this 12-bit scale, except
+where the text names ``luma8``, which is ``p12 >> 4``.
+
+The engine accepts one pixel per cycle on each input. The sensors deliver at
+most one pixel every 2 cycles per eye in line bursts, with at least 128 cycles
+of blanking per line. At that rate both ``tready`` outputs stay high, except
+while the engine pads a short line or a short frame (see Errors).
+
+Output word
+~~~~~~~~~~~
+
+============ ==========================================================
+Bits         Field
+============ ==========================================================
+15:0         Disparity, unsigned 12.4 fixed point. ``16'hFFFF`` is invalid
+23:16        Confidence, 0 to 255
+31:24        Rectified left luma bits 11:4 of the same pixel
+============ ==========================================================
+
+The disparity of a pixel with winning candidate ``d`` (0 to D-1) and subpixel
+fraction ``f`` (-8 to 8 sixteenths) is ``(SEARCH_OFFSET + d) * 16 + f``. Words
+leave in raster order, one per pixel, W per row and H per frame. ``tuser`` is
+set on pixel (0, 0) and ``tlast`` on the last pixel of every row.
+
+Registers
+---------
+
+The APB4 slave has zero wait states: ``pready`` is high in the access phase of
+every transfer, from the first cycle after reset on. Writes honour ``pstrb``
+byte by byte. An access to an address not listed below, or a write to a
+read-only register, completes with ``pslverr`` high, returns 0 on a read and
+changes nothing. ``pprot`` is ignored. The header ``sw/gsn_regs.h`` carries the
+same map for software.
+
+Shadow registers (RW) hold the settings for the next committed set (see Frames).
+
+=========== ============================ ====== ======== ======================================
+Offset      Register                     Bits   Reset    Meaning
+=========== ============================ ====== ======== ======================================
+0x000       ``ID``                       31:0   0x47534E01 Read-only identifier
+0x004       ``SIZE``                     11:0   W        Read-only
+                                         27:16  H
+0x008       ``DISP``                     8:0    D        Read-only
+0x010       ``CTRL.GO``                  0      0        Run. A write with bit 0 set commits the shadow set
+0x014       ``ENABLE.RECT_EN``           0      0        Rectify through the grids, else identity
+            ``ENABLE.TEMPORAL_EN``       1      0        Temporal bonus
+            ``ENABLE.UNIQ_EN``           2      1        Uniqueness check
+            ``ENABLE.LRC_EN``            3      1        Left-right check
+            ``ENABLE.REFINE_EN``         4      1        Cross-based refinement
+            ``ENABLE.SUBPIX_EN``         5      1        Subpixel fit
+            ``ENABLE.MAP_EN``            6      0        Write the map over AXI4
+            ``ENABLE.PATH_EN``           11:8   0xF      Aggregation paths: left, upper-left, upper, upper-right
+0x018       ``INPUT_BITS``               3:0    8        Significant input bits
+0x020       ``GRID_BASE_L``              31:6   0        Left grid base (bits 5:0 read 0)
+0x024       ``GRID_BASE_R``              31:6   0        Right grid base
+0x028       ``MAP_BASE``                 31:6   0        Map base
+0x02C       ``PREV_MAP_BASE``            31:6   0        Previous map base
+0x030       ``P1``                       7:0    10       Small penalty
+0x034       ``P2``                       7:0    120      Large penalty
+0x038       ``EDGE_THRESHOLD``           11:0   256      Luma step that lowers P2
+0x03C       ``SEARCH_OFFSET``            11:0   0        Disparity of candidate 0
+0x040       ``UNIQUENESS``               7:0    16       Uniqueness ratio in 1/256
+0x044       ``LRC_TOLERANCE``            3:0    1        Left-right tolerance
+0x048       ``TEMPORAL_BONUS``           5:0    8        Cost lowered by this much
+0x04C       ``TEMPORAL_LUMA_THRESHOLD``  7:0    4        Largest luma8 change for the bonus
+0x050       ``ARM_THRESHOLD``            7:0    20       Largest luma8 step inside an arm
+=========== ============================ ====== ======== ======================================
+
+Status registers:
+
+=========== ============================ ====== ======== ======================================
+Offset      Register                     Bits   Reset    Meaning
+=========== ============================ ====== ======== ======================================
+0x060       ``IRQ_STATUS.DONE``          0      0        W1C, set when a frame is done
+            ``IRQ_STATUS.ERROR``         1      0        W1C, set with any error event
+0x064       ``IRQ_ENABLE``               1:0    0        RW, enables of the two bits above
+0x068       ``ERROR_STATUS``             15:0   0        W1C, one bit per error (table below)
+0x070       ``STATUS.GO``                0      0        RO, current GO
+            ``STATUS.BUSY``              1      0        RO, a frame is in flight
+            ``STATUS.FRAMES``            3:2    0        RO, frames in flight (0 to 2)
+0x074       ``FRAME_COUNT``              31:0   0        Frames done
+0x078       ``MAX_ROW_LAG``              31:0   0        Largest row lag seen, in cycles
+0x07C       ``GRID_UNDERRUNS``           31:0   0        Grid rows not there in time
+0x080       ``PREV_UNDERRUNS``           31:0   0        Previous-map words not there in time
+0x084       ``RUN_OVERFLOWS``            31:0   0        Rows that ran out of run budget
+0x088       ``MAP_DROPS``                31:0   0        Map words dropped
+=========== ============================ ====== ======== ======================================
+
+The six counters from 0x074 saturate at all ones and are cleared by a write of
+any value (``pstrb`` is ignored for the clear). ``MAX_ROW_LAG`` holds the largest
+lag since it was last cleared.
+
+============ ======================== =============================================
+Error bit    Name                     Event
+============ ======================== =============================================
+0, 4         ``L_/R_SHORT_LINE``      Line of the left (0) or right (4) eye ended early
+1, 5         ``L_/R_LONG_LINE``       Line longer than W
+2, 6         ``L_/R_SHORT_FRAME``     Start of frame before H lines
+3, 7         ``L_/R_LONG_FRAME``      More than H lines
+8            ``SOF_UNPAIRED``         Start of frame on one eye without its partner
+9            ``FRAME_SKIPPED``        Start of frame with GO set while two frames were in flight
+10           ``AXI_READ``             RRESP not OKAY
+11           ``AXI_WRITE``            BRESP not OKAY
+12           ``MAP_DROP``             A map word was dropped
+13           ``GRID_UNDERRUN``        A grid row was not there in time
+14           ``PREV_UNDERRUN``        A previous-map word was not there in time
+15           ``RUN_OVERFLOW``         A refine row ran out of run budget
+============ ======================== =============================================
+
+Clamps at bank load
+~~~~~~~~~~~~~~~~~~~
+
+The shadow registers keep what software wrote. When a committed set is loaded
+into an active bank, four fields are limited, in this order:
+
+* ``INPUT_BITS`` below 8 becomes 8 and above 12 becomes 12;
+* ``P2`` above 193 becomes 193, so that ``62 + P2`` fits 8 bits;
+* ``P1`` above the clamped ``P2`` becomes that ``P2``;
+* ``SEARCH_OFFSET`` above ``4095 - D`` becomes ``4095 - D``.
+
+All rules below use the clamped values.
+
+Frames
+------
+
+Shadow, committed and active sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software writes shadow registers at any time. A write to ``CTRL`` with bit 0
+set copies every shadow register into the committed set in the cycle of the
+write, and sets GO. A write with bit 0 clear clears GO and commits nothing.
+When a frame is accepted, the committed set, clamped, is copied into one of two
+active banks, and a frame tag naming that bank travels with every pixel of the
+frame. Each unit uses the bank of the data it is working on, so a frame's
+settings follow it to the output while the next frame starts. Because a set is
+committed only by the GO write, software can change several registers and
+never have a frame take half of them. A typical frame loop writes the new bases
+and then writes ``CTRL = 1``.
+
+Acceptance
+~~~~~~~~~~
+
+A frame starts with a beat with ``tuser`` on either eye. Acceptance is decided
+in the cycle of the first such beat, on whichever eye it comes:
+
+* with GO clear, the frame is discarded on both eyes;
+* with GO set and two frames in flight, the frame is discarded on both eyes and
+  ``FRAME_SKIPPED`` is raised;
+* otherwise the frame is accepted and given the next tag.
+
+The other eye's start-of-frame beat must follow within ``SOF_WINDOW`` (1024)
+cycles. If it does not, the frame is discarded on both eyes and
+``SOF_UNPAIRED`` is raised. Each eye then drops its input up to its next
+start of frame, and the engine realigns at the next pair. A discarded frame
+produces no output and no map writes, and its input is still accepted at full
+rate, so the sensors never stall. A frame is in flight from its acceptance
+until it is done. A frame is done when its last pixel has left on
+``m_axis_out`` and, with ``MAP_EN`` set, the B response of its last map burst
+has arrived. Then ``FRAME_COUNT`` counts and ``IRQ_STATUS.DONE`` is set.
+
+Clearing GO lets frames in flight finish. After reset the engine waits for GO
+and the next start of frame.
+
+Errors
+~~~~~~
+
+Each eye's input is framed on its own. Once a frame is accepted, an eye's
+input always delivers exactly W pixels per line and H lines per frame to the
+engine:
+
+=========================== ================================================================
+Input                       Effect
+=========================== ================================================================
+Line shorter than W         Padded with its last pixel, ``SHORT_LINE`` of that eye
+Line longer than W          Pixels past W dropped up to ``tlast``, ``LONG_LINE``
+Start of frame before H     Missing lines padded with the last complete line, then the
+lines                       new frame starts with that beat, ``SHORT_FRAME``
+More than H lines           Lines past H dropped up to the next start of frame, ``LONG_FRAME``
+=========================== ================================================================
+
+A beat with ``tuser`` always ends the current frame and starts a new one,
+whatever drop or pad state the input is in, so a missing ``tlast`` on a frame's
+last line never swallows the next frame. While a short line or a short frame is
+padded, that eye's ``tready`` is low, one pixel per cycle being padded. A line
+whose first pixel is missing is not detected. A short line of the first line of
+a frame pads with its own last pixel.
+
+Other error events are listed in the error table above. Each raises its
+``ERROR_STATUS`` bit and ``IRQ_STATUS.ERROR``. Events and the data they
+concern are otherwise handled as the algorithm sections say.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low every port refuses transfers: ``s_axis_*_tready``,
+``s_apb_pready``, ``m_axi_bready`` and ``m_axi_rready`` are low, and no
+``valid`` output is asserted. ``rst_n`` is also the reset of the AXI4 interface,
+as the AXI4 protocol requires one reset for both ends of an interface, so the
+interconnect and memory are reset with the engine and no burst survives a reset
+half done. All registers return to their reset values. In the first cycle after
+reset the APB port accepts an access and the stream inputs accept beats. Input
+beats before the next start of frame are dropped.
+
+Concurrent events
+~~~~~~~~~~~~~~~~~
+
+======================================================== ==================================================
+Events in the same cycle                                 Outcome
+======================================================== ==================================================
+A ``CTRL`` write with GO set and a frame acceptance      The frame takes the set committed before the write
+A shadow write and a frame acceptance                    Shadow writes never reach a frame without a commit
+A W1C clear and a new event on the same bit              The bit stays set
+A counter read and the counter counting                  The read returns the value before the count
+A counter clear and the counter counting                 The counter becomes 0
+GO cleared in the cycle of a start of frame              The frame is accepted (GO is taken before the write)
+``PREV_MAP_BASE`` equal to ``MAP_BASE``                   Allowed. Every read of a word precedes its overwrite
+                                                         by many rows
+======================================================== ==================================================
+
+Row schedule and lag
+--------------------
+
+Reach
+~~~~~
+
+The reach r(y) of output row y is the last source row that a sample of row y
+touches with a nonzero weight. With rectification it is taken from the
+vertically interpolated grid nodes (see Rectification). With the identity map
+r(y) = y. Rectified row y is started once both eyes hold source row
+``min(max(r(y), 0), H - 1)``. The frame's last source row satisfies any reach at
+or past H - 1, so the bottom rows never wait for the next frame.
+
+E(s) is the cycle in which source row s of a frame is complete on both eyes.
+For s past H - 1 the engine uses virtual row events,
+``E(s) = E(H-1) + (s - H + 1) * P``, where P is the frame's measured line period
+``E(H-1) - E(H-2)``.
+
+Output pacing
+~~~~~~~~~~~~~
+
+The output of every row is paced so that its lag is the same. The deadline of
+output row y, the cycle in which its last pixel leaves, is::
+
+    deadline(y) = max(E(r(y) + 12) + PACE_DELAY, deadline(y-1) + 2W)
+    PACE_DELAY  = 6W + 4D + 1024
+
+with r(y) unclamped and ``deadline(-1)`` minus infinity. A row leaves at one
+pixel every 2 cycles so that its last pixel leaves at its deadline, provided
+the output is ready and the row's data is there. A row whose data is late
+leaves as soon as it is ready, one pixel every 2 cycles, and the deadline rule
+then continues from the cycle its last pixel actually left.
+
+The row lag of row y is the cycle its last pixel leaves minus
+``E(min(max(r(y), 0), H - 1))``. With the identity map and a constant line
+period P the lag is ``12P + PACE_DELAY`` for every row. At full size with
+P = 3968 that is 47,616 + 13,056 = 60,672 cycles, against the limit of 16 row
+periods (63,488 cycles). The lag varies by at most 64 cycles between rows while
+the line period is constant and r(y) advances by exactly one row per row. A
+reach that stalls makes the following rows leave back to back, and they regain
+the schedule at 128 cycles a row. A reach that advances by two makes up to 12
+rows one line period late. The lag stays within 16 rows in both cases.
+
+Output backpressure holds the output and, once the engine's buffers are full,
+the whole pipeline, and finally the inputs. It never loses or reorders data.
+
+Algorithm
+---------
+
+This section defines the value of every output word. Integer division ``//``
+rounds toward minus infinity and ``>>`` is an arithmetic shift.
+
+Rectification
+~~~~~~~~~~~~~
+
+With ``RECT_EN`` clear the map is the identity: rectified pixel (x, y) is source
+pixel (x, y), unflagged.
+
+With ``RECT_EN`` set each eye reads a grid of source coordinates from memory.
+Node (i, j) belongs to output pixel (32i, 32j) and holds a 32-bit word,
+``u`` in bits 15:0 and ``v`` in bits 31:16, both signed 12.4 source coordinates.
+A grid row has ``NX = ceil(W/32) + 1`` nodes, there are ``NY = ceil(H/32) + 1``
+rows, and node (i, j) is at ``GRID_BASE + j * GP + 4i`` with the grid pitch
+``GP = 4 * NX`` rounded up to 64 bytes.
+
+For output pixel (x, y), with ``i = x // 32``, ``a = x % 32``, ``j = y // 32``
+and ``b = y % 32``, the source coordinate in 1/16384 pixel is::
+
+    U = (32-a)(32-b) u(i,j) + a(32-b) u(i+1,j) + (32-a) b u(i,j+1) + a b u(i+1,j+1)
+
+and likewise V. The reach of row y on one eye is the largest ``ceil(Vn / 16384)``
+over the nodes n = 0 to ``(W-1)//32 + 1`` of the vertically interpolated column
+``Vn = 32 ((32-b) v(n,j) + b v(n,j+1))``, and r(y) is the larger of the two eyes'
+reaches.
+
+The sample is flagged as clamped, and its coordinate limited, when U lies
+outside 0 to ``(W-1) * 16384``, when V lies outside 0 to ``(H-1) * 16384``, or when
+its upper row ``V // 16384`` is older than ``r(y) - 62`` (the span of the
+64-row source cache). In that case U and V are first limited to those ranges,
+in that order. Then ``u0 = U // 16384``, ``fu = U % 16384``, likewise ``v0`` and
+``fv``, and::
+
+    sample = ((16384-fu)(16384-fv) p(u0,v0) + fu(16384-fv) p(u0+1,v0)
+              + (16384-fu) fv p(u0,v0+1) + fu fv p(u0+1,v0+1) + 2^27) >> 28
+
+where a term with zero weight reads no pixel. The source rows that the cache
+has overwritten, or will overwrite while row y is read, count as outside the
+span as well. This only happens when the rectifier falls more than a cache's
+worth behind the input, which the schedule avoids.
+
+Until a frame's first grid rows have arrived, both reach and sampling use the
+identity map for the rows concerned, their pixels are flagged, and each such
+row counts a grid-fetch underrun. A grid row from another frame is never used.
+Later, if a grid row needed for an output row has not arrived, the rectifier
+uses the newest grid row of the same frame that it holds, and counts an
+underrun.
+
+Census
+~~~~~~
+
+The census signature of pixel (x, y) in a rectified image I compares the 62
+pixels of the 9-wide, 7-high window around it with the centre. Window
+positions are taken in raster order, ``dy`` from -3 to 3 and within it ``dx``
+from -4 to 4, skipping the centre. Bit k of the signature belongs to the k-th
+position and is 1 when ``I(x+dx, y+dy) < I(x, y)``. Pixels outside the image
+take the value of the nearest pixel of the image, coordinates being clamped to
+0 to W-1 and 0 to H-1.
+
+The left signature ``L(x)`` is taken at (x, y) of the left image. The right
+signature ``R(xr)`` is taken at (xr, y) of the right image for xr from 0 to W-1.
+
+Edge flags
+~~~~~~~~~~
+
+Each left pixel has four edge flags, one per path, set when its predecessor q
+on that path exists and ``|I(x,y) - I(q)| > EDGE_THRESHOLD``. The
+predecessors are (x-1, y) for the left path, (x-1, y-1) upper-left, (x, y-1)
+upper and (x+1, y-1) upper-right.
+
+Costs
+~~~~~
+
+For candidate d (0 to D-1) of left pixel x, ``xr = x - SEARCH_OFFSET - d``.
+The candidate is valid when ``xr >= 0``, and its cost is
+``C(x, d) = popcount(L(x) ^ R(xr))``, 0 to 62. An invalid candidate carries
+cost 62 into aggregation and is never selected.
+
+With ``TEMPORAL_EN`` set the cost is lowered at last frame's disparity. Let
+``P`` be the word of the previous map at (x, y), read from ``PREV_MAP_BASE``.
+When P's disparity is valid and ``|P.luma8 - luma8(x, y)| <= TEMPORAL_LUMA_THRESHOLD``,
+the candidate ``k = ((P.disp + 8) >> 4) - SEARCH_OFFSET`` gets
+``C(x, k) = max(C(x, k) - TEMPORAL_BONUS, 0)`` if k is a valid candidate. If the
+word has not arrived when the pixel's costs are formed, no bonus is applied and
+``PREV_UNDERRUNS`` counts.
+
+Aggregation
+~~~~~~~~~~~
+
+Each enabled path r runs the recurrence, with q the predecessor of p on r::
+
+    Lr(p, d) = C(p, d) + min(Lr(q, d), Lr(q, d-1) + P1, Lr(q, d+1) + P1, Lmin + P2e) - Lmin
+    Lmin     = min over d of Lr(q, d)
+    P2e      = max(P1, P2 >> 1) if p's edge flag for r is set, else P2
+
+The terms ``Lr(q, d-1)`` and ``Lr(q, d+1)`` are left out at d = 0 and d = D-1.
+Where p has no predecessor on r (column 0 on the left and upper-left paths,
+row 0 on the three upper paths, column W-1 on the upper-right path), 
+``Lr(p, d) = C(p, d)``. Every candidate takes part, invalid ones with cost 62.
+Every path cost is then at most ``62 + P2`` and fits 8 bits. The aggregated
+cost is the 10-bit sum over the paths enabled in ``PATH_EN``,
+``S(p, d) = sum Lr(p, d)`` (0 when no path is enabled).
+
+Selection
+~~~~~~~~~
+
+The winner ``d*`` is the valid candidate with the smallest S, the lowest d
+winning ties. A pixel with no valid candidate is invalid. The second best
+``S2`` is the smallest S over the valid candidates with ``|d - d*| > 1``, or
+1023 if there is none. With ``UNIQ_EN`` set the pixel is invalid unless
+``S(d*) * 256 <= S2 * (256 - UNIQUENESS)``.
+
+With ``SUBPIX_EN`` set and both neighbours ``d* - 1`` and ``d* + 1`` valid
+candidates, let ``c0 = S(d*-1)``, ``c1 = S(d*)``, ``c2 = S(d*+1)``,
+``n = |c0 - c2|`` and ``m = max(c0, c2) - c1`` (at least 1, because ``c0 > c1``).
+The fraction is::
+
+    q = (16n + m) // (2m)          0 to 8
+    f = q if c0 > c2, -q if c2 > c0, 0 if c0 = c2
+
+which is the equiangular fit rounded half up to 1/16 pixel. Otherwise f = 0.
+
+Right view
+~~~~~~~~~~
+
+The right-view disparity of right column xr is the candidate d, among those
+with ``xr + SEARCH_OFFSET + d <= W - 1``, that minimizes
+``S(xr + SEARCH_OFFSET + d, d)``, the lowest d winning ties. It is found from
+the left volume, so it needs no cost of its own.
+
+Left-right check and confidence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``LRC_EN`` set a valid pixel stays valid only if
+``|d* - dR(x - SEARCH_OFFSET - d*)| <= LRC_TOLERANCE``, and ``e`` is that
+difference. With ``LRC_EN`` clear, e = 0.
+
+The confidence of a valid pixel is::
+
+    conf = max(min(4 * (S2 - S(d*)), 255) - 32 * e, 0)
+
+and 0 when the left rectified sample of the pixel was flagged as clamped. An
+invalid pixel has disparity 0xFFFF and confidence 0. After this step the pixel
+holds its disparity, its integer candidate ``d*`` (when valid) and its
+confidence.
+
+Refinement
+~~~~~~~~~~
+
+With ``REFINE_EN`` clear the result of the left-right check is the output.
+
+With it set, each pixel has a cross of arms built on luma8 of the left
+rectified image. The right arm of (x, y) is the largest k from 0 to 15 such
+that every pixel (x+1..x+k, y) lies in the image and differs from luma8(x, y)
+by at most ``ARM_THRESHOLD``. The left arm is found the same way to the left,
+and the up and down arms the same way over rows, with up to 8 rows each way.
+
+Refinement votes twice:
+
+1. The horizontal vote ``h(x, y)`` is the most frequent ``d*`` among the valid
+   pixels of the horizontal segment from x minus the left arm to x plus the
+   right arm, ties going to the lowest. A segment with no valid pixel has no
+   vote.
+2. The vertical vote ``v(x, y)`` is the most frequent h among the pixels of the
+   vertical segment of (x, y) that have a horizontal vote, ties going to the
+   lowest.
+
+The final vote is v, or h where the run budget has overflowed (below). The
+pixel keeps its own disparity when it is valid and lies within 16 sixteenths
+of ``(SEARCH_OFFSET + vote) * 16``. Otherwise it takes that value with a zero
+fraction. A pixel without a vote keeps its own value. Confidence and luma8 are
+never changed.
+
+The vertical pass stores the horizontal votes of each row as runs of equal
+value (a pixel without a vote is a value of its own). A row has a budget of
+W/8 runs. When a row needs more, its remaining columns store no runs, every
+pixel whose vertical segment includes that row at such a column takes h as its
+final vote, and ``RUN_OVERFLOWS`` counts the row once.
+
+Memory layout
+-------------
+
+The map has the output word of pixel (x, y) at ``MAP_BASE + y * MP + 4x``, with
+the pitch ``MP = 4W`` rounded up to 64 bytes. With ``MAP_EN`` set every word is
+written, in the cycle order in which the words leave on ``m_axis_out``, as
+four-beat INCR bursts to 64-byte aligned addresses. Beat k of a burst carries
+the words at byte offsets 16k to 16k+15. Word lanes past the end of a row
+have their four strobe bits clear, and every other strobe is set. A word is
+dropped, ``MAP_DROPS`` counts and ``MAP_DROP`` is raised, when the write buffer
+is full. The previous map uses the same layout at ``PREV_MAP_BASE``.
+
+All reads are four-beat INCR bursts of 64 bytes. The engine issues at most 16
+reads at a time and keeps ``m_axi_rready`` high. Grid reads win over
+previous-map reads. An RRESP other than OKAY raises ``AXI_READ`` and the data is
+used as returned. A BRESP other than OKAY raises ``AXI_WRITE``.
