@@ -1,0 +1,169 @@
+# Gossan-SGM build, lint and tests
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+MAKEFLAGS += --no-builtin-rules
+.DEFAULT_GOAL := help
+
+BUILD := build
+NPROC := $(shell nproc)
+SEED ?= 1
+TOP := gsn_top
+
+# Sources
+MODELS := syn/models
+CHECKERS := $(sort $(wildcard dv/checkers/*_checker.sv)) dv/checkers/gsn_binds.sv
+WAIVERS := rtl/lint.vlt
+
+include tools/flow.mk
+
+# Verilator
+VERILATOR := verilator
+VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
+VERILATOR_BUILD_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
+  -CFLAGS -O2 -j $(NPROC) $(VERILATOR_LANGUAGE) $(WAIVERS)
+VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# $(call verilator_build,NAME,TOP,SOURCES)
+verilator_build = $(VERILATOR) $(VERILATOR_BUILD_FLAGS) -Mdir $(BUILD)/$(1) -o sim --top-module $(2) $(3)
+
+# $(call verilator_run,NAME,PLUSARGS)
+verilator_run = $(BUILD)/$(1)/sim $(VERILATOR_RUN_FLAGS) $(2) 2>&1 | tee $(BUILD)/$(1)/run.log
+
+# $(call expect_line,LOG,TEXT)
+expect_line = grep -qF -- '$(2)' $(1) || { echo "$(1) has no line with '$(2)'" >&2; exit 1; }
+
+# slang
+# Its waivers, each below its reason:
+# Unused nets, ports and parameters are left to Verilator, which takes a
+# waiver for one signal in lint.vlt. slang can only waive a rule everywhere.
+# Plain parameters are signed integers, so every compare of a register with
+# one, and every sized localparam set from one, would be flagged. Verilator
+# checks the widths of both.
+# Operands of unlike widths are extended to the width of their expression,
+# which Verilator checks where the result is assigned.
+SLANG := slang
+SLANG_WAIVERS := -Wno-unused -Wunused-def -Wno-sign-compare -Wno-sign-conversion \
+  -Wno-arith-op-mismatch
+SLANG_KEYWORDS := 1364-2005+$(CURDIR)/rtl/*.v,$(CURDIR)/rtl/*.vh,$(CURDIR)/$(MODELS)/*.v
+SLANG_FLAGS := --std 1800-2017 --map-keyword-version '$(SLANG_KEYWORDS)' \
+  -Weverything -Werror $(SLANG_WAIVERS) -q
+
+.PHONY: help all lint lint-sources test elab formal mutants synth pnr clean
+
+help:
+	@echo "make lint      Verilator and slang on the full, layout and proof builds"
+	@echo "make test      every test of TESTS (ONLY=patterns picks some, SEED=n)"
+	@echo "make elab      synthesis elaboration check at full size with macros"
+	@echo "make all       lint, test and elab"
+	@echo "make formal, mutants, synth, pnr, clean"
+
+all: lint test elab
+
+# Lint
+# A build is full, pnr or proof, with _macros for the macro bodies.
+LINT_DIR := $(BUILD)/lint
+LINT_BUILDS := full full_macros pnr_macros proof
+lint_list = rtl/gsn_$(firstword $(subst _, ,$(1))).f
+lint_macros = $(if $(findstring _macros,$(1)),-DGSN_MACROS -y $(MODELS))
+
+lint: lint-sources $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+# Every RTL file is in gsn.f, and every file there is in rtl/
+lint-sources:
+	@listed=$$(grep -v -e '^//' -e '^[+-]' -e '^ *$$' rtl/gsn.f | sort); \
+	present=$$(cd rtl && ls *.v | sort); \
+	if [ "$$listed" != "$$present" ]; then \
+	  echo "rtl/gsn.f does not list exactly the files of rtl/ (< listed, > present)" >&2; \
+	  diff <(echo "$$listed") <(echo "$$present") >&2; \
+	  exit 1; \
+	fi
+
+lint-verilator-%:
+	@mkdir -p $(LINT_DIR)
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) $(WAIVERS) $(call lint_macros,$*) \
+	  -F $(call lint_list,$*) --top-module $(TOP) 2>&1 | tee $(LINT_DIR)/verilator_$*.log
+
+lint-slang-%:
+	@mkdir -p $(LINT_DIR)
+	$(SLANG) $(SLANG_FLAGS) $(call lint_macros,$*) \
+	  -F $(call lint_list,$*) --top $(TOP) 2>&1 | tee $(LINT_DIR)/slang_$*.log
+
+# Elaboration
+elab:
+	$(call elab_check,$(TOP),rtl/gsn_full.f,$(BUILD)/elab)
+
+# Tests
+# Every dv/unit/*/unit.mk and dv/top.mk adds its test targets to TESTS, and
+# may add to TEST_BUILDS what several of its tests share. A test target exits
+# 0 when the test passes and keeps its files in $(BUILD)/<test name>.
+TESTS :=
+TEST_BUILDS :=
+KNOWN_FAILING :=
+-include dv/known_issues.mk
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/top.mk
+
+.PHONY: $(TESTS)
+
+TEST_DIR := $(BUILD)/tests
+TEST_TIMEOUT ?= 600
+SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(TESTS))
+
+# Shared builds go first, so that tests running side by side never build one
+# folder twice. A shared build that fails is left to fail again in its tests.
+test:
+	@rm -rf $(TEST_DIR)
+	@mkdir -p $(TEST_DIR)
+	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
+	@$(if $(strip $(TEST_BUILDS)),$(MAKE) --no-print-directory -k $(TEST_BUILDS) > $(TEST_DIR)/builds.log 2>&1 || true)
+	@$(MAKE) --no-print-directory $(SELECTED_TESTS:%=$(TEST_DIR)/%.status)
+	@$(test_summary)
+
+$(TEST_DIR)/%.status:
+	@echo "run  $*"
+	@if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $(TEST_DIR)/$*.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  status=$$?; echo fail > $@; \
+	  if [ $$status -eq 124 ]; then echo "$*: timed out after $(TEST_TIMEOUT) s" >> $(TEST_DIR)/$*.log; fi; \
+	fi
+
+# A known issue still runs, and fails no build. One that passes is named, so
+# that it can come off the list.
+define test_summary
+passed=0; failed=0; unexpected=0; \
+for name in $(SELECTED_TESTS); do \
+  status=$$(cat $(TEST_DIR)/$$name.status 2>/dev/null || echo fail); \
+  known=no; \
+  if [[ " $(strip $(KNOWN_FAILING)) " == *" $$name "* ]]; then known=yes; fi; \
+  if [ "$$status" = pass ] && [ $$known = yes ]; then \
+    passed=$$((passed + 1)); echo "PASS $$name, a known issue that now passes"; \
+  elif [ "$$status" = pass ]; then \
+    passed=$$((passed + 1)); echo "PASS $$name"; \
+  elif [ $$known = yes ]; then \
+    failed=$$((failed + 1)); echo "FAIL $$name, a known issue"; \
+  else \
+    failed=$$((failed + 1)); unexpected=$$((unexpected + 1)); \
+    echo "FAIL $$name, log in $(TEST_DIR)/$$name.log"; \
+    tail -n 25 $(TEST_DIR)/$$name.log | sed 's/^/     /'; \
+  fi; \
+done; \
+for name in $(KNOWN_FAILING); do \
+  if [[ " $(strip $(TESTS)) " != *" $$name "* ]]; then \
+    unexpected=$$((unexpected + 1)); echo "KNOWN_FAILING names no test: $$name"; \
+  fi; \
+done; \
+echo "$$passed passed, $$failed failed"; \
+[ $$unexpected -eq 0 ]
+endef
+
+# Not yet built
+formal mutants synth pnr:
+	@echo "$@: not yet built" >&2
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,248 @@
+// RAM with one read port and one write port, behavioral or tiled from the
+// PDK's register file macros. A read shows its word on rd_data after the clock
+// edge and rd_data holds while rd_en is low. A read and a write of the same
+// address in one cycle are not allowed. DEPTH must be at least 2.
+module gsn_ram_1r1w #(
+    parameter DEPTH = 64,
+    parameter WIDTH = 32
+) (
+    input  wire                     clk,
+    input  wire                     wr_en,
+    input  wire [$clog2(DEPTH)-1:0] wr_addr,
+    input  wire [        WIDTH-1:0] wr_data,
+    input  wire                     rd_en,
+    input  wire [$clog2(DEPTH)-1:0] rd_addr,
+    output wire [        WIDTH-1:0] rd_data
+);
+
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam MACRO_MIN_BITS = 4096;
+  localparam SHAPES = 3;
+
+`ifdef GSN_MACROS
+  localparam MACROS_ENABLED = 1;
+`else
+  localparam MACROS_ENABLED = 0;
+`endif
+  localparam USE_MACROS = (MACROS_ENABLED && DEPTH * WIDTH > MACRO_MIN_BITS) ? 1 : 0;
+
+  // Macro shapes
+  function integer shape_depth;
+    input integer shape;
+    begin
+      case (shape)
+        0:       shape_depth = 32;
+        1:       shape_depth = 64;
+        default: shape_depth = 128;
+      endcase
+    end
+  endfunction
+
+  function integer shape_width;
+    input integer shape;
+    begin
+      case (shape)
+        0:       shape_width = 46;
+        default: shape_width = 64;
+      endcase
+    end
+  endfunction
+
+  // Footprints are in 0.01 um^2 and include a 4 um channel on every side of
+  // the macro, as in gsn_ram_sp.
+  function integer shape_footprint;
+    input integer shape;
+    begin
+      case (shape)
+        0:       shape_footprint = 34918;
+        1:       shape_footprint = 58896;
+        default: shape_footprint = 68058;
+      endcase
+    end
+  endfunction
+
+  function integer best_shape;
+    input integer depth;
+    input integer width;
+    integer shape;
+    integer tiles;
+    integer cost;
+    integer best_cost;
+    begin
+      best_shape = 0;
+      best_cost  = 0;
+      for (shape = 0; shape < SHAPES; shape = shape + 1) begin
+        tiles = ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+            ((width + shape_width(shape) - 1) / shape_width(shape));
+        cost = tiles * shape_footprint(shape);
+        if (shape == 0 || cost < best_cost) begin
+          best_shape = shape;
+          best_cost  = cost;
+        end
+      end
+    end
+  endfunction
+
+  generate
+    if (USE_MACROS) begin : g_macro
+      localparam SHAPE = best_shape(DEPTH, WIDTH);
+      localparam MACRO_DEPTH = shape_depth(SHAPE);
+      localparam MACRO_WIDTH = shape_width(SHAPE);
+      localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+      localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+      localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam ROW_W = COLS * MACRO_WIDTH;
+      localparam BANK_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
+
+      wire    [MACRO_ADDR_W-1:0] macro_wr_addr;
+      wire    [MACRO_ADDR_W-1:0] macro_rd_addr;
+      wire    [      BANK_W-1:0] wr_bank;
+      wire    [      BANK_W-1:0] rd_bank;
+      wire    [       ROW_W-1:0] wr_data_row;
+      wire    [  ROWS*ROW_W-1:0] tile_rd_data;
+      wire    [        ROWS-1:0] row_pick;
+
+      reg                        read_reg;
+      reg     [       WIDTH-1:0] hold_reg;
+      reg     [       WIDTH-1:0] macro_rd_data;
+      integer                    row_index;
+
+      // Address split
+      if (ADDR_W > MACRO_ADDR_W) begin : g_banked
+        assign macro_wr_addr = wr_addr[MACRO_ADDR_W-1:0];
+        assign macro_rd_addr = rd_addr[MACRO_ADDR_W-1:0];
+        assign wr_bank = wr_addr[ADDR_W-1:MACRO_ADDR_W];
+        assign rd_bank = rd_addr[ADDR_W-1:MACRO_ADDR_W];
+      end else if (ADDR_W == MACRO_ADDR_W) begin : g_whole
+        assign macro_wr_addr = wr_addr;
+        assign macro_rd_addr = rd_addr;
+        assign wr_bank = 1'b0;
+        assign rd_bank = 1'b0;
+      end else begin : g_short
+        assign macro_wr_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+        assign macro_rd_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+        assign wr_bank = 1'b0;
+        assign rd_bank = 1'b0;
+      end
+
+      // Write data padding
+      assign wr_data_row[WIDTH-1:0] = wr_data;
+      if (ROW_W > WIDTH) begin : g_pad
+        assign wr_data_row[ROW_W-1:WIDTH] = {(ROW_W - WIDTH) {1'b0}};
+      end
+
+      // Macro tiles
+      // Every bit is written, so the write mask is tied high.
+      genvar row;
+      genvar col;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        localparam [BANK_W-1:0] ROW_BANK = row;
+        wire row_wr_en = wr_en & (wr_bank == ROW_BANK);
+        wire row_rd_en = rd_en & (rd_bank == ROW_BANK);
+
+        for (col = 0; col < COLS; col = col + 1) begin : g_col
+          localparam LSB = row * ROW_W + col * MACRO_WIDTH;
+          wire [MACRO_WIDTH-1:0] tile_wr_data = wr_data_row[col*MACRO_WIDTH+:MACRO_WIDTH];
+
+          case (SHAPE)
+            0: begin : g_tile
+              fakeregfile_32x46 u_macro (
+                  .wclk     (clk),
+                  .wen_in   (row_wr_en),
+                  .waddr_in (macro_wr_addr),
+                  .wdata_in (tile_wr_data),
+                  .wmask_in ({MACRO_WIDTH{1'b1}}),
+                  .rclk     (clk),
+                  .ren_in   (row_rd_en),
+                  .raddr_in (macro_rd_addr),
+                  .rdata_out(tile_rd_data[LSB+:MACRO_WIDTH])
+              );
+            end
+            1: begin : g_tile
+              fakeregfile_64x64 u_macro (
+                  .wclk     (clk),
+                  .wen_in   (row_wr_en),
+                  .waddr_in (macro_wr_addr),
+                  .wdata_in (tile_wr_data),
+                  .wmask_in ({MACRO_WIDTH{1'b1}}),
+                  .rclk     (clk),
+                  .ren_in   (row_rd_en),
+                  .raddr_in (macro_rd_addr),
+                  .rdata_out(tile_rd_data[LSB+:MACRO_WIDTH])
+              );
+            end
+            default:
+            begin : g_tile
+              fakeregfile_128x64 u_macro (
+                  .wclk     (clk),
+                  .wen_in   (row_wr_en),
+                  .waddr_in (macro_wr_addr),
+                  .wdata_in (tile_wr_data),
+                  .wmask_in ({MACRO_WIDTH{1'b1}}),
+                  .rclk     (clk),
+                  .ren_in   (row_rd_en),
+                  .raddr_in (macro_rd_addr),
+                  .rdata_out(tile_rd_data[LSB+:MACRO_WIDTH])
+              );
+            end
+          endcase
+        end
+      end
+
+      // Row pick
+      if (ROWS > 1) begin : g_pick
+        reg [BANK_W-1:0] rd_bank_reg;
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_bank_reg <= rd_bank;
+          end
+        end
+
+        for (row = 0; row < ROWS; row = row + 1) begin : g_bank
+          localparam [BANK_W-1:0] ROW_BANK = row;
+          assign row_pick[row] = (rd_bank_reg == ROW_BANK);
+        end
+      end else begin : g_single
+        assign row_pick = 1'b1;
+      end
+
+      // Read mux
+      always @* begin
+        macro_rd_data = {WIDTH{1'b0}};
+        for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin
+          macro_rd_data = macro_rd_data
+                        | ({WIDTH{row_pick[row_index]}} & tile_rd_data[row_index*ROW_W+:WIDTH]);
+        end
+      end
+
+      // Read data hold
+      // The macros promise nothing about rdata_out after a cycle without a
+      // read, so we keep our own copy of the last word read.
+      always @(posedge clk) begin
+        read_reg <= rd_en;
+        if (read_reg) begin
+          hold_reg <= macro_rd_data;
+        end
+      end
+
+      assign rd_data = read_reg ? macro_rd_data : hold_reg;
+
+    end else begin : g_array
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
+
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
+        if (rd_en) begin
+          rd_data_reg <= mem[rd_addr];
+        end
+      end
+
+      assign rd_data = rd_data_reg;
+    end
+  endgenerate
+
+endmodule

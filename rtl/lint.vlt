@@ -1,0 +1,5 @@
+`verilator_config
+// Lint waivers, each below a comment that gives its reason
+
+// Each unit reads only its own fields of the two active bank vectors
+lint_off -rule UNUSEDSIGNAL -match "*cfg*"
