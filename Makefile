@@ -103,6 +103,7 @@ TESTS :=
 TEST_BUILDS :=
 KNOWN_FAILING :=
 -include dv/known_issues.mk
+-include dv/model/unit.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top.mk
 

@@ -288,6 +288,13 @@ lines                       new frame starts with that beat, ``SHORT_FRAME``
 More than H lines           Lines past H dropped up to the next start of frame, ``LONG_FRAME``
 =========================== ================================================================
 
+A line ends at its ``tlast`` beat. Beats past the W-th pixel of a line are
+extra pixels, so a line whose ``tlast`` is missing runs into the next line and
+is cut there as a long line. A frame's last line needs no ``tlast`` to be
+complete, because a start of frame ends it. When a start of frame arrives in
+the middle of a line, the partial line is first padded with its last pixel
+(``SHORT_LINE``) and then the missing lines are padded (``SHORT_FRAME``).
+
 A beat with ``tuser`` always ends the current frame and starts a new one,
 whatever drop or pad state the input is in, so a missing ``tlast`` on a frame's
 last line never swallows the next frame. While a short line or a short frame is
@@ -404,8 +411,8 @@ reaches.
 
 The sample is flagged as clamped, and its coordinate limited, when U lies
 outside 0 to ``(W-1) * 16384``, when V lies outside 0 to ``(H-1) * 16384``, or when
-its upper row ``V // 16384`` is older than ``r(y) - 62`` (the span of the
-64-row source cache). In that case U and V are first limited to those ranges,
+its upper row ``V // 16384`` is older than ``min(max(r(y), 0), H - 1) - 62``
+(the span of the 64-row source cache). In that case U and V are first limited to those ranges,
 in that order. Then ``u0 = U // 16384``, ``fu = U % 16384``, likewise ``v0`` and
 ``fv``, and::
 

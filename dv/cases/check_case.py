@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+"""Check a replayed case: output words, model tolerances, quality and row lag."""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from scenes import gsn_quality  # noqa: E402
+
+LAG_STEP = 64
+INVALID = 0xFFFF
+
+
+class CaseError(Exception):
+    pass
+
+
+def read_config(path):
+    config = {}
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 2:
+                raise CaseError(f"{path}:{number}: expected 'key value'")
+            config[fields[0]] = int(fields[1])
+    return config
+
+
+def read_words(path):
+    words = []
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 3:
+                raise CaseError(f"{path}:{number}: expected 'word tuser tlast'")
+            try:
+                words.append(tuple(int(field, 16) for field in fields))
+            except ValueError as error:
+                raise CaseError(f"{path}:{number}: {error}") from None
+    return words
+
+
+def read_lags(path):
+    lags = {}
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 3:
+                raise CaseError(f"{path}:{number}: expected 'frame row lag_cycles'")
+            try:
+                frame, row, lag = (int(field) for field in fields)
+            except ValueError as error:
+                raise CaseError(f"{path}:{number}: {error}") from None
+            if (frame, row) in lags:
+                raise CaseError(f"{path}:{number}: frame {frame} row {row} appears twice")
+            lags[frame, row] = lag
+    return lags
+
+
+def lag_limit(info):
+    """16 line periods, or the pacing formula itself where it is longer (small frames)."""
+    period = info["line_period"]
+    nominal = 12 * period + info["pace_delay"]
+    if nominal <= 16 * period:
+        return 16 * period, False
+    return nominal + LAG_STEP, True
+
+
+class Checker:
+    def __init__(self, outdir, quality_tolerance):
+        self.outdir = outdir
+        self.quality_tolerance = quality_tolerance
+        self.failures = []
+        self.notes = []
+
+    def path(self, name):
+        return os.path.join(self.outdir, name)
+
+    def fail(self, text):
+        self.failures.append(text)
+
+    def run(self):
+        self.config = read_config(self.path("case.cfg"))
+        with open(self.path("case_info.json")) as source:
+            self.info = json.load(source)
+        self.model = np.load(self.path("model.npz"))
+        expected = read_words(self.path("expected_out.txt"))
+        if not os.path.exists(self.path("observed_out.txt")):
+            raise CaseError("observed_out.txt is missing")
+        observed = read_words(self.path("observed_out.txt"))
+        self.check_words(expected, observed)
+        self.check_frames(expected, observed)
+        if self.config.get("check_lag", 0):
+            self.check_lag()
+        else:
+            self.notes.append("lag not checked (check_lag 0)")
+
+    def check_words(self, expected, observed):
+        if len(observed) != len(expected):
+            self.fail(f"{len(observed)} output words, expected {len(expected)}")
+        mismatches = [index for index, (a, b) in enumerate(zip(expected, observed)) if a != b]
+        for index in mismatches[:5]:
+            self.fail(f"word {index}: observed {observed[index][0]:08x} {observed[index][1]:x} "
+                      f"{observed[index][2]:x}, expected {expected[index][0]:08x} "
+                      f"{expected[index][1]:x} {expected[index][2]:x}")
+        if len(mismatches) > 5:
+            self.fail(f"{len(mismatches)} words differ in all")
+
+    def check_frames(self, expected, observed):
+        width, height = self.info["width"], self.info["height"]
+        size = width * height
+        for index, frame in enumerate(self.info["frames"]):
+            chunk = observed[index * size:(index + 1) * size]
+            if len(chunk) < size:
+                self.fail(f"frame {index}: only {len(chunk)} of {size} words observed")
+                continue
+            words = np.array([word for word, _, _ in chunk], dtype=np.int64).reshape(height, width)
+            final = np.array([word for word, _, _ in expected[index * size:(index + 1) * size]],
+                             dtype=np.int64).reshape(height, width)
+            self.check_tolerances(index, frame, words, final)
+            if f"truth_{index}" in self.model:
+                truth, mask = self.model[f"truth_{index}"], self.model[f"mask_{index}"]
+                seen = gsn_quality.quality(words, truth, mask)
+                model = frame["model_quality"]
+                self.notes.append(
+                    f"frame {index}: within 1 px {seen['good_share']:.3f} (model {model['good_share']:.3f}), "
+                    f"RMS {seen['rms']:.3f} (model {model['rms']:.3f}), invalid {seen['invalid_share']:.3f}")
+                if seen["good_share"] < model["good_share"] - self.quality_tolerance:
+                    self.fail(f"frame {index}: quality {seen['good_share']:.3f} is below the model's "
+                              f"{model['good_share']:.3f}")
+
+    def check_tolerances(self, index, frame, words, final):
+        # Luma within 1 LSB (12-bit) of the floating-point rectifier.
+        luma = self.model[f"luma_{index}"]
+        luma8 = (words >> 24) & 0xFF
+        bad = (luma < luma8 * 16 - 1) | (luma > luma8 * 16 + 16)
+        if bad.any():
+            y, x = np.argwhere(bad)[0]
+            self.fail(f"frame {index}: {int(bad.sum())} luma values more than 1 LSB from the "
+                      f"floating-point rectifier, first at ({x}, {y})")
+
+        # Subpixel fraction within 1/16 pixel of the equiangular fit, where refinement kept it.
+        if not frame["subpix_en"]:
+            return
+        checked = self.model[f"checked_{index}"]
+        dstar = self.model[f"dstar_{index}"]
+        fit = self.model[f"fit_{index}"]
+        disparity = words & 0xFFFF
+        kept = (checked != INVALID) & ((final & 0xFFFF) == checked) & ~np.isnan(fit)
+        kept &= disparity != INVALID
+        fraction = disparity - (frame["search_offset"] + dstar) * 16
+        bad = kept & (np.abs(fraction - np.nan_to_num(fit)) > 1.0)
+        if bad.any():
+            y, x = np.argwhere(bad)[0]
+            self.fail(f"frame {index}: {int(bad.sum())} fractions more than 1/16 pixel from the "
+                      f"equiangular fit, first at ({x}, {y})")
+
+    def check_lag(self):
+        if not os.path.exists(self.path("lag.txt")):
+            raise CaseError("lag.txt is missing")
+        lags = read_lags(self.path("lag.txt"))
+        expected = read_lags(self.path("expected_lag.txt"))
+        height = self.info["height"]
+        frames = self.info["frames_out"]
+        limit, formula = lag_limit(self.info)
+        if formula:
+            self.notes.append(f"12P + PACE_DELAY exceeds 16 line periods at this size; lag limit "
+                              f"{limit} cycles")
+        missing = [key for key in expected if key not in lags]
+        if missing:
+            self.fail(f"lag.txt lacks {len(missing)} rows, first frame {missing[0][0]} row {missing[0][1]}")
+        extra = [key for key in lags if key not in expected]
+        if extra:
+            self.fail(f"lag.txt has {len(extra)} rows not expected, "
+                      f"first frame {extra[0][0]} row {extra[0][1]}")
+        worst = 0
+        for frame in range(frames):
+            for row in range(height):
+                lag = lags.get((frame, row))
+                if lag is None:
+                    continue
+                worst = max(worst, lag)
+                if lag > limit:
+                    self.fail(f"frame {frame} row {row}: lag {lag} exceeds {limit}")
+                if abs(lag - expected[frame, row]) > LAG_STEP:
+                    self.fail(f"frame {frame} row {row}: lag {lag}, paced lag {expected[frame, row]}")
+                previous = lags.get((frame, row - 1))
+                if previous is not None and abs(lag - previous) > LAG_STEP:
+                    self.fail(f"frame {frame} row {row}: lag moves by {lag - previous} from the row above")
+        self.notes.append(f"largest lag {worst} cycles (limit {limit})")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("outdir")
+    parser.add_argument("--quality-tolerance", type=float, default=0.01,
+                        help="share of pixels the observed quality may fall short of the model's")
+    args = parser.parse_args()
+    checker = Checker(args.outdir, args.quality_tolerance)
+    try:
+        checker.run()
+    except (CaseError, OSError, KeyError, ValueError) as error:
+        print(f"{args.outdir}: FAIL: {error}")
+        return 2
+    for note in checker.notes:
+        print(f"{args.outdir}: {note}")
+    for failure in checker.failures:
+        print(f"{args.outdir}: FAIL: {failure}")
+    if checker.failures:
+        return 1
+    print(f"{args.outdir}: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

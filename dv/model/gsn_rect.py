@@ -1,0 +1,175 @@
+"""Rectification: grid layout, reach, bilinear sampler (integer and floating point)."""
+
+import numpy as np
+
+ONE = 16384
+SPAN = 62
+
+
+def grid_shape(width, height):
+    """Nodes per grid row and grid rows."""
+    return -(-width // 32) + 1, -(-height // 32) + 1
+
+
+def grid_pitch(width):
+    nx, _ = grid_shape(width, 1)
+    return -(-4 * nx // 64) * 64
+
+
+def grid_words(grid):
+    """Node array (NY, NX, 2) of signed 12.4 (u, v) to 32-bit words."""
+    grid = np.asarray(grid, dtype=np.int64)
+    return ((grid[..., 0] & 0xFFFF) | ((grid[..., 1] & 0xFFFF) << 16)).astype(np.uint32)
+
+
+def grid_from_words(words):
+    words = np.asarray(words, dtype=np.int64)
+    u = words & 0xFFFF
+    v = (words >> 16) & 0xFFFF
+    u = np.where(u >= 0x8000, u - 0x10000, u)
+    v = np.where(v >= 0x8000, v - 0x10000, v)
+    return np.stack([u, v], axis=-1)
+
+
+def grid_memory(grid, base, width):
+    """Memory words {byte address: word} holding a grid at base."""
+    words = grid_words(grid)
+    pitch = grid_pitch(width)
+    memory = {}
+    for j in range(words.shape[0]):
+        for i in range(words.shape[1]):
+            memory[base + j * pitch + 4 * i] = int(words[j, i])
+    return memory
+
+
+def grid_from_memory(memory, base, width, height):
+    nx, ny = grid_shape(width, height)
+    pitch = grid_pitch(width)
+    words = np.zeros((ny, nx), dtype=np.int64)
+    for j in range(ny):
+        for i in range(nx):
+            words[j, i] = memory.get(base + j * pitch + 4 * i, 0)
+    return grid_from_words(words)
+
+
+def identity_grid(width, height, shift_v=None):
+    """Grid of the identity map, plus an optional per-node vertical shift in 1/16 pixel."""
+    nx, ny = grid_shape(width, height)
+    i, j = np.meshgrid(np.arange(nx), np.arange(ny))
+    grid = np.stack([32 * 16 * i, 32 * 16 * j], axis=-1).astype(np.int64)
+    if shift_v is not None:
+        grid[..., 1] += np.asarray(shift_v, dtype=np.int64)
+    return grid
+
+
+def _ceil_div(a, b):
+    return -((-a) // b)
+
+
+def eye_reach(grid, width, height):
+    """Reach of every output row for one eye (unclamped)."""
+    grid = np.asarray(grid, dtype=np.int64)
+    last_node = (width - 1) // 32 + 1
+    y = np.arange(height)
+    j, b = y // 32, y % 32
+    v = grid[:, : last_node + 1, 1]
+    vn = 32 * ((32 - b)[:, None] * v[j] + b[:, None] * v[j + 1])
+    return _ceil_div(vn, ONE).max(axis=1)
+
+
+def source_coordinates(grid, width, height):
+    """U and V of every output pixel, in 1/16384 pixel."""
+    grid = np.asarray(grid, dtype=np.int64)
+    x = np.arange(width)
+    y = np.arange(height)
+    i, a = (x // 32)[None, :], (x % 32)[None, :]
+    j, b = (y // 32)[:, None], (y % 32)[:, None]
+    coords = []
+    for comp in range(2):
+        g = grid[..., comp]
+        coords.append((32 - a) * (32 - b) * g[j, i] + a * (32 - b) * g[j, i + 1]
+                      + (32 - a) * b * g[j + 1, i] + a * b * g[j + 1, i + 1])
+    return coords[0], coords[1]
+
+
+def limit_coordinates(u, v, reach, width, height):
+    """Clamp flags and the limited coordinates.
+
+    The span is counted back from the reach clamped to the frame, the newest
+    row the cache can hold, so a grid reaching far below the frame never
+    makes the sampler read past its last row.
+    """
+    newest = np.clip(np.asarray(reach, dtype=np.int64), 0, height - 1)
+    oldest = (newest - SPAN)[:, None]
+    flag = (u < 0) | (u > (width - 1) * ONE) | (v < 0) | (v > (height - 1) * ONE)
+    flag |= (v // ONE) < oldest
+    u = np.clip(u, 0, (width - 1) * ONE)
+    v = np.clip(v, 0, (height - 1) * ONE)
+    v = np.maximum(v, oldest * ONE)
+    return u, v, flag
+
+
+def _gather(image, rows, cols):
+    height, width = image.shape
+    # A zero-weight term reads no pixel, so clipping its index changes nothing.
+    return image[np.clip(rows, 0, height - 1), np.clip(cols, 0, width - 1)].astype(np.int64)
+
+
+def sample(image, u, v):
+    """Bilinear sample with the single rounding of the specification."""
+    u0, fu = u // ONE, u % ONE
+    v0, fv = v // ONE, v % ONE
+    total = ((ONE - fu) * (ONE - fv) * _gather(image, v0, u0)
+             + fu * (ONE - fv) * _gather(image, v0, u0 + 1)
+             + (ONE - fu) * fv * _gather(image, v0 + 1, u0)
+             + fu * fv * _gather(image, v0 + 1, u0 + 1))
+    return ((total + (1 << 27)) >> 28).astype(np.int32)
+
+
+def sample_float(image, u, v):
+    """Unrounded bilinear sample at the same coordinates."""
+    u = np.asarray(u, dtype=np.float64) / ONE
+    v = np.asarray(v, dtype=np.float64) / ONE
+    u0 = np.floor(u).astype(np.int64)
+    v0 = np.floor(v).astype(np.int64)
+    fu, fv = u - u0, v - v0
+    return ((1 - fu) * (1 - fv) * _gather(image, v0, u0) + fu * (1 - fv) * _gather(image, v0, u0 + 1)
+            + (1 - fu) * fv * _gather(image, v0 + 1, u0) + fu * fv * _gather(image, v0 + 1, u0 + 1))
+
+
+def rectify_pair(left, right, grid_left, grid_right, identity_rows=()):
+    """Rectified left and right images, left clamp flags and the reach r(y).
+
+    Rows in identity_rows had no grid row in time: they use the identity map
+    and are flagged.
+    """
+    height, width = left.shape
+    reach_left = eye_reach(grid_left, width, height)
+    reach_right = eye_reach(grid_right, width, height)
+    identity = np.zeros(height, dtype=bool)
+    identity[list(identity_rows)] = True
+    reach = np.maximum(reach_left, reach_right)
+    reach = np.where(identity, np.arange(height), reach)
+
+    images, flags = [], []
+    for image, grid in ((left, grid_left), (right, grid_right)):
+        u, v = source_coordinates(grid, width, height)
+        ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
+        u = np.where(identity[:, None], ident_u, u)
+        v = np.where(identity[:, None], ident_v, v)
+        u, v, flag = limit_coordinates(u, v, reach, width, height)
+        flag |= identity[:, None]
+        images.append(sample(image, u, v))
+        flags.append(flag)
+    return images[0], images[1], flags[0], reach
+
+
+def rectify_pair_float(left, right, grid_left, grid_right):
+    height, width = left.shape
+    reach = np.maximum(eye_reach(grid_left, width, height), eye_reach(grid_right, width, height))
+    out = []
+    for image, grid in ((left, grid_left), (right, grid_right)):
+        u, v = source_coordinates(grid, width, height)
+        u, v, _ = limit_coordinates(u, v, reach, width, height)
+        out.append(sample_float(image, u, v))
+    return out[0], out[1]

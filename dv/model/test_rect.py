@@ -1,0 +1,116 @@
+import unittest
+
+import numpy as np
+
+from model import gsn_rect, naive
+
+
+def warped_grid(seed, width, height, spread=40):
+    rng = np.random.default_rng(seed)
+    grid = gsn_rect.identity_grid(width, height)
+    return grid + rng.integers(-spread, spread + 1, grid.shape)
+
+
+class GridTest(unittest.TestCase):
+    def test_layout(self):
+        self.assertEqual(gsn_rect.grid_shape(1920, 1200), (61, 39))
+        self.assertEqual(gsn_rect.grid_pitch(1920), 256)
+        self.assertEqual(gsn_rect.grid_shape(64, 24), (3, 2))
+        self.assertEqual(gsn_rect.grid_pitch(64), 64)
+        self.assertEqual(gsn_rect.grid_shape(68, 33), (4, 3))
+
+    def test_words_round_trip(self):
+        grid = warped_grid(1, 68, 40, spread=2000)
+        words = gsn_rect.grid_words(grid)
+        np.testing.assert_array_equal(gsn_rect.grid_from_words(words), grid)
+        memory = gsn_rect.grid_memory(grid, 0x1000, 68)
+        self.assertIn(0x1000 + 64 * 2 + 4 * 3, memory)
+        np.testing.assert_array_equal(gsn_rect.grid_from_memory(memory, 0x1000, 68, 40), grid)
+
+    def test_node_word_layout(self):
+        # u in bits 15:0, v in bits 31:16, both two's complement
+        self.assertEqual(int(gsn_rect.grid_words(np.array([[[-16, 32]]]))[0, 0]), 0x0020FFF0)
+
+
+class SamplerTest(unittest.TestCase):
+    def test_identity(self):
+        rng = np.random.default_rng(2)
+        left = rng.integers(0, 4096, (24, 64)).astype(np.int32)
+        right = rng.integers(0, 4096, (24, 64)).astype(np.int32)
+        grid = gsn_rect.identity_grid(64, 24)
+        out_l, out_r, flags, reach = gsn_rect.rectify_pair(left, right, grid, grid)
+        np.testing.assert_array_equal(out_l, left)
+        np.testing.assert_array_equal(out_r, right)
+        self.assertFalse(flags.any())
+        self.assertEqual(reach.tolist(), list(range(24)))
+
+    def test_half_pixel_rounds_up(self):
+        image = np.array([[0, 1, 0], [0, 0, 0], [0, 0, 0]] * 3, dtype=np.int32)[:8]
+        image = np.pad(image, ((0, 0), (0, 9)))
+        u = np.array([[8192]], dtype=np.int64)
+        v = np.array([[0]], dtype=np.int64)
+        # (8192 * 16384 * 1 + 2^27) >> 28 = 1
+        self.assertEqual(int(gsn_rect.sample(image, u, v)[0, 0]), 1)
+        u = np.array([[8191]], dtype=np.int64)
+        self.assertEqual(int(gsn_rect.sample(image, u, v)[0, 0]), 0)
+
+    def test_against_naive(self):
+        width, height = 68, 40
+        rng = np.random.default_rng(3)
+        image = rng.integers(0, 4096, (height, width)).astype(np.int32)
+        for seed, spread in ((4, 40), (5, 900), (6, 3000)):
+            grid = warped_grid(seed, width, height, spread)
+            reach = gsn_rect.eye_reach(grid, width, height)
+            self.assertEqual(reach.tolist(), [naive.reach(grid, width, height, y) for y in range(height)])
+            u, v = gsn_rect.source_coordinates(grid, width, height)
+            u, v, flag = gsn_rect.limit_coordinates(u, v, reach, width, height)
+            fast = gsn_rect.sample(image, u, v)
+            for y in range(0, height, 3):
+                for x in range(0, width, 5):
+                    value, flagged = naive.rectify_sample(image, grid, x, y, int(reach[y]))
+                    self.assertEqual((int(fast[y, x]), bool(flag[y, x])), (value, flagged), (x, y))
+
+    def test_span_limit(self):
+        # The left eye looks 70 rows below: rows older than r(y) - 62 are flagged.
+        width, height = 64, 100
+        grid = gsn_rect.identity_grid(width, height)
+        far = grid.copy()
+        far[..., 1] += 70 * 16
+        image = np.tile(np.arange(height, dtype=np.int32)[:, None], (1, width))
+        out_l, _, flags, reach = gsn_rect.rectify_pair(image, image, grid, far)
+        self.assertEqual(int(reach[0]), 70)
+        # row 0 is limited to row 70 - 62 = 8
+        self.assertTrue(flags[0].all())
+        self.assertEqual(int(out_l[0, 0]), 8)
+        # from row 29 on the reach is past the last row: the span starts at 99 - 62 = 37
+        self.assertEqual(int(out_l[30, 0]), 37)
+        self.assertTrue(flags[30].all())
+        self.assertFalse(flags[37].any())
+        self.assertEqual(int(out_l[37, 0]), 37)
+
+    def test_float_model_agrees(self):
+        width, height = 64, 48
+        rng = np.random.default_rng(7)
+        image = rng.integers(0, 4096, (height, width)).astype(np.int32)
+        grid = warped_grid(8, width, height, 300)
+        out_l, out_r, _, _ = gsn_rect.rectify_pair(image, image, grid, gsn_rect.identity_grid(width, height))
+        float_l, float_r = gsn_rect.rectify_pair_float(image, image, grid,
+                                                       gsn_rect.identity_grid(width, height))
+        self.assertLessEqual(float(np.abs(out_l - float_l).max()), 0.5 + 1e-9)
+        self.assertLessEqual(float(np.abs(out_r - float_r).max()), 0.5 + 1e-9)
+
+    def test_identity_rows(self):
+        width, height = 64, 24
+        grid = gsn_rect.identity_grid(width, height)
+        shifted = grid.copy()
+        shifted[..., 1] += 3 * 16
+        image = np.tile(np.arange(height, dtype=np.int32)[:, None] * 10, (1, width))
+        _, out_r, flags, reach = gsn_rect.rectify_pair(image, image, grid, shifted, identity_rows=(0, 1))
+        self.assertEqual(reach[:3].tolist(), [0, 1, 5])
+        self.assertEqual(out_r[:3, 0].tolist(), [0, 10, 50])
+        self.assertTrue(flags[:2].all())
+        self.assertFalse(flags[2].any())
+
+
+if __name__ == "__main__":
+    unittest.main()

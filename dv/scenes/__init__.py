@@ -1,0 +1,1 @@
+"""Synthetic stereo scenes and disparity quality."""
