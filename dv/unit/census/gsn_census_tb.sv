@@ -1,0 +1,369 @@
+// Census and cost on random rectified frames, logged for the golden model
+`include "gsn_defs.vh"
+
+module gsn_census_tb #(
+    parameter int IMG_WIDTH  = 32,
+    parameter int IMG_HEIGHT = 12,
+    parameter int NUM_DISP   = 16,
+    parameter int MAX_FRAMES = 8
+);
+
+  localparam int PIXELS = IMG_WIDTH * IMG_HEIGHT;
+  localparam int PAIRS = (IMG_HEIGHT + 1) / 2;
+  localparam int LANES = NUM_DISP / 2;
+  localparam int COST_BITS = LANES * `GSN_COST_W;
+  localparam longint CYCLE_LIMIT = 400 * PIXELS * MAX_FRAMES + 100000;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic                    pipe_en = 1'b0;
+  logic [  `GSN_CFG_W-1:0] cfg_bank              [2];
+
+  logic                    s_rect_valid = 1'b0;
+  logic [ `GSN_LUMA_W-1:0] s_rect_luma_l = '0;
+  logic [ `GSN_LUMA_W-1:0] s_rect_luma_r = '0;
+  logic                    s_rect_clamp_l = 1'b0;
+  logic [  `GSN_ROW_W-1:0] s_rect_row = '0;
+  logic [  `GSN_COL_W-1:0] s_rect_col = '0;
+  logic                    s_rect_tag = 1'b0;
+  logic                    row_free;
+  logic                    idle;
+  logic                    pair_start = 1'b0;
+  logic [  `GSN_ROW_W-1:0] pair_index = '0;
+  logic                    pair_tag = 1'b0;
+
+  logic                    census_strobe;
+  logic                    census_slot_b;
+  logic                    census_valid;
+  logic [  `GSN_ROW_W-1:0] census_row;
+  logic [  `GSN_COL_W-1:0] census_col;
+  logic                    census_tag;
+  logic                    census_first;
+  logic                    census_last;
+  logic                    census_last_row;
+  logic [`GSN_LUMA8_W-1:0] census_luma8;
+  logic                    census_clamp;
+  logic [  `GSN_SIG_W-1:0] census_left_sig;
+  logic [  `GSN_SIG_W-1:0] census_right_sig;
+  logic                    census_right_valid;
+  logic [ `GSN_EDGE_W-1:0] census_edge;
+
+  logic                    cost_strobe;
+  logic                    cost_slot_b;
+  logic                    cost_valid;
+  logic [  `GSN_ROW_W-1:0] cost_row;
+  logic [  `GSN_COL_W-1:0] cost_col;
+  logic                    cost_tag;
+  logic                    cost_first;
+  logic                    cost_last;
+  logic                    cost_last_row;
+  logic [`GSN_LUMA8_W-1:0] cost_luma8;
+  logic                    cost_clamp;
+  logic [ `GSN_EDGE_W-1:0] cost_edge;
+  logic [   COST_BITS-1:0] cost_cost_data;
+  logic [       LANES-1:0] cost_cost_invalid;
+  logic                    cost_prev_underrun;
+
+  always #5 clk = ~clk;
+
+  // Units under test
+  gsn_census #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP)
+  ) u_census (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pipe_en       (pipe_en),
+      .cfg_bank0     (cfg_bank[0]),
+      .cfg_bank1     (cfg_bank[1]),
+      .s_rect_valid  (s_rect_valid),
+      .s_rect_luma_l (s_rect_luma_l),
+      .s_rect_luma_r (s_rect_luma_r),
+      .s_rect_clamp_l(s_rect_clamp_l),
+      .s_rect_row    (s_rect_row),
+      .s_rect_col    (s_rect_col),
+      .s_rect_tag    (s_rect_tag),
+      .row_free      (row_free),
+      .idle          (idle),
+      .pair_start    (pair_start),
+      .pair_index    (pair_index),
+      .pair_tag      (pair_tag),
+      .m_strobe      (census_strobe),
+      .m_slot_b      (census_slot_b),
+      .m_valid       (census_valid),
+      .m_row         (census_row),
+      .m_col         (census_col),
+      .m_tag         (census_tag),
+      .m_first       (census_first),
+      .m_last        (census_last),
+      .m_last_row    (census_last_row),
+      .m_luma8       (census_luma8),
+      .m_clamp       (census_clamp),
+      .m_left_sig    (census_left_sig),
+      .m_right_sig   (census_right_sig),
+      .m_right_valid (census_right_valid),
+      .m_edge        (census_edge)
+  );
+
+  gsn_cost #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP)
+  ) u_cost (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pipe_en       (pipe_en),
+      .cfg_bank0     (cfg_bank[0]),
+      .cfg_bank1     (cfg_bank[1]),
+      .s_strobe      (census_strobe),
+      .s_slot_b      (census_slot_b),
+      .s_valid       (census_valid),
+      .s_row         (census_row),
+      .s_col         (census_col),
+      .s_tag         (census_tag),
+      .s_first       (census_first),
+      .s_last        (census_last),
+      .s_last_row    (census_last_row),
+      .s_luma8       (census_luma8),
+      .s_clamp       (census_clamp),
+      .s_left_sig    (census_left_sig),
+      .s_right_sig   (census_right_sig),
+      .s_right_valid (census_right_valid),
+      .s_edge        (census_edge),
+      .prev_valid    (1'b0),
+      .prev_word     ('0),
+      .prev_underrun (cost_prev_underrun),
+      .m_strobe      (cost_strobe),
+      .m_slot_b      (cost_slot_b),
+      .m_valid       (cost_valid),
+      .m_row         (cost_row),
+      .m_col         (cost_col),
+      .m_tag         (cost_tag),
+      .m_first       (cost_first),
+      .m_last        (cost_last),
+      .m_last_row    (cost_last_row),
+      .m_luma8       (cost_luma8),
+      .m_clamp       (cost_clamp),
+      .m_edge        (cost_edge),
+      .m_cost_data   (cost_cost_data),
+      .m_cost_invalid(cost_cost_invalid)
+  );
+
+  // Stimulus
+  // A pixel word holds the right luma in bits 24:13, the left clamp flag in
+  // bit 12 and the left luma in bits 11:0.
+  logic   [          24:0] pixel_mem        [MAX_FRAMES*PIXELS];
+  logic   [`GSN_CFG_W-1:0] cfg_mem          [       MAX_FRAMES];
+  int                      frames;
+  int                      log_file;
+  int                      freeze_percent;
+  int                      rows_started     [       MAX_FRAMES];
+  int                      cost_count       [       MAX_FRAMES];
+  int                      census_count     [       MAX_FRAMES];
+  int                      frames_done;
+  int                      ring_waits = 0;
+  int                      column_waits = 0;
+  int                      frame_of_tag     [                2];
+  longint                  cycle = 0;
+  string                   pixels_path;
+  string                   cfg_path;
+  string                   log_path;
+
+  initial begin
+    if (!$value$plusargs("pixels=%s", pixels_path)) $fatal(1, "no +pixels file");
+    if (!$value$plusargs("cfg=%s", cfg_path)) $fatal(1, "no +cfg file");
+    if (!$value$plusargs("log=%s", log_path)) $fatal(1, "no +log file");
+    if (!$value$plusargs("frames=%d", frames)) $fatal(1, "no +frames count");
+    if (!$value$plusargs("freeze=%d", freeze_percent)) freeze_percent = 12;
+    if (frames < 1 || frames > MAX_FRAMES) $fatal(1, "frame count %0d out of range", frames);
+    $readmemh(pixels_path, pixel_mem);
+    $readmemh(cfg_path, cfg_mem);
+    log_file = $fopen(log_path, "w");
+    if (log_file == 0) $fatal(1, "cannot open %s", log_path);
+    foreach (rows_started[i]) rows_started[i] = 0;
+    foreach (cost_count[i]) cost_count[i] = 0;
+    foreach (census_count[i]) census_count[i] = 0;
+    frames_done = 0;
+    frame_of_tag[0] = 0;
+    frame_of_tag[1] = 0;
+    cfg_bank[0] = cfg_mem[0];
+    cfg_bank[1] = cfg_mem[0];
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  // Freezes
+  // pipe_en drops in bursts of one to six cycles.
+  int freeze_left = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (freeze_left > 0) begin
+      pipe_en     <= 1'b0;
+      freeze_left <= freeze_left - 1;
+    end else if ($urandom_range(99, 0) < 32'(freeze_percent) / 3) begin
+      pipe_en     <= 1'b0;
+      freeze_left <= $urandom_range(5, 0);
+    end else begin
+      pipe_en <= 1'b1;
+    end
+  end
+
+  task automatic enabled_edge();
+    do @(posedge clk); while (!pipe_en);
+  endtask
+
+  // Frame pacing
+  // The largest gap before a rectified row and the largest hold before a pair
+  // start, per frame. Fast rows with held pairs fill the ring, and slow rows
+  // with eager pairs make the census wait for its newest row.
+  int row_gap[MAX_FRAMES] = '{0, 2, 6 * IMG_WIDTH, 0, IMG_WIDTH, 8 * IMG_WIDTH, 0, 2};
+  int pair_hold[MAX_FRAMES] = '{3, 24 * IMG_WIDTH, 0, 24 * IMG_WIDTH, 3, 0, 16 * IMG_WIDTH, 3};
+
+  // Rectifier model
+  // The starter takes a row once the census has a free ring row and hands it
+  // to the emitter, and may take the next one as soon as the emitter has
+  // begun the last, before its first pixel has reached the census. Rows leave
+  // at one pixel every two enabled cycles and run on into the next frame.
+  int started_frame[$];
+  int started_row[$];
+
+  initial begin
+    wait (rst_n);
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int row = 0; row < IMG_HEIGHT; row++) begin
+        repeat ($urandom_range(row_gap[frame], 0)) enabled_edge();
+        enabled_edge();
+        if (!row_free) ring_waits++;
+        while (!row_free) enabled_edge();
+        rows_started[frame] = row + 1;
+        started_frame.push_back(frame);
+        started_row.push_back(row);
+        while (started_row.size() != 0) enabled_edge();
+      end
+    end
+  end
+
+  initial begin
+    logic [24:0] word;
+    int frame;
+    int row;
+    wait (rst_n);
+    forever begin
+      while (started_row.size() == 0) enabled_edge();
+      frame = started_frame.pop_front();
+      row   = started_row.pop_front();
+      repeat ($urandom_range(24, 1)) enabled_edge();
+      for (int col = 0; col < IMG_WIDTH; col++) begin
+        word = pixel_mem[(frame*IMG_HEIGHT+row)*IMG_WIDTH+col];
+        s_rect_valid   <= 1'b1;
+        s_rect_luma_l  <= word[11:0];
+        s_rect_clamp_l <= word[12];
+        s_rect_luma_r  <= word[24:13];
+        s_rect_row     <= 12'(row);
+        s_rect_col     <= 12'(col);
+        s_rect_tag     <= 1'(frame % 2);
+        enabled_edge();
+        s_rect_valid <= 1'b0;
+        enabled_edge();
+      end
+    end
+  end
+
+  // Pair sequencer
+  // A frame's bank is loaded before its first pair, once the frame that last
+  // used the bank has left the cost unit. A start goes out in any cycle,
+  // frozen or not, once the newest row the pair needs has started and the
+  // census is idle, after a random hold like the one of the output pacer.
+  initial begin
+    int need;
+    wait (rst_n);
+    for (int frame = 0; frame < frames; frame++) begin
+      wait (frames_done >= frame - 1);
+      @(posedge clk);
+      cfg_bank[frame%2]     = cfg_mem[frame];
+      frame_of_tag[frame%2] = frame;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        need = (2 * pair + 4 < IMG_HEIGHT - 1) ? 2 * pair + 4 : IMG_HEIGHT - 1;
+        do enabled_edge(); while (!(rows_started[frame] > need && idle));
+        repeat ($urandom_range(pair_hold[frame], 0)) @(posedge clk);
+        pair_start <= 1'b1;
+        pair_index <= 12'(pair);
+        pair_tag   <= 1'(frame % 2);
+        @(posedge clk);
+        pair_start <= 1'b0;
+        @(posedge clk);
+      end
+    end
+  end
+
+  // Monitors
+  logic                    pending_cost = 1'b0;
+  logic [   COST_BITS-1:0] held_cost;
+  logic [       LANES-1:0] held_invalid;
+  int                      held_frame;
+  logic [  `GSN_ROW_W-1:0] held_row;
+  logic [  `GSN_COL_W-1:0] held_col;
+  logic [             4:0] held_flags;
+  logic [`GSN_LUMA8_W-1:0] held_luma8;
+  logic [ `GSN_EDGE_W-1:0] held_edge;
+
+  always @(posedge clk) begin
+    if (rst_n && pipe_en) begin
+      if (u_census.state_reg == 3'd5 && u_census.phase_reg == 2'd0 && !u_census.avail_reg) begin
+        column_waits++;
+      end
+      if (census_strobe && census_valid) begin
+        $fdisplay(log_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h %0d %0d",
+                  frame_of_tag[census_tag], census_row, census_col, census_slot_b, census_tag,
+                  census_first, census_last, census_last_row, census_luma8, census_clamp,
+                  census_left_sig, census_right_sig, census_right_valid, census_edge);
+        census_count[frame_of_tag[census_tag]]++;
+      end
+      if (cost_strobe) begin
+        pending_cost   <= cost_valid;
+        held_cost    <= cost_cost_data;
+        held_invalid <= cost_cost_invalid;
+        held_frame  <= frame_of_tag[cost_tag];
+        held_row    <= cost_row;
+        held_col    <= cost_col;
+        held_flags  <= {cost_slot_b, cost_first, cost_last, cost_last_row, cost_clamp};
+        held_luma8  <= cost_luma8;
+        held_edge   <= cost_edge;
+      end else if (pending_cost) begin
+        pending_cost <= 1'b0;
+        $fdisplay(log_file, "K %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h", held_frame,
+                  held_row, held_col, held_flags[4], held_flags[3], held_flags[2], held_flags[1],
+                  held_flags[0], held_luma8, held_edge, {cost_cost_data, held_cost}, {
+                  cost_cost_invalid, held_invalid});
+        cost_count[held_frame]++;
+        if (cost_count[held_frame] == PIXELS) frames_done++;
+      end
+    end
+  end
+
+  // End of test
+  initial begin
+    wait (rst_n);
+    while (frames_done < frames && cycle < CYCLE_LIMIT) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (frames_done < frames) begin
+      for (int frame = 0; frame < frames; frame++) begin
+        $display("frame %0d: %0d rows started, %0d census and %0d cost pixels", frame,
+                 rows_started[frame], census_count[frame], cost_count[frame]);
+      end
+      $display("census idle %0d, row_free %0d", idle, row_free);
+      $fclose(log_file);
+      $fatal(1, "time-out after %0d cycles with %0d of %0d frames done", cycle, frames_done,
+             frames);
+    end
+    $fdisplay(log_file, "END %0d", cycle);
+    $fclose(log_file);
+    $display(
+        "gsn_census_tb: %0d frames in %0d cycles, %0d rows held for a ring row, %0d steps held for a column",
+        frames, cycle, ring_waits, column_waits);
+    $finish;
+  end
+
+endmodule

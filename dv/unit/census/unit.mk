@@ -1,0 +1,54 @@
+# Census and cost unit test
+
+CENSUS_BUILD ?= build/census
+CENSUS_VERILATOR ?= verilator
+CENSUS_PYTHON ?= python3
+CENSUS_JOBS ?= 4
+
+CENSUS_SOURCES := \
+	rtl/gsn_ram_sp.v \
+	rtl/gsn_ram_1r1w.v \
+	rtl/gsn_census_ring.v \
+	rtl/gsn_census_window.v \
+	rtl/gsn_census.v \
+	rtl/gsn_cost.v \
+	dv/checkers/gsn_ram_sp_checker.sv \
+	dv/checkers/gsn_ram_1r1w_checker.sv \
+	dv/checkers/gsn_binds.sv \
+	dv/checkers/gsn_census_checker.sv \
+	dv/checkers/gsn_cost_checker.sv \
+	dv/unit/census/gsn_census_tb.sv
+
+CENSUS_GOLDEN := dv/unit/census/census_golden.py
+
+# Name, width, height, disparities, seed, frames
+CENSUS_CASES := \
+	w32:32:12:16:11:7 \
+	w24:24:11:8:23:7 \
+	w12:12:8:8:37:7 \
+	w640:640:9:32:5:3
+
+define census_case
+census_unit_$(1): $(CENSUS_SOURCES) $(CENSUS_GOLDEN) rtl/gsn_defs.vh
+	@mkdir -p $(CENSUS_BUILD)/$(1)
+	$(CENSUS_PYTHON) $(CENSUS_GOLDEN) stimulus --width $(2) --height $(3) --disp $(4) \
+		--frames $(6) --seed $(5) \
+		--pixels $(CENSUS_BUILD)/$(1)/pixels.hex --cfg $(CENSUS_BUILD)/$(1)/cfg.hex
+	$(CENSUS_VERILATOR) --binary --timing --assert -j $(CENSUS_JOBS) \
+		--x-assign unique --x-initial unique \
+		-Irtl --top-module gsn_census_tb \
+		-GIMG_WIDTH=$(2) -GIMG_HEIGHT=$(3) -GNUM_DISP=$(4) \
+		-Mdir $(CENSUS_BUILD)/$(1)/obj -o tb $(CENSUS_SOURCES)
+	$(CENSUS_BUILD)/$(1)/obj/tb +verilator+rand+reset+2 +verilator+seed+$(5) \
+		+pixels=$(CENSUS_BUILD)/$(1)/pixels.hex +cfg=$(CENSUS_BUILD)/$(1)/cfg.hex \
+		+log=$(CENSUS_BUILD)/$(1)/sim.log +frames=$(6)
+	$(CENSUS_PYTHON) $(CENSUS_GOLDEN) check --width $(2) --height $(3) --disp $(4) \
+		--frames $(6) --seed $(5) --log $(CENSUS_BUILD)/$(1)/sim.log
+
+.PHONY: census_unit_$(1)
+TESTS += census_unit_$(1)
+endef
+
+census_add = $(eval $(call census_case,$(word 1,$(1)),$(word 2,$(1)),$(word 3,$(1)),$(word 4,$(1)),$(word 5,$(1)),$(word 6,$(1))))
+
+$(foreach case,$(CENSUS_CASES),$(call census_add,$(subst :, ,$(case))))
