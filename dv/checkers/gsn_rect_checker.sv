@@ -1,0 +1,280 @@
+// Checker for gsn_rect, bound to both instances
+// The checker keeps its own map of which source row every cache word holds,
+// filled from the accepted source pixels, and numbers rows across frames the
+// way the interface does (H rows a frame, every row of a frame read in order).
+module gsn_rect_checker #(
+    parameter int IMG_WIDTH  = 1920,
+    parameter int IMG_HEIGHT = 1200,
+    parameter int ADDR_W     = $clog2(8 * IMG_WIDTH)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       pipe_en,
+    input logic                       s_src_valid,
+    input logic                       s_src_ready,
+    input logic        [        11:0] s_src_col,
+    input logic                       row_start,
+    input logic        [        11:0] row_index,
+    input logic                       row_tag,
+    input logic        [        11:0] reach_row,
+    input logic                       reach_tag,
+    input logic                       reach_valid,
+    input logic signed [        12:0] reach,
+    input logic                       row_busy,
+    input logic                       m_rect_valid,
+    input logic        [        11:0] m_rect_row,
+    input logic        [        11:0] m_rect_col,
+    input logic                       m_rect_tag,
+    input logic        [         3:0] bank_en,
+    input logic        [         3:0] bank_we,
+    input logic        [4*ADDR_W-1:0] bank_addr
+);
+
+  localparam int DEPTH = 8 * IMG_WIDTH;
+  localparam int QUARTER_W = IMG_WIDTH / 4;
+  localparam int QUEUE = 8;
+
+  function automatic int limit(int value, int low, int high);
+    return (value < low) ? low : ((value > high) ? high : value);
+  endfunction
+
+  // Source rows and the words they fill
+  int source_rows;
+  int source_col;
+  int queue_row[2][QUEUE];
+  int queue_bank[2][QUEUE];
+  int queue_addr[2][QUEUE];
+  int queue_head[2];
+  int queue_tail[2];
+  int holds[4][DEPTH];
+
+  wire take = s_src_valid && s_src_ready;
+
+  // Read side rows
+  bit started;
+  int frame_base;
+  int frame_rows;
+  int last_index;
+  bit last_tag;
+  int row_floor;
+  int row_top;
+  int last_floor;
+  int pixels;
+  int gap;
+
+  // Word writes and reads against the map
+  logic [3:0] write_ok;
+  logic [3:0] read_ok;
+  int read_row[4];
+
+  always_comb begin
+    for (int bank = 0; bank < 4; bank++) begin
+      int addr;
+      int row;
+      addr = int'(bank_addr[bank*ADDR_W+:ADDR_W]);
+      row = (addr < DEPTH) ? holds[bank][addr] : -1;
+      read_row[bank] = row;
+      write_ok[bank] = 1'b1;
+      read_ok[bank] = 1'b1;
+      if (bank_en[bank] && bank_we[bank]) begin
+        write_ok[bank] = (queue_head[bank%2] != queue_tail[bank%2])
+            && (queue_bank[bank%2][queue_head[bank%2]%QUEUE] == bank)
+            && (queue_addr[bank%2][queue_head[bank%2]%QUEUE] == addr);
+      end
+      if (bank_en[bank] && !bank_we[bank]) begin
+        read_ok[bank] = row_busy && row >= row_floor && row <= row_top;
+      end
+    end
+  end
+
+  // Floor of the row the sequencer asks about
+  int query_floor;
+  bit blocked;
+
+  always_comb begin
+    int base;
+    bit same_frame;
+    same_frame = started && reach_tag == last_tag && int'(reach_row) >= last_index;
+    base = same_frame ? frame_base : (started ? frame_base + IMG_HEIGHT : 0);
+    query_floor = base + limit(int'(reach) - 62, 0, IMG_HEIGHT - 1);
+    blocked = (source_rows - 64) >= last_floor
+            || (reach_valid && (source_rows - 64) >= query_floor);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      source_rows <= 0;
+      source_col  <= 0;
+      queue_head  <= '{0, 0};
+      queue_tail  <= '{0, 0};
+      started     <= 1'b0;
+      frame_base  <= 0;
+      frame_rows  <= 0;
+      last_index  <= 0;
+      last_tag    <= 1'b0;
+      row_floor   <= 0;
+      row_top     <= -1;
+      last_floor  <= 0;
+      pixels      <= 0;
+      gap         <= 0;
+      for (int bank = 0; bank < 4; bank++) begin
+        for (int addr = 0; addr < DEPTH; addr++) holds[bank][addr] <= -1;
+      end
+    end else begin
+      if (take) begin
+        if (s_src_col[1]) begin
+          int parity;
+          parity = int'(s_src_col[0]);
+          queue_row[parity][queue_tail[parity]%QUEUE] <= source_rows;
+          queue_bank[parity][queue_tail[parity]%QUEUE] <= (source_rows % 2) * 2 + parity;
+          queue_addr[parity][queue_tail[parity]%QUEUE] <=
+              ((source_rows % 64) / 2) * QUARTER_W + int'(s_src_col) / 4;
+          queue_tail[parity] <= queue_tail[parity] + 1;
+        end
+        if (int'(s_src_col) == IMG_WIDTH - 1) begin
+          source_rows <= source_rows + 1;
+          source_col  <= 0;
+        end else begin
+          source_col <= source_col + 1;
+        end
+      end
+
+      for (int bank = 0; bank < 4; bank++) begin
+        if (bank_en[bank] && bank_we[bank]) begin
+          holds[bank][queue_addr[bank%2][queue_head[bank%2]%QUEUE]] <=
+              queue_row[bank%2][queue_head[bank%2]%QUEUE];
+          queue_head[bank%2] <= queue_head[bank%2] + 1;
+        end
+      end
+
+      if (pipe_en && row_start) begin
+        int base;
+        if (started && frame_rows < IMG_HEIGHT) begin
+          base = frame_base;
+          frame_rows <= frame_rows + 1;
+        end else begin
+          base = started ? frame_base + IMG_HEIGHT : 0;
+          frame_rows <= 1;
+        end
+        frame_base <= base;
+        started    <= 1'b1;
+        last_index <= int'(row_index);
+        last_tag   <= row_tag;
+        row_floor  <= base + limit(int'(reach) - 62, 0, IMG_HEIGHT - 1);
+        row_top    <= base + limit(int'(reach), 0, IMG_HEIGHT - 1);
+        last_floor <= base + limit(int'(reach) - 62, 0, IMG_HEIGHT - 1);
+        pixels     <= 0;
+      end else if (pipe_en && m_rect_valid) begin
+        pixels <= pixels + 1;
+      end
+
+      if (pipe_en) begin
+        gap <= m_rect_valid ? 0 : gap + 1;
+      end
+    end
+  end
+
+  // Source side
+  a_source_order :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> int'(s_src_col) == source_col)
+  else $error("gsn_rect %m: source column %0d, expected %0d", s_src_col, source_col);
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_src_ready)
+  else $error("gsn_rect %m: source ready in reset");
+
+  a_ready_needed :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 3
+  ) && !s_src_ready |-> blocked || $past(
+      blocked
+  ) || $past(
+      blocked, 2
+  ))
+  else $error("gsn_rect %m: source held off while row %0d evicts no needed row", source_rows);
+
+  // Cache words
+  a_write_place :
+  assert property (@(posedge clk) disable iff (!rst_n) &write_ok)
+  else $error("gsn_rect %m: bank write out of source order or to the wrong word");
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) &read_ok)
+  else
+    $error(
+        "gsn_rect %m: bank read of a word outside rows %0d..%0d (%0d %0d %0d %0d)",
+        row_floor,
+        row_top,
+        read_row[0],
+        read_row[1],
+        read_row[2],
+        read_row[3]
+    );
+
+  // Row commands
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> pipe_en && !row_busy)
+  else $error("gsn_rect %m: row start while busy or frozen");
+
+  a_start_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_start |-> reach_valid && reach_row == row_index && reach_tag == row_tag)
+  else $error("gsn_rect %m: row %0d started without its reach", row_index);
+
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) row_start |=> row_busy)
+  else $error("gsn_rect %m: row_busy did not rise");
+
+  // Rectified pixels
+  a_pixel_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && m_rect_valid |-> row_busy)
+  else $error("gsn_rect %m: pixel outside a row");
+
+  a_pixel_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_en && m_rect_valid |-> int'(m_rect_col) == pixels
+                                  && int'(m_rect_row) == last_index && m_rect_tag == last_tag)
+  else $error("gsn_rect %m: pixel (%0d, %0d) out of order", m_rect_col, m_rect_row);
+
+  a_pixel_cadence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_en && m_rect_valid && pixels > 0 |-> gap == 1)
+  else $error("gsn_rect %m: pixel %0d came %0d enabled cycles after the last", pixels, gap + 1);
+
+  a_pixel_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_en && !m_rect_valid && pixels > 0 && pixels < IMG_WIDTH |-> gap == 0)
+  else $error("gsn_rect %m: pixel %0d late", pixels);
+
+  a_row_width :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(row_busy) |-> pixels == IMG_WIDTH)
+  else $error("gsn_rect %m: row %0d had %0d pixels", last_index, pixels);
+
+endmodule
+
+bind gsn_rect gsn_rect_checker #(
+    .IMG_WIDTH (IMG_WIDTH),
+    .IMG_HEIGHT(IMG_HEIGHT)
+) u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pipe_en     (pipe_en),
+    .s_src_valid (s_src_valid),
+    .s_src_ready (s_src_ready),
+    .s_src_col   (s_src_col),
+    .row_start   (row_start),
+    .row_index   (row_index),
+    .row_tag     (row_tag),
+    .reach_row   (reach_row),
+    .reach_tag   (reach_tag),
+    .reach_valid (reach_valid),
+    .reach       (reach),
+    .row_busy    (row_busy),
+    .m_rect_valid(m_rect_valid),
+    .m_rect_row  (m_rect_row),
+    .m_rect_col  (m_rect_col),
+    .m_rect_tag  (m_rect_tag),
+    .bank_en     (bank_en),
+    .bank_we     (bank_we),
+    .bank_addr   (bank_addr)
+);

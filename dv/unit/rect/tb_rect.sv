@@ -1,0 +1,417 @@
+// gsn_rect with a source model, a row sequencer model and random freezes
+`include "gsn_defs.vh"
+
+module tb_rect;
+
+  parameter int IMG_WIDTH = 16;
+  parameter int IMG_HEIGHT = 20;
+  parameter int FRAMES = 8;
+
+  // Run options
+  // +source_mode: 0 sensor pace (a pixel every 2 cycles, 128 or more cycles
+  // of blanking), 1 full rate bursts, 2 random gaps. +start_delay: largest
+  // extra wait of the sequencer before a row. +freeze=0 keeps pipe_en high.
+  // +force_map samples the coordinates of +coords. +reset_cycle resets the
+  // unit once in mid-traffic. +expect_ready fails on any source stall.
+  int SOURCE_MODE = 2;
+  int FRAME_GAP = 0;
+  int START_DELAY = 0;
+  int FREEZE = 1;
+  int FORCE_MAP = 0;
+  int RESET_CYCLE = 0;
+  int EXPECT_READY = 0;
+
+  localparam int COORD_W = 27;
+  localparam int PIXELS = FRAMES * IMG_HEIGHT * IMG_WIDTH;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic pipe_en = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic [11:0] source[PIXELS];
+  logic [63:0] coords[PIXELS];
+  int results;
+
+  // Device under test
+  logic [`GSN_CFG_W-1:0] cfg_bank0 = '0;
+  logic [`GSN_CFG_W-1:0] cfg_bank1 = '0;
+  logic s_src_valid = 1'b0;
+  logic s_src_ready;
+  logic [11:0] s_src_luma = '0;
+  logic [11:0] s_src_row = '0;
+  logic [11:0] s_src_col = '0;
+  logic s_src_tag = 1'b0;
+  logic row_start = 1'b0;
+  logic [11:0] row_index = '0;
+  logic row_tag = 1'b0;
+  logic [11:0] reach_row = '0;
+  logic reach_tag = 1'b0;
+  logic reach_valid;
+  logic signed [12:0] reach;
+  logic row_busy;
+  logic m_rect_valid;
+  logic [11:0] m_rect_luma;
+  logic m_rect_clamp;
+  logic [11:0] m_rect_row;
+  logic [11:0] m_rect_col;
+  logic m_rect_tag;
+  logic grid_underrun;
+
+  gsn_rect #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (8),
+      .EYE       (0)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pipe_en      (pipe_en),
+      .cfg_bank0    (cfg_bank0),
+      .cfg_bank1    (cfg_bank1),
+      .s_src_valid  (s_src_valid),
+      .s_src_ready  (s_src_ready),
+      .s_src_luma   (s_src_luma),
+      .s_src_row    (s_src_row),
+      .s_src_col    (s_src_col),
+      .s_src_tag    (s_src_tag),
+      .row_start    (row_start),
+      .row_index    (row_index),
+      .row_tag      (row_tag),
+      .reach_row    (reach_row),
+      .reach_tag    (reach_tag),
+      .reach_valid  (reach_valid),
+      .reach        (reach),
+      .row_busy     (row_busy),
+      .m_rect_valid (m_rect_valid),
+      .m_rect_luma  (m_rect_luma),
+      .m_rect_clamp (m_rect_clamp),
+      .m_rect_row   (m_rect_row),
+      .m_rect_col   (m_rect_col),
+      .m_rect_tag   (m_rect_tag),
+      .grid_underrun(grid_underrun)
+  );
+
+  // Forced source coordinates
+  // The coordinate generator is overridden with a map from the vector file,
+  // so that the whole unit samples fractional and clamped coordinates.
+  int row_frame;
+  logic [COORD_W-1:0] forced_u;
+  logic [COORD_W-1:0] forced_v;
+
+  always_comb begin
+    int index;
+    index = (row_frame * IMG_HEIGHT + int'(u_dut.coord_row)) * IMG_WIDTH + int'(u_dut.coord_col);
+    if (index < 0 || index >= PIXELS) index = 0;
+    forced_u = coords[index][32+:COORD_W];
+    forced_v = coords[index][0+:COORD_W];
+  end
+
+  // Freeze pattern
+  // Segments of steady, random, alternating and long freezes.
+  int freeze_kind = 0;
+  int freeze_left = 0;
+  int freeze_hold = 0;
+  int enabled_cycles = 0;
+
+  function automatic bit next_enable();
+    if (FREEZE == 0) return 1'b1;
+    if (freeze_left == 0) begin
+      freeze_kind = $urandom_range(3);
+      freeze_left = $urandom_range(600, 40);
+    end
+    freeze_left--;
+    case (freeze_kind)
+      0: return 1'b1;
+      1: return $urandom_range(99) >= 30;
+      2: return (freeze_left % 2) == 0;
+      default: begin
+        if (freeze_hold > 0) begin
+          freeze_hold--;
+          return 1'b0;
+        end
+        if ($urandom_range(99) < 3) freeze_hold = $urandom_range(200, 10);
+        return 1'b1;
+      end
+    endcase
+  endfunction
+
+  // Bank conflicts and mid-row freezes
+  int conflicts = 0;
+  int row_freezes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < 4; bank++) begin
+        if (u_dut.read_en[bank] && u_dut.u_writer.pend_valid_reg[bank%2]
+            && int'(u_dut.u_writer.pend_row_parity_reg[bank%2]) == bank / 2) begin
+          conflicts <= conflicts + 1;
+        end
+      end
+      if (row_busy && !pipe_en) row_freezes <= row_freezes + 1;
+    end
+  end
+
+  // Source model
+  int source_frame = 0;
+  int source_row = 0;
+  int source_col = 0;
+  int source_wait = 0;
+  int rows_done = 0;
+  int frame_start = 0;
+  int ready_low = 0;
+  bit source_done = 1'b0;
+
+  task automatic present_next();
+    int index;
+    index = (source_frame * IMG_HEIGHT + source_row) * IMG_WIDTH + source_col;
+    s_src_valid <= 1'b1;
+    s_src_luma  <= source[index];
+    s_src_row   <= 12'(source_row);
+    s_src_col   <= 12'(source_col);
+    s_src_tag   <= source_frame[0];
+  endtask
+
+  function automatic int line_gap();
+    case (SOURCE_MODE)
+      0: return $urandom_range(300, 128);
+      1: return $urandom_range(8, 0);
+      default: return $urandom_range(40, 0);
+    endcase
+  endfunction
+
+  function automatic int pixel_gap();
+    case (SOURCE_MODE)
+      0: return 1;
+      1: return 0;
+      default: return ($urandom_range(3) == 0) ? $urandom_range(5, 1) : 0;
+    endcase
+  endfunction
+
+  // Sequencer model
+  int seq_frame = 0;
+  int seq_row = 0;
+  int seq_wait = 0;
+  bit seq_armed = 1'b0;
+  bit seq_started = 1'b0;
+  bit seq_seen_busy = 1'b0;
+  int seq_rows = 0;
+  int start_cycle = 0;
+  int latency_min = 1 << 30;
+  int latency_max = 0;
+  bit first_pixel = 1'b0;
+  int out_pixels = 0;
+  int cycle = 0;
+  int restart_frame = 0;
+  int errors = 0;
+
+  function automatic int clamp_row(int value);
+    return (value < 0) ? 0 : ((value > IMG_HEIGHT - 1) ? IMG_HEIGHT - 1 : value);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (rst_n) begin
+      // Source handshake
+      if (s_src_valid && s_src_ready) begin
+        s_src_valid <= 1'b0;
+        if (source_col == IMG_WIDTH - 1) begin
+          rows_done   = rows_done + 1;
+          source_col  = 0;
+          source_wait = line_gap();
+          if (source_row == IMG_HEIGHT - 1) begin
+            source_row   = 0;
+            source_frame = source_frame + 1;
+            source_wait  = source_wait + FRAME_GAP;
+            if (source_frame == FRAMES) source_done = 1'b1;
+          end else begin
+            source_row = source_row + 1;
+          end
+        end else begin
+          source_col  = source_col + 1;
+          source_wait = pixel_gap();
+        end
+      end else if (s_src_valid) begin
+        ready_low <= ready_low + 1;
+      end
+      if (!source_done && (!s_src_valid || s_src_ready)) begin
+        if (source_wait == 0) present_next();
+        else source_wait = source_wait - 1;
+      end
+
+      // Output capture and latency
+      if (pipe_en) enabled_cycles <= enabled_cycles + 1;
+      if (pipe_en && m_rect_valid) begin
+        $fwrite(results, "%0d %0d %0d %03x %0d\n", row_frame, m_rect_row, m_rect_col, m_rect_luma,
+                m_rect_clamp);
+        out_pixels <= out_pixels + 1;
+        if (first_pixel) begin
+          first_pixel <= 1'b0;
+          if (enabled_cycles - start_cycle < latency_min)
+            latency_min <= enabled_cycles - start_cycle;
+          if (enabled_cycles - start_cycle > latency_max)
+            latency_max <= enabled_cycles - start_cycle;
+        end
+      end
+      if (grid_underrun) begin
+        $error("grid underrun with no grid");
+        errors++;
+      end
+
+      // Sequencer: row_start in this cycle is taken, then the next row is asked about
+      if (row_start) begin
+        row_start <= 1'b0;
+        seq_started   = 1'b1;
+        seq_seen_busy = 1'b0;
+        row_frame   <= seq_frame;
+        start_cycle <= enabled_cycles;
+        first_pixel <= 1'b1;
+        seq_rows    <= seq_rows + 1;
+        seq_armed = 1'b0;
+        if (seq_row == IMG_HEIGHT - 1) begin
+          seq_row   = 0;
+          seq_frame = seq_frame + 1;
+        end else begin
+          seq_row = seq_row + 1;
+        end
+        reach_row <= 12'(seq_row);
+        reach_tag <= seq_frame[0];
+      end
+      if (seq_started && row_busy) seq_seen_busy = 1'b1;
+      if (seq_started && seq_seen_busy && !row_busy) seq_started = 1'b0;
+      if (!seq_armed) begin
+        seq_armed = 1'b1;
+        seq_wait  = ($urandom_range(7) == 0) ? $urandom_range(START_DELAY, 0) : 0;
+      end
+
+      // Reach of the identity map
+      if (reach_valid && reach != 13'(reach_row)) begin
+        $error("reach %0d for row %0d", reach, reach_row);
+        errors++;
+      end
+
+      pipe_en <= next_enable();
+      if (seq_frame < FRAMES && !row_start && !seq_started && reach_valid
+          && int'(reach_row) == seq_row && reach_tag == seq_frame[0]
+          && rows_done > (seq_frame - restart_frame) * IMG_HEIGHT + clamp_row(
+              int'(reach)
+          )) begin
+        if (seq_wait > 0) begin
+          seq_wait = seq_wait - 1;
+        end else begin
+          // The sequencer starts a row only in an enabled cycle
+          pipe_en   <= 1'b1;
+          row_start <= 1'b1;
+          row_index <= 12'(seq_row);
+          row_tag   <= seq_frame[0];
+        end
+      end
+    end
+  end
+
+  // Reset in mid-traffic
+  // The frame in progress and the rows not yet out are dropped, and both
+  // models restart at the next frame.
+  initial begin
+    void'($value$plusargs("source_mode=%d", SOURCE_MODE));
+    void'($value$plusargs("frame_gap=%d", FRAME_GAP));
+    void'($value$plusargs("start_delay=%d", START_DELAY));
+    void'($value$plusargs("freeze=%d", FREEZE));
+    void'($value$plusargs("force_map=%d", FORCE_MAP));
+    void'($value$plusargs("reset_cycle=%d", RESET_CYCLE));
+    void'($value$plusargs("expect_ready=%d", EXPECT_READY));
+    #1;
+    if (RESET_CYCLE > 0) begin
+      wait (cycle == RESET_CYCLE);
+      @(negedge clk);
+      rst_n = 1'b0;
+      s_src_valid = 1'b0;
+      row_start = 1'b0;
+      pipe_en = 1'b0;
+      restart_frame = source_frame + 1;
+      $fwrite(results, "reset %0d\n", restart_frame);
+      source_frame = restart_frame;
+      source_row = 0;
+      source_col = 0;
+      source_wait = 0;
+      rows_done = 0;
+      seq_frame = restart_frame;
+      seq_row = 0;
+      seq_started = 1'b0;
+      seq_armed = 1'b0;
+      first_pixel = 1'b0;
+      reach_row = '0;
+      reach_tag = restart_frame[0];
+      repeat (5) @(negedge clk);
+      if (s_src_ready) begin
+        $error("source ready in reset");
+        errors++;
+      end
+      rst_n = 1'b1;
+      #0.5;
+      if (!s_src_ready) begin
+        $error("source not ready in the first cycle after reset");
+        errors++;
+      end
+    end
+  end
+
+  initial begin
+    string source_file;
+    string coord_file;
+    string result_file;
+    if (!$value$plusargs("source=%s", source_file)) $fatal(1, "no +source file");
+    if (!$value$plusargs("results=%s", result_file)) $fatal(1, "no +results file");
+    $readmemh(source_file, source);
+    #1;
+    if (FORCE_MAP != 0) begin
+      if (!$value$plusargs("coords=%s", coord_file)) $fatal(1, "no +coords file");
+      $readmemh(coord_file, coords);
+      force u_dut.coord_u = forced_u;
+      force u_dut.coord_v = forced_v;
+    end
+    results = $fopen(result_file, "w");
+    if (results == 0) $fatal(1, "cannot write %s", result_file);
+
+    // Identity whatever RECT_EN says
+    cfg_bank0[`GSN_CFG_RECT_EN] = 1'b0;
+    cfg_bank1[`GSN_CFG_RECT_EN] = 1'b1;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    wait (seq_frame == FRAMES && !row_busy && !row_start);
+    repeat (40) @(negedge clk);
+    $fclose(results);
+    $display("rect %0dx%0d: %0d rows, %0d pixels, latency %0d..%0d enabled cycles, %0d cycles",
+             IMG_WIDTH, IMG_HEIGHT, seq_rows, out_pixels, latency_min, latency_max, cycle);
+    $display("rect: source held off for %0d cycles, %0d bank conflicts, %0d frozen row cycles",
+             ready_low, conflicts, row_freezes);
+    if (SOURCE_MODE == 1 && conflicts == 0) begin
+      $error("no write met a read on its bank");
+      errors++;
+    end
+    if (FREEZE != 0 && row_freezes == 0) begin
+      $error("no freeze in the middle of a row");
+      errors++;
+    end
+    if (EXPECT_READY != 0 && ready_low != 0) begin
+      $error("source held off at sensor pace");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    int limit;
+    #2;
+    limit = FRAMES * IMG_HEIGHT * (IMG_WIDTH * 8 + 400 + START_DELAY) + FRAMES * FRAME_GAP + 10000;
+    wait (cycle >= limit);
+    $fatal(1, "time-out at frame %0d row %0d, source frame %0d row %0d", seq_frame, seq_row,
+           source_frame, source_row);
+  end
+
+endmodule

@@ -1,0 +1,127 @@
+# Rectifier unit tests
+# The sampler runs alone against the model at three sizes. The whole unit
+# runs with a source model, a sequencer model and random freezes, on the
+# identity map and on coordinates forced from a file. Two runs are repeated
+# in the four-state simulator.
+
+RECT_DIR := dv/unit/rect
+RECT_PYTHON ?= python3
+RECT_BUILD := $(BUILD)/rect
+RECT_SAMPLES := 20000
+
+RECT_RAM_CHECKERS := dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv \
+  dv/checkers/gsn_binds.sv
+RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v \
+  $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_sampler.sv
+RECT_UNIT_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
+  rtl/gsn_rect_writer.v rtl/gsn_ram_sp.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
+  $(RECT_DIR)/tb_rect.sv
+rect_sources = +incdir+rtl $(filter-out %.vh,$(1))
+
+# Sampler
+# $(call rect_sampler,WIDTH,HEIGHT,SEED)
+define rect_sampler
+TEST_BUILDS += $(RECT_BUILD)/sampler_$(1)x$(2)/sim
+TESTS += rect_sampler_$(1)x$(2)
+
+$(RECT_BUILD)/sampler_$(1)x$(2)/sim: $(RECT_SAMPLER_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$$(call verilator_build,rect/sampler_$(1)x$(2),tb_rect_sampler,-GIMG_WIDTH=$(1) \
+	  -GIMG_HEIGHT=$(2) -GSAMPLES=$(RECT_SAMPLES) $(call rect_sources,$(RECT_SAMPLER_FILES))) \
+	  > $(RECT_BUILD)/sampler_$(1)x$(2).build.log 2>&1 \
+	  || { tail -n 30 $(RECT_BUILD)/sampler_$(1)x$(2).build.log; exit 1; }
+
+rect_sampler_$(1)x$(2): $(RECT_BUILD)/sampler_$(1)x$(2)/sim
+	rm -rf $(BUILD)/$$@
+	mkdir -p $(BUILD)/$$@
+	$(RECT_PYTHON) $(RECT_DIR)/rect_sampler.py generate --width $(1) --height $(2) --seed $(3) \
+	  --count $(RECT_SAMPLES) --cache $(BUILD)/$$@/cache.hex --vectors $(BUILD)/$$@/vectors.hex
+	$(RECT_BUILD)/sampler_$(1)x$(2)/sim $(VERILATOR_RUN_FLAGS) +cache=$(BUILD)/$$@/cache.hex \
+	  +vectors=$(BUILD)/$$@/vectors.hex +results=$(BUILD)/$$@/results.txt \
+	  +reads=$(BUILD)/$$@/reads.txt 2>&1 | tee $(BUILD)/$$@/run.log
+	$(RECT_PYTHON) $(RECT_DIR)/rect_sampler.py check --width $(1) --height $(2) \
+	  --cache $(BUILD)/$$@/cache.hex --vectors $(BUILD)/$$@/vectors.hex \
+	  --results $(BUILD)/$$@/results.txt --reads $(BUILD)/$$@/reads.txt
+endef
+
+$(eval $(call rect_sampler,24,40,11))
+$(eval $(call rect_sampler,12,8,12))
+$(eval $(call rect_sampler,1920,1200,13))
+
+TESTS += rect_sampler_4state
+
+rect_sampler_4state: $(RECT_SAMPLER_FILES)
+	rm -rf $(BUILD)/$@
+	mkdir -p $(BUILD)/$@
+	$(RECT_PYTHON) $(RECT_DIR)/rect_sampler.py generate --width 24 --height 40 --seed 14 \
+	  --count 4000 --cache $(BUILD)/$@/cache.hex --vectors $(BUILD)/$@/vectors.hex
+	$(call sim_run,$@,tb_rect_sampler,-GIMG_WIDTH=24 -GIMG_HEIGHT=40 -GSAMPLES=4000 \
+	  $(call rect_sources,$(RECT_SAMPLER_FILES)),+cache=$(BUILD)/$@/cache.hex \
+	  +vectors=$(BUILD)/$@/vectors.hex +results=$(BUILD)/$@/results.txt \
+	  +reads=$(BUILD)/$@/reads.txt)
+	$(RECT_PYTHON) $(RECT_DIR)/rect_sampler.py check --width 24 --height 40 \
+	  --cache $(BUILD)/$@/cache.hex --vectors $(BUILD)/$@/vectors.hex \
+	  --results $(BUILD)/$@/results.txt --reads $(BUILD)/$@/reads.txt
+
+# Whole unit
+# $(call rect_unit_build,WIDTH,HEIGHT,FRAMES)
+define rect_unit_build
+TEST_BUILDS += $(RECT_BUILD)/unit_$(1)x$(2)/sim
+
+$(RECT_BUILD)/unit_$(1)x$(2)/sim: $(RECT_UNIT_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$$(call verilator_build,rect/unit_$(1)x$(2),tb_rect,-GIMG_WIDTH=$(1) -GIMG_HEIGHT=$(2) \
+	  -GFRAMES=$(3) $(call rect_sources,$(RECT_UNIT_FILES))) \
+	  > $(RECT_BUILD)/unit_$(1)x$(2).build.log 2>&1 \
+	  || { tail -n 30 $(RECT_BUILD)/unit_$(1)x$(2).build.log; exit 1; }
+endef
+
+$(eval $(call rect_unit_build,16,20,8))
+$(eval $(call rect_unit_build,64,70,3))
+$(eval $(call rect_unit_build,16,80,3))
+$(eval $(call rect_unit_build,12,8,20))
+$(eval $(call rect_unit_build,640,70,2))
+
+# $(call rect_unit_run,NAME,WIDTH,HEIGHT,FRAMES,SEED,PLUSARGS)
+# The coordinate file is always written, and runs with +force_map=1 read it.
+define rect_unit_run
+TESTS += $(1)
+
+$(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(RECT_PYTHON) $(RECT_DIR)/rect_unit.py generate --width $(2) --height $(3) --frames $(4) \
+	  --seed $(5) --source $(BUILD)/$(1)/source.hex --coords $(BUILD)/$(1)/coords.hex
+	$(RECT_BUILD)/unit_$(2)x$(3)/sim $(VERILATOR_RUN_FLAGS) $(6) \
+	  +source=$(BUILD)/$(1)/source.hex +coords=$(BUILD)/$(1)/coords.hex \
+	  +results=$(BUILD)/$(1)/results.txt 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(RECT_PYTHON) $(RECT_DIR)/rect_unit.py check --width $(2) --height $(3) --frames $(4) \
+	  --source $(BUILD)/$(1)/source.hex \
+	  $(if $(findstring force_map=1,$(6)),--coords $(BUILD)/$(1)/coords.hex) \
+	  --results $(BUILD)/$(1)/results.txt
+endef
+
+$(eval $(call rect_unit_run,rect_identity,16,20,8,21,+source_mode=2))
+$(eval $(call rect_unit_run,rect_sensor,64,70,3,22,+source_mode=0 +freeze=0 +expect_ready=1))
+$(eval $(call rect_unit_run,rect_burst,16,20,8,23,+source_mode=1 +start_delay=3000))
+$(eval $(call rect_unit_run,rect_forced,16,80,3,24,+source_mode=1 +force_map=1 +start_delay=2000))
+$(eval $(call rect_unit_run,rect_proof_size,12,8,20,25,+source_mode=1 +force_map=1 \
+  +start_delay=200))
+$(eval $(call rect_unit_run,rect_reset,16,20,8,26,+source_mode=2 +start_delay=300 \
+  +reset_cycle=3000))
+$(eval $(call rect_unit_run,rect_layout_width,640,70,2,27,+source_mode=1 +force_map=1))
+
+TESTS += rect_forced_4state
+
+rect_forced_4state: $(RECT_UNIT_FILES)
+	rm -rf $(BUILD)/$@
+	mkdir -p $(BUILD)/$@
+	$(RECT_PYTHON) $(RECT_DIR)/rect_unit.py generate --width 16 --height 80 --frames 3 \
+	  --seed 28 --source $(BUILD)/$@/source.hex --coords $(BUILD)/$@/coords.hex
+	$(call sim_run,$@,tb_rect,-GIMG_WIDTH=16 -GIMG_HEIGHT=80 -GFRAMES=3 \
+	  $(call rect_sources,$(RECT_UNIT_FILES)),+source_mode=1 +force_map=1 +start_delay=500 \
+	  +source=$(BUILD)/$@/source.hex +coords=$(BUILD)/$@/coords.hex \
+	  +results=$(BUILD)/$@/results.txt)
+	$(RECT_PYTHON) $(RECT_DIR)/rect_unit.py check --width 16 --height 80 --frames 3 \
+	  --source $(BUILD)/$@/source.hex --coords $(BUILD)/$@/coords.hex \
+	  --results $(BUILD)/$@/results.txt
