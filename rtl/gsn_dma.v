@@ -111,8 +111,9 @@ module gsn_dma #(
     if (!rst_n) ready_reg <= 1'b0;
     else ready_reg <= 1'b1;
   end
-  assign m_axi_bready = ready_reg;
-  assign m_axi_rready = ready_reg;
+  // Outputs are gated with the reset itself, so no port moves in its first cycle
+  assign m_axi_bready = ready_reg & rst_n;
+  assign m_axi_rready = ready_reg & rst_n;
 
   // Word settings by frame tag
   wire [`GSN_CFG_W-1:0] cfg = map_tag ? cfg_bank1 : cfg_bank0;
@@ -262,7 +263,7 @@ module gsn_dma #(
   always @(*) begin
     awaddr_reg = slot_addr_reg[aw_slot_reg];
   end
-  assign m_axi_awvalid = awvalid_reg;
+  assign m_axi_awvalid = awvalid_reg & rst_n;
   assign m_axi_awaddr  = awaddr_reg;
 
   // W channel
@@ -276,7 +277,7 @@ module gsn_dma #(
   end
 
   wire [3:0] beat_mask = slot_mask_reg[w_slot_reg][{beat_reg, 2'b00}+:4];
-  assign m_axi_wvalid = wvalid_reg;
+  assign m_axi_wvalid = wvalid_reg & rst_n;
   assign m_axi_wlast = (beat_reg == LAST_BEAT);
   assign m_axi_wdata = {
     slot_word_reg[{w_slot_reg, beat_reg, 2'd3}],
