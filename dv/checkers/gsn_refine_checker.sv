@@ -1,0 +1,263 @@
+// Checker for gsn_refine
+module gsn_refine_checker #(
+    parameter int IMG_WIDTH  = 1920,
+    parameter int IMG_HEIGHT = 1200,
+    parameter int RING_ROWS  = 16
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   pipe_en,
+    input logic                                   s_strobe,
+    input logic                                   s_slot_b,
+    input logic                                   s_valid,
+    input logic [                           11:0] s_row,
+    input logic [                           11:0] s_col,
+    input logic                                   s_first,
+    input logic                                   s_last,
+    input logic [                           15:0] s_disp,
+    input logic [                            7:0] s_conf,
+    input logic                                   s_ok,
+    input logic                                   hold,
+    input logic                                   m_out_valid,
+    input logic                                   m_out_ready,
+    input logic [                           31:0] m_out_word,
+    input logic [                           11:0] m_out_row,
+    input logic [                           11:0] m_out_col,
+    input logic                                   m_out_tag,
+    input logic                                   ram_en,
+    input logic                                   ram_write,
+    input logic [$clog2(RING_ROWS*IMG_WIDTH)-1:0] ram_addr,
+    input logic                                   write_last
+);
+
+  localparam int DEPTH = RING_ROWS * IMG_WIDTH;
+
+  // Output handshake
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_valid && !m_out_ready |=> m_out_valid && $stable(
+      m_out_word
+  ) && $stable(
+      m_out_row
+  ) && $stable(
+      m_out_col
+  ) && $stable(
+      m_out_tag
+  ))
+  else $error("gsn_refine %m: output word changed or withdrawn while not accepted");
+
+  a_out_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_valid |-> int'(m_out_row) < IMG_HEIGHT && int'(m_out_col) < IMG_WIDTH)
+  else
+    $error("gsn_refine %m: output at row %0d column %0d outside the frame", m_out_row, m_out_col);
+
+  // Ring words are written once and read once
+  bit unread[DEPTH];
+  int next_complete_slot;
+  int occupancy;
+  int reserves;
+  int frees;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < DEPTH; n++) begin
+        unread[n] <= 1'b0;
+      end
+      next_complete_slot <= 0;
+    end else if (ram_en) begin
+      if (ram_write) begin
+        a_no_overwrite :
+        assert (!unread[ram_addr])
+        else $error("gsn_refine %m: ring word %0d overwritten before it was read", ram_addr);
+        unread[ram_addr] <= 1'b1;
+        if (write_last) begin
+          a_complete_order :
+          assert (int'(ram_addr) == next_complete_slot * IMG_WIDTH + IMG_WIDTH - 1)
+          else $error("gsn_refine %m: row completed at word %0d out of ring order", ram_addr);
+          next_complete_slot <= (next_complete_slot + 1) % RING_ROWS;
+        end
+      end else begin
+        a_read_written :
+        assert (unread[ram_addr])
+        else $error("gsn_refine %m: ring word %0d read before it was written", ram_addr);
+        unread[ram_addr] <= 1'b0;
+      end
+    end
+  end
+
+  // Ring occupancy
+  // A row is counted from its first input pixel until its last read. The hold
+  // must stop the input before a second row beyond the ring arrives.
+  always_comb begin
+    occupancy = reserves - frees;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserves <= 0;
+      frees    <= 0;
+    end else begin
+      if (pipe_en && s_strobe && s_valid && s_first) begin
+        reserves <= reserves + 1;
+      end
+      if (ram_en && !ram_write && int'(ram_addr) % IMG_WIDTH == IMG_WIDTH - 1) begin
+        frees <= frees + 1;
+      end
+    end
+  end
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= RING_ROWS + 1)
+  else $error("gsn_refine %m: %0d rows in a ring of %0d", occupancy, RING_ROWS);
+
+  a_hold_level :
+  assert property (@(posedge clk) disable iff (!rst_n) hold == (occupancy > RING_ROWS))
+  else $error("gsn_refine %m: hold %0b with %0d rows in the ring", hold, occupancy);
+
+  // Raster order of the output
+  logic [11:0] expect_row;
+  logic [11:0] expect_col;
+  logic        expect_tag;
+  logic        started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_row <= '0;
+      expect_col <= '0;
+      started    <= 1'b0;
+    end else if (m_out_valid && m_out_ready) begin
+      a_out_order :
+      assert (m_out_row == expect_row && m_out_col == expect_col)
+      else
+        $error(
+            "gsn_refine %m: word of row %0d column %0d where row %0d column %0d was due",
+            m_out_row,
+            m_out_col,
+            expect_row,
+            expect_col
+        );
+      if (started && (expect_row != 0 || expect_col != 0)) begin
+        a_out_frame_tag :
+        assert (m_out_tag == expect_tag)
+        else $error("gsn_refine %m: tag changed inside a frame");
+      end
+      started <= 1'b1;
+      expect_tag <= m_out_tag;
+      if (int'(m_out_col) == IMG_WIDTH - 1) begin
+        expect_col <= '0;
+        expect_row <= (int'(m_out_row) == IMG_HEIGHT - 1) ? '0 : m_out_row + 1'b1;
+      end else begin
+        expect_col <= m_out_col + 1'b1;
+        expect_row <= m_out_row;
+      end
+    end
+  end
+
+  // Input words
+  // The ring stores no valid flag. It takes a pixel as valid when its
+  // disparity is not 0xFFFF, and keeps the vote flag of an invalid pixel in
+  // its confidence field.
+  a_invalid_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_en && s_strobe && s_valid && !s_ok |-> s_disp == 16'hFFFF && s_conf == 8'd0)
+  else $error("gsn_refine %m: invalid pixel with disparity %04x confidence %0d", s_disp, s_conf);
+
+  a_valid_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_en && s_strobe && s_valid && s_ok |-> s_disp != 16'hFFFF)
+  else $error("gsn_refine %m: valid pixel with disparity 0xFFFF");
+
+  // Slot cadence of the input
+  // Slots alternate between the streams, and a bubble's slot flag is not
+  // relied on. The vote reads a stream's window for four enabled cycles after
+  // its slot, so strobes must be at least two enabled cycles apart.
+  int          since_strobe;
+  logic        last_stream;
+  logic        synced;
+  logic        stream_pixel [2];
+  logic [11:0] stream_row   [2];
+  logic [11:0] stream_col   [2];
+  logic        stream;
+
+  always_comb begin
+    stream = s_valid ? s_slot_b : !last_stream;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_strobe <= 2;
+      last_stream <= 1'b1;
+      synced <= 1'b0;
+      stream_pixel[0] <= 1'b0;
+      stream_pixel[1] <= 1'b0;
+    end else if (pipe_en) begin
+      since_strobe <= (since_strobe < 2) ? since_strobe + 1 : 2;
+      if (s_strobe) begin
+        a_strobe_spacing :
+        assert (since_strobe >= 2)
+        else $error("gsn_refine %m: strobes in consecutive enabled cycles");
+        since_strobe <= 1;
+        last_stream  <= stream;
+
+        // Pixels of a row come in consecutive slots of their stream
+        if (s_valid) begin
+          synced <= 1'b1;
+          if (synced) begin
+            a_alternate :
+            assert (s_slot_b == !last_stream)
+            else $error("gsn_refine %m: two slots of stream %0d in a row", s_slot_b);
+          end
+          a_first_col :
+          assert (s_first == (s_col == 0))
+          else $error("gsn_refine %m: first flag at column %0d", s_col);
+          a_last_col :
+          assert (s_last == (int'(s_col) == IMG_WIDTH - 1))
+          else $error("gsn_refine %m: last flag at column %0d", s_col);
+          if (!s_first) begin
+            a_contiguous :
+            assert (stream_pixel[stream] && s_row == stream_row[stream]
+                && s_col == stream_col[stream] + 1'b1)
+            else
+              $error("gsn_refine %m: row %0d column %0d does not follow its stream", s_row, s_col);
+          end
+        end
+        stream_pixel[stream] <= s_valid;
+        stream_row[stream]   <= s_row;
+        stream_col[stream]   <= s_col;
+      end
+    end
+  end
+
+endmodule
+
+bind gsn_refine gsn_refine_checker #(
+    .IMG_WIDTH (IMG_WIDTH),
+    .IMG_HEIGHT(IMG_HEIGHT),
+    .RING_ROWS (RING_ROWS)
+) u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .pipe_en    (pipe_en),
+    .s_strobe   (s_strobe),
+    .s_slot_b   (s_slot_b),
+    .s_valid    (s_valid),
+    .s_row      (s_row),
+    .s_col      (s_col),
+    .s_first    (s_first),
+    .s_last     (s_last),
+    .s_disp     (s_disp),
+    .s_conf     (s_conf),
+    .s_ok       (s_ok),
+    .hold       (hold),
+    .m_out_valid(m_out_valid),
+    .m_out_ready(m_out_ready),
+    .m_out_word (m_out_word),
+    .m_out_row  (m_out_row),
+    .m_out_col  (m_out_col),
+    .m_out_tag  (m_out_tag),
+    .ram_en     (ram_en),
+    .ram_write  (ram_write),
+    .ram_addr   (ram_addr),
+    .write_last (write_last)
+);

@@ -1,0 +1,82 @@
+# gsn_refine unit tests, run from the repository root
+# Every size runs five traffic patterns in Verilator against the words of
+# refine_golden.py, and one size runs its stalls again in the four-state
+# simulator on the macro models.
+
+REFINE_DIR := dv/unit/refine
+REFINE_BUILD := $(BUILD)/refine
+REFINE_GOLDEN := $(REFINE_DIR)/refine_golden.py
+REFINE_PYTHON ?= python3
+
+REFINE_FILES := rtl/gsn_defs.vh rtl/gsn_refine.v rtl/gsn_refine_hvote.v rtl/gsn_refine_ring.v \
+  rtl/gsn_ram_sp.v rtl/gsn_ram_1r1w.v dv/checkers/gsn_refine_checker.sv \
+  dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv \
+  dv/checkers/gsn_binds.sv $(REFINE_DIR)/gsn_refine_tb.sv
+REFINE_SOURCES := +incdir+rtl $(filter-out %.vh,$(REFINE_FILES))
+
+# Size: width, height, disparities, frames, golden seed, the least number of
+# hold cycles that the stall runs must see, and whether the RAM uses macros.
+# Two frames of eight rows fit the ring, so the smallest size never holds.
+REFINE_SIZES := w48_h20 w48_h13 w12_h8 w24_h11
+REFINE_w48_h20 := 48 20 32 8 11 1 0
+REFINE_w48_h13 := 48 13 16 8 12 1 1
+REFINE_w12_h8 := 12 8 8 10 13 0 0
+REFINE_w24_h11 := 24 11 128 8 14 1 0
+REFINE_FOUR_STATE := w48_h13
+
+# Runs: output ready (always, random, long stalls), bubble slot pairs between
+# pairs, random freezes in percent, cycles from hold to the freeze, and rows
+# sent back to back in each stream
+REFINE_RUNS := smooth random stall stall1 packed
+REFINE_smooth := +ready=0 +gap=0
+REFINE_random := +ready=1 +gap=3 +freeze=10
+REFINE_stall := +ready=2 +gap=1 +hold_delay=2
+REFINE_stall1 := +ready=2 +gap=0 +hold_delay=1 +freeze=5
+REFINE_packed := +ready=2 +gap=0 +pack=1 +hold_delay=2
+
+refine_word = $(word $(2),$(REFINE_$(1)))
+refine_params = -GIMG_WIDTH=$(call refine_word,$(1),1) -GIMG_HEIGHT=$(call refine_word,$(1),2) \
+  -GNUM_DISP=$(call refine_word,$(1),3) \
+  $(if $(filter 1,$(call refine_word,$(1),7)),-DGSN_MACROS $(MACRO_MODELS))
+refine_plusargs = +dir=$(REFINE_BUILD)/$(1)/data +frames=$(call refine_word,$(1),4) +seed=$(SEED) \
+  $(REFINE_$(2)) $(if $(filter stall%,$(2)),+min_hold=$(call refine_word,$(1),6))
+
+define REFINE_SIZE
+$(REFINE_BUILD)/$(1)/data/expect.hex: $(REFINE_GOLDEN)
+	@mkdir -p $(REFINE_BUILD)/$(1)/data
+	$(REFINE_PYTHON) $(REFINE_GOLDEN) --width $(call refine_word,$(1),1) \
+	  --height $(call refine_word,$(1),2) --disp $(call refine_word,$(1),3) \
+	  --frames $(call refine_word,$(1),4) --seed $(call refine_word,$(1),5) \
+	  --out $(REFINE_BUILD)/$(1)/data
+
+$(REFINE_BUILD)/$(1)/sim: $(REFINE_FILES) $(MACRO_MODELS)
+	@mkdir -p $(REFINE_BUILD)/$(1)
+	$(call verilator_build,refine/$(1),gsn_refine_tb,$(call refine_params,$(1)) $(REFINE_SOURCES)) \
+	  > $(REFINE_BUILD)/$(1)/build.log 2>&1 || { tail -n 30 $(REFINE_BUILD)/$(1)/build.log; exit 1; }
+
+TEST_BUILDS += $(REFINE_BUILD)/$(1)/sim $(REFINE_BUILD)/$(1)/data/expect.hex
+endef
+
+define REFINE_RUN
+.PHONY: refine_$(1)_$(2)
+refine_$(1)_$(2): $(REFINE_BUILD)/$(1)/sim $(REFINE_BUILD)/$(1)/data/expect.hex
+	$(REFINE_BUILD)/$(1)/sim $(VERILATOR_RUN_FLAGS) $(call refine_plusargs,$(1),$(2)) 2>&1 \
+	  | tee $(REFINE_BUILD)/$(1)/$(2).log
+	@$(call expect_line,$(REFINE_BUILD)/$(1)/$(2).log,PASS)
+
+TESTS += refine_$(1)_$(2)
+endef
+
+define REFINE_FOUR_STATE_SIZE
+.PHONY: refine_$(1)_4state
+refine_$(1)_4state: $(REFINE_FILES) $(REFINE_BUILD)/$(1)/data/expect.hex
+	$(call sim_run,refine/$(1)_4state,gsn_refine_tb,$(call refine_params,$(1)) $(REFINE_SOURCES), \
+	  $(call refine_plusargs,$(1),stall))
+	@$(call expect_line,$(REFINE_BUILD)/$(1)_4state/run.log,PASS)
+
+TESTS += refine_$(1)_4state
+endef
+
+$(foreach size,$(REFINE_SIZES),$(eval $(call REFINE_SIZE,$(size))))
+$(foreach size,$(REFINE_SIZES),$(foreach run,$(REFINE_RUNS),$(eval $(call REFINE_RUN,$(size),$(run)))))
+$(foreach size,$(REFINE_FOUR_STATE),$(eval $(call REFINE_FOUR_STATE_SIZE,$(size))))

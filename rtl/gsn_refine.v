@@ -1,0 +1,155 @@
+`include "gsn_defs.vh"
+
+// Cross-based refinement of the left-right check result. The horizontal vote
+// runs on both row streams of a pair as they arrive, and every pixel's record
+// waits in a ring of 16 rows until the rows below it that the vertical vote
+// needs are in. Rows then leave in raster order on a ready/valid stream, which
+// is not frozen with the pipeline. When the ring has no row for the next input
+// row we ask gsn_top to freeze the pipeline.
+module gsn_refine #(
+    parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
+    parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
+    parameter NUM_DISP   = `GSN_NUM_DISP
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        pipe_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the refine enable, the search offset and the arm threshold are read
+    input  wire [      `GSN_CFG_W-1:0] cfg_bank0,
+    input  wire [      `GSN_CFG_W-1:0] cfg_bank1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        s_strobe,
+    input  wire                        s_slot_b,
+    input  wire                        s_valid,
+    input  wire [      `GSN_ROW_W-1:0] s_row,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A column fits in $clog2(IMG_WIDTH) bits
+    input  wire [      `GSN_COL_W-1:0] s_col,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        s_tag,
+    input  wire                        s_first,
+    input  wire                        s_last,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The frame's last row is known from IMG_HEIGHT, and the confidence of a
+    // clamped pixel is already 0
+    input  wire                        s_last_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    `GSN_LUMA8_W-1:0] s_luma8,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                        s_clamp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `GSN_DISP_W-1:0] s_disp,
+    input  wire [     `GSN_CONF_W-1:0] s_conf,
+    input  wire                        s_ok,
+    input  wire [$clog2(NUM_DISP)-1:0] s_index,
+    output wire                        hold,
+    output wire                        run_overflow,
+    output wire                        m_out_valid,
+    input  wire                        m_out_ready,
+    output wire [     `GSN_WORD_W-1:0] m_out_word,
+    output wire [      `GSN_ROW_W-1:0] m_out_row,
+    output wire [      `GSN_COL_W-1:0] m_out_col,
+    output wire                        m_out_tag
+);
+
+  localparam RING_ROWS = 16;
+  localparam IDX_W = $clog2(NUM_DISP);
+  localparam COL_W = $clog2(IMG_WIDTH);
+  localparam SLOT_W = $clog2(RING_ROWS);
+  localparam DEPTH = RING_ROWS * IMG_WIDTH;
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam REC_W = `GSN_WORD_W + IDX_W;
+
+  wire              reserve = pipe_en & s_strobe & s_valid & s_first;
+  wire [SLOT_W-1:0] reserve_slot;
+
+  wire              write_valid;
+  wire [ADDR_W-1:0] write_addr;
+  wire              write_last;
+  wire [ REC_W-1:0] write_record;
+
+  wire              ram_write = pipe_en & write_valid;
+  wire              ram_read;
+  wire [ADDR_W-1:0] read_addr;
+  wire              ram_en = ram_write | ram_read;
+  wire [ADDR_W-1:0] ram_addr = ram_write ? write_addr : read_addr;
+  wire [ REC_W-1:0] ram_rdata;
+
+  gsn_refine_hvote #(
+      .IMG_WIDTH(IMG_WIDTH),
+      .NUM_DISP (NUM_DISP),
+      .RING_ROWS(RING_ROWS)
+  ) u_hvote (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pipe_en      (pipe_en),
+      .arm_thr_bank0(cfg_bank0[`GSN_CFG_ARM_THR]),
+      .arm_thr_bank1(cfg_bank1[`GSN_CFG_ARM_THR]),
+      .s_strobe     (s_strobe),
+      .s_slot_b     (s_slot_b),
+      .s_valid      (s_valid),
+      .s_col        (s_col[COL_W-1:0]),
+      .s_tag        (s_tag),
+      .s_first      (s_first),
+      .s_last       (s_last),
+      .s_luma8      (s_luma8),
+      .s_disp       (s_disp),
+      .s_conf       (s_conf),
+      .s_ok         (s_ok),
+      .s_index      (s_index),
+      .reserve      (reserve),
+      .reserve_slot (reserve_slot),
+      .wr_valid     (write_valid),
+      .wr_addr      (write_addr),
+      .wr_last      (write_last),
+      .wr_record    (write_record)
+  );
+
+  gsn_refine_ring #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP),
+      .RING_ROWS (RING_ROWS)
+  ) u_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reserve        (reserve),
+      .reserve_row    (s_row),
+      .reserve_tag    (s_tag),
+      .reserve_slot   (reserve_slot),
+      .ram_write      (ram_write),
+      .write_last     (write_last),
+      .ram_read       (ram_read),
+      .read_addr      (read_addr),
+      .read_data      (ram_rdata),
+      .refine_en_bank0(cfg_bank0[`GSN_CFG_REFINE_EN]),
+      .refine_en_bank1(cfg_bank1[`GSN_CFG_REFINE_EN]),
+      .offset_bank0   (cfg_bank0[`GSN_CFG_OFFSET]),
+      .offset_bank1   (cfg_bank1[`GSN_CFG_OFFSET]),
+      .hold           (hold),
+      .m_out_valid    (m_out_valid),
+      .m_out_ready    (m_out_ready),
+      .m_out_word     (m_out_word),
+      .m_out_row      (m_out_row),
+      .m_out_col      (m_out_col),
+      .m_out_tag      (m_out_tag)
+  );
+
+  // Record ring, written in slot order and read in raster order
+  gsn_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(REC_W)
+  ) u_ring_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata(write_record),
+      .rdata(ram_rdata)
+  );
+
+  // No runs are stored without the vertical pass
+  assign run_overflow = 1'b0;
+
+endmodule

@@ -1,0 +1,399 @@
+`include "gsn_defs.vh"
+
+// Cross arms and horizontal mode vote for the two row streams of a pair.
+// Each stream keeps a 31-pixel window that shifts on every slot of that
+// stream, bubbles included, so a row's tail drains without further input.
+// One pipeline, shared by both streams, takes the center pixel of each slot
+// through the arm test, a count of equal indices inside its segment and a max
+// tree, and hands the pixel's record and ring address to the ring.
+module gsn_refine_hvote #(
+    parameter IMG_WIDTH = `GSN_IMG_WIDTH,
+    parameter NUM_DISP  = `GSN_NUM_DISP,
+    parameter RING_ROWS = 16
+) (
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    pipe_en,
+    input  wire [                `GSN_LUMA8_W-1:0] arm_thr_bank0,
+    input  wire [                `GSN_LUMA8_W-1:0] arm_thr_bank1,
+    input  wire                                    s_strobe,
+    input  wire                                    s_slot_b,
+    input  wire                                    s_valid,
+    input  wire [           $clog2(IMG_WIDTH)-1:0] s_col,
+    input  wire                                    s_tag,
+    input  wire                                    s_first,
+    input  wire                                    s_last,
+    input  wire [                `GSN_LUMA8_W-1:0] s_luma8,
+    input  wire [                 `GSN_DISP_W-1:0] s_disp,
+    input  wire [                 `GSN_CONF_W-1:0] s_conf,
+    input  wire                                    s_ok,
+    input  wire [            $clog2(NUM_DISP)-1:0] s_index,
+    input  wire                                    reserve,
+    input  wire [           $clog2(RING_ROWS)-1:0] reserve_slot,
+    output wire                                    wr_valid,
+    output wire [ $clog2(RING_ROWS*IMG_WIDTH)-1:0] wr_addr,
+    output wire                                    wr_last,
+    output wire [`GSN_WORD_W+$clog2(NUM_DISP)-1:0] wr_record
+);
+
+  localparam IDX_W = $clog2(NUM_DISP);
+  localparam COL_W = $clog2(IMG_WIDTH);
+  localparam SLOT_W = $clog2(RING_ROWS);
+  localparam ADDR_W = $clog2(RING_ROWS * IMG_WIDTH);
+  localparam LUMA_W = `GSN_LUMA8_W;
+  localparam DISP_W = `GSN_DISP_W;
+  localparam CONF_W = `GSN_CONF_W;
+
+  localparam REACH = 15;
+  localparam TAPS = 2 * REACH + 1;
+  localparam CENTER = REACH;
+
+  localparam GROUP = 8;
+  localparam GROUPS = (TAPS + GROUP - 1) / GROUP;
+  localparam PART_W = 4;
+  localparam COUNT_W = 5;
+  localparam KEY_W = COUNT_W + IDX_W;
+
+  // Center line entry: {slot, tag, col, conf, disp}
+  localparam OWN_CONF = DISP_W;
+  localparam OWN_COL = OWN_CONF + CONF_W;
+  localparam OWN_TAG = OWN_COL + COL_W;
+  localparam OWN_SLOT = OWN_TAG + 1;
+  localparam OWN_W = OWN_SLOT + SLOT_W;
+
+  // Payload: {stream, last, ok, luma, conf, disp}
+  localparam PAY_CONF = DISP_W;
+  localparam PAY_LUMA = PAY_CONF + CONF_W;
+  localparam PAY_OK = PAY_LUMA + LUMA_W;
+  localparam PAY_LAST = PAY_OK + 1;
+  localparam PAY_STREAM = PAY_LAST + 1;
+  localparam PAY_W = PAY_STREAM + 1;
+
+  // Arm, segment, hit, key and five tree stages
+  localparam STAGES = 9;
+  localparam ST_HIT = 2;
+
+  localparam [31:0] ROW_WORDS_FULL = IMG_WIDTH;
+  localparam [ADDR_W-1:0] ROW_WORDS = ROW_WORDS_FULL[ADDR_W-1:0];
+
+  function [LUMA_W-1:0] abs_diff;
+    input [LUMA_W-1:0] a;
+    input [LUMA_W-1:0] b;
+    begin
+      abs_diff = (a > b) ? a - b : b - a;
+    end
+  endfunction
+
+  function [PART_W-1:0] popcount;
+    input [GROUP-1:0] bits;
+    integer n;
+    begin
+      popcount = {PART_W{1'b0}};
+      for (n = 0; n < GROUP; n = n + 1) begin
+        popcount = popcount + {{(PART_W - 1) {1'b0}}, bits[n]};
+      end
+    end
+  endfunction
+
+  function [KEY_W-1:0] larger;
+    input [KEY_W-1:0] a;
+    input [KEY_W-1:0] b;
+    begin
+      larger = (a >= b) ? a : b;
+    end
+  endfunction
+
+  integer i;
+  integer j;
+  integer k;
+  genvar g;
+
+  // Windows, newest pixel at the top
+  reg  [           TAPS-1:0] present_reg     [0:1];
+  reg  [           TAPS-1:0] ok_reg          [0:1];
+  reg  [           TAPS-1:0] first_reg       [0:1];
+  reg  [           TAPS-1:0] last_reg        [0:1];
+  reg  [    TAPS*LUMA_W-1:0] luma_reg        [0:1];
+  reg  [     TAPS*IDX_W-1:0] index_reg       [0:1];
+  reg  [(REACH+1)*OWN_W-1:0] own_reg         [0:1];
+  reg  [         SLOT_W-1:0] row_slot_reg    [0:1];
+  reg                        slot_valid_reg;
+  reg                        slot_stream_reg;
+  reg                        last_stream_reg;
+  wire                       shift;
+  wire                       stream;
+  wire [         SLOT_W-1:0] entry_slot;
+  wire [          OWN_W-1:0] own_entry;
+
+  // Slot intake
+  // Slots alternate between the streams. The slot flag of a bubble is not
+  // trusted, because it can be stale after reset, so a bubble takes the
+  // other stream than the slot before it.
+  assign shift = pipe_en & s_strobe;
+  assign stream = s_valid ? s_slot_b : ~last_stream_reg;
+  assign entry_slot = reserve ? reserve_slot : row_slot_reg[stream];
+  assign own_entry = {entry_slot, s_tag, s_col, s_conf, s_disp};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      present_reg[0]  <= {TAPS{1'b0}};
+      present_reg[1]  <= {TAPS{1'b0}};
+      slot_valid_reg  <= 1'b0;
+      last_stream_reg <= 1'b1;
+    end else if (pipe_en) begin
+      slot_valid_reg <= s_strobe;
+      if (s_strobe) begin
+        present_reg[stream] <= {s_valid, present_reg[stream][TAPS-1:1]};
+        last_stream_reg <= stream;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (shift) begin
+      slot_stream_reg <= stream;
+      ok_reg[stream] <= {s_ok, ok_reg[stream][TAPS-1:1]};
+      first_reg[stream] <= {s_first, first_reg[stream][TAPS-1:1]};
+      last_reg[stream] <= {s_last, last_reg[stream][TAPS-1:1]};
+      luma_reg[stream] <= {s_luma8, luma_reg[stream][TAPS*LUMA_W-1:LUMA_W]};
+      index_reg[stream] <= {s_index, index_reg[stream][TAPS*IDX_W-1:IDX_W]};
+      own_reg[stream] <= {own_entry, own_reg[stream][(REACH+1)*OWN_W-1:OWN_W]};
+    end
+    if (reserve) begin
+      row_slot_reg[stream] <= reserve_slot;
+    end
+  end
+
+  // Arm stage
+  wire [        TAPS-1:0] win_present = present_reg[slot_stream_reg];
+  wire [        TAPS-1:0] win_ok = ok_reg[slot_stream_reg];
+  wire [        TAPS-1:0] win_first = first_reg[slot_stream_reg];
+  wire [        TAPS-1:0] win_last = last_reg[slot_stream_reg];
+  wire [ TAPS*LUMA_W-1:0] win_luma = luma_reg[slot_stream_reg];
+  wire [       OWN_W-1:0] center_own = own_reg[slot_stream_reg][OWN_W-1:0];
+  wire [      LUMA_W-1:0] center_luma = win_luma[CENTER*LUMA_W+:LUMA_W];
+
+  reg  [REACH*LUMA_W-1:0] right_diff_next;
+  reg  [REACH*LUMA_W-1:0] left_diff_next;
+  reg  [       REACH-1:0] right_inside_next;
+  reg  [       REACH-1:0] left_inside_next;
+
+  always @* begin
+    for (k = 1; k <= REACH; k = k + 1) begin
+      right_diff_next[(k-1)*LUMA_W+:LUMA_W] =
+          abs_diff(win_luma[(CENTER+k)*LUMA_W+:LUMA_W], center_luma);
+      left_diff_next[(k-1)*LUMA_W+:LUMA_W] =
+          abs_diff(win_luma[(CENTER-k)*LUMA_W+:LUMA_W], center_luma);
+      right_inside_next[k-1] = win_present[CENTER+k] & ~win_last[CENTER+k-1];
+      left_inside_next[k-1] = win_present[CENTER-k] & ~win_first[CENTER-k+1];
+    end
+  end
+
+  reg [REACH*LUMA_W-1:0] right_diff_reg;
+  reg [REACH*LUMA_W-1:0] left_diff_reg;
+  reg [       REACH-1:0] right_inside_reg;
+  reg [       REACH-1:0] left_inside_reg;
+  reg [        TAPS-1:0] voter_reg;
+  reg [      LUMA_W-1:0] thr_reg;
+  reg [      SLOT_W-1:0] arm_slot_reg;
+  reg [       COL_W-1:0] arm_col_reg;
+
+  reg [       PAY_W-1:0] pay_reg          [0:STAGES-1];
+  reg [      STAGES-1:0] pixel_reg;
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      right_diff_reg <= right_diff_next;
+      left_diff_reg <= left_diff_next;
+      right_inside_reg <= right_inside_next;
+      left_inside_reg <= left_inside_next;
+      voter_reg <= win_present & win_ok;
+      thr_reg <= center_own[OWN_TAG] ? arm_thr_bank1 : arm_thr_bank0;
+      arm_slot_reg <= center_own[OWN_SLOT+:SLOT_W];
+      arm_col_reg <= center_own[OWN_COL+:COL_W];
+      pay_reg[0] <= {
+        slot_stream_reg,
+        win_last[CENTER],
+        win_ok[CENTER],
+        center_luma,
+        center_own[OWN_CONF+:CONF_W],
+        center_own[DISP_W-1:0]
+      };
+    end
+  end
+
+  // Payload and pixel flags follow every stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pixel_reg <= {STAGES{1'b0}};
+    end else if (pipe_en) begin
+      pixel_reg <= {pixel_reg[STAGES-2:0], slot_valid_reg & win_present[CENTER]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      for (i = 1; i < STAGES; i = i + 1) begin
+        pay_reg[i] <= pay_reg[i-1];
+      end
+    end
+  end
+
+  // Segment stage
+  wire [REACH-1:0] right_step;
+  wire [REACH-1:0] left_step;
+  wire [REACH-1:0] right_reach;
+  wire [REACH-1:0] left_reach;
+
+  generate
+    for (g = 0; g < REACH; g = g + 1) begin : g_arm
+      assign right_step[g]  = right_inside_reg[g] & (right_diff_reg[g*LUMA_W+:LUMA_W] <= thr_reg);
+      assign left_step[g]   = left_inside_reg[g] & (left_diff_reg[g*LUMA_W+:LUMA_W] <= thr_reg);
+      assign right_reach[g] = &right_step[g:0];
+      assign left_reach[g]  = &left_step[g:0];
+    end
+  endgenerate
+
+  reg [      TAPS-1:0] member_next;
+  reg [      TAPS-1:0] member_reg;
+  reg [TAPS*IDX_W-1:0] seg_index_reg;
+  reg [    ADDR_W-1:0] seg_base_reg;
+  reg [     COL_W-1:0] seg_col_reg;
+
+  always @* begin
+    member_next[CENTER] = voter_reg[CENTER];
+    for (k = 0; k < REACH; k = k + 1) begin
+      member_next[CENTER+1+k] = voter_reg[CENTER+1+k] & right_reach[k];
+      member_next[CENTER-1-k] = voter_reg[CENTER-1-k] & left_reach[k];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      member_reg <= member_next;
+      seg_index_reg <= index_reg[pay_reg[0][PAY_STREAM]];
+      seg_base_reg <= {{(ADDR_W - SLOT_W) {1'b0}}, arm_slot_reg} * ROW_WORDS;
+      seg_col_reg <= arm_col_reg;
+    end
+  end
+
+  // Hit stage
+  reg [TAPS*TAPS-1:0] same;
+  reg [GROUPS*GROUP-1:0] hit;
+  reg [TAPS*GROUPS*PART_W-1:0] part_next;
+  reg [TAPS*GROUPS*PART_W-1:0] part_reg;
+  reg [TAPS-1:0] hit_member_reg;
+  reg [ADDR_W-1:0] addr_reg[ST_HIT:STAGES-1];
+
+  // Each pair of positions is compared once
+  always @* begin
+    for (i = 0; i < TAPS; i = i + 1) begin
+      for (j = 0; j < TAPS; j = j + 1) begin
+        if (j < i) begin
+          same[i*TAPS+j] = same[j*TAPS+i];
+        end else if (j == i) begin
+          same[i*TAPS+j] = 1'b1;
+        end else begin
+          same[i*TAPS+j] = seg_index_reg[j*IDX_W+:IDX_W] == seg_index_reg[i*IDX_W+:IDX_W];
+        end
+      end
+    end
+  end
+
+  always @* begin
+    hit = {GROUPS * GROUP{1'b0}};
+    for (i = 0; i < TAPS; i = i + 1) begin
+      for (j = 0; j < TAPS; j = j + 1) begin
+        hit[j] = member_reg[j] & same[i*TAPS+j];
+      end
+      for (k = 0; k < GROUPS; k = k + 1) begin
+        part_next[(i*GROUPS+k)*PART_W+:PART_W] = popcount(hit[k*GROUP+:GROUP]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      part_reg <= part_next;
+      hit_member_reg <= member_reg;
+      addr_reg[ST_HIT] <= seg_base_reg + {{(ADDR_W - COL_W) {1'b0}}, seg_col_reg};
+      for (i = ST_HIT + 1; i < STAGES; i = i + 1) begin
+        addr_reg[i] <= addr_reg[i-1];
+      end
+    end
+  end
+
+  // Key stage
+  // A key orders by count and then by the lower index, so the largest key is
+  // the mode with ties to the lowest. Positions outside the vote give 0.
+  // The window of this stream shifts again only with its next slot, four
+  // enabled cycles after the last one, so the indices are still there.
+  wire [TAPS*IDX_W-1:0] key_index = index_reg[pay_reg[ST_HIT][PAY_STREAM]];
+  reg  [   COUNT_W-1:0] count;
+  reg  [TAPS*KEY_W-1:0] key_next;
+  reg  [TAPS*KEY_W-1:0] key_reg;
+
+  always @* begin
+    for (i = 0; i < TAPS; i = i + 1) begin
+      count = {COUNT_W{1'b0}};
+      for (k = 0; k < GROUPS; k = k + 1) begin
+        count = count + {{(COUNT_W - PART_W) {1'b0}}, part_reg[(i*GROUPS+k)*PART_W+:PART_W]};
+      end
+      key_next[i*KEY_W+:KEY_W] = hit_member_reg[i] ? {count, ~key_index[i*IDX_W+:IDX_W]} :
+          {KEY_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      key_reg <= key_next;
+    end
+  end
+
+  // Max tree
+  reg [16*KEY_W-1:0] tree1_reg;
+  reg [ 8*KEY_W-1:0] tree2_reg;
+  reg [ 4*KEY_W-1:0] tree3_reg;
+  reg [ 2*KEY_W-1:0] tree4_reg;
+  reg [   KEY_W-1:0] tree5_reg;
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      for (i = 0; i < 15; i = i + 1) begin
+        tree1_reg[i*KEY_W+:KEY_W] <=
+            larger(key_reg[2*i*KEY_W+:KEY_W], key_reg[(2*i+1)*KEY_W+:KEY_W]);
+      end
+      tree1_reg[15*KEY_W+:KEY_W] <= key_reg[30*KEY_W+:KEY_W];
+      for (i = 0; i < 8; i = i + 1) begin
+        tree2_reg[i*KEY_W+:KEY_W] <=
+            larger(tree1_reg[2*i*KEY_W+:KEY_W], tree1_reg[(2*i+1)*KEY_W+:KEY_W]);
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        tree3_reg[i*KEY_W+:KEY_W] <=
+            larger(tree2_reg[2*i*KEY_W+:KEY_W], tree2_reg[(2*i+1)*KEY_W+:KEY_W]);
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        tree4_reg[i*KEY_W+:KEY_W] <=
+            larger(tree3_reg[2*i*KEY_W+:KEY_W], tree3_reg[(2*i+1)*KEY_W+:KEY_W]);
+      end
+      tree5_reg <= larger(tree4_reg[KEY_W-1:0], tree4_reg[2*KEY_W-1:KEY_W]);
+    end
+  end
+
+  // Record: {vote, luma, conf, disp}
+  // A valid pixel always votes for itself, and an invalid one has disparity
+  // 0xFFFF and confidence 0. The confidence field of an invalid pixel carries
+  // its vote-valid flag instead, so a record fits the 39-bit RAM macros at
+  // D = 128.
+  wire [PAY_W-1:0] done_pay = pay_reg[STAGES-1];
+  wire vote_valid = |tree5_reg[KEY_W-1:IDX_W];
+  wire [IDX_W-1:0] vote = ~tree5_reg[IDX_W-1:0];
+  wire [CONF_W-1:0] record_conf = done_pay[PAY_OK] ? done_pay[PAY_CONF+:CONF_W] :
+      {{(CONF_W - 1) {1'b0}}, vote_valid};
+
+  assign wr_valid  = pixel_reg[STAGES-1];
+  assign wr_addr   = addr_reg[STAGES-1];
+  assign wr_last   = done_pay[PAY_LAST];
+  assign wr_record = {vote, done_pay[PAY_LUMA+:LUMA_W], record_conf, done_pay[DISP_W-1:0]};
+
+endmodule

@@ -1,0 +1,316 @@
+`include "gsn_defs.vh"
+
+// Control of the record ring and the raster hand-off. A row takes the next of
+// the ring's rows when its first pixel arrives, and leaves once the row that
+// its vertical vote reaches, min(y + 8, H - 1), is complete in the ring. Rows
+// are read in ring order at up to one word per cycle, in the cycles the
+// pipeline does not write, and the vote decision is applied on the way out.
+module gsn_refine_ring #(
+    parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
+    parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
+    parameter NUM_DISP   = `GSN_NUM_DISP,
+    parameter RING_ROWS  = 16
+) (
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    reserve,
+    input  wire [                  `GSN_ROW_W-1:0] reserve_row,
+    input  wire                                    reserve_tag,
+    output wire [           $clog2(RING_ROWS)-1:0] reserve_slot,
+    input  wire                                    ram_write,
+    input  wire                                    write_last,
+    output wire                                    ram_read,
+    output wire [ $clog2(RING_ROWS*IMG_WIDTH)-1:0] read_addr,
+    input  wire [`GSN_WORD_W+$clog2(NUM_DISP)-1:0] read_data,
+    input  wire                                    refine_en_bank0,
+    input  wire                                    refine_en_bank1,
+    input  wire [               `GSN_OFFSET_W-1:0] offset_bank0,
+    input  wire [               `GSN_OFFSET_W-1:0] offset_bank1,
+    output wire                                    hold,
+    output wire                                    m_out_valid,
+    input  wire                                    m_out_ready,
+    output wire [                 `GSN_WORD_W-1:0] m_out_word,
+    output wire [                  `GSN_ROW_W-1:0] m_out_row,
+    output wire [                  `GSN_COL_W-1:0] m_out_col,
+    output wire                                    m_out_tag
+);
+
+  localparam IDX_W = $clog2(NUM_DISP);
+  localparam COL_W = $clog2(IMG_WIDTH);
+  localparam SLOT_W = $clog2(RING_ROWS);
+  localparam ADDR_W = $clog2(RING_ROWS * IMG_WIDTH);
+  localparam ROW_W = `GSN_ROW_W;
+  localparam OFFSET_W = `GSN_OFFSET_W;
+  localparam DISP_W = `GSN_DISP_W;
+  localparam WORD_W = `GSN_WORD_W;
+  localparam CONF_W = `GSN_CONF_W;
+  localparam REC_W = WORD_W + IDX_W;
+  localparam REC_VOTE = WORD_W;
+
+  // Row counters run modulo four rings, so differences stay unambiguous
+  localparam COUNT_W = SLOT_W + 2;
+  localparam NEED_W = 4;
+  localparam [NEED_W-1:0] LOOK_ROWS = 8;
+  localparam [31:0] LAST_ROW_FULL = IMG_HEIGHT - 1;
+  localparam [31:0] LAST_COL_FULL = IMG_WIDTH - 1;
+  localparam [31:0] LAST_ADDR_FULL = RING_ROWS * IMG_WIDTH - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_FULL[ROW_W-1:0];
+  localparam [COL_W-1:0] LAST_COL = LAST_COL_FULL[COL_W-1:0];
+  localparam [ADDR_W-1:0] LAST_ADDR = LAST_ADDR_FULL[ADDR_W-1:0];
+  localparam [COUNT_W-1:0] CAPACITY = RING_ROWS;
+
+  localparam FIFO_DEPTH = 8;
+  localparam PTR_W = 3;
+  localparam CREDIT_W = PTR_W + 1;
+  localparam [CREDIT_W-1:0] FULL_CREDIT = FIFO_DEPTH;
+
+  localparam [1:0] ST_FETCH = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_READ = 2'd2;
+
+  integer i;
+
+  // Row reservations
+  reg [COUNT_W-1:0] reserved_reg;
+  reg [COUNT_W-1:0] completed_reg;
+  reg [COUNT_W-1:0] emitted_reg;
+  reg [ROW_W-1:0] row_table[0:RING_ROWS-1];
+  reg tag_table[0:RING_ROWS-1];
+  reg [NEED_W-1:0] need_table[0:RING_ROWS-1];
+
+  wire [ROW_W-1:0] rows_left = LAST_ROW - reserve_row;
+  wire [ NEED_W-1:0] reserve_need = (rows_left < {{(ROW_W - NEED_W) {1'b0}}, LOOK_ROWS}) ?
+      rows_left[NEED_W-1:0] : LOOK_ROWS;
+
+  assign reserve_slot = reserved_reg[SLOT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_reg  <= {COUNT_W{1'b0}};
+      completed_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (reserve) begin
+        reserved_reg <= reserved_reg + 1'b1;
+      end
+      if (ram_write && write_last) begin
+        completed_reg <= completed_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reserve) begin
+      row_table[reserve_slot]  <= reserve_row;
+      tag_table[reserve_slot]  <= reserve_tag;
+      need_table[reserve_slot] <= reserve_need;
+    end
+  end
+
+  // Hold
+  // A row is counted from its first pixel at the input, 70 enabled cycles
+  // before its first write, so the two enabled cycles that follow a hold never
+  // reach a ring row that is still being read.
+  wire [COUNT_W-1:0] occupancy = reserved_reg - emitted_reg;
+  wire [COUNT_W-1:0] rows_ready = completed_reg - emitted_reg;
+
+  assign hold = occupancy > CAPACITY;
+
+  // Emission
+  reg  [         1:0] state_reg;
+  reg  [  ADDR_W-1:0] read_addr_reg;
+  reg  [   COL_W-1:0] col_reg;
+  reg  [   ROW_W-1:0] row_reg;
+  reg                 tag_reg;
+  reg  [  NEED_W-1:0] need_reg;
+  reg                 refine_reg;
+  reg  [OFFSET_W-1:0] offset_reg;
+  reg  [CREDIT_W-1:0] credit_reg;
+
+  wire [  SLOT_W-1:0] emit_slot = emitted_reg[SLOT_W-1:0];
+  wire                emit_tag = tag_table[emit_slot];
+  wire                pop = m_out_valid & m_out_ready;
+
+  assign ram_read  = (state_reg == ST_READ) && (credit_reg != {CREDIT_W{1'b0}}) && !ram_write;
+  assign read_addr = read_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= ST_FETCH;
+      emitted_reg   <= {COUNT_W{1'b0}};
+      read_addr_reg <= {ADDR_W{1'b0}};
+    end else begin
+      case (state_reg)
+        ST_FETCH: begin
+          if (occupancy != {COUNT_W{1'b0}}) begin
+            state_reg <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (rows_ready > {{(COUNT_W - NEED_W) {1'b0}}, need_reg}) begin
+            state_reg <= ST_READ;
+          end
+        end
+        default: begin
+          if (ram_read) begin
+            read_addr_reg <= (read_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : read_addr_reg + 1'b1;
+            if (col_reg == LAST_COL) begin
+              emitted_reg <= emitted_reg + 1'b1;
+              state_reg   <= ST_FETCH;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // The oldest row's table entry is taken in the cycle after the last read of
+  // the row before it. A new row can reuse that entry one cycle later at the
+  // earliest, because pipe_en follows hold through a register.
+  always @(posedge clk) begin
+    if (state_reg == ST_FETCH) begin
+      row_reg <= row_table[emit_slot];
+      tag_reg <= emit_tag;
+      need_reg <= need_table[emit_slot];
+      refine_reg <= emit_tag ? refine_en_bank1 : refine_en_bank0;
+      offset_reg <= emit_tag ? offset_bank1 : offset_bank0;
+      col_reg <= {COL_W{1'b0}};
+    end else if (ram_read) begin
+      col_reg <= col_reg + 1'b1;
+    end
+  end
+
+  // Read pipeline: address, record, target, difference
+  reg                read_valid_reg;
+  reg                record_valid_reg;
+  reg                target_valid_reg;
+  reg                delta_valid_reg;
+
+  reg [   ROW_W-1:0] meta_row_reg     [0:3];
+  reg [   COL_W-1:0] meta_col_reg     [0:3];
+  reg                meta_tag_reg     [0:3];
+  reg                meta_refine_reg  [0:3];
+  reg [OFFSET_W-1:0] meta_offset_reg  [0:1];
+  reg [   REC_W-1:0] record_reg       [1:3];
+  reg [OFFSET_W-1:0] target_reg       [2:3];
+  reg [  DISP_W+1:0] delta_reg;
+  reg                own_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg   <= 1'b0;
+      record_valid_reg <= 1'b0;
+      target_valid_reg <= 1'b0;
+      delta_valid_reg  <= 1'b0;
+    end else begin
+      read_valid_reg   <= ram_read;
+      record_valid_reg <= read_valid_reg;
+      target_valid_reg <= record_valid_reg;
+      delta_valid_reg  <= target_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    meta_row_reg[0] <= row_reg;
+    meta_col_reg[0] <= col_reg;
+    meta_tag_reg[0] <= tag_reg;
+    meta_refine_reg[0] <= refine_reg;
+    meta_offset_reg[0] <= offset_reg;
+    for (i = 1; i < 4; i = i + 1) begin
+      meta_row_reg[i] <= meta_row_reg[i-1];
+      meta_col_reg[i] <= meta_col_reg[i-1];
+      meta_tag_reg[i] <= meta_tag_reg[i-1];
+      meta_refine_reg[i] <= meta_refine_reg[i-1];
+    end
+    meta_offset_reg[1] <= meta_offset_reg[0];
+
+    record_reg[1] <= read_data;
+    record_reg[2] <= record_reg[1];
+    record_reg[3] <= record_reg[2];
+
+    target_reg[2] <= meta_offset_reg[1] + {{(OFFSET_W - IDX_W) {1'b0}},
+                                           record_reg[1][REC_VOTE+:IDX_W]};
+    target_reg[3] <= target_reg[2];
+
+    delta_reg <= {2'b00, record_reg[2][DISP_W-1:0]} - {2'b00, target_reg[2], 4'b0000};
+    own_valid_reg <= record_reg[2][DISP_W-1:0] != `GSN_DISP_INVALID;
+  end
+
+  // Own versus vote
+  // The own disparity stays when it is valid and within 16 sixteenths of the
+  // vote, otherwise the vote is taken with a zero fraction. An invalid pixel
+  // keeps its vote-valid flag in the confidence field and leaves with 0.
+  wire [REC_W-1:0] done_record = record_reg[3];
+  wire [CONF_W-1:0] own_conf = own_valid_reg ? done_record[DISP_W+:CONF_W] : {CONF_W{1'b0}};
+  wire vote_valid = own_valid_reg | done_record[DISP_W];
+  wire near_vote = ($signed(delta_reg) >= -18'sd16) && ($signed(delta_reg) <= 18'sd16);
+  wire replace = meta_refine_reg[3] & vote_valid & ~(own_valid_reg & near_vote);
+  wire [WORD_W-1:0] push_word = {
+    done_record[WORD_W-1:DISP_W+CONF_W],
+    own_conf,
+    replace ? {target_reg[3], 4'b0000} : done_record[DISP_W-1:0]
+  };
+
+  // Output queue
+  // Reads are issued against credits, so the queue takes every word that is
+  // still in the read pipeline.
+  reg [WORD_W-1:0] fifo_word[0:FIFO_DEPTH-1];
+  reg [ROW_W-1:0] fifo_row[0:FIFO_DEPTH-1];
+  reg [COL_W-1:0] fifo_col[0:FIFO_DEPTH-1];
+  reg fifo_tag[0:FIFO_DEPTH-1];
+  reg [PTR_W-1:0] write_ptr_reg;
+  reg [PTR_W-1:0] read_ptr_reg;
+  reg [PTR_W:0] fill_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg  <= {PTR_W{1'b0}};
+      fill_reg      <= {(PTR_W + 1) {1'b0}};
+      credit_reg    <= FULL_CREDIT;
+    end else begin
+      if (delta_valid_reg) begin
+        write_ptr_reg <= write_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_reg <= read_ptr_reg + 1'b1;
+      end
+      case ({
+        delta_valid_reg, pop
+      })
+        2'b10:   fill_reg <= fill_reg + 1'b1;
+        2'b01:   fill_reg <= fill_reg - 1'b1;
+        default: fill_reg <= fill_reg;
+      endcase
+      case ({
+        ram_read, pop
+      })
+        2'b10:   credit_reg <= credit_reg - 1'b1;
+        2'b01:   credit_reg <= credit_reg + 1'b1;
+        default: credit_reg <= credit_reg;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (delta_valid_reg) begin
+      fifo_word[write_ptr_reg] <= push_word;
+      fifo_row[write_ptr_reg]  <= meta_row_reg[3];
+      fifo_col[write_ptr_reg]  <= meta_col_reg[3];
+      fifo_tag[write_ptr_reg]  <= meta_tag_reg[3];
+    end
+  end
+
+  reg [`GSN_COL_W-1:0] out_col;
+
+  always @* begin
+    out_col = {`GSN_COL_W{1'b0}};
+    out_col[COL_W-1:0] = fifo_col[read_ptr_reg];
+  end
+
+  assign m_out_valid = fill_reg != {(PTR_W + 1) {1'b0}};
+  assign m_out_word  = fifo_word[read_ptr_reg];
+  assign m_out_row   = fifo_row[read_ptr_reg];
+  assign m_out_col   = out_col;
+  assign m_out_tag   = fifo_tag[read_ptr_reg];
+
+endmodule
