@@ -2,4 +2,4 @@
 // Lint waivers, each below a comment that gives its reason
 
 // Each unit reads only its own fields of the two active bank vectors
-lint_off -rule UNUSEDSIGNAL -match "*cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*cfg*"
