@@ -1,0 +1,91 @@
+# Top-level tests: gsn_top against the reference model's cases
+
+TB_SOURCES := dv/tb/gsn_tb_if.sv dv/tb/gsn_tb_pkg.sv dv/tb/tb_gsn_top.sv
+TB_DEPENDS := $(wildcard rtl/*.v rtl/*.vh rtl/*.f) $(WAIVERS) $(CHECKERS) $(TB_SOURCES)
+TB_MAKE_CASE := dv/cases/make_case.py
+TB_OWN_CASES := dv/tb/tb_cases.py
+
+# Builds: width, height and disparities
+TB_SIZE_small := 64 24 16
+TB_SIZE_odd := 64 25 16
+TB_SIZE_short := 64 8 16
+TB_SIZE_tall := 32 160 8
+TB_SIZE_full := 1920 32 128
+TB_SIZES := small odd short tall full
+
+tb_defines = -DGSN_IMG_WIDTH=$(word 1,$(TB_SIZE_$(1))) -DGSN_IMG_HEIGHT=$(word 2,$(TB_SIZE_$(1))) \
+  -DGSN_NUM_DISP=$(word 3,$(TB_SIZE_$(1)))
+tb_sources = $(call tb_defines,$(1)) -F rtl/gsn.f $(CHECKERS) $(TB_SOURCES)
+tb_sim = $(BUILD)/tb_sim_$(1)/sim
+
+TEST_BUILDS += $(foreach size,$(TB_SIZES),$(call tb_sim,$(size)))
+
+$(BUILD)/tb_sim_%/sim: $(TB_DEPENDS)
+	$(call verilator_build,tb_sim_$*,tb_gsn_top,$(call tb_sources,$*))
+
+# Cases of the reference model, by build
+TB_CASES_small := regs random_texture planes steps slanted offset_mid offset_width offset_clamp \
+  textureless no_paths uniq_off uniq_strict lrc_off lrc_tolerance0 subpix_off refine_off checks_off \
+  p1_above_p2 penalty_max penalty_zero edge_low arm_wide arm_zero input_bits_10 input_bits_12 \
+  input_bits_8_noise input_bits_low input_bits_high shadow_mid_frame go_late go_clear back_to_back \
+  rate_max backpressure backpressure_heavy right_skew map map_double_buffer reset_between_frames irq \
+  $(foreach eye,l r,$(addprefix err_$(eye)_,short_line first_line_short long_line short_frame \
+    long_frame last_line_no_tlast mid_line_no_tlast sof_mid_line missing_tuser)) \
+  paths_all_future vertical_vote_future vertical_vote_planes_future rect_identity_future \
+  rect_misaligned_future temporal_future
+TB_CASES_odd := odd_height
+TB_CASES_short := frame_skipped
+TB_CASES_full := full_width full_width_future
+
+# Cases of dv/tb/tb_cases.py
+TB_OWN_small := shadow_split map_bresp_error map_drop lag_latency400 burst_full_rate no_blanking \
+  rect_latency400_future rect_rresp_error_future
+TB_OWN_odd := backpressure_odd
+TB_OWN_tall := tall_rate_max tall_no_blanking
+
+# $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
+# The test writes the case, runs it and, with CHECK set, checks quality, tolerances and lag.
+define tb_test
+TESTS += $(1)
+$(1): $(call tb_sim,$(4))
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	python3 $(2) $(3) $(BUILD)/$(1)/case
+	$(call tb_sim,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(3) 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(3))
+	$(if $(5),python3 dv/cases/check_case.py $(BUILD)/$(1)/case)
+endef
+
+$(foreach size,$(TB_SIZES),$(foreach name,$(TB_CASES_$(size)), \
+  $(eval $(call tb_test,tb_$(name),$(TB_MAKE_CASE),$(name),$(size),yes))))
+$(foreach size,$(TB_SIZES),$(foreach name,$(TB_OWN_$(size)), \
+  $(eval $(call tb_test,tb_$(name),$(TB_OWN_CASES),$(name),$(size),yes))))
+
+# The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.
+$(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
+
+# Four-state runs in the simulator, from unknown register contents
+# $(call tb_test_4state,TEST,GENERATOR,CASE)
+define tb_test_4state
+TESTS += $(1)
+$(1):
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	python3 $(2) $(3) $(BUILD)/$(1)/case
+	$(call sim_run,$(1),tb_gsn_top,$(call tb_sources,small),+case=$(BUILD)/$(1)/case +name=$(3))
+	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(3))
+endef
+
+$(eval $(call tb_test_4state,tb_regs_4state,$(TB_MAKE_CASE),regs))
+$(eval $(call tb_test_4state,tb_random_texture_4state,$(TB_MAKE_CASE),random_texture))
+$(eval $(call tb_test_4state,tb_reset_mid_frame_4state,$(TB_OWN_CASES),reset_mid_frame))
+
+# Every case of the two generators has its test above.
+TESTS += tb_case_list
+tb_case_list:
+	mkdir -p $(BUILD)/$@
+	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt
+	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size))) reset_mid_frame) | tr ' ' '\n' \
+	  | sort > $(BUILD)/$@/targets.txt
+	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \
+	  { echo "cases without a test (<) or tests without a case (>)" >&2; exit 1; }
