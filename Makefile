@@ -18,6 +18,7 @@ CHECKERS := $(sort $(wildcard dv/checkers/*_checker.sv)) dv/checkers/gsn_binds.s
 WAIVERS := rtl/lint.vlt
 
 include tools/flow.mk
+include tools/synth.mk
 
 # Verilator
 VERILATOR := verilator
@@ -51,14 +52,17 @@ SLANG_KEYWORDS := 1364-2005+$(CURDIR)/rtl/*.v,$(CURDIR)/rtl/*.vh,$(CURDIR)/$(MOD
 SLANG_FLAGS := --std 1800-2017 --map-keyword-version '$(SLANG_KEYWORDS)' \
   -Weverything -Werror $(SLANG_WAIVERS) -q
 
-.PHONY: help all lint lint-sources test elab formal mutants synth pnr clean
+.PHONY: help all lint lint-sources test elab formal mutants synth synth-units synth-unit-list synth-layout \
+  pnr clean
 
 help:
 	@echo "make lint      Verilator and slang on the full, layout and proof builds"
 	@echo "make test      every test of TESTS (ONLY=patterns picks some, SEED=n)"
 	@echo "make elab      synthesis elaboration check at full size with macros"
+	@echo "make synth     synthesis at full size with macros, slow corner"
+	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
 	@echo "make all       lint, test and elab"
-	@echo "make formal, mutants, synth, pnr, clean"
+	@echo "make formal, mutants, pnr, clean"
 
 all: lint test elab
 
@@ -114,7 +118,8 @@ TEST_TIMEOUT ?= 600
 SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(TESTS))
 
 # Shared builds go first, so that tests running side by side never build one
-# folder twice. A shared build that fails is left to fail again in its tests.
+# folder twice. The tests then take the shared builds as they are (-o), so a
+# shared build that failed fails its tests without being rebuilt by each.
 test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
@@ -125,7 +130,8 @@ test:
 
 $(TEST_DIR)/%.status:
 	@echo "run  $*"
-	@if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $(TEST_DIR)/$*.log 2>&1; then \
+	@if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(addprefix -o ,$(TEST_BUILDS)) $* \
+	  > $(TEST_DIR)/$*.log 2>&1; then \
 	  echo pass > $@; \
 	else \
 	  status=$$?; echo fail > $@; \
@@ -161,8 +167,41 @@ echo "$$passed passed, $$failed failed"; \
 [ $$unexpected -eq 0 ]
 endef
 
+# Synthesis
+# Full size and layout size at the slow corner, and every unit of gsn_top
+# alone at full size, each in its own folder under $(SYNTH_DIR). A missed clock
+# fails the target.
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_UNITS := gsn_regs gsn_top_accept gsn_top_framer gsn_top_events gsn_top_seq \
+  gsn_top_queue gsn_rect gsn_census gsn_cost gsn_agg gsn_select gsn_lrc gsn_refine \
+  gsn_top_pacer gsn_dma
+
+synth:
+	$(call synth_run,$(TOP),rtl/gsn_full.f,syn/gsn.sdc,$(SYNTH_DIR)/full)
+	$(call synth_report,$(SYNTH_DIR)/full.txt,$(SYNTH_DIR)/full)
+
+synth-layout:
+	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_DIR)/layout)
+	$(call synth_report,$(SYNTH_DIR)/layout.txt,$(SYNTH_DIR)/layout)
+
+synth-units: synth-unit-list $(SYNTH_UNITS:%=synth-unit-%)
+	$(call synth_report,$(SYNTH_DIR)/units.txt,$(SYNTH_UNITS:%=$(SYNTH_DIR)/units/%))
+
+# SYNTH_UNITS names exactly the modules that gsn_top instantiates
+synth-unit-list:
+	@listed=$$(printf '%s\n' $(SYNTH_UNITS) | sort); \
+	found=$$(grep -oE '^\s*gsn_[a-z0-9_]+\s+(#|u_)' rtl/gsn_top.v | awk '{print $$1}' | sort -u); \
+	if [ "$$listed" != "$$found" ]; then \
+	  echo "SYNTH_UNITS does not list exactly the units of gsn_top (< listed, > instantiated)" >&2; \
+	  diff <(echo "$$listed") <(echo "$$found") >&2; \
+	  exit 1; \
+	fi
+
+synth-unit-%:
+	$(call synth_run,$*,rtl/gsn_full.f,syn/gsn_unit.sdc,$(SYNTH_DIR)/units/$*)
+
 # Not yet built
-formal mutants synth pnr:
+formal mutants pnr:
 	@echo "$@: not yet built" >&2
 	@exit 1
 
