@@ -298,7 +298,9 @@ the middle of a line, the partial line is first padded with its last pixel
 A beat with ``tuser`` always ends the current frame and starts a new one,
 whatever drop or pad state the input is in, so a missing ``tlast`` on a frame's
 last line never swallows the next frame. While a short line or a short frame is
-padded, that eye's ``tready`` is low, one pixel per cycle being padded. A line
+padded, one pixel per cycle, that eye's ``tready`` may be low. An input
+FIFO of 512 beats per eye takes the beats that arrive meanwhile, and also holds
+a frame's first beats while its partner start of frame is awaited. A line
 whose first pixel is missing is not detected. A short line of the first line of
 a frame pads with its own last pixel.
 
@@ -347,7 +349,9 @@ r(y) = y. Rectified row y is started once both eyes hold source row
 ``min(max(r(y), 0), H - 1)``. The frame's last source row satisfies any reach at
 or past H - 1, so the bottom rows never wait for the next frame.
 
-E(s) is the cycle in which source row s of a frame is complete on both eyes.
+E(s) is the cycle in which source row s of a frame is complete on both eyes,
+taken at the ports: the later of the two cycles in which the beat that
+completes the row is accepted.
 For s past H - 1 the engine uses virtual row events,
 ``E(s) = E(H-1) + (s - H + 1) * P``, where P is the frame's measured line period
 ``E(H-1) - E(H-2)``.

@@ -116,6 +116,8 @@ module gsn_rect #(
   );
 
   // Line cache banks, {row parity, column parity}
+  // The enables are gated with the reset because the writer's pending words
+  // hold random values until the first reset edge.
   generate
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
       gsn_ram_sp #(
@@ -123,7 +125,7 @@ module gsn_rect #(
           .WIDTH(WORD_W)
       ) u_bank (
           .clk  (clk),
-          .en   (bank_en[bank]),
+          .en   (bank_en[bank] & rst_n),
           .we   (bank_we[bank]),
           .addr (bank_addr[bank*ADDR_W+:ADDR_W]),
           .wdata(bank_wdata[bank*WORD_W+:WORD_W]),

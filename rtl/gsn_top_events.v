@@ -39,6 +39,11 @@ module gsn_top_events #(
   localparam RING_W = $clog2(RING_ROWS);
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
 
+  // A row is stamped with the cycle its last beat was taken at the ports,
+  // which is this many cycles before the framer hands it over when its FIFO
+  // is empty, as it is at the sensor rate.
+  localparam [TIME_W-1:0] PORT_LATENCY = 4;
+
   // Cycle counter
   reg [TIME_W-1:0] cycle_reg;
   always @(posedge clk) begin
@@ -65,7 +70,7 @@ module gsn_top_events #(
     end
     left_tag_reg <= row_done_left_tag;
     right_tag_reg <= row_done_right_tag;
-    stamp_reg <= cycle_reg;
+    stamp_reg <= cycle_reg - PORT_LATENCY;
     stamp_late_reg <= stamp_reg;
   end
 
