@@ -280,6 +280,8 @@ class Case:
         with open(os.path.join(outdir, "case.cfg"), "w") as out:
             for key in CFG_KEYS:
                 out.write(f"{key} {int(self.cfg[key])}\n")
+            for key in sorted(set(self.cfg) - set(CFG_KEYS)):
+                out.write(f"{key} {int(self.cfg[key])}\n")
         for eye, name in enumerate(("left.txt", "right.txt")):
             with open(os.path.join(outdir, name), "w") as out:
                 for item in self.items[eye]:

@@ -528,6 +528,8 @@ def rect_identity_future(seed):
     grids(case, 0.0)
     today(case, ENABLE=enable_word(path_en=1, rect=True), GRID_BASE_L=GRID_BASE_L,
           GRID_BASE_R=GRID_BASE_R)
+    # The output alone cannot tell identity grids from no grids, so the grid reads are required too
+    case.cfg["min_read_bursts"] = 2
     case.add_scene(random_scene(case, seed))
     return case
 
