@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test there."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "mutants.tsv")
+ENABLED = os.path.join(HERE, "enabled.txt")
+WORK = os.path.join(ROOT, "build", "mutants")
+
+
+def run_one(row, timeout):
+    tree = os.path.join(WORK, row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    # The line is looked up by its text when edits above it have moved it
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    log = os.path.join(WORK, row["id"] + ".log")
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=tree,
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "survived (wall-clock time-out is no kill)"
+    if result.returncode == 0:
+        return "survived"
+    with open(log) as handle:
+        text = handle.read()
+    # A build error is no kill
+    if "Exiting due to" in text:
+        return "does not build"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    enabled = set()
+    if os.path.exists(ENABLED):
+        with open(ENABLED) as handle:
+            enabled = {line.split("#")[0].strip() for line in handle} - {""}
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    elif not args.all:
+        rows = [row for row in rows if row["unit"] in enabled]
+    if not rows:
+        print("mutants: no mutant selected", file=sys.stderr)
+        return 1
+
+    os.makedirs(WORK, exist_ok=True)
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), rows)
+        for row, outcome in outcomes:
+            print("%s %-12s %-28s %s" % (row["id"], row["unit"], row["test"], outcome), flush=True)
+            if outcome != "killed":
+                bad += 1
+    print("%d killed, %d not killed" % (len(rows) - bad, bad))
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
