@@ -11,6 +11,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
+REMOVED = os.path.join(HERE, "removed.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -109,6 +110,8 @@ def main():
     parser.add_argument("--units", required=True, help="unit=test,... for the units to draw from")
     parser.add_argument("--count", type=int, required=True, help="faults per unit")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=["mixed", "control", "data"], default="mixed",
+                        help="draw from control lines, data lines, or about half of each")
     args = parser.parse_args()
 
     rows = []
@@ -116,6 +119,10 @@ def main():
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in rows}
+    # Rows that left the table are never drawn again
+    if os.path.exists(REMOVED):
+        with open(REMOVED) as handle:
+            taken |= {(row["file"], row["line"]) for row in csv.DictReader(handle, delimiter="\t")}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
 
     for pair in args.units.split(","):
@@ -129,7 +136,7 @@ def main():
                 if ("rtl/" + name, str(number)) in taken:
                     continue
                 (control if CONTROL_WORDS.search(text) else data).append(key)
-        want_control = (args.count + 1) // 2
+        want_control = {"mixed": (args.count + 1) // 2, "control": args.count, "data": 0}[args.kind]
         picks = [("control", k) for k in shuffled(control, args.seed)[:want_control]]
         picks += [("data", k) for k in shuffled(data, args.seed)[:args.count - len(picks)]]
         for kind, key in picks:
