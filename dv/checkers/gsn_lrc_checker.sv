@@ -80,6 +80,12 @@ module gsn_lrc_checker #(
       (pipe_en && m_strobe && m_strobe_seen) |-> m_slot_b != m_slot_b_prev)
   else $error("gsn_lrc %m: two output slots of stream %0d in a row", m_slot_b);
 
+  // No pixel before the first slot
+  // A consumer that watches the level of valid would take a pixel here.
+  a_no_valid_before_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) (!m_strobe_seen && !m_strobe) |-> !m_valid)
+  else $error("gsn_lrc %m: valid before the first output slot");
+
   // Strobe cadence
   logic m_strobe_prev;
 
