@@ -1,0 +1,102 @@
+# Gossan-SGM
+
+Gossan-SGM is a streaming stereo depth engine for a pair of 1920x1200 luma
+cameras, written in Verilog-2005 for one 480 MHz clock in ASAP7. It rectifies
+both views, matches 9x7 census signatures over 128 disparities, aggregates the
+costs semi-globally, picks the winner to 1/16 pixel, checks it against the right
+view, refines it by cross-based voting and sends one disparity and confidence
+word per pixel, in raster order, a fixed number of rows after the source rows it
+depends on. It never buffers a frame.
+
+```
+ s_axis_left  -> framer -> gsn_rect L -+
+                                        +-> gsn_census -> gsn_cost -> gsn_agg -> gsn_select -> gsn_lrc -> gsn_refine -> pacer -> m_axis_out
+ s_axis_right -> framer -> gsn_rect R -+                                                                                   |
+                                                                                                                           v map words
+ s_apb <-> gsn_regs                                          gsn_dma <-> m_axi (map writes; grid and previous-map reads to come)
+```
+
+The ports, registers and the bit-exact algorithm are specified in
+[doc/interface.rst](doc/interface.rst). The units, their streams and the
+schedule are in [doc/architecture.rst](doc/architecture.rst), and the design
+review with the test that covers each finding is in
+[doc/design_review.rst](doc/design_review.rst). Software sees the block through
+[sw/gsn_regs.h](sw/gsn_regs.h).
+
+## What works today
+
+- Input framing with every error rule of the specification, start-of-frame
+  pairing of the two eyes, frame acceptance with GO, frame tags and two active
+  register banks loaded from a set committed by the GO write.
+- Rectification with the identity map from a 64-row banked source cache, through
+  a bilinear sampler that is already general (clamp and span flags).
+- 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
+  cycles per pixel, left-edge invalidation and search offset.
+- Semi-global aggregation on the left path with P1, the edge-adaptive P2 and the
+  bank-load clamps, with a four-cycle recurrence loop.
+- Winner selection with lowest-disparity ties, uniqueness, the equiangular
+  subpixel fit, the right-view running minimum, the left-right check and
+  confidence.
+- Horizontal cross-based voting and a 16-row record ring that hands rows over in
+  raster order where the vertical vote will need them.
+- The output pacer, which gives every row the same lag, the output stream, lag
+  measurement, and map writes over AXI4 in 64-byte bursts.
+- The APB4 register file with status, interrupts and counters.
+
+## Build and test
+
+The build needs Verilator 5.052, slang, Python 3 with NumPy and the team's
+synthesis tool and simulator, which [tools/README.rst](tools/README.rst) lists
+with the step each one runs.
+
+| Command | What it does |
+|---|---|
+| `make test` | Every unit and top-level test, self-checking, with a `N passed, N failed` summary |
+| `make lint` | Verilator `-Wall` and slang on the full, layout and proof builds |
+| `make elab` | Synthesis elaboration at full size: no latch, loop, undriven or multiply driven net |
+| `make synth` | Full-size synthesis at the slow corner, 2083 ps |
+| `make mutants` | The mutant table of `dv/mutants` for the enabled units |
+| `make formal` | The formal proofs of `formal/` |
+
+CI runs `.ci/run`, which installs what it needs and calls `make lint`,
+`make test`, `make elab` and `make mutants`. Top-level tests take their stimulus
+and expected words from the NumPy reference model in `dv/model`, through the case
+generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Row lag, 1920 columns, line period 3968 cycles | at most 63,488 cycles (16 rows) | 60,672 cycles on every row | `make test ONLY=tb_full_width` |
+| Lag change between rows | at most 64 cycles | 0 cycles | `make test ONLY=tb_full_width` |
+| Lag with AXI read latency 400 | as above | 12P + 6W + 4D + 1024 on every row | `make test ONLY=tb_lag_latency400` |
+| Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY=tb_rate_max`, `tb_tall_rate_max` |
+| Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY=tb_no_blanking`, `tb_tall_no_blanking` |
+| Share within 1 disparity, fronto-parallel planes | at least 95% | 96.4% to 99.4% | `make test ONLY=tb_planes` |
+| Share within 1 disparity, slanted plane | at least 95% | 96.1% | `make test ONLY=tb_slanted` |
+| RMS error, slanted plane | at most 0.25 pixel | 0.402 pixel (missed) | `make test ONLY=tb_slanted` |
+| Share within 1 disparity, occluding steps | at least 95% | 87.5% to 91.3% (missed) | `make test ONLY=tb_steps` |
+| Timing, full size, slow corner | 2083 ps | met, +31 ps estimated after layout | `make synth` |
+| Cells and area, full size | | 287,507 cells, 376,245 um2 of which macros 331,963 | `make synth` |
+
+The quality figures come from 64x24 frames with 16 disparities and the left
+path only, since the three upper paths and the vertical vote are not built yet.
+The full-width run also prints its quality, but its scene is random texture.
+
+## Known issues
+
+| Item | Kind | Reason |
+|---|---|---|
+| Grid rectification (grid fetch, interpolation, reach from the grids) | Not built | `RECT_EN` keeps the identity map. Tests `tb_rect_identity_future`, `tb_rect_misaligned_future`, `tb_rect_latency400_future` and `tb_rect_rresp_error_future` fail |
+| Upper-left, upper and upper-right aggregation paths, skew buffer, path-row SRAM | Not built | `PATH_EN` bits 3:1 have no effect. Test `tb_paths_all_future` fails |
+| Vertical vote with run-length-coded row buffers and the run budget | Not built | The final vote is the horizontal vote. `RUN_OVERFLOWS` never counts. Tests `tb_vertical_vote_future` and `tb_vertical_vote_planes_future` fail |
+| Temporal bonus and previous-map reads | Not built | `TEMPORAL_EN` has no effect and the AXI master issues no reads. Test `tb_temporal_future` fails |
+| Full feature set at full width | Not built | Test `tb_full_width_future` fails for the three reasons above |
+| RMS on the slanted plane and the share on occluding steps | Target missed | See Measured results. Measured with the left path only |
+| Upward vertical shift (v = y - 4) breaks the lag limit | Open | With rows produced at one pixel every 2 cycles, the backlog from rows that wait for source row 0 clears at only 224 cycles a pair. Not shown yet, as it needs grid rectification |
+| Proofs of the path-row SRAM order, run-length round trip and outstanding-read limit | Not built | Their units are not built yet |
+| Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
+
+Grid rectification, the upper paths, the vertical vote and the temporal bonus
+are described in the specification already, and the reference model implements
+them, so their tests exist and are listed above.
