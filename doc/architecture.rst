@@ -22,7 +22,8 @@ Units
 Unit           Job                                                                     State it owns
 ============== ======================================================================= ==========================================
 gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, two-row output
-               output pacer, output stream, lag measurement, pipeline freeze           buffer, one line per eye for padding
+               output pacer, output stream, lag measurement, pipeline freeze           buffer, per eye a 512-beat input FIFO
+                                                                                       and one line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
 gsn_rect       Source line cache, sampler, reach, clamp flags (two instances)          64-row cache in four banks
 gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
@@ -165,9 +166,17 @@ and the census is idle. For a pair whose row ``2p + 4`` lies past the frame
 it also waits for the virtual row event ``E(2p + 4)``, so the bottom pairs keep
 the normal cadence instead of running ahead of the pacer.
 
-A pair of rows takes ``4 (W + 8)`` enabled cycles and a source pair
-``2 (2W + 128)`` at the fastest, so the chain keeps up with the input with 224
-cycles to spare per pair. Up to 16 ring rows in the census and the record ring
+A pair of rows takes about ``4 (W + 12) + 8`` enabled cycles, because the
+census fills its window four columns ahead of the first slot, and a source pair
+takes ``2 (2W + 128)`` at the fastest. The chain therefore keeps up with the
+input with about 200 cycles to spare per pair.
+
+The rectifiers number source rows by counting whole frames, so a frame that is
+cancelled for a missing partner start of frame must never reach them in part.
+Each framer therefore holds its input in a 512-beat FIFO, and the eye whose
+start of frame opened the pairing window keeps that beat at the FIFO head until
+the partner arrives or the window closes. At one pixel every 2 cycles the
+window brings at most 512 beats, so the sensor is never stalled. Up to 16 ring rows in the census and the record ring
 of ``gsn_refine`` let the next frame's first rows enter while the last rows of
 the previous frame are finished, so back-to-back frames with no vertical
 blanking keep ``tready`` high.
