@@ -13,7 +13,16 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 ENABLED = os.path.join(HERE, "enabled.txt")
+WAIVERS = os.path.join(HERE, "waivers.tsv")
+EQUIVALENT = os.path.join(HERE, "equivalent.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+
+
+def read_reasons(path):
+    if not os.path.exists(path):
+        return {}
+    with open(path) as handle:
+        return {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
 
 
 def run_one(row, timeout):
@@ -73,15 +82,22 @@ def main():
         print("mutants: no mutant selected", file=sys.stderr)
         return 1
 
+    waived = read_reasons(WAIVERS)
+    proved = read_reasons(EQUIVALENT)
+
     os.makedirs(WORK, exist_ok=True)
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), rows)
         for row, outcome in outcomes:
+            if outcome == "survived" and row["id"] in proved:
+                outcome = "survived, proved equivalent (%s)" % proved[row["id"]]
+            elif outcome == "survived" and row["id"] in waived:
+                outcome = "survived, waived"
+            else:
+                bad += outcome != "killed"
             print("%s %-12s %-28s %s" % (row["id"], row["unit"], row["test"], outcome), flush=True)
-            if outcome != "killed":
-                bad += 1
-    print("%d killed, %d not killed" % (len(rows) - bad, bad))
+    print("%d mutants, %d not killed without a waiver or a proof" % (len(rows), bad))
     return 1 if bad else 0
 
 
