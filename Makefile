@@ -28,7 +28,7 @@ VERILATOR_BUILD_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-in
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # $(call verilator_build,NAME,TOP,SOURCES)
-verilator_build = $(VERILATOR) $(VERILATOR_BUILD_FLAGS) -Mdir $(BUILD)/$(1) -o sim --top-module $(2) $(3)
+verilator_build = mkdir -p $(BUILD)/$(1) && $(VERILATOR) $(VERILATOR_BUILD_FLAGS) -Mdir $(BUILD)/$(1) -o sim --top-module $(2) $(3)
 
 # $(call verilator_run,NAME,PLUSARGS)
 verilator_run = $(BUILD)/$(1)/sim $(VERILATOR_RUN_FLAGS) $(2) 2>&1 | tee $(BUILD)/$(1)/run.log
@@ -200,8 +200,51 @@ synth-unit-list:
 synth-unit-%:
 	$(call synth_run,$*,rtl/gsn_full.f,syn/gsn_unit.sdc,$(SYNTH_DIR)/units/$*)
 
+# Formal proofs
+# Every task of FORMAL_RUNS runs in its own folder under $(FORMAL_DIR). A task
+# passes only when SymbiYosys reports PASS within FORMAL_TIMEOUT seconds, so a
+# failed, undecided, stopped or crashed proof fails the target.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 600
+FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla
+FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover census:prove census:cover
+
+formal:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+	@yosys -q -p 'help read_slang' > /dev/null 2>&1 || { echo "formal: yosys has no read_slang" >&2; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@failed=0; \
+	for run in $(FORMAL_RUNS); do \
+	  name=$${run%%:*}; task=$${run#*:}; dir=$(CURDIR)/$(FORMAL_DIR)/$${name}_$${task}; \
+	  log=$(FORMAL_DIR)/$${name}_$${task}.log; rc=0; rm -rf $$dir; \
+	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f gsn_formal_$$name.sby -d $$dir $$task) > $$log 2>&1 || rc=$$?; \
+	  status=$$(cat $$dir/status 2>/dev/null || echo "no status"); \
+	  if [ $$rc -eq 124 ]; then status="timed out after $(FORMAL_TIMEOUT) s"; fi; \
+	  if [ $$rc -eq 0 ] && [ "$${status%% *}" = PASS ]; then \
+	    echo "PASS $$name $$task ($${status##* } s)"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$name $$task: $$status, log in $$log"; \
+	    { grep -E "failed assertion|Unreached cover|ERROR" $$log || tail -n 3 $$log; } | head -n 5 | sed 's/^/     /'; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+# Mutants
+# Every row of dv/mutants/mutants.tsv whose unit is named in enabled.txt runs
+# against its test on a copy of the tree. Rows proved equivalent have their
+# proofs rerun first.
+MUTANT_JOBS ?= 4
+
+mutants:
+	$(if $(wildcard formal/mutants/mutants.mk),$(MAKE) --no-print-directory mutant-proofs)
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+-include formal/mutants/mutants.mk
+
 # Not yet built
-formal mutants pnr:
+pnr:
 	@echo "$@: not yet built" >&2
 	@exit 1
 

@@ -1,0 +1,486 @@
+// Proof harness for the census ring and the reads that the census makes of it
+`include "gsn_defs.vh"
+
+module gsn_formal_census #(
+    parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
+    parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
+    parameter NUM_DISP   = `GSN_NUM_DISP
+) (
+    input clk,
+    input rst_n,
+    input pipe_en,
+
+    input [`GSN_CFG_W-1:0] cfg_bank0,
+    input [`GSN_CFG_W-1:0] cfg_bank1,
+
+    input                    pixel_valid,
+    input [`GSN_LUMA_W-1:0]  pixel_luma_l,
+    input [`GSN_LUMA_W-1:0]  pixel_luma_r,
+    input                    pixel_clamp_l,
+    input                    row_request,
+    input                    pair_request,
+
+    input [3:0] watch_bank,
+    input [$clog2(IMG_WIDTH)-1:0] watch_col
+);
+
+  localparam ROW_W = `GSN_ROW_W;
+  localparam COL_W = `GSN_COL_W;
+  localparam LUMA_W = `GSN_LUMA_W;
+  localparam SEQ_W = 6;
+  localparam ADDR_W = $clog2(IMG_WIDTH);
+  localparam WIN_ROWS = 8;
+  localparam DATA_W = 2 * LUMA_W + 1;
+  localparam [COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
+  localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
+  localparam [ROW_W-1:0] LAST_PAIR = (IMG_HEIGHT + 1) / 2 - 1;
+  localparam [SEQ_W-1:0] FRAME_ROWS = IMG_HEIGHT;
+
+  // Rectifier rows
+  // A row starts once the previous one has fully arrived and the ring had a
+  // free row in the cycle before, as the sequencer starts them. Its pixels
+  // come in column order, never in two enabled cycles in a row.
+  wire row_free;
+  wire census_idle;
+  reg row_free_reg;
+  reg row_active_reg;
+  reg pushed_reg;
+  reg [COL_W-1:0] col_reg;
+  reg [ROW_W-1:0] rect_row_reg;
+  reg [1:0] rect_frame_reg;
+  reg [5:0] started_seq_reg;
+  reg [1:0] pushed_few_reg;
+  reg [4:0] rows_seen_reg;
+
+  wire row_go = row_request && !row_active_reg && row_free_reg && pipe_en;
+  wire s_rect_valid = pixel_valid && row_active_reg && !pushed_reg;
+  wire push = pipe_en && s_rect_valid;
+
+  always @(posedge clk) begin
+    row_free_reg <= row_free;
+    if (!rst_n) begin
+      row_active_reg <= 1'b0;
+      pushed_reg <= 1'b0;
+      col_reg <= {COL_W{1'b0}};
+      rect_row_reg <= {ROW_W{1'b0}};
+      rect_frame_reg <= 2'd0;
+      started_seq_reg <= 6'd0;
+      pushed_few_reg <= 2'd0;
+      rows_seen_reg <= 5'd0;
+    end else begin
+      if (push && col_reg == {COL_W{1'b0}} && rows_seen_reg != 5'd17) rows_seen_reg <= rows_seen_reg + 1'b1;
+      if (row_go) started_seq_reg <= started_seq_reg + 1'b1;
+      if (push && pushed_few_reg != 2'd3) pushed_few_reg <= pushed_few_reg + 1'b1;
+      if (pipe_en) pushed_reg <= push;
+      if (row_go) row_active_reg <= 1'b1;
+      else if (push && col_reg == LAST_COL) row_active_reg <= 1'b0;
+      if (push) col_reg <= (col_reg == LAST_COL) ? {COL_W{1'b0}} : col_reg + 1'b1;
+      if (row_go) begin
+        rect_row_reg <= (rect_row_reg == LAST_ROW) ? {ROW_W{1'b0}} : rect_row_reg + 1'b1;
+        if (rect_row_reg == LAST_ROW) rect_frame_reg <= rect_frame_reg + 1'b1;
+      end
+    end
+  end
+
+  // Pairs
+  // Pair p starts when the census is idle and row min(2p + 4, H - 1) of its
+  // frame has started.
+  reg [ROW_W-1:0] pair_reg;
+  reg [1:0] pair_frame_reg;
+  reg [SEQ_W-1:0] pair_base_reg;
+
+  wire [ROW_W:0] pair_ahead = {pair_reg, 1'b0} + 3'd4;
+  wire [ROW_W-1:0] pair_need = (pair_ahead > {1'b0, LAST_ROW}) ? LAST_ROW : pair_ahead[ROW_W-1:0];
+  wire rows_ok = (rect_frame_reg != pair_frame_reg) || (rect_row_reg > pair_need);
+  wire pair_go = pair_request && census_idle && pipe_en && rows_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_reg <= {ROW_W{1'b0}};
+      pair_frame_reg <= 2'd0;
+      pair_base_reg <= {SEQ_W{1'b0}};
+    end else if (pair_go) begin
+      pair_reg <= (pair_reg == LAST_PAIR) ? {ROW_W{1'b0}} : pair_reg + 1'b1;
+      if (pair_reg == LAST_PAIR) begin
+        pair_frame_reg <= pair_frame_reg + 1'b1;
+        pair_base_reg <= pair_base_reg + FRAME_ROWS;
+      end
+    end
+  end
+
+  wire m_strobe, m_slot_b, m_valid, m_tag, m_first, m_last, m_last_row, m_clamp, m_right_valid;
+  wire [ROW_W-1:0] m_row;
+  wire [COL_W-1:0] m_col;
+  wire [`GSN_LUMA8_W-1:0] m_luma8;
+  wire [`GSN_SIG_W-1:0] m_left_sig;
+  wire [`GSN_SIG_W-1:0] m_right_sig;
+  wire [`GSN_EDGE_W-1:0] m_edge;
+
+  gsn_census #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP)
+  ) u_census (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pipe_en       (pipe_en),
+      .cfg_bank0     (cfg_bank0),
+      .cfg_bank1     (cfg_bank1),
+      .s_rect_valid  (s_rect_valid),
+      .s_rect_luma_l (pixel_luma_l),
+      .s_rect_luma_r (pixel_luma_r),
+      .s_rect_clamp_l(pixel_clamp_l),
+      .s_rect_row    (rect_row_reg),
+      .s_rect_col    (col_reg),
+      .s_rect_tag    (rect_frame_reg[0]),
+      .row_free      (row_free),
+      .idle          (census_idle),
+      .pair_start    (pair_go),
+      .pair_index    (pair_reg),
+      .pair_tag      (pair_frame_reg[0]),
+      .m_strobe      (m_strobe),
+      .m_slot_b      (m_slot_b),
+      .m_valid       (m_valid),
+      .m_row         (m_row),
+      .m_col         (m_col),
+      .m_tag         (m_tag),
+      .m_first       (m_first),
+      .m_last        (m_last),
+      .m_last_row    (m_last_row),
+      .m_luma8       (m_luma8),
+      .m_clamp       (m_clamp),
+      .m_left_sig    (m_left_sig),
+      .m_right_sig   (m_right_sig),
+      .m_right_valid (m_right_valid),
+      .m_edge        (m_edge)
+  );
+
+  // Rows of the running pair
+  // Rows are numbered from reset modulo 64, H to a frame. Window row w of
+  // pair p is row 2p + w - 3 of its frame, clamped to the frame.
+  reg [ROW_W-1:0] issued_pair_reg;
+  reg [SEQ_W-1:0] issued_base_reg;
+  reg [ROW_W-1:0] run_pair_reg;
+  reg [SEQ_W-1:0] run_base_reg;
+
+  always @(posedge clk) begin
+    if (pair_go) begin
+      issued_pair_reg <= pair_reg;
+      issued_base_reg <= pair_base_reg;
+    end
+    if (pipe_en && u_census.state_reg == 3'd0 && u_census.start_pending_reg) begin
+      run_pair_reg <= issued_pair_reg;
+      run_base_reg <= issued_base_reg;
+    end
+  end
+
+  wire [SEQ_W-1:0] intended_seq[0:WIN_ROWS-1];
+
+  genvar win;
+  generate
+    for (win = 0; win < WIN_ROWS; win = win + 1) begin : g_intended
+      wire [ROW_W+1:0] raw = {1'b0, run_pair_reg, 1'b0} + win;
+      wire [ROW_W+1:0] back = raw - 2'd3;
+      wire [ROW_W+1:0] row = (raw < 3) ? 0 : ((back > LAST_ROW) ? LAST_ROW : back);
+      assign intended_seq[win] = run_base_reg + row[SEQ_W-1:0];
+    end
+  endgenerate
+
+  // Watched ring location
+  // The newest pixel that the rectifier gave for bank watch_bank at column
+  // watch_col, by its row number.
+  reg [SEQ_W-1:0] seq_reg;
+  reg watch_valid_reg;
+  reg [SEQ_W-1:0] watch_seq_reg;
+  reg [DATA_W-1:0] watch_data_reg;
+
+  wire [SEQ_W-1:0] pixel_seq = (col_reg == {COL_W{1'b0}}) ? seq_reg + 1'b1 : seq_reg;
+  wire watch_push = push && col_reg[ADDR_W-1:0] == watch_col && pixel_seq[3:0] == watch_bank;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_reg <= {SEQ_W{1'b1}};
+      watch_valid_reg <= 1'b0;
+    end else if (push) begin
+      seq_reg <= pixel_seq;
+      if (watch_push) watch_valid_reg <= 1'b1;
+    end
+    if (watch_push) begin
+      watch_seq_reg <= pixel_seq;
+      watch_data_reg <= {pixel_luma_r, pixel_clamp_l, pixel_luma_l};
+    end
+  end
+
+  // Reads of the ring and what they capture
+  wire read_left = u_census.u_ring.read_left;
+  wire read_right = u_census.u_ring.read_right;
+  wire [ADDR_W-1:0] read_addr = u_census.u_ring.read_addr;
+  wire [WIN_ROWS*4-1:0] read_slots = u_census.u_ring.read_slots;
+  wire reading = pipe_en && (read_left || read_right);
+
+  reg [WIN_ROWS-1:0] watch_hit;
+  integer row;
+  always @(*) begin
+    for (row = 0; row < WIN_ROWS; row = row + 1)
+      watch_hit[row] = reading && read_addr == watch_col && read_slots[row*4+:4] == watch_bank;
+  end
+
+  reg expect_left_reg;
+  reg expect_right_reg;
+  reg [DATA_W-1:0] expect_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_left_reg <= 1'b0;
+      expect_right_reg <= 1'b0;
+    end else if (pipe_en) begin
+      expect_left_reg <= read_left && (watch_hit != {WIN_ROWS{1'b0}});
+      expect_right_reg <= read_right && (watch_hit != {WIN_ROWS{1'b0}});
+    end
+    if (reading && watch_hit != {WIN_ROWS{1'b0}}) expect_data_reg <= watch_data_reg;
+  end
+
+  // Environment
+  reg started_reg = 1'b0;
+  reg [3:0] watch_bank_reg;
+  reg [ADDR_W-1:0] watch_col_reg;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+    watch_bank_reg <= watch_bank;
+    watch_col_reg <= watch_col;
+  end
+
+  always @(*) begin
+    if (!started_reg) assume (!rst_n);
+    if (started_reg) assume (watch_bank == watch_bank_reg && watch_col == watch_col_reg);
+    assume (watch_col <= LAST_COL[ADDR_W-1:0]);
+  end
+
+  // Properties
+  wire capture = pipe_en && ((expect_left_reg && u_census.u_ring.left_read_reg) ||
+      (expect_right_reg && u_census.u_ring.right_read_reg));
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      for (row = 0; row < WIN_ROWS; row = row + 1) begin
+        if (reading) assert (read_slots[row*4+:4] == intended_seq[row][3:0]);
+        if (watch_hit[row]) assert (watch_valid_reg && watch_seq_reg == intended_seq[row]);
+      end
+      if (capture) assert (u_census.u_ring.bank_data[watch_bank] == expect_data_reg);
+      assert (u_census.u_ring.count_reg <= 2'd2);
+    end
+  end
+
+  // Reachability
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      cover (capture);
+    end
+  end
+
+  // Invariants for the induction
+  // L0 to L2 are the last three pixels given, newest first.
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LOAD = 3'd1;
+  localparam [2:0] ST_CLAMP = 3'd2;
+  localparam [2:0] ST_MAP = 3'd3;
+  localparam [2:0] ST_RUN = 3'd5;
+  localparam [COL_W-1:0] STEP_LAST = IMG_WIDTH + `GSN_SKEW + 4 - 1;
+
+  function [SEQ_W+COL_W-1:0] previous_pixel;
+    input [SEQ_W+COL_W-1:0] pixel;
+    begin
+      if (pixel[COL_W-1:0] == {COL_W{1'b0}}) previous_pixel = {pixel[SEQ_W+COL_W-1:COL_W] - 1'b1, LAST_COL};
+      else previous_pixel = pixel - 1'b1;
+    end
+  endfunction
+
+  function [ADDR_W-1:0] clamp_col;
+    input [COL_W-1:0] step;
+    begin
+      clamp_col = (step > LAST_COL) ? LAST_COL[ADDR_W-1:0] : step[ADDR_W-1:0];
+    end
+  endfunction
+
+  localparam RIGHT_W = `GSN_OFFSET_W + 2;
+
+  function [ADDR_W-1:0] clamp_right;
+    input [RIGHT_W-1:0] right;
+    begin
+      if (right[RIGHT_W-1]) clamp_right = {ADDR_W{1'b0}};
+      else if (right > LAST_COL) clamp_right = LAST_COL[ADDR_W-1:0];
+      else clamp_right = right[ADDR_W-1:0];
+    end
+  endfunction
+
+  wire [RIGHT_W-1:0] right_now = {2'b00, u_census.step_reg} - {2'b00, u_census.offset_reg};
+  wire [SEQ_W+COL_W-1:0] next_pixel = {(col_reg == {COL_W{1'b0}}) ? seq_reg + 1'b1 : seq_reg, col_reg};
+  wire [SEQ_W+COL_W-1:0] last0 = previous_pixel(next_pixel);
+  wire [SEQ_W+COL_W-1:0] last1 = previous_pixel(last0);
+  wire [SEQ_W+COL_W-1:0] last2 = previous_pixel(last1);
+  wire [SEQ_W+COL_W-1:0] reset_written = {{SEQ_W{1'b1}}, {COL_W{1'b0}}};
+  wire [SEQ_W+COL_W-1:0] head = {u_census.u_ring.head_seq_reg, {(COL_W - ADDR_W) {1'b0}}, u_census.u_ring.head_col_reg};
+  wire [SEQ_W+COL_W-1:0] tail = {u_census.u_ring.tail_seq_reg, {(COL_W - ADDR_W) {1'b0}}, u_census.u_ring.tail_col_reg};
+  wire [SEQ_W+COL_W-1:0] written = {u_census.u_ring.written_seq, {(COL_W - ADDR_W) {1'b0}}, u_census.u_ring.written_col};
+  wire [1:0] queued = u_census.u_ring.count_reg;
+  wire [SEQ_W+COL_W-1:0] watch_pixel = {watch_seq_reg, {(COL_W - ADDR_W) {1'b0}}, watch_col};
+  wire last_done = (col_reg == {COL_W{1'b0}}) || (watch_col < col_reg[ADDR_W-1:0]);
+  wire [SEQ_W-1:0] watch_age = seq_reg - watch_seq_reg;
+  wire watch_in_head = watch_valid_reg && queued != 2'd0 && head == watch_pixel;
+  wire watch_in_tail = watch_valid_reg && queued == 2'd2 && tail == watch_pixel;
+  wire [ADDR_W-1:0] addr_now = clamp_col(u_census.step_reg);
+  wire [ADDR_W-1:0] addr_before = clamp_col(u_census.step_reg - 1'b1);
+  wire [SEQ_W-1:0] newest_started = started_seq_reg - 1'b1;
+  wire [SEQ_W-1:0] top_lag = u_census.u_ring.written_seq - u_census.top_seq_reg;
+  wire running = u_census.state_reg != ST_IDLE;
+  wire trailing = u_census.fetch_reg && u_census.state_reg == ST_IDLE && u_census.phase_reg == 2'd1;
+  wire [ROW_W+1:0] low_raw = {1'b0, pair_reg, 1'b0};
+  wire [SEQ_W-1:0] next_low = pair_base_reg + ((low_raw < 3) ? 6'd0 : low_raw[SEQ_W-1:0] - 6'd3);
+  wire [ROW_W+1:0] issued_raw = {1'b0, issued_pair_reg, 1'b0};
+  wire [SEQ_W-1:0] issued_low = issued_base_reg + ((issued_raw < 3) ? 6'd0 : issued_raw[SEQ_W-1:0] - 6'd3);
+  wire [ROW_W+1:0] issued_ahead = issued_raw + 3'd4;
+  wire [SEQ_W-1:0] issued_top = issued_base_reg + ((issued_ahead > LAST_ROW) ? LAST_ROW[SEQ_W-1:0] : issued_ahead[SEQ_W-1:0]);
+  wire [1:0] frames_ahead = rect_frame_reg - pair_frame_reg;
+
+  generate
+    for (win = 0; win < WIN_ROWS; win = win + 1) begin : g_window
+      always @(*) begin
+        if (started_reg && rst_n && u_census.state_reg > ST_LOAD)
+          assert (u_census.g_row[win].raw_reg == g_intended[win].back);
+        if (started_reg && rst_n && u_census.state_reg > ST_CLAMP)
+          assert (u_census.g_row[win].row_reg == g_intended[win].row);
+      end
+    end
+  endgenerate
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 16; bank = bank + 1) begin : g_bank
+      always @(*) begin
+        if (started_reg && rst_n && watch_bank == bank && watch_valid_reg && !watch_in_head && !watch_in_tail)
+          assert (u_census.u_ring.g_bank[bank].u_ram.g_array.mem[watch_col] == watch_data_reg);
+        if (started_reg && rst_n && watch_bank == bank && (expect_left_reg || expect_right_reg))
+          assert (u_census.u_ring.g_bank[bank].u_ram.g_array.rdata_reg == expect_data_reg);
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      // Rectifier side
+      assert (u_census.u_ring.received_seq == seq_reg);
+      assert (col_reg <= LAST_COL);
+      if (!row_active_reg) assert (col_reg == {COL_W{1'b0}});
+      assert (started_seq_reg == seq_reg + 1'b1 + (row_active_reg && col_reg == {COL_W{1'b0}}));
+      assert (rect_row_reg <= LAST_ROW);
+      assert (pushed_few_reg != 2'd0 || (seq_reg == {SEQ_W{1'b1}} && col_reg == {COL_W{1'b0}}));
+
+      // Write queue and written position
+      assert (queued <= {1'b0, pushed_few_reg});
+      if (queued == 2'd1) assert (head == last0);
+      if (queued == 2'd2) assert (tail == last0 && head == last1);
+      if (queued == 2'd0) assert (written == ((pushed_few_reg >= 2'd1) ? last0 : reset_written));
+      if (queued == 2'd1) assert (written == ((pushed_few_reg >= 2'd2) ? last1 : reset_written));
+      if (queued == 2'd2) assert (written == ((pushed_few_reg >= 2'd3) ? last2 : reset_written));
+      if (watch_in_head) assert (u_census.u_ring.head_data_reg == watch_data_reg);
+      if (watch_in_tail) assert (u_census.u_ring.tail_data_reg == watch_data_reg);
+      if (queued == 2'd2) assert (pushed_reg && u_census.phase_reg == 2'd2);
+      if (queued != 2'd0 && u_census.phase_reg == 2'd0) assert (pushed_reg);
+
+      // Watched location
+      if (watch_valid_reg) assert (watch_seq_reg[3:0] == watch_bank);
+      if (watch_valid_reg)
+        assert ((watch_age < 6'd16 && (watch_age != 6'd0 || last_done)) || (watch_age == 6'd16 && !last_done));
+      assert (rows_seen_reg <= 5'd17);
+      if (rows_seen_reg <= 5'd16) assert (seq_reg == rows_seen_reg - 1'b1);
+      if (rows_seen_reg == 5'd0) assert (pushed_few_reg == 2'd0);
+      if (rows_seen_reg >= 5'd2 || (rows_seen_reg == 5'd1 && (col_reg == {COL_W{1'b0}} || col_reg >= 3)))
+        assert (pushed_few_reg == 2'd3);
+      if (pushed_few_reg != 2'd0 && pushed_few_reg != 2'd3)
+        assert (rows_seen_reg == 5'd1 && col_reg == {{(COL_W - 2) {1'b0}}, pushed_few_reg});
+      if (!watch_valid_reg)
+        assert (rows_seen_reg == 5'd0 || (rows_seen_reg <= 5'd16 && (seq_reg < {2'b00, watch_bank} ||
+            (seq_reg == {2'b00, watch_bank} && !last_done))));
+
+      if (expect_left_reg) assert (u_census.u_ring.left_read_reg);
+      if (expect_right_reg) assert (u_census.u_ring.right_read_reg);
+      if (expect_left_reg || expect_right_reg) assert (u_census.phase_reg == 2'd1 || u_census.phase_reg == 2'd2);
+      if (expect_left_reg) assert (u_census.phase_reg == 2'd1);
+      if (expect_right_reg) assert (u_census.phase_reg == 2'd2);
+
+      // Pair set-up
+      assert (u_census.state_reg <= ST_RUN);
+      if (u_census.start_pending_reg) assert (u_census.state_reg == ST_IDLE);
+      if (u_census.start_pending_reg) assert (u_census.start_index_reg == issued_pair_reg);
+      if (running) assert (u_census.pair_reg == run_pair_reg);
+      if (u_census.start_pending_reg) assert (u_census.frame_base_reg == issued_base_reg);
+      if (running) assert (u_census.frame_base_reg == run_base_reg);
+      if (!running && !u_census.start_pending_reg) assert (u_census.frame_base_reg == pair_base_reg);
+      if (!running && !u_census.start_pending_reg) assert (u_census.low_reg == next_low);
+      if (u_census.start_pending_reg) assert (u_census.low_reg == issued_low);
+      assert (pair_reg <= LAST_PAIR);
+      if (running || u_census.start_pending_reg) assert (issued_pair_reg <= LAST_PAIR);
+      if (running) assert (run_pair_reg <= LAST_PAIR);
+      if (running) assert (u_census.low_reg == intended_seq[0]);
+      if (u_census.start_pending_reg) assert (pair_reg == ((issued_pair_reg == LAST_PAIR) ? 0 : issued_pair_reg + 1'b1));
+      if (running) assert (pair_reg == ((run_pair_reg == LAST_PAIR) ? 0 : run_pair_reg + 1'b1));
+      if (u_census.start_pending_reg)
+        assert (pair_base_reg == issued_base_reg + ((issued_pair_reg == LAST_PAIR) ? FRAME_ROWS : 6'd0));
+      if (running)
+        assert (pair_base_reg == run_base_reg + ((run_pair_reg == LAST_PAIR) ? FRAME_ROWS : 6'd0));
+      if (u_census.state_reg > ST_LOAD) assert (u_census.base_reg == run_base_reg);
+      if (u_census.state_reg > ST_LOAD) assert (u_census.last_pair_reg == (run_pair_reg == LAST_PAIR));
+      if (u_census.state_reg > ST_MAP || trailing) assert (u_census.top_seq_reg == intended_seq[7]);
+      if (u_census.state_reg > ST_MAP)
+        assert (u_census.low_next_reg == ((run_pair_reg == LAST_PAIR) ? run_base_reg + FRAME_ROWS : intended_seq[2]));
+      if (u_census.fetch_reg && u_census.phase_reg == 2'd1) assert (u_census.state_reg == ST_RUN || trailing);
+      if (u_census.fetch_reg) assert (u_census.state_reg == ST_RUN || u_census.state_reg <= ST_CLAMP);
+      if (u_census.fetch_reg && u_census.state_reg == ST_CLAMP) assert (u_census.phase_reg == 2'd0);
+      if (u_census.fetch_reg && u_census.state_reg == ST_LOAD) assert (u_census.phase_reg == 2'd3 || u_census.phase_reg == 2'd0);
+      if (u_census.fetch_reg && u_census.start_pending_reg) assert (u_census.phase_reg != 2'd1);
+      if (u_census.state_reg > ST_MAP || trailing) assert (u_census.slot_reg == {intended_seq[7][3:0],
+          intended_seq[6][3:0], intended_seq[5][3:0], intended_seq[4][3:0], intended_seq[3][3:0],
+          intended_seq[2][3:0], intended_seq[1][3:0], intended_seq[0][3:0]});
+
+      // Early rows, before row numbers wrap
+      if (rows_seen_reg <= 5'd16) begin
+        assert (pair_base_reg <= started_seq_reg);
+        assert (u_census.low_reg <= started_seq_reg);
+        if (running || trailing) assert (intended_seq[7] <= newest_started && run_base_reg <= pair_base_reg);
+        if (u_census.start_pending_reg) assert (issued_top <= newest_started && issued_base_reg <= pair_base_reg);
+        if (watch_valid_reg) assert (watch_seq_reg <= seq_reg && rows_seen_reg != 5'd0);
+      end
+
+      // Ring rows in use
+      assert (newest_started + 1'b1 - u_census.low_reg <= 6'd15);
+      if (running || trailing) assert (newest_started - intended_seq[7] < 6'd16);
+      if (u_census.start_pending_reg) assert (newest_started - issued_top < 6'd16);
+      assert (frames_ahead <= 2'd2);
+      assert (started_seq_reg - rect_row_reg[SEQ_W-1:0] == pair_base_reg + frames_ahead * FRAME_ROWS);
+      if (u_census.state_reg > ST_MAP || trailing) assert (newest_started - intended_seq[0] < 6'd16);
+      if (trailing) assert (run_pair_reg <= LAST_PAIR);
+
+      // Steps and reads
+      if (u_census.state_reg == ST_RUN) assert (u_census.step_reg <= STEP_LAST);
+      if (u_census.state_reg > ST_LOAD && u_census.state_reg < ST_RUN) assert (u_census.step_reg == 0);
+      if (u_census.state_reg == ST_RUN && (u_census.phase_reg != 2'd1 || !u_census.fetch_reg))
+        assert (u_census.addr_left_reg == addr_now);
+      if (u_census.state_reg == ST_RUN && u_census.phase_reg == 2'd1 && u_census.fetch_reg)
+        assert (u_census.addr_left_reg == addr_before && u_census.step_reg != 0);
+      if (u_census.state_reg > ST_CLAMP) assert (u_census.right_reg == right_now);
+      if (u_census.state_reg == ST_RUN && (u_census.phase_reg != 2'd1 || !u_census.fetch_reg))
+        assert (u_census.addr_right_reg == clamp_right(right_now));
+      if ((u_census.state_reg == ST_RUN && u_census.phase_reg == 2'd1 && u_census.fetch_reg) || trailing)
+        assert (u_census.addr_right_reg == clamp_right(right_now - 1'b1));
+      if (trailing) assert (u_census.right_reg == right_now && u_census.step_reg == STEP_LAST + 1'b1);
+      if (u_census.fetch_reg && (u_census.state_reg == ST_RUN || trailing))
+        assert ((top_lag != 6'd0 && !top_lag[SEQ_W-1]) ||
+            (top_lag == 6'd0 && u_census.u_ring.written_col >= addr_before));
+      if (u_census.state_reg == ST_RUN && u_census.phase_reg == 2'd0 && u_census.avail_reg)
+        assert ((top_lag != 6'd0 && !top_lag[SEQ_W-1]) ||
+            (top_lag == 6'd0 && u_census.u_ring.written_col >= addr_now));
+    end
+  end
+
+endmodule

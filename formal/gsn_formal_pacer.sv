@@ -1,0 +1,316 @@
+// Proof harness for the output buffer and pacer of gsn_top
+`include "gsn_defs.vh"
+
+module gsn_formal_pacer #(
+    parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
+    parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
+    parameter NUM_DISP   = `GSN_NUM_DISP
+) (
+    input clk,
+    input rst_n,
+
+    input                    s_out_valid,
+    input [`GSN_WORD_W-1:0]  s_out_word,
+    input                    m_axis_out_tready,
+
+    input                    queue_empty,
+    input signed [     12:0] queue_reach,
+    input [`GSN_TIME_W-1:0]  cycle,
+    input [ `GSN_ROW_W-1:0]  rows_done0,
+    input [ `GSN_ROW_W-1:0]  rows_done1,
+    input [`GSN_TIME_W-1:0]  last_event0,
+    input [`GSN_TIME_W-1:0]  last_event1,
+    input [`GSN_TIME_W-1:0]  period0,
+    input [`GSN_TIME_W-1:0]  period1,
+    input [`GSN_TIME_W-1:0]  ring_rd_data,
+
+    input [7:0] watch_index
+);
+
+  localparam ROW_W = `GSN_ROW_W;
+  localparam COL_W = `GSN_COL_W;
+  localparam WORD_W = `GSN_WORD_W;
+  localparam COUNT_W = 8;
+  localparam BUFFER_WORDS = 2 * IMG_WIDTH;
+  localparam [COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
+  localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
+  localparam [COUNT_W-1:0] HELD_MAX = BUFFER_WORDS + 1;
+
+  wire s_out_ready;
+  wire queue_pop;
+  wire ring_rd_en;
+  wire ring_rd_tag;
+  wire [ROW_W-1:0] ring_rd_row;
+  wire [WORD_W-1:0] m_axis_out_tdata;
+  wire m_axis_out_tvalid;
+  wire m_axis_out_tuser;
+  wire m_axis_out_tlast;
+  wire map_valid;
+  wire [WORD_W-1:0] map_word;
+  wire [ROW_W-1:0] map_row;
+  wire [COL_W-1:0] map_col;
+  wire map_tag;
+  wire row_lag_valid;
+  wire [`GSN_TIME_W-1:0] row_lag;
+  wire frame_done;
+  wire frame_done_tag;
+
+  // Reach queue
+  // Rows are started in raster order, H to a frame, and paired frames take
+  // tags 0, 1, 0, ... from reset. The entry shows one cycle after its pop.
+  reg [ROW_W-1:0] next_row_reg;
+  reg next_tag_reg;
+  reg [ROW_W-1:0] queue_row_reg;
+  reg queue_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_row_reg <= {ROW_W{1'b0}};
+      next_tag_reg <= 1'b0;
+    end else if (queue_pop) begin
+      next_row_reg <= (next_row_reg == LAST_ROW) ? {ROW_W{1'b0}} : next_row_reg + 1'b1;
+      if (next_row_reg == LAST_ROW) next_tag_reg <= ~next_tag_reg;
+    end
+    if (queue_pop) begin
+      queue_row_reg <= next_row_reg;
+      queue_tag_reg <= next_tag_reg;
+    end
+  end
+
+  gsn_top_pacer #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP)
+  ) u_pacer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cycle            (cycle),
+      .s_out_valid      (s_out_valid),
+      .s_out_ready      (s_out_ready),
+      .s_out_word       (s_out_word),
+      .queue_empty      (queue_empty),
+      .queue_pop        (queue_pop),
+      .queue_tag        (queue_tag_reg),
+      .queue_row        (queue_row_reg),
+      .queue_reach      (queue_reach),
+      .rows_done0       (rows_done0),
+      .rows_done1       (rows_done1),
+      .last_event0      (last_event0),
+      .last_event1      (last_event1),
+      .period0          (period0),
+      .period1          (period1),
+      .ring_rd_en       (ring_rd_en),
+      .ring_rd_tag      (ring_rd_tag),
+      .ring_rd_row      (ring_rd_row),
+      .ring_rd_data     (ring_rd_data),
+      .m_axis_out_tdata (m_axis_out_tdata),
+      .m_axis_out_tvalid(m_axis_out_tvalid),
+      .m_axis_out_tready(m_axis_out_tready),
+      .m_axis_out_tuser (m_axis_out_tuser),
+      .m_axis_out_tlast (m_axis_out_tlast),
+      .map_valid        (map_valid),
+      .map_word         (map_word),
+      .map_row          (map_row),
+      .map_col          (map_col),
+      .map_tag          (map_tag),
+      .row_lag_valid    (row_lag_valid),
+      .row_lag          (row_lag),
+      .frame_done       (frame_done),
+      .frame_done_tag   (frame_done_tag)
+  );
+
+  // Start in reset, keep the watched index
+  reg started_reg = 1'b0;
+  reg [7:0] watch_index_reg;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+    watch_index_reg <= watch_index;
+  end
+
+  always @(*) begin
+    if (!started_reg) assume (!rst_n);
+    if (started_reg) assume (watch_index == watch_index_reg);
+  end
+
+  // Word counts and the watched word
+  // Words are numbered from reset modulo 256. The watched word is the one
+  // whose number is watch_index, and it must leave with its own data.
+  wire fill = s_out_valid & s_out_ready;
+  wire beat = m_axis_out_tvalid & m_axis_out_tready;
+
+  reg [COUNT_W-1:0] in_count_reg;
+  reg [COUNT_W-1:0] out_count_reg;
+  reg watch_held_reg;
+  reg [WORD_W-1:0] watch_word_reg;
+  wire [COUNT_W-1:0] held = in_count_reg - out_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_count_reg <= {COUNT_W{1'b0}};
+      out_count_reg <= {COUNT_W{1'b0}};
+      watch_held_reg <= 1'b0;
+    end else begin
+      if (fill) in_count_reg <= in_count_reg + 1'b1;
+      if (beat) out_count_reg <= out_count_reg + 1'b1;
+      if (beat && out_count_reg == watch_index) watch_held_reg <= 1'b0;
+      if (fill && in_count_reg == watch_index) watch_held_reg <= 1'b1;
+    end
+    if (fill && in_count_reg == watch_index) watch_word_reg <= s_out_word;
+  end
+
+  // Raster position of the next word out
+  reg [COL_W-1:0] out_col_reg;
+  reg [ROW_W-1:0] out_row_reg;
+  reg out_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_col_reg <= {COL_W{1'b0}};
+      out_row_reg <= {ROW_W{1'b0}};
+      out_tag_reg <= 1'b0;
+    end else if (beat) begin
+      out_col_reg <= (out_col_reg == LAST_COL) ? {COL_W{1'b0}} : out_col_reg + 1'b1;
+      if (out_col_reg == LAST_COL) begin
+        out_row_reg <= (out_row_reg == LAST_ROW) ? {ROW_W{1'b0}} : out_row_reg + 1'b1;
+        if (out_row_reg == LAST_ROW) out_tag_reg <= ~out_tag_reg;
+      end
+    end
+  end
+
+  // Previous cycle
+  reg past_rst_n_reg = 1'b0;
+  reg past_valid_reg;
+  reg past_ready_reg;
+  reg [WORD_W-1:0] past_data_reg;
+  reg past_user_reg;
+  reg past_last_reg;
+  reg past_frame_end_reg;
+  reg past_row_end_reg;
+  reg past_tag_reg;
+
+  always @(posedge clk) begin
+    past_rst_n_reg <= rst_n;
+    past_valid_reg <= m_axis_out_tvalid;
+    past_ready_reg <= m_axis_out_tready;
+    past_data_reg <= m_axis_out_tdata;
+    past_user_reg <= m_axis_out_tuser;
+    past_last_reg <= m_axis_out_tlast;
+    past_row_end_reg <= beat && out_col_reg == LAST_COL;
+    past_frame_end_reg <= beat && out_col_reg == LAST_COL && out_row_reg == LAST_ROW;
+    past_tag_reg <= out_tag_reg;
+  end
+
+  wire hold_cycle = started_reg && past_rst_n_reg && rst_n && past_valid_reg && !past_ready_reg;
+
+  // Properties
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      // Order and data
+      if (beat) assert (held != {COUNT_W{1'b0}});
+      if (beat && out_count_reg == watch_index) assert (watch_held_reg);
+      if (beat && out_count_reg == watch_index) assert (m_axis_out_tdata == watch_word_reg);
+      assert (held <= HELD_MAX);
+
+      // Frame marks
+      if (m_axis_out_tvalid)
+        assert (m_axis_out_tuser == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
+      if (m_axis_out_tvalid) assert (m_axis_out_tlast == (out_col_reg == LAST_COL));
+
+      // Hold rule
+      if (hold_cycle) assert (m_axis_out_tvalid);
+      if (hold_cycle) assert (m_axis_out_tdata == past_data_reg);
+      if (hold_cycle) assert (m_axis_out_tuser == past_user_reg);
+      if (hold_cycle) assert (m_axis_out_tlast == past_last_reg);
+
+      // Map side
+      assert (map_valid == beat);
+      if (beat) assert (map_word == m_axis_out_tdata);
+      if (beat) assert (map_col == out_col_reg);
+      if (beat) assert (map_row == out_row_reg);
+      if (beat) assert (map_tag == out_tag_reg);
+
+      // Buffer
+      assert (u_pacer.count_reg <= BUFFER_WORDS);
+      if (u_pacer.count_reg == BUFFER_WORDS) assert (!s_out_ready);
+      if (u_pacer.fill && u_pacer.read_word) assert (u_pacer.wr_addr_reg != u_pacer.rd_addr_reg);
+    end
+
+    if (started_reg && past_rst_n_reg && rst_n) begin
+      assert (row_lag_valid == past_row_end_reg);
+      assert (frame_done == past_frame_end_reg);
+      if (frame_done) assert (frame_done_tag == past_tag_reg);
+    end
+  end
+
+  // Invariants for the induction
+  // The raster position that the schedule entry ahead of the output belongs
+  // to, and the one the model hands out on the next pop.
+  localparam [2:0] SCHED_IDLE = 3'd0;
+  localparam [2:0] SCHED_TAKE = 3'd1;
+  localparam ADDR_W = $clog2(BUFFER_WORDS);
+  localparam [ADDR_W-1:0] LAST_ADDR = BUFFER_WORDS - 1;
+
+  wire out_row_last = (out_row_reg == LAST_ROW);
+  wire ahead_now = (out_col_reg == {COL_W{1'b0}});
+  wire [ROW_W-1:0] ahead_row = ahead_now ? out_row_reg : (out_row_last ? {ROW_W{1'b0}} : out_row_reg + 1'b1);
+  wire ahead_tag = ahead_now ? out_tag_reg : out_tag_reg ^ out_row_last;
+  wire entry_taken = (u_pacer.sched_state_reg != SCHED_IDLE) || u_pacer.sched_valid_reg;
+  wire [ROW_W-1:0] pop_row = !entry_taken ? ahead_row :
+      ((ahead_row == LAST_ROW) ? {ROW_W{1'b0}} : ahead_row + 1'b1);
+  wire pop_tag = !entry_taken ? ahead_tag : ahead_tag ^ (ahead_row == LAST_ROW);
+
+  wire [COUNT_W-1:0] watch_offset = watch_index - out_count_reg;
+  wire [COUNT_W-1:0] watch_slot = watch_offset - {{(COUNT_W - 1) {1'b0}}, u_pacer.loaded_reg};
+  wire [COUNT_W-1:0] watch_sum = {{(COUNT_W - ADDR_W) {1'b0}}, u_pacer.rd_addr_reg} + watch_slot;
+  wire [COUNT_W-1:0] watch_wrap = (watch_sum >= BUFFER_WORDS) ? watch_sum - BUFFER_WORDS : watch_sum;
+  wire [ADDR_W-1:0] watch_addr = watch_wrap[ADDR_W-1:0];
+  wire [COUNT_W-1:0] write_sum = {{(COUNT_W - ADDR_W) {1'b0}}, u_pacer.rd_addr_reg} +
+      {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg};
+  wire [COUNT_W-1:0] write_wrap = (write_sum >= BUFFER_WORDS) ? write_sum - BUFFER_WORDS : write_sum;
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      assert (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg} +
+          {{(COUNT_W - 1) {1'b0}}, u_pacer.loaded_reg});
+      assert (u_pacer.rd_addr_reg <= LAST_ADDR);
+      assert (u_pacer.wr_addr_reg == write_wrap[ADDR_W-1:0]);
+      assert (watch_held_reg == (watch_offset < held));
+      if (watch_held_reg && watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg)
+        assert (u_pacer.buffer_word == watch_word_reg);
+      if (watch_held_reg && !(watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg))
+        assert (u_pacer.u_buffer.g_array.mem[watch_addr] == watch_word_reg);
+
+      if (u_pacer.tvalid_reg) assert (u_pacer.loaded_reg);
+      assert (u_pacer.col_reg == out_col_reg);
+      assert (u_pacer.sched_state_reg <= 3'd6);
+      if (u_pacer.sched_state_reg != SCHED_IDLE) assert (!u_pacer.sched_valid_reg);
+      if (u_pacer.tvalid_reg && ahead_now) assert (u_pacer.sched_valid_reg);
+      if (u_pacer.tvalid_reg) assert (u_pacer.out_row_reg == out_row_reg);
+      if (u_pacer.tvalid_reg) assert (u_pacer.out_tag_reg == out_tag_reg);
+      if (!ahead_now) assert (u_pacer.cur_row_reg == out_row_reg);
+      if (!ahead_now) assert (u_pacer.cur_tag_reg == out_tag_reg);
+      if (u_pacer.sched_valid_reg) assert (u_pacer.sched_row_reg == ahead_row);
+      if (u_pacer.sched_valid_reg) assert (u_pacer.sched_tag_reg == ahead_tag);
+      if (u_pacer.sched_state_reg == SCHED_TAKE) assert (queue_row_reg == ahead_row);
+      if (u_pacer.sched_state_reg == SCHED_TAKE) assert (queue_tag_reg == ahead_tag);
+      if (u_pacer.sched_state_reg > SCHED_TAKE) assert (u_pacer.entry_row_reg == ahead_row);
+      if (u_pacer.sched_state_reg > SCHED_TAKE) assert (u_pacer.entry_tag_reg == ahead_tag);
+      assert (next_row_reg == pop_row);
+      assert (next_tag_reg == pop_tag);
+      assert (out_row_reg <= LAST_ROW);
+      assert (out_col_reg <= LAST_COL);
+    end
+  end
+
+  // Reachability
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      cover (u_pacer.count_reg == BUFFER_WORDS);
+      cover (hold_cycle && past_last_reg);
+      cover (beat && out_col_reg == {COL_W{1'b0}} && out_row_reg == 12'd1);
+      cover (beat && watch_held_reg && out_count_reg == watch_index && watch_index == 8'd13);
+    end
+  end
+
+endmodule
