@@ -141,7 +141,7 @@ $(TEST_DIR)/%.status:
 # A known issue still runs, and fails no build. One that passes is named, so
 # that it can come off the list.
 define test_summary
-passed=0; failed=0; unexpected=0; \
+passed=0; failed=0; known_failed=0; unexpected=0; \
 for name in $(SELECTED_TESTS); do \
   status=$$(cat $(TEST_DIR)/$$name.status 2>/dev/null || echo fail); \
   known=no; \
@@ -151,7 +151,7 @@ for name in $(SELECTED_TESTS); do \
   elif [ "$$status" = pass ]; then \
     passed=$$((passed + 1)); echo "PASS $$name"; \
   elif [ $$known = yes ]; then \
-    failed=$$((failed + 1)); echo "FAIL $$name, a known issue"; \
+    known_failed=$$((known_failed + 1)); echo "FAIL $$name, a known issue"; \
   else \
     failed=$$((failed + 1)); unexpected=$$((unexpected + 1)); \
     echo "FAIL $$name, log in $(TEST_DIR)/$$name.log"; \
@@ -163,6 +163,7 @@ for name in $(KNOWN_FAILING); do \
     unexpected=$$((unexpected + 1)); echo "KNOWN_FAILING names no test: $$name"; \
   fi; \
 done; \
+echo "$$known_failed known issues ran and failed, as dv/known_issues.mk lists"; \
 echo "$$passed passed, $$failed failed"; \
 [ $$unexpected -eq 0 ]
 endef
