@@ -1,7 +1,5 @@
 # Tests that fail for a known reason, one per line with that reason above it
 
-# The three upper aggregation paths are not built yet
-KNOWN_FAILING += tb_paths_all_future
 # The vertical vote of refinement is not built yet
 KNOWN_FAILING += tb_vertical_vote_future
 # The vertical vote of refinement is not built yet
@@ -10,7 +8,7 @@ KNOWN_FAILING += tb_vertical_vote_planes_future
 KNOWN_FAILING += tb_rect_misaligned_future
 # The temporal bonus and the previous-map reads are not built yet
 KNOWN_FAILING += tb_temporal_future
-# Needs the four paths, grid rectification and the vertical vote, none built yet
+# Needs grid rectification and the vertical vote, neither built yet
 KNOWN_FAILING += tb_full_width_future
 # Grid reads are not built yet, so the engine issues no AXI reads
 KNOWN_FAILING += tb_rect_latency400_future

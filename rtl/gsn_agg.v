@@ -1,14 +1,15 @@
 `include "gsn_defs.vh"
 
 // Semi-global aggregation on the two-row wavefront. We gather the two cost
-// halves of a slot into one pixel, run every path recurrence over all
+// halves of a slot into one pixel, run the four path recurrences over all
 // disparities in four enabled cycles and add the enabled paths into 10-bit
-// sums. Row A and row B slots alternate, so both rows share each pipeline
-// stage and a row's recurrence closes just in time for its next pixel.
+// sums. Row A finds its upper predecessors in the path-row SRAM, which row B
+// of the previous pair filled, and row B finds them in the skew buffer of
+// row A's last results, since B runs GSN_SKEW pixels behind A.
 module gsn_agg #(
-    /* verilator lint_off UNUSEDPARAM */
-    // The image size will set the path-row SRAM of the upper paths.
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
+    /* verilator lint_off UNUSEDPARAM */
+    // Frames of any height run through the same state.
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
     /* verilator lint_on UNUSEDPARAM */
     parameter NUM_DISP   = `GSN_NUM_DISP
@@ -17,8 +18,7 @@ module gsn_agg #(
     input  wire                              rst_n,
     input  wire                              pipe_en,
     /* verilator lint_off UNUSEDSIGNAL */
-    // We read P1, P2 and PATH_EN of the banks, and only the left edge flag
-    // until the upper paths exist.
+    // We read only P1, P2 and PATH_EN of the banks.
     input  wire [            `GSN_CFG_W-1:0] cfg_bank0,
     input  wire [            `GSN_CFG_W-1:0] cfg_bank1,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,9 +33,7 @@ module gsn_agg #(
     input  wire                              s_last_row,
     input  wire [          `GSN_LUMA8_W-1:0] s_luma8,
     input  wire                              s_clamp,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           `GSN_EDGE_W-1:0] s_edge,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [NUM_DISP/2*`GSN_COST_W-1:0] s_cost_data,
     input  wire [            NUM_DISP/2-1:0] s_cost_invalid,
     output wire                              m_strobe,
@@ -58,6 +56,8 @@ module gsn_agg #(
   localparam HALF = NUM_DISP / 2;
   localparam SIDE_W = `GSN_ROW_W + `GSN_COL_W + `GSN_TAG_W + 3 + `GSN_LUMA8_W + 1;
   localparam LATENCY = 6;
+  localparam SKEW = `GSN_SKEW;
+  localparam ROW_PATHS_W = NUM_DISP * PATH_W;
 
   // Slot phases
   // phase_reg[k] is the input strobe k enabled cycles ago. Every stage loads
@@ -81,13 +81,14 @@ module gsn_agg #(
 
   // Slot capture, phase 0
   wire [SIDE_W-1:0] side_in = {s_row, s_col, s_tag, s_first, s_last, s_last_row, s_luma8, s_clamp};
+  wire top_row = (s_row == {`GSN_ROW_W{1'b0}});
 
   reg [SIDE_W-1:0] side0_reg;
   reg [PATH_W-1:0] p1_reg;
   reg [PATH_W-1:0] p2_reg;
   reg [3:0] path_en0_reg;
-  reg edge_left_reg;
-  reg start_reg;
+  reg [`GSN_EDGE_W-1:0] edge_reg;
+  reg [3:0] start_reg;
   reg [HALF*COST_W-1:0] cost_low_reg;
   reg [HALF-1:0] invalid_low_reg;
 
@@ -97,8 +98,8 @@ module gsn_agg #(
       p1_reg          <= p1_in;
       p2_reg          <= p2_in;
       path_en0_reg    <= path_en_in;
-      edge_left_reg   <= s_edge[`GSN_PATH_LEFT];
-      start_reg       <= s_first;
+      edge_reg        <= s_edge;
+      start_reg       <= {s_last | top_row, top_row, s_first | top_row, s_first};
       cost_low_reg    <= s_cost_data;
       invalid_low_reg <= s_cost_invalid;
     end
@@ -128,18 +129,71 @@ module gsn_agg #(
     end
   end
 
-  // Edge-adaptive P2
+  wire [NUM_DISP*COST_W-1:0] cost = {cost_high_reg, cost_low_reg};
+
+  // Edge-adaptive P2 per path
   wire [PATH_W-1:0] p2_half = p2_reg >> 1;
   wire [PATH_W-1:0] p2_edge = (p1_reg > p2_half) ? p1_reg : p2_half;
-  wire [PATH_W-1:0] p2e = edge_left_reg ? p2_edge : p2_reg;
+  wire [PATH_W-1:0] p2e_left = edge_reg[`GSN_PATH_LEFT] ? p2_edge : p2_reg;
+  wire [PATH_W-1:0] p2e_upper_left = edge_reg[`GSN_PATH_UPLEFT] ? p2_edge : p2_reg;
+  wire [PATH_W-1:0] p2e_upper = edge_reg[`GSN_PATH_UP] ? p2_edge : p2_reg;
+  wire [PATH_W-1:0] p2e_upper_right = edge_reg[`GSN_PATH_UPRIGHT] ? p2_edge : p2_reg;
 
-  // Left path
-  // The row stream's own result is the predecessor, so the loop is the four
-  // stages of gsn_agg_path and nothing else.
-  wire [NUM_DISP*PATH_W-1:0] left_a;
-  wire [NUM_DISP*PATH_W-1:0] left_b;
-  wire [NUM_DISP*PATH_W-1:0] left_prev = slot_b0_reg ? left_b : left_a;
+  // Path results per row stream
+  wire [ROW_PATHS_W-1:0] left_a;
+  wire [ROW_PATHS_W-1:0] left_b;
+  wire [ROW_PATHS_W-1:0] upper_left_a;
+  wire [ROW_PATHS_W-1:0] upper_left_b;
+  wire [ROW_PATHS_W-1:0] upper_a;
+  wire [ROW_PATHS_W-1:0] upper_b;
+  wire [ROW_PATHS_W-1:0] upper_right_a;
+  wire [ROW_PATHS_W-1:0] upper_right_b;
 
+  // Skew buffer
+  // Row B at column c takes row A's results at c-1, c and c+1 from the last
+  // taps. We shift in B's strobe cycle of every slot pair that holds a pixel
+  // of either row, so the taps stay in step while only B runs at a row end.
+  wire skew_shift = capture & s_slot_b & (s_valid | valid0_reg);
+
+  reg [(SKEW+1)*ROW_PATHS_W-1:0] skew_upper_left_reg;
+  reg [SKEW*ROW_PATHS_W-1:0] skew_upper_reg;
+  reg [(SKEW-1)*ROW_PATHS_W-1:0] skew_upper_right_reg;
+
+  always @(posedge clk) begin
+    if (skew_shift) begin
+      skew_upper_left_reg  <= {skew_upper_left_reg[SKEW*ROW_PATHS_W-1:0], upper_left_a};
+      skew_upper_reg       <= {skew_upper_reg[(SKEW-1)*ROW_PATHS_W-1:0], upper_a};
+      skew_upper_right_reg <= {skew_upper_right_reg[(SKEW-2)*ROW_PATHS_W-1:0], upper_right_a};
+    end
+  end
+
+  wire [ROW_PATHS_W-1:0] skew_upper_left = skew_upper_left_reg[(SKEW+1)*ROW_PATHS_W-1-:ROW_PATHS_W];
+  wire [ROW_PATHS_W-1:0] skew_upper = skew_upper_reg[SKEW*ROW_PATHS_W-1-:ROW_PATHS_W];
+  wire [ROW_PATHS_W-1:0] skew_upper_right =
+      skew_upper_right_reg[(SKEW-1)*ROW_PATHS_W-1-:ROW_PATHS_W];
+
+  // Path-row SRAM
+  // Address x holds row B's upper-left result at x-1, upper at x and
+  // upper-right at x+1, so a row A pixel reads one word in its strobe cycle.
+  // B writes word c-1 once its pixel c is done, in the last cycle of a slot
+  // pair, where A never reads.
+  localparam RAM_W = 3 * ROW_PATHS_W;
+  localparam RAM_ADDR_W = $clog2(IMG_WIDTH);
+
+  wire ram_read = capture & ~s_slot_b & s_valid;
+  wire [RAM_W-1:0] ram_rdata;
+  wire [RAM_ADDR_W-1:0] ram_read_addr = s_col[RAM_ADDR_W-1:0];
+
+  // Predecessors
+  wire [ROW_PATHS_W-1:0] left_prev = slot_b0_reg ? left_b : left_a;
+  wire [ROW_PATHS_W-1:0] upper_left_prev =
+      slot_b0_reg ? skew_upper_left : ram_rdata[ROW_PATHS_W-1:0];
+  wire [ROW_PATHS_W-1:0] upper_prev =
+      slot_b0_reg ? skew_upper : ram_rdata[2*ROW_PATHS_W-1:ROW_PATHS_W];
+  wire [ROW_PATHS_W-1:0] upper_right_prev =
+      slot_b0_reg ? skew_upper_right : ram_rdata[3*ROW_PATHS_W-1:2*ROW_PATHS_W];
+
+  // Path recurrences
   gsn_agg_path #(
       .NUM_DISP(NUM_DISP)
   ) u_left (
@@ -149,13 +203,67 @@ module gsn_agg #(
       .s_load  (phase_reg[1]),
       .s_valid (valid0_reg),
       .s_slot_b(slot_b0_reg),
-      .s_start (start_reg),
+      .s_start (start_reg[`GSN_PATH_LEFT]),
       .s_prev  (left_prev),
       .s_p1    (p1_reg),
-      .s_p2e   (p2e),
-      .s_cost  ({cost_high_reg, cost_low_reg}),
+      .s_p2e   (p2e_left),
+      .s_cost  (cost),
       .m_path_a(left_a),
       .m_path_b(left_b)
+  );
+
+  gsn_agg_path #(
+      .NUM_DISP(NUM_DISP)
+  ) u_upper_left (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_en (pipe_en),
+      .s_load  (phase_reg[1]),
+      .s_valid (valid0_reg),
+      .s_slot_b(slot_b0_reg),
+      .s_start (start_reg[`GSN_PATH_UPLEFT]),
+      .s_prev  (upper_left_prev),
+      .s_p1    (p1_reg),
+      .s_p2e   (p2e_upper_left),
+      .s_cost  (cost),
+      .m_path_a(upper_left_a),
+      .m_path_b(upper_left_b)
+  );
+
+  gsn_agg_path #(
+      .NUM_DISP(NUM_DISP)
+  ) u_upper (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_en (pipe_en),
+      .s_load  (phase_reg[1]),
+      .s_valid (valid0_reg),
+      .s_slot_b(slot_b0_reg),
+      .s_start (start_reg[`GSN_PATH_UP]),
+      .s_prev  (upper_prev),
+      .s_p1    (p1_reg),
+      .s_p2e   (p2e_upper),
+      .s_cost  (cost),
+      .m_path_a(upper_a),
+      .m_path_b(upper_b)
+  );
+
+  gsn_agg_path #(
+      .NUM_DISP(NUM_DISP)
+  ) u_upper_right (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_en (pipe_en),
+      .s_load  (phase_reg[1]),
+      .s_valid (valid0_reg),
+      .s_slot_b(slot_b0_reg),
+      .s_start (start_reg[`GSN_PATH_UPRIGHT]),
+      .s_prev  (upper_right_prev),
+      .s_p1    (p1_reg),
+      .s_p2e   (p2e_upper_right),
+      .s_cost  (cost),
+      .m_path_a(upper_right_a),
+      .m_path_b(upper_right_b)
   );
 
   // Slot delay, phases 2 to 4
@@ -202,9 +310,79 @@ module gsn_agg #(
     end
   end
 
+  // Row B words, phase 5
+  localparam SIDE_LAST = `GSN_LUMA8_W + 2;
+  localparam SIDE_FIRST = SIDE_LAST + 1;
+  localparam SIDE_COL = SIDE_FIRST + 1 + `GSN_TAG_W;
+
+  wire [RAM_ADDR_W-1:0] b_column = side4_reg[SIDE_COL+:RAM_ADDR_W];
+  wire b_first = side4_reg[SIDE_FIRST];
+  wire b_last = side4_reg[SIDE_LAST];
+
+  wire b_done = pipe_en & phase_reg[5] & valid4_reg & slot_b4_reg;
+  wire ram_write = b_done & ~b_first;
+  wire [RAM_ADDR_W-1:0] ram_write_addr = b_column - 1'b1;
+
+  reg [ROW_PATHS_W-1:0] upper_left_prev_reg;
+  reg [ROW_PATHS_W-1:0] upper_left_older_reg;
+  reg [ROW_PATHS_W-1:0] upper_prev_reg;
+
+  always @(posedge clk) begin
+    if (b_done) begin
+      upper_left_older_reg <= upper_left_prev_reg;
+      upper_left_prev_reg  <= upper_left_b;
+      upper_prev_reg       <= upper_b;
+    end
+  end
+
+  // Last word of a B row
+  // We write it from the same registers once they have moved on by one
+  // pixel. Its upper-right part is left over from column W-1, which row A
+  // never uses because that column starts the path.
+  reg tail_pending_reg;
+  reg [RAM_ADDR_W-1:0] tail_addr_reg;
+
+  wire tail_write = pipe_en & tail_pending_reg & ~ram_read & ~ram_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_pending_reg <= 1'b0;
+    end else if (pipe_en) begin
+      if (b_done && b_last) begin
+        tail_pending_reg <= 1'b1;
+      end else if (tail_write) begin
+        tail_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_done && b_last) begin
+      tail_addr_reg <= b_column;
+    end
+  end
+
+  wire ram_en = ram_read | ram_write | tail_write;
+  wire [RAM_ADDR_W-1:0] ram_addr = ram_read ? ram_read_addr :
+      ram_write ? ram_write_addr : tail_addr_reg;
+
+  gsn_ram_sp #(
+      .DEPTH(IMG_WIDTH),
+      .WIDTH(RAM_W)
+  ) u_path_row (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (~ram_read),
+      .addr (ram_addr),
+      .wdata({upper_right_b, upper_prev_reg, upper_left_older_reg}),
+      .rdata(ram_rdata)
+  );
+
   // Path sums, phase 5
-  wire [NUM_DISP*PATH_W-1:0] left_sum_in = slot_b4_reg ? left_b : left_a;
-  wire [NUM_DISP*PATH_W-1:0] no_path = {NUM_DISP * PATH_W{1'b0}};
+  wire [ROW_PATHS_W-1:0] left_sum_in = slot_b4_reg ? left_b : left_a;
+  wire [ROW_PATHS_W-1:0] upper_left_sum_in = slot_b4_reg ? upper_left_b : upper_left_a;
+  wire [ROW_PATHS_W-1:0] upper_sum_in = slot_b4_reg ? upper_b : upper_a;
+  wire [ROW_PATHS_W-1:0] upper_right_sum_in = slot_b4_reg ? upper_right_b : upper_right_a;
 
   gsn_agg_sum #(
       .NUM_DISP(NUM_DISP)
@@ -214,9 +392,9 @@ module gsn_agg #(
       .s_load       (phase_reg[5]),
       .s_path_en    (path_en4_reg),
       .s_left       (left_sum_in),
-      .s_upper_left (no_path),
-      .s_upper      (no_path),
-      .s_upper_right(no_path),
+      .s_upper_left (upper_left_sum_in),
+      .s_upper      (upper_sum_in),
+      .s_upper_right(upper_right_sum_in),
       .m_sum        (m_sum)
   );
 

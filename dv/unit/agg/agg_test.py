@@ -13,14 +13,21 @@ COST_MAX = 62
 P2_MAX = 193
 SKEW = 8
 CFG_W = 217
-PATH_LEFT = 0
+PATHS = ["left", "upper-left", "upper", "upper-right"]
 SUM_W = 10
 
-SCENARIOS = ["random", "extremes", "ties", "invalid", "bubbles", "path_en", "freeze", "narrow"]
+SCENARIOS = ["random", "extremes", "ties", "invalid", "bubbles", "path_en", "freeze", "narrow",
+             "path_mix", "tall", "tall_stalls"]
 # Checker message expected for each fault; "none" is the same run without one
 FAULTS = {
     "none": None,
     "bound": "left path cost above 62 + P2",
+    "bound_upper_left": "upper-left path cost above 62 + P2",
+    "bound_upper": "upper path cost above 62 + P2",
+    "bound_upper_right": "upper-right path cost above 62 + P2",
+    "ram_clash": "path-row SRAM read and written in one cycle",
+    "ram_unwritten": "wrote it",
+    "ram_unread": "before it was read",
     "lost": "did not leave",
     "order": "is not the next one in",
     "sum": "sum above the enabled paths",
@@ -40,9 +47,9 @@ def clamp_bank(p1, p2):
 
 # Reference model
 
-def left_path(prev, cost, p1, p2e, start):
-    """One step of the left-path recurrence, written from the specification."""
-    if start:
+def path_step(prev, cost, p1, p2e):
+    """One step of a path recurrence, written from the specification."""
+    if prev is None:
         return cost.copy()
     lmin = int(prev.min())
     terms = prev.copy()
@@ -53,27 +60,60 @@ def left_path(prev, cost, p1, p2e, start):
 
 
 def reference(slots, disp):
-    """Expected sums and invalid flags per input slot, None for a bubble."""
-    state = {0: None, 1: None}
+    """Expected sums and invalid flags per input slot, None for a bubble.
+
+    Path results are kept per frame and row, so a row reads the row above only
+    from its own frame. Each row stream counts the frames it has begun, since
+    row A of a new frame may start while row B finishes the last one.
+    """
+    left = {0: None, 1: None}
+    rows = {}
+    frames = {0: -1, 1: -1}
     expected = []
     for slot in slots:
         if not slot["valid"]:
             expected.append(None)
             continue
-        bank = slot["banks"][slot["tag"]]
-        p1, p2, path_en = bank
-        p2e = max(p1, p2 >> 1) if slot["edge"] & 1 else p2
-        prev = state[slot["slot_b"]]
-        if prev is None and not slot["first"]:
-            raise ValueError("row stream %d starts without a first pixel" % slot["slot_b"])
-        path = left_path(prev, slot["cost"], p1, p2e, slot["first"])
-        if path.max() > COST_MAX + p2 or path.min() < 0:
-            raise ValueError("model path cost out of range at row %d column %d"
-                             % (slot["row"], slot["col"]))
-        state[slot["slot_b"]] = path
+        row, col = slot["row"], slot["col"]
+        stream = slot["slot_b"]
+        if row == stream and slot["first"]:
+            frames[stream] += 1
+        frame = frames[stream]
+        p1, p2, path_en = slot["banks"][slot["tag"]]
+        if left[stream] is None and not slot["first"]:
+            raise ValueError("row stream %d starts without a first pixel" % stream)
+
+        # Predecessors, None where the path starts
+        above = None
+        if row > 0:
+            above = rows.get((frame, row - 1))
+            if above is None:
+                raise ValueError("row %d arrives before row %d" % (row, row - 1))
+
+        def upper(column, index):
+            if above is None or column < 0 or (slot["last"] and column > col):
+                return None
+            if column not in above:
+                raise ValueError("row %d column %d is needed before it is done"
+                                 % (row - 1, column))
+            return above[column][index]
+
+        preds = [None if slot["first"] else left[stream], upper(col - 1, 1), upper(col, 2),
+                 upper(col + 1, 3)]
+        paths = []
+        for index, prev in enumerate(preds):
+            p2e = max(p1, p2 >> 1) if slot["edge"] >> index & 1 else p2
+            path = path_step(prev, slot["cost"], p1, p2e)
+            if path.max() > COST_MAX + p2 or path.min() < 0:
+                raise ValueError("model %s path cost out of range at row %d column %d"
+                                 % (PATHS[index], row, col))
+            paths.append(path)
+        left[stream] = paths[0]
+        rows.setdefault((frame, row), {})[col] = paths
         total = np.zeros(disp, dtype=np.int64)
-        if path_en >> PATH_LEFT & 1:
-            total += path
+        for index, path in enumerate(paths):
+            if path_en >> index & 1:
+                total += path
         expected.append({"sum": total, "invalid": slot["invalid"]})
     return expected
 
@@ -153,6 +193,24 @@ def scenario_plan(name, disp, width, rng):
     if name == "narrow":
         frames = [Frame(index % 2, 4, 10, 120, costs="mixed") for index in range(3)]
         return Plan(frames, 12, gaps=(0, 0), overlap=True)
+    if name == "path_mix":
+        frames = [Frame(index % 2, 3 + index % 3, 12, 100, path_en=path_en, costs="mixed",
+                        edge_rate=0.5)
+                  for index, path_en in enumerate(rng.sample(range(16), 16))]
+        return Plan(frames, width, gaps=(0, 2))
+    if name == "tall":
+        frames = []
+        for index, rows in enumerate([9, 8, 11, 7]):
+            p1, p2 = random_bank()
+            frames.append(Frame(index % 2, rows, p1, p2, costs="mixed", edge_rate=0.4))
+        return Plan(frames, width, gaps=(0, 0), overlap=True)
+    if name == "tall_stalls":
+        frames = []
+        for index, rows in enumerate([8, 9, 10]):
+            p1, p2 = random_bank()
+            frames.append(Frame(index % 2, rows, p1, p2, path_en=rng.randrange(16),
+                                costs="mixed", extra_invalid=0.05, offset=index))
+        return Plan(frames, width, gaps=(0, 4), stall_rate=0.08, freeze_rate=0.15)
     raise ValueError("unknown scenario %s" % name)
 
 
@@ -420,7 +478,7 @@ def check_command(args):
     return 0 if failed == 0 and passed > 0 else 1
 
 
-def break_stimulus(source, target, fault):
+def break_stimulus(source, target, fault, latency):
     """Copies a stimulus with one input fault; returns the enabled cycle to force at."""
     with open(source) as stim:
         header = stim.readline()
@@ -431,8 +489,8 @@ def break_stimulus(source, target, fault):
     pick = strobes[len(strobes) // 2]
     force_at = enabled_lines.index(pick)
     if fault == "hold":
-        # Second cycle of an output slot, since output strobes follow input strobes
-        force_at += 1
+        # Second cycle of the picked pixel's own output slot, which holds a pixel
+        force_at += latency + 1
     elif fault == "cadence":
         after = enabled_lines[enabled_lines.index(pick) + 1]
         lines[after][1] = "1"
@@ -465,7 +523,7 @@ def fault_command(args):
                    Frame(1, 4, 10, 120, path_en=0, costs="bound")]
     clean = args.stim + ".clean"
     write_stimulus(plan, args.disp, rng, clean)
-    force_at = break_stimulus(clean, args.stim, args.fault)
+    force_at = break_stimulus(clean, args.stim, args.fault, args.latency)
     os.remove(clean)
     with open(args.plusargs, "w") as handle:
         handle.write("+fault=%s +fault_cycle=%d\n" % (args.fault, force_at))
@@ -509,6 +567,7 @@ def main():
     fault = commands.add_parser("fault", help="write a stimulus and plusargs with one fault")
     fault.add_argument("--fault", choices=sorted(FAULTS), required=True)
     fault.add_argument("--plusargs", required=True)
+    fault.add_argument("--latency", type=int, required=True)
     fault.set_defaults(run=fault_command)
 
     expect = commands.add_parser("expect", help="check that a fault was caught")

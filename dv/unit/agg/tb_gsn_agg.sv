@@ -103,6 +103,12 @@ module tb_gsn_agg;
     if (enabled != fault_cycle) return;
     case (fault)
       "bound": force u_dut.left_a = '1;
+      "bound_upper_left": force u_dut.upper_left_a = '1;
+      "bound_upper": force u_dut.upper_b = '1;
+      "bound_upper_right": force u_dut.upper_right_a = '1;
+      "ram_clash": force u_dut.ram_write = 1'b1;
+      "ram_unwritten": force u_dut.ram_write = 1'b0;
+      "ram_unread": force u_dut.ram_read = 1'b0;
       "lost": force u_dut.valid_out_reg = 1'b0;
       "order": force u_dut.side_out_reg = '0;
       "sum": force u_dut.u_sum.sum_reg = '1;

@@ -9,12 +9,14 @@ AGG_PYTHON ?= python3
 AGG_BUILD := $(BUILD)/agg
 AGG_LATENCY := 6
 
-AGG_FILES := rtl/gsn_defs.vh rtl/gsn_agg.v rtl/gsn_agg_path.v rtl/gsn_agg_sum.v \
+AGG_FILES := rtl/gsn_defs.vh rtl/gsn_agg.v rtl/gsn_agg_path.v rtl/gsn_agg_sum.v rtl/gsn_ram_sp.v \
   dv/checkers/gsn_agg_checker.sv $(AGG_DIR)/tb_gsn_agg.sv
 AGG_SOURCES := +incdir+rtl $(filter-out %.vh,$(AGG_FILES))
 
-AGG_SCENARIOS := random extremes ties invalid bubbles path_en freeze narrow
-AGG_FAULTS := none bound sum lost order hold cadence out_cadence alternate invalid_cost
+AGG_SCENARIOS := random extremes ties invalid bubbles path_en freeze narrow path_mix tall \
+  tall_stalls
+AGG_FAULTS := none bound bound_upper_left bound_upper bound_upper_right ram_clash ram_unwritten \
+  ram_unread sum lost order hold cadence out_cadence alternate invalid_cost
 
 # Disparities and image width of each size
 AGG_SIZES := 128:40 64:32 32:24 16:16 8:24
@@ -73,7 +75,7 @@ agg_faults: $(call agg_sim,8)
 	for fault in $(AGG_FAULTS); do \
 	  base=$(AGG_BUILD)/faults/$$fault; \
 	  $(AGG_PYTHON) $(AGG_TEST) fault --fault $$fault --disp 8 --width 24 --seed $(SEED) \
-	    --stim $$base.stim --plusargs $$base.plusargs; \
+	    --latency $(AGG_LATENCY) --stim $$base.stim --plusargs $$base.plusargs; \
 	  code=0; \
 	  $(call agg_sim,8) $(VERILATOR_RUN_FLAGS) +stim=$$base.stim +out=$$base.out \
 	    $$(cat $$base.plusargs) > $$base.log 2>&1 || code=$$?; \
