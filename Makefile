@@ -234,12 +234,12 @@ formal:
 
 # Mutants
 # Every row of dv/mutants/mutants.tsv whose unit is named in enabled.txt runs
-# against its test on a copy of the tree. Rows proved equivalent have their
-# proofs rerun first.
+# against its test on a copy of the tree. The equivalence proofs of the rows in
+# dv/mutants/equivalent.tsv take about half an hour, so they run on their own
+# (make mutant-proofs) and not with every mutant run.
 MUTANT_JOBS ?= 4
 
 mutants:
-	$(if $(wildcard formal/mutants/mutants.mk),$(MAKE) --no-print-directory mutant-proofs)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 -include formal/mutants/mutants.mk
