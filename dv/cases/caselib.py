@@ -17,7 +17,7 @@ END_WAIT = 1000
 APB_NOMINAL = 3
 
 # The RTL today: left path only, identity map, no temporal bonus, horizontal vote only.
-TODAY_ENABLE = enable_word(path_en=1)
+TODAY_ENABLE = enable_word(path_en=0xF)
 
 STATUS_CHECKS = (("ERROR_STATUS", 0xFFFF), ("IRQ_STATUS", 0x3), ("STATUS", 0xF),
                  ("FRAME_COUNT", 0xFFFFFFFF), ("GRID_UNDERRUNS", 0xFFFFFFFF),

@@ -238,14 +238,14 @@ def feature_case(name, description, enable=None, **registers):
     return make
 
 
-feature_case("uniq_off", "Uniqueness check off.", enable_word(path_en=1, uniq=False))
+feature_case("uniq_off", "Uniqueness check off.", enable_word(path_en=0xF, uniq=False))
 feature_case("uniq_strict", "UNIQUENESS 96 invalidates many pixels.", UNIQUENESS=96)
-feature_case("lrc_off", "Left-right check off.", enable_word(path_en=1, lrc=False))
+feature_case("lrc_off", "Left-right check off.", enable_word(path_en=0xF, lrc=False))
 feature_case("lrc_tolerance0", "LRC_TOLERANCE 0.", LRC_TOLERANCE=0)
-feature_case("subpix_off", "Subpixel fit off.", enable_word(path_en=1, subpix=False))
-feature_case("refine_off", "Refinement off.", enable_word(path_en=1, refine=False))
+feature_case("subpix_off", "Subpixel fit off.", enable_word(path_en=0xF, subpix=False))
+feature_case("refine_off", "Refinement off.", enable_word(path_en=0xF, refine=False))
 feature_case("checks_off", "Uniqueness, left-right check, refinement and subpixel fit all off.",
-             enable_word(path_en=1, uniq=False, lrc=False, refine=False, subpix=False))
+             enable_word(path_en=0xF, uniq=False, lrc=False, refine=False, subpix=False))
 feature_case("p1_above_p2", "P1 200 and P2 100: P1 clamps to 100.", P1=200, P2=100)
 feature_case("penalty_max", "P1 = P2 = 255: both clamp to 193.", P1=255, P2=255)
 feature_case("penalty_zero", "P1 = P2 = 0.", P1=0, P2=0)
@@ -280,7 +280,7 @@ def shadow_mid_frame(seed):
     today(case)
     half = case.frame_period // 2
     case.wait_until(case.frame_start(0) + half)
-    case.configure(ENABLE=enable_word(path_en=1, subpix=False), P1=40, P2=60, UNIQUENESS=64)
+    case.configure(ENABLE=enable_word(path_en=0xF, subpix=False), P1=40, P2=60, UNIQUENESS=64)
     case.wait_until(case.frame_start(1) + half)
     case.go()
     for k in range(3):
@@ -369,7 +369,7 @@ def frame_skipped(seed):
 @named("map")
 def map_case(seed):
     case = Case("map", "Map writes at MAP_BASE.", map_base=MAP_BASE)
-    today(case, ENABLE=enable_word(path_en=1, map_en=True), MAP_BASE=MAP_BASE)
+    today(case, ENABLE=enable_word(path_en=0xF, map_en=True), MAP_BASE=MAP_BASE)
     for k in range(2):
         case.add_scene(random_scene(case, seed + k))
     return case
@@ -380,7 +380,7 @@ def map_double_buffer(seed):
     case = Case("map_double_buffer", "A frame loop alternating MAP_BASE between two buffers, committed "
                 "during the previous frame; write ready 60%.", map_base=MAP_BASE, axi_wr_ready_pct=60,
                 axi_seed=seed + 3)
-    today(case, ENABLE=enable_word(path_en=1, map_en=True), MAP_BASE=MAP_BASE)
+    today(case, ENABLE=enable_word(path_en=0xF, map_en=True), MAP_BASE=MAP_BASE)
     for k in range(3):
         case.wait_until(case.frame_start(k) + case.frame_period // 2)
         case.write("MAP_BASE", MAP_BASE_B if k % 2 == 0 else MAP_BASE)
@@ -402,7 +402,7 @@ def reset_between_frames(seed):
     case.reset(16)
     for name in ("FRAME_COUNT", "ENABLE", "P1", "IRQ_STATUS", "IRQ_ENABLE", "STATUS"):
         case.read(name)
-    case.configure(ENABLE=enable_word(path_en=1, subpix=False), P1=20)
+    case.configure(ENABLE=enable_word(path_en=0xF, subpix=False), P1=20)
     case.go()
     case.add_scene(random_scene(case, seed + 1))
     case.add_scene(random_scene(case, seed + 2))
@@ -526,7 +526,7 @@ def rect_identity_future(seed):
     case = Case("rect_identity_future", "RECT_EN with identity grids in memory (needs the rectifier).",
                 future=True, vertical_vote=False)
     grids(case, 0.0)
-    today(case, ENABLE=enable_word(path_en=1, rect=True), GRID_BASE_L=GRID_BASE_L,
+    today(case, ENABLE=enable_word(path_en=0xF, rect=True), GRID_BASE_L=GRID_BASE_L,
           GRID_BASE_R=GRID_BASE_R)
     # The output alone cannot tell identity grids from no grids, so the grid reads are required too
     case.cfg["min_read_bursts"] = 2
@@ -539,7 +539,7 @@ def rect_misaligned_future(seed):
     case = Case("rect_misaligned_future", "The right eye is 2.5 to 4 rows low; its grid corrects it "
                 "(needs the rectifier).", future=True, vertical_vote=False, check_lag=0)
     shift = grids(case, np.array([2.5, 3.25, 4.0]))
-    today(case, ENABLE=enable_word(path_en=1, rect=True), GRID_BASE_L=GRID_BASE_L,
+    today(case, ENABLE=enable_word(path_en=0xF, rect=True), GRID_BASE_L=GRID_BASE_L,
           GRID_BASE_R=GRID_BASE_R)
     for k in range(2):
         scene = builder(case, seed + k)
@@ -556,7 +556,7 @@ def temporal_future(seed):
     for y in range(case.height):
         for x in range(case.width):
             case.memory[MAP_BASE + y * case.cfg["map_pitch"] + 4 * x] = 0x0000FFFF
-    today(case, ENABLE=enable_word(path_en=1, temporal=True, map_en=True), MAP_BASE=MAP_BASE,
+    today(case, ENABLE=enable_word(path_en=0xF, temporal=True, map_en=True), MAP_BASE=MAP_BASE,
           PREV_MAP_BASE=MAP_BASE, TEMPORAL_BONUS=20)
     for k in range(3):
         case.add_scene(random_scene(case, seed), seed=seed + k, noise=1.5)

@@ -15,7 +15,7 @@ from model.gsn_regs import ADDRESS, enable_word  # noqa: E402
 MAP_A = 0x00100000
 MAP_B = 0x00140000
 MAP_C = 0x00180000
-MAP_ENABLE = enable_word(path_en=1, map_en=True)
+MAP_ENABLE = enable_word(path_en=0xF, map_en=True)
 AXI_READ = 1 << 10
 AXI_WRITE = 1 << 11
 MAP_DROP = 1 << 12
@@ -100,7 +100,7 @@ def shadow_split(seed, outdir):
              "both.")
     today(c)
     c.wait_until(c.frame_start(1) - 1000)
-    c.write("ENABLE", enable_word(path_en=1, subpix=False))
+    c.write("ENABLE", enable_word(path_en=0xF, subpix=False))
     c.wait_until(c.frame_start(1) + 1000)
     c.configure(P1=40, P2=60)
     c.go()
@@ -246,7 +246,7 @@ def rect_case(name, description, **cfg):
     """Identity grids in memory and RECT_EN: the output is the unrectified one."""
     c = Case(name, description, future=True, vertical_vote=False, **cfg)
     grids(c, 0.0)
-    today(c, ENABLE=enable_word(path_en=1, rect=True), GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
+    today(c, ENABLE=enable_word(path_en=0xF, rect=True), GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
     return c
 
 
