@@ -28,7 +28,8 @@ gsn_regs       APB4 slave, shadow and committed sets, two active banks, status  
 gsn_rect       Source line cache, sampler, reach, clamp flags (two instances)          64-row cache in four banks
 gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
 gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows
-gsn_agg        Path recurrences on the two-row wavefront, 10-bit sums                  Left-path state per row stream
+gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums             Path-row SRAM, skew buffer, left-path
+                                                                                       state per row stream
 gsn_select     WTA, uniqueness, subpixel fit, right-view running minimum               Diagonal minima per row stream
 gsn_lrc        Left-right check, confidence                                            Delay line and right ring per row stream
 gsn_refine     Cross arms, horizontal vote, record ring, raster hand-off               Record ring

@@ -32,8 +32,9 @@ review with the test that covers each finding is in
   a bilinear sampler that is already general (clamp and span flags).
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation and search offset.
-- Semi-global aggregation on the left path with P1, the edge-adaptive P2 and the
-  bank-load clamps, with a four-cycle recurrence loop.
+- Four-path semi-global aggregation (left, upper-left, upper, upper-right) on
+  the two-row wavefront, with the skew buffer and the path-row SRAM, P1, the
+  edge-adaptive P2, the bank-load clamps and a four-cycle recurrence loop.
 - Winner selection with lowest-disparity ties, uniqueness, the equiangular
   subpixel fit, the right-view running minimum, the left-right check and
   confidence.
@@ -56,7 +57,8 @@ with the step each one runs.
 | `make elab` | Synthesis elaboration at full size: no latch, loop, undriven or multiply driven net |
 | `make synth` | Full-size synthesis at the slow corner, 2083 ps |
 | `make mutants` | The mutant table of `dv/mutants` for the enabled units |
-| `make formal` | The formal proofs of `formal/` |
+| `make formal` | The formal proofs of `formal/` at 12 columns and 8 disparities |
+| `make mutant-proofs` | The equivalence proofs of the two mutants that no test can kill, about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make test`, `make elab` and `make mutants`. Top-level tests take their stimulus
@@ -72,31 +74,35 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Lag with AXI read latency 400 | as above | 12P + 6W + 4D + 1024 on every row | `make test ONLY=tb_lag_latency400` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY=tb_rate_max`, `tb_tall_rate_max` |
 | Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY=tb_no_blanking`, `tb_tall_no_blanking` |
-| Share within 1 disparity, fronto-parallel planes | at least 95% | 96.4% to 99.4% | `make test ONLY=tb_planes` |
-| Share within 1 disparity, slanted plane | at least 95% | 96.1% | `make test ONLY=tb_slanted` |
-| RMS error, slanted plane | at most 0.25 pixel | 0.402 pixel (missed) | `make test ONLY=tb_slanted` |
-| Share within 1 disparity, occluding steps | at least 95% | 87.5% to 91.3% (missed) | `make test ONLY=tb_steps` |
-| Timing, full size, slow corner | 2083 ps | met, +31 ps estimated after layout | `make synth` |
-| Cells and area, full size | | 287,507 cells, 376,245 um2 of which macros 331,963 | `make synth` |
+| Share within 1 disparity, fronto-parallel planes | at least 95% | 99.3% to 99.8% | `make test ONLY=tb_planes` |
+| RMS error, fronto-parallel planes | | 0.157 to 0.175 pixel | `make test ONLY=tb_planes` |
+| Share within 1 disparity, slanted plane | at least 95% | 98.1% | `make test ONLY=tb_slanted` |
+| RMS error, slanted plane | at most 0.25 pixel | 0.311 pixel (missed) | `make test ONLY=tb_slanted` |
+| Share within 1 disparity, occluding steps | at least 95% | 90.9% to 91.3% (missed) | `make test ONLY=tb_steps` |
+| Timing, full size, slow corner | 2083 ps | met, +6 ps estimated after layout | `make synth` |
+| Cells and area, full size | | 523,929 cells, 675,116 um2 of which macros 596,144 | `make synth` |
+| Proofs: output pacer, map write path, census ring | | all pass by k-induction (k = 4) | `make formal` |
+| Mutants | 30 killed, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
 
-The quality figures come from 64x24 frames with 16 disparities and the left
-path only, since the three upper paths and the vertical vote are not built yet.
-The full-width run also prints its quality, but its scene is random texture.
+The quality figures come from 64x24 frames with 16 disparities, all four
+paths and the horizontal vote only, since the vertical vote is not built yet.
+The full-width run also prints its quality, but its scene is random texture
+with no target of its own.
 
 ## Known issues
 
 | Item | Kind | Reason |
 |---|---|---|
 | Grid rectification (grid fetch, interpolation, reach from the grids) | Not built | `RECT_EN` keeps the identity map. Tests `tb_rect_identity_future`, `tb_rect_misaligned_future`, `tb_rect_latency400_future` and `tb_rect_rresp_error_future` fail |
-| Upper-left, upper and upper-right aggregation paths, skew buffer, path-row SRAM | Not built | `PATH_EN` bits 3:1 have no effect. Test `tb_paths_all_future` fails |
 | Vertical vote with run-length-coded row buffers and the run budget | Not built | The final vote is the horizontal vote. `RUN_OVERFLOWS` never counts. Tests `tb_vertical_vote_future` and `tb_vertical_vote_planes_future` fail |
 | Temporal bonus and previous-map reads | Not built | `TEMPORAL_EN` has no effect and the AXI master issues no reads. Test `tb_temporal_future` fails |
-| Full feature set at full width | Not built | Test `tb_full_width_future` fails for the three reasons above |
-| RMS on the slanted plane and the share on occluding steps | Target missed | See Measured results. Measured with the left path only |
+| Full feature set at full width | Not built | Test `tb_full_width_future` fails for the reasons above |
+| RMS on the slanted plane and the share on occluding steps | Target missed | See Measured results. Measured without the vertical vote, which is not built |
+| Timing margin of the path-row SRAM read | Weakness | Synthesis meets 2083 ps with 6 ps to spare. The SRAM read runs through the wrapper's hold and bank muxes into the upper paths' first stage in one cycle |
 | Upward vertical shift (v = y - 4) breaks the lag limit | Open | With rows produced at one pixel every 2 cycles, the backlog from rows that wait for source row 0 clears at only 224 cycles a pair. Not shown yet, as it needs grid rectification |
-| Proofs of the path-row SRAM order, run-length round trip and outstanding-read limit | Not built | Their units are not built yet |
+| Proofs of the path-row SRAM order, run-length round trip and outstanding-read limit | Not built | The path-row SRAM order is checked in simulation only. The other two units are not built yet |
+| Mutant mix | Weakness | 20 of the 30 mutants are in control logic and 10 in data logic, not half and half |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
 
-Grid rectification, the upper paths, the vertical vote and the temporal bonus
-are described in the specification already, and the reference model implements
+Grid rectification, the vertical vote and the temporal bonus are described in the specification already, and the reference model implements
 them, so their tests exist and are listed above.
