@@ -27,7 +27,8 @@ $(BUILD)/tb_sim_%/sim: $(TB_DEPENDS)
 TB_CASES_small := regs random_texture planes steps slanted offset_mid offset_width offset_clamp \
   textureless no_paths uniq_off uniq_strict lrc_off lrc_tolerance0 subpix_off refine_off checks_off \
   p1_above_p2 penalty_max penalty_zero edge_low arm_wide arm_zero input_bits_10 input_bits_12 \
-  input_bits_8_noise input_bits_low input_bits_high shadow_mid_frame go_late go_clear back_to_back \
+  input_bits_8_noise input_bits_low input_bits_high shadow_mid_frame commit_during_drain go_late \
+  go_clear back_to_back \
   rate_max backpressure backpressure_heavy right_skew map map_double_buffer reset_between_frames irq \
   $(foreach eye,l r,$(addprefix err_$(eye)_,short_line first_line_short long_line short_frame \
     long_frame last_line_no_tlast mid_line_no_tlast sof_mid_line missing_tuser)) \

@@ -288,6 +288,20 @@ def shadow_mid_frame(seed):
     return case
 
 
+@named("commit_during_drain")
+def commit_during_drain(seed):
+    case = Case("commit_during_drain", "Back-to-back frames; GO commits new settings just after frame 2 "
+                "is accepted, while frame 1 still drains: frames 1 and 2 keep the old set, frame 3 takes "
+                "the new one.", frame_blank=0)
+    today(case)
+    case.wait_until(case.frame_start(2) + 300)
+    case.configure(ENABLE=enable_word(path_en=0xF, refine=False), P1=30, P2=90, SEARCH_OFFSET=2)
+    case.go()
+    for k in range(4):
+        case.add_scene(random_scene(case, seed + k))
+    return case
+
+
 @named("go_late")
 def go_late(seed):
     case = Case("go_late", "GO is first set during frame 0: frame 0 is discarded, frames 1 and 2 run.")
