@@ -82,7 +82,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Timing, full size, slow corner | 2083 ps | met, +6 ps estimated after layout | `make synth` |
 | Cells and area, full size | | 523,929 cells, 675,116 um2 of which macros 596,144 | `make synth` |
 | Proofs: output pacer, map write path, census ring | | all pass by k-induction (k = 4) | `make formal` |
-| Mutants | 30 killed, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
+| Mutants | 30 killed, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The quality figures come from 64x24 frames with 16 disparities, all four
 paths and the horizontal vote only, since the vertical vote is not built yet.
