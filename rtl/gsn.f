@@ -2,6 +2,7 @@
 +incdir+.
 gsn_ram_sp.v
 gsn_ram_1r1w.v
+gsn_ram_rowpick.v
 gsn_regs.v
 gsn_dma.v
 gsn_rect.v

@@ -94,18 +94,12 @@ module gsn_ram_1r1w #(
       localparam ROW_W = COLS * MACRO_WIDTH;
       localparam BANK_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
 
-      wire    [MACRO_ADDR_W-1:0] macro_wr_addr;
-      wire    [MACRO_ADDR_W-1:0] macro_rd_addr;
-      wire    [      BANK_W-1:0] wr_bank;
-      wire    [      BANK_W-1:0] rd_bank;
-      wire    [       ROW_W-1:0] wr_data_row;
-      wire    [  ROWS*ROW_W-1:0] tile_rd_data;
-      wire    [        ROWS-1:0] row_pick;
-
-      reg                        read_reg;
-      reg     [       WIDTH-1:0] hold_reg;
-      reg     [       WIDTH-1:0] macro_rd_data;
-      integer                    row_index;
+      wire [MACRO_ADDR_W-1:0] macro_wr_addr;
+      wire [MACRO_ADDR_W-1:0] macro_rd_addr;
+      wire [      BANK_W-1:0] wr_bank;
+      wire [      BANK_W-1:0] rd_bank;
+      wire [       ROW_W-1:0] wr_data_row;
+      wire [  ROWS*ROW_W-1:0] tile_rd_data;
 
       // Address split
       if (ADDR_W > MACRO_ADDR_W) begin : g_banked
@@ -189,44 +183,19 @@ module gsn_ram_1r1w #(
         end
       end
 
-      // Row pick
-      if (ROWS > 1) begin : g_pick
-        reg [BANK_W-1:0] rd_bank_reg;
-
-        always @(posedge clk) begin
-          if (rd_en) begin
-            rd_bank_reg <= rd_bank;
-          end
-        end
-
-        for (row = 0; row < ROWS; row = row + 1) begin : g_bank
-          localparam [BANK_W-1:0] ROW_BANK = row;
-          assign row_pick[row] = (rd_bank_reg == ROW_BANK);
-        end
-      end else begin : g_single
-        assign row_pick = 1'b1;
-      end
-
-      // Read mux
-      always @* begin
-        macro_rd_data = {WIDTH{1'b0}};
-        for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin
-          macro_rd_data = macro_rd_data
-                        | ({WIDTH{row_pick[row_index]}} & tile_rd_data[row_index*ROW_W+:WIDTH]);
-        end
-      end
-
-      // Read data hold
-      // The macros promise nothing about rdata_out after a cycle without a
-      // read, so we keep our own copy of the last word read.
-      always @(posedge clk) begin
-        read_reg <= rd_en;
-        if (read_reg) begin
-          hold_reg <= macro_rd_data;
-        end
-      end
-
-      assign rd_data = read_reg ? macro_rd_data : hold_reg;
+      // Read side
+      gsn_ram_rowpick #(
+          .WIDTH (WIDTH),
+          .ROWS  (ROWS),
+          .ROW_W (ROW_W),
+          .BANK_W(BANK_W)
+      ) u_rowpick (
+          .clk      (clk),
+          .read     (rd_en),
+          .bank     (rd_bank),
+          .tile_data(tile_rd_data),
+          .data     (rd_data)
+      );
 
     end else begin : g_array
       reg [WIDTH-1:0] mem[0:DEPTH-1];

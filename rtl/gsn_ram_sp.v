@@ -108,17 +108,11 @@ module gsn_ram_sp #(
       localparam ROW_W = COLS * MACRO_WIDTH;
       localparam BANK_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
 
-      wire    [MACRO_ADDR_W-1:0] macro_addr;
-      wire    [      BANK_W-1:0] bank;
-      wire    [       ROW_W-1:0] wdata_row;
-      wire    [  ROWS*ROW_W-1:0] tile_rdata;
-      wire    [        ROWS-1:0] row_pick;
-      wire                       read = en & ~we;
-
-      reg                        read_reg;
-      reg     [       WIDTH-1:0] hold_reg;
-      reg     [       WIDTH-1:0] macro_rdata;
-      integer                    row_index;
+      wire [MACRO_ADDR_W-1:0] macro_addr;
+      wire [      BANK_W-1:0] bank;
+      wire [       ROW_W-1:0] wdata_row;
+      wire [  ROWS*ROW_W-1:0] tile_rdata;
+      wire                    read = en & ~we;
 
       // Address split
       if (ADDR_W > MACRO_ADDR_W) begin : g_banked
@@ -245,44 +239,19 @@ module gsn_ram_sp #(
         end
       end
 
-      // Row pick
-      if (ROWS > 1) begin : g_pick
-        reg [BANK_W-1:0] bank_reg;
-
-        always @(posedge clk) begin
-          if (read) begin
-            bank_reg <= bank;
-          end
-        end
-
-        for (row = 0; row < ROWS; row = row + 1) begin : g_bank
-          localparam [BANK_W-1:0] ROW_BANK = row;
-          assign row_pick[row] = (bank_reg == ROW_BANK);
-        end
-      end else begin : g_single
-        assign row_pick = 1'b1;
-      end
-
-      // Read mux
-      always @* begin
-        macro_rdata = {WIDTH{1'b0}};
-        for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin
-          macro_rdata = macro_rdata
-                      | ({WIDTH{row_pick[row_index]}} & tile_rdata[row_index*ROW_W+:WIDTH]);
-        end
-      end
-
-      // Read data hold
-      // The macros promise nothing about rd_out after a write or an idle
-      // cycle, so we keep our own copy of the last word read.
-      always @(posedge clk) begin
-        read_reg <= read;
-        if (read_reg) begin
-          hold_reg <= macro_rdata;
-        end
-      end
-
-      assign rdata = read_reg ? macro_rdata : hold_reg;
+      // Read side
+      gsn_ram_rowpick #(
+          .WIDTH (WIDTH),
+          .ROWS  (ROWS),
+          .ROW_W (ROW_W),
+          .BANK_W(BANK_W)
+      ) u_rowpick (
+          .clk      (clk),
+          .read     (read),
+          .bank     (bank),
+          .tile_data(tile_rdata),
+          .data     (rdata)
+      );
 
     end else begin : g_array
       reg [WIDTH-1:0] mem[0:DEPTH-1];

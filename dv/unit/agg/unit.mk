@@ -9,7 +9,7 @@ AGG_PYTHON ?= python3
 AGG_BUILD := $(BUILD)/agg
 AGG_LATENCY := 6
 
-AGG_FILES := rtl/gsn_defs.vh rtl/gsn_agg.v rtl/gsn_agg_path.v rtl/gsn_agg_sum.v rtl/gsn_ram_sp.v \
+AGG_FILES := rtl/gsn_defs.vh rtl/gsn_agg.v rtl/gsn_agg_path.v rtl/gsn_agg_sum.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
   dv/checkers/gsn_agg_checker.sv $(AGG_DIR)/tb_gsn_agg.sv
 AGG_SOURCES := +incdir+rtl $(filter-out %.vh,$(AGG_FILES))
 

@@ -6,7 +6,7 @@ CENSUS_PYTHON ?= python3
 CENSUS_JOBS ?= 4
 
 CENSUS_SOURCES := \
-	rtl/gsn_ram_sp.v \
+	rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
 	rtl/gsn_ram_1r1w.v \
 	rtl/gsn_census_ring.v \
 	rtl/gsn_census_window.v \

@@ -2,7 +2,7 @@
 
 RAM_CHECKERS := dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv \
   dv/checkers/gsn_binds.sv
-RAM_SOURCES := -y $(MODELS) rtl/gsn_ram_sp.v rtl/gsn_ram_1r1w.v $(RAM_CHECKERS) \
+RAM_SOURCES := -y $(MODELS) rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v rtl/gsn_ram_1r1w.v $(RAM_CHECKERS) \
   dv/unit/ram/gsn_ram_sp_tester.sv dv/unit/ram/gsn_ram_1r1w_tester.sv dv/unit/ram/tb_gsn_ram.sv
 RAM_PASS := tb_gsn_ram: PASS
 RAM_COLLISION := read and write of address

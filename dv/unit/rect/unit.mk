@@ -11,10 +11,10 @@ RECT_SAMPLES := 20000
 
 RECT_RAM_CHECKERS := dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv \
   dv/checkers/gsn_binds.sv
-RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v \
+RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
   $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_sampler.sv
 RECT_UNIT_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
-  rtl/gsn_rect_writer.v rtl/gsn_ram_sp.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
+  rtl/gsn_rect_writer.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
   $(RECT_DIR)/tb_rect.sv
 rect_sources = +incdir+rtl $(filter-out %.vh,$(1))
 
