@@ -150,6 +150,39 @@ Output buffer to DMA
   ``dma_drop``, ``dma_write_error``, ``dma_read_error`` and ``dma_frame_done``
   (the B response of a frame's last burst) as pulses.
 
+Read clients to DMA
+  Three clients share the read side of ``gsn_dma``: left grid, right grid and
+  previous map (bits ``GSN_RD_GRID_L``, ``GSN_RD_GRID_R`` and ``GSN_RD_PREV`` of
+  each vector). A client asks for one 64-byte burst with ``rd_req_valid``,
+  ``rd_req_addr`` (64-byte aligned) and holds them until ``rd_req_ready``. It
+  raises a request only once it has room for the four beats, because the DMA
+  keeps ``m_axi_rready`` high and every beat must be taken in the cycle it
+  arrives. Beats come back on ``rd_beat_valid`` (one bit, the client),
+  ``rd_beat_data[127:0]``, ``rd_beat_index[1:0]`` (beat 0 to 3 of the burst) and
+  ``rd_beat_error`` (RRESP not OKAY), and the bursts of one client return in the
+  order they were asked for. A read in flight cannot be withdrawn, so a client
+  that no longer wants the data of a cancelled frame drops it itself. Grid
+  requests win over the previous map, the two grids take turns, at most
+  ``GSN_AXI_MAX_READS`` (16) bursts are outstanding, and map writes never wait
+  for reads. None of this is frozen by ``pipe_en``.
+
+Rectifier to DMA and to the pacer
+  Each rectifier is a read client for its eye's grid. It learns of frames from
+  ``frame_accept`` with ``accept_tag`` and ``frame_cancel`` with ``cancel_tag``
+  and starts fetching a frame's first grid rows at its acceptance. Its reach
+  unit evaluates the reach of each row ahead of the sequencer and offers it,
+  in row order, as ``ahead_valid``, ``ahead_ready``, ``ahead_row``, ``ahead_tag``
+  and ``ahead_reach`` (signed, unclamped). The reach a row is started with is
+  exactly the one offered for it, so the pacer and the rectifier never disagree.
+  ``gsn_top`` takes the larger of the two eyes' offers for the pacer.
+
+Previous map to cost
+  ``gsn_cost`` is the previous-map client. It prefetches the rows of the
+  frames whose bank has ``TEMPORAL_EN`` in pair order, from ``frame_accept``,
+  into row-stream buffers that are written whether or not the pipeline is
+  frozen, and takes one word per pixel as its slots pass. A word that has not
+  arrived by then is an underrun.
+
 Registers
   ``gsn_regs`` gives ``go``, ``cfg_bank0``, ``cfg_bank1`` and the two
   interrupts. ``gsn_top`` gives it ``frame_accept`` with ``accept_tag`` (load

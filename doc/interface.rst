@@ -359,27 +359,47 @@ For s past H - 1 the engine uses virtual row events,
 Output pacing
 ~~~~~~~~~~~~~
 
-The output of every row is paced so that its lag is the same. The deadline of
-output row y, the cycle in which its last pixel leaves, is::
+Every row is paced to the lag target ``L = 12P + PACE_CONST``, with
+``PACE_CONST = 7W + 4D + 1344`` and P the frame's line period, measured as
+``E(1) - E(0)``. The same P gives the virtual row events past the frame's last
+row. Write ``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with
+P = 3968, L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line
+periods (63,488 cycles).
 
-    deadline(y) = max(E(r(y) + 12) + PACE_DELAY, deadline(y-1) + 2W)
-    PACE_DELAY  = 6W + 4D + 1024
+The target of output row y is found over a look-ahead of ``PACE_AHEAD`` (64)
+rows. With ``n = min(y + 63, H - 1)``, set ``B(n) = E(Rc(n)) + L`` and, for i
+from n - 1 down to y::
 
-with r(y) unclamped and ``deadline(-1)`` minus infinity. A row leaves at one
-pixel every 2 cycles so that its last pixel leaves at its deadline, provided
-the output is ready and the row's data is there. A row whose data is late
-leaves as soon as it is ready, one pixel every 2 cycles, and the deadline rule
-then continues from the cycle its last pixel actually left.
+    B(i) = min(E(Rc(i)) + L,
+               B(i+1) - 2W,
+               B(i+1) - E(Rc(i+1)) + E(Rc(i)) + 64)   the last term only where Rc(i+1) = Rc(i) + 1
+    target(y) = B(y)
 
-The row lag of row y is the cycle its last pixel leaves minus
-``E(min(max(r(y), 0), H - 1))``. With the identity map and a constant line
-period P the lag is ``12P + PACE_DELAY`` for every row. At full size with
-P = 3968 that is 47,616 + 13,056 = 60,672 cycles, against the limit of 16 row
-periods (63,488 cycles). The lag varies by at most 64 cycles between rows while
-the line period is constant and r(y) advances by exactly one row per row. A
-reach that stalls makes the following rows leave back to back, and they regain
-the schedule at 128 cycles a row. A reach that advances by two makes up to 12
-rows one line period late. The lag stays within 16 rows in both cases.
+So each row's lag is at most L, rows are at least 2W cycles apart, and where
+the reach advances by exactly one the lag changes by at most 64 cycles. Rows
+ahead of a stall (rows that share one reach) leave early by up to 64 cycles
+more per row, so that the last row of the stall still meets L.
+
+The deadline of row y, the cycle in which its last pixel is to leave, is::
+
+    deadline(y) = max(target(y), leave(y-1) + 2W)
+
+where ``leave(y-1)`` is the cycle in which the last pixel of the row before it
+left, the last row of the previous frame for y = 0, and minus infinity for the
+first row after reset. Pixel k of the row (0 to W-1) is not sent before
+``deadline(y) - 2(W - 1 - k)``, and consecutive pixels leave at least 2
+cycles apart. A pixel leaves in the first cycle that allows it, in which its
+word is ready and ``m_axis_out_tready`` is high. A row whose data or output is
+late therefore leaves as soon as it can, and the rule continues from the cycle
+its last pixel actually left.
+
+The engine predicts E of source rows that have not arrived yet from P, which
+is exact when the line period is constant. The lag promise is made for a
+constant line period within a frame.
+
+The row lag of row y is the cycle its last pixel leaves minus ``E(Rc(y))``.
+``MAX_ROW_LAG`` holds the largest. With the identity map and a constant line
+period every row's lag is L.
 
 Output backpressure holds the output and, once the engine's buffers are full,
 the whole pipeline, and finally the inputs. It never loses or reorders data.

@@ -53,6 +53,8 @@
 `define GSN_SPAN_ROWS 63
 `define GSN_LOOK_ROWS 12
 `define GSN_PACE_MARGIN 1024
+`define GSN_PACE_AHEAD 64
+`define GSN_LAG_STEP 64
 `define GSN_SOF_WINDOW 1024
 `define GSN_GRID_STEP 32
 `define GSN_P2_MAX 193
@@ -145,6 +147,13 @@
 `define GSN_AXI_ID_PREV 4'd3
 `define GSN_AXI_BURST_BEATS 4
 `define GSN_AXI_MAX_READS 16
+
+// Read clients of gsn_dma, one bit each in the client vectors
+`define GSN_RD_CLIENTS 3
+`define GSN_RD_GRID_L 0
+`define GSN_RD_GRID_R 1
+`define GSN_RD_PREV 2
+`define GSN_RD_BEAT_W 2
 
 // APB4
 `define GSN_APB_ADDR_W 12
