@@ -158,9 +158,9 @@ Read clients to DMA
   raises a request only once it has room for the four beats, because the DMA
   keeps ``m_axi_rready`` high and every beat must be taken in the cycle it
   arrives. Beats come back on ``rd_beat_valid`` (one bit, the client),
-  ``rd_beat_data[127:0]``, ``rd_beat_index[1:0]`` (beat 0 to 3 of the burst) and
-  ``rd_beat_error`` (RRESP not OKAY), and the bursts of one client return in the
-  order they were asked for. A read in flight cannot be withdrawn, so a client
+  ``rd_beat_data[127:0]`` and ``rd_beat_index[1:0]`` (beat 0 to 3 of the burst),
+  and the bursts of one client return in the order they were asked for. An
+  RRESP other than OKAY is reported by the DMA alone. A read in flight cannot be withdrawn, so a client
   that no longer wants the data of a cancelled frame drops it itself. Grid
   requests win over the previous map, the two grids take turns, at most
   ``GSN_AXI_MAX_READS`` (16) bursts are outstanding, and map writes never wait
@@ -174,7 +174,9 @@ Rectifier to DMA and to the pacer
   in row order, as ``ahead_valid``, ``ahead_ready``, ``ahead_row``, ``ahead_tag``
   and ``ahead_reach`` (signed, unclamped). The reach a row is started with is
   exactly the one offered for it, so the pacer and the rectifier never disagree.
-  ``gsn_top`` takes the larger of the two eyes' offers for the pacer.
+  ``gsn_top`` takes the larger of the two eyes' offers for the pacer. Only the
+  newest frame can be cancelled, and whoever holds look-ahead rows of it drops
+  them. With the identity map the offer of row y is y.
 
 Previous map to cost
   ``gsn_cost`` is the previous-map client. It prefetches the rows of the

@@ -41,9 +41,17 @@ module gsn_cost #(
     input  wire                              s_right_valid,
     input  wire [           `GSN_EDGE_W-1:0] s_edge,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                              prev_valid,
-    input  wire [           `GSN_WORD_W-1:0] prev_word,
+    input  wire                              frame_accept,
+    input  wire                              accept_tag,
+    input  wire                              frame_cancel,
+    input  wire                              cancel_tag,
+    input  wire                              prev_req_ready,
+    input  wire                              prev_beat_valid,
+    input  wire [       `GSN_AXI_DATA_W-1:0] prev_beat_data,
+    input  wire [         `GSN_RD_BEAT_W-1:0] prev_beat_index,
     /* verilator lint_on UNUSEDSIGNAL */
+    output wire                              prev_req_valid,
+    output wire [       `GSN_AXI_ADDR_W-1:0] prev_req_addr,
     output wire                              prev_underrun,
     output reg                               m_strobe,
     output reg                               m_slot_b,
@@ -77,6 +85,8 @@ module gsn_cost #(
   // The temporal bonus is not applied yet, so no previous-map word is ever
   // waited for.
   assign prev_underrun = 1'b0;
+  assign prev_req_valid = 1'b0;
+  assign prev_req_addr = {`GSN_AXI_ADDR_W{1'b0}};
 
   // Right windows
   reg [SIG_W-1:0] window_a[0:NUM_DISP-1];

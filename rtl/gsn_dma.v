@@ -25,6 +25,14 @@ module gsn_dma #(
     input [ `GSN_COL_W-1:0] map_col,
     input [ `GSN_TAG_W-1:0] map_tag,
 
+    // Read clients, one bit each
+    input      [         `GSN_RD_CLIENTS-1:0] rd_req_valid,
+    output     [         `GSN_RD_CLIENTS-1:0] rd_req_ready,
+    input      [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
+    output     [         `GSN_RD_CLIENTS-1:0] rd_beat_valid,
+    output     [         `GSN_AXI_DATA_W-1:0] rd_beat_data,
+    output     [          `GSN_RD_BEAT_W-1:0] rd_beat_index,
+
     output reg dma_drop,
     output reg dma_write_error,
     output reg dma_read_error,
@@ -331,6 +339,13 @@ module gsn_dma #(
     end
   end
 
-  wire unused_ok = &{1'b0, m_axi_bid, m_axi_rid, m_axi_rdata, m_axi_rlast, m_axi_arready};
+  // The read clients are not served yet
+  assign rd_req_ready = {`GSN_RD_CLIENTS{1'b0}};
+  assign rd_beat_valid = {`GSN_RD_CLIENTS{1'b0}};
+  assign rd_beat_data = {`GSN_AXI_DATA_W{1'b0}};
+  assign rd_beat_index = {`GSN_RD_BEAT_W{1'b0}};
+
+  wire unused_ok = &{1'b0, m_axi_bid, m_axi_rid, m_axi_rdata, m_axi_rlast, m_axi_arready,
+                     rd_req_valid, rd_req_addr};
 
 endmodule

@@ -48,7 +48,27 @@ module gsn_rect #(
     output wire        [ `GSN_ROW_W-1:0] m_rect_row,
     output wire        [ `GSN_COL_W-1:0] m_rect_col,
     output wire                          m_rect_tag,
-    output wire                          grid_underrun
+    output wire                          grid_underrun,
+
+    input  wire                          frame_accept,
+    input  wire                          accept_tag,
+    input  wire                          frame_cancel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the newest frame can be cancelled, and the grid is not fetched yet
+    input  wire                          cancel_tag,
+    input  wire                          grid_req_ready,
+    input  wire                          grid_beat_valid,
+    input  wire [`GSN_AXI_DATA_W-1:0]    grid_beat_data,
+    input  wire [ `GSN_RD_BEAT_W-1:0]    grid_beat_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                          grid_req_valid,
+    output wire [`GSN_AXI_ADDR_W-1:0]    grid_req_addr,
+
+    output wire                          ahead_valid,
+    input  wire                          ahead_ready,
+    output wire        [ `GSN_ROW_W-1:0] ahead_row,
+    output wire                          ahead_tag,
+    output wire signed [   `GSN_ROW_W:0] ahead_reach
 );
 
   localparam ROW_W = `GSN_ROW_W;
@@ -390,6 +410,56 @@ module gsn_rect #(
       .m_tag      (m_rect_tag),
       .m_last     (out_last)
   );
+
+  // Reach look-ahead
+  // Frames queue here from their acceptance, at most two, and each offers
+  // its rows in order. A cancelled frame is always the newest one.
+  reg [1:0] ahead_frames_reg;
+  reg ahead_head_tag_reg;
+  reg ahead_tail_tag_reg;
+  reg [ROW_W-1:0] ahead_row_reg;
+
+  wire ahead_take = ahead_valid & ahead_ready;
+  wire ahead_frame_end = ahead_take & (ahead_row_reg == LAST_ROW[ROW_W-1:0]);
+  wire cancel_head = frame_cancel & (ahead_frames_reg == 2'd1);
+  wire cancel_tail = frame_cancel & (ahead_frames_reg == 2'd2);
+  wire [1:0] frames_after_pop = ahead_frames_reg - {1'b0, ahead_frame_end};
+  wire [1:0] frames_after_cancel = frames_after_pop - {1'b0, cancel_head | cancel_tail};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_frames_reg   <= 2'd0;
+      ahead_head_tag_reg <= 1'b0;
+      ahead_tail_tag_reg <= 1'b0;
+      ahead_row_reg      <= {ROW_W{1'b0}};
+    end else begin
+      ahead_frames_reg <= frames_after_cancel + {1'b0, frame_accept};
+
+      if (ahead_frame_end || cancel_head) begin
+        ahead_row_reg <= {ROW_W{1'b0}};
+      end else if (ahead_take) begin
+        ahead_row_reg <= ahead_row_reg + 1'b1;
+      end
+
+      if (ahead_frame_end) begin
+        ahead_head_tag_reg <= ahead_tail_tag_reg;
+      end
+      if (frame_accept) begin
+        ahead_tail_tag_reg <= accept_tag;
+        if (frames_after_cancel == 2'd0) begin
+          ahead_head_tag_reg <= accept_tag;
+        end
+      end
+    end
+  end
+
+  assign ahead_valid = (ahead_frames_reg != 2'd0) & !frame_cancel;
+  assign ahead_row = ahead_row_reg;
+  assign ahead_tag = ahead_head_tag_reg;
+  assign ahead_reach = $signed({1'b0, ahead_row_reg});
+
+  assign grid_req_valid = 1'b0;
+  assign grid_req_addr = {`GSN_AXI_ADDR_W{1'b0}};
 
   assign m_rect_valid = out_valid;
   assign row_busy = row_busy_reg;

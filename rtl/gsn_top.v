@@ -440,6 +440,26 @@ module gsn_top #(
       .empty    (queue_empty)
   );
 
+  // Read clients of the DMA
+  wire [`GSN_RD_CLIENTS-1:0] rd_req_valid;
+  wire [`GSN_RD_CLIENTS-1:0] rd_req_ready;
+  wire [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr;
+  wire [`GSN_RD_CLIENTS-1:0] rd_beat_valid;
+  wire [`GSN_AXI_DATA_W-1:0] rd_beat_data;
+  wire [`GSN_RD_BEAT_W-1:0] rd_beat_index;
+
+  // Reach look-ahead of both eyes
+  wire ahead_valid_left;
+  wire ahead_ready_left;
+  wire [ROW_W-1:0] ahead_row_left;
+  wire ahead_tag_left;
+  wire signed [REACH_W-1:0] ahead_reach_left;
+  wire ahead_valid_right;
+  wire ahead_ready_right;
+  wire [ROW_W-1:0] ahead_row_right;
+  wire ahead_tag_right;
+  wire signed [REACH_W-1:0] ahead_reach_right;
+
   // Rectifiers
   wire rect_valid;
   wire [LUMA_W-1:0] rect_luma_left;
@@ -480,7 +500,22 @@ module gsn_top #(
       .m_rect_row   (rect_row),
       .m_rect_col   (rect_col),
       .m_rect_tag   (rect_tag),
-      .grid_underrun(grid_underrun_left)
+      .grid_underrun(grid_underrun_left),
+      .frame_accept   (frame_accept),
+      .accept_tag     (accept_tag),
+      .frame_cancel   (frame_cancel),
+      .cancel_tag     (cancel_tag),
+      .grid_req_valid (rd_req_valid[`GSN_RD_GRID_L]),
+      .grid_req_ready (rd_req_ready[`GSN_RD_GRID_L]),
+      .grid_req_addr  (rd_req_addr[`GSN_RD_GRID_L*`GSN_AXI_ADDR_W+:`GSN_AXI_ADDR_W]),
+      .grid_beat_valid(rd_beat_valid[`GSN_RD_GRID_L]),
+      .grid_beat_data (rd_beat_data),
+      .grid_beat_index(rd_beat_index),
+      .ahead_valid    (ahead_valid_left),
+      .ahead_ready    (ahead_ready_left),
+      .ahead_row      (ahead_row_left),
+      .ahead_tag      (ahead_tag_left),
+      .ahead_reach    (ahead_reach_left)
   );
 
   // The right rectifier runs in lockstep with the left one, so only its luma
@@ -526,7 +561,22 @@ module gsn_top #(
       .m_rect_row   (rect_right_row),
       .m_rect_col   (rect_right_col),
       .m_rect_tag   (rect_right_tag),
-      .grid_underrun(grid_underrun_right)
+      .grid_underrun(grid_underrun_right),
+      .frame_accept   (frame_accept),
+      .accept_tag     (accept_tag),
+      .frame_cancel   (frame_cancel),
+      .cancel_tag     (cancel_tag),
+      .grid_req_valid (rd_req_valid[`GSN_RD_GRID_R]),
+      .grid_req_ready (rd_req_ready[`GSN_RD_GRID_R]),
+      .grid_req_addr  (rd_req_addr[`GSN_RD_GRID_R*`GSN_AXI_ADDR_W+:`GSN_AXI_ADDR_W]),
+      .grid_beat_valid(rd_beat_valid[`GSN_RD_GRID_R]),
+      .grid_beat_data (rd_beat_data),
+      .grid_beat_index(rd_beat_index),
+      .ahead_valid    (ahead_valid_right),
+      .ahead_ready    (ahead_ready_right),
+      .ahead_row      (ahead_row_right),
+      .ahead_tag      (ahead_tag_right),
+      .ahead_reach    (ahead_reach_right)
   );
 
   // Census
@@ -586,7 +636,6 @@ module gsn_top #(
   );
 
   // Costs
-  // The previous-map inputs stay idle until the temporal bonus is built.
   wire cost_strobe;
   wire cost_slot_b;
   wire cost_valid;
@@ -628,9 +677,17 @@ module gsn_top #(
       .s_right_sig   (census_right_sig),
       .s_right_valid (census_right_valid),
       .s_edge        (census_edge),
-      .prev_valid    (1'b0),
-      .prev_word     ({WORD_W{1'b0}}),
-      .prev_underrun (prev_underrun),
+      .frame_accept   (frame_accept),
+      .accept_tag     (accept_tag),
+      .frame_cancel   (frame_cancel),
+      .cancel_tag     (cancel_tag),
+      .prev_req_valid (rd_req_valid[`GSN_RD_PREV]),
+      .prev_req_ready (rd_req_ready[`GSN_RD_PREV]),
+      .prev_req_addr  (rd_req_addr[`GSN_RD_PREV*`GSN_AXI_ADDR_W+:`GSN_AXI_ADDR_W]),
+      .prev_beat_valid(rd_beat_valid[`GSN_RD_PREV]),
+      .prev_beat_data (rd_beat_data),
+      .prev_beat_index(rd_beat_index),
+      .prev_underrun  (prev_underrun),
       .m_strobe      (cost_strobe),
       .m_slot_b      (cost_slot_b),
       .m_valid       (cost_valid),
@@ -874,6 +931,22 @@ module gsn_top #(
       .m_out_tag   (out_tag)
   );
 
+  // Reach look-ahead for the pacer
+  // Both eyes offer every row of a frame in order, and the pacer takes the
+  // larger reach once both have it.
+  wire pace_ahead_ready;
+  wire pace_ahead_valid = ahead_valid_left & ahead_valid_right;
+  wire [ROW_W-1:0] pace_ahead_row = ahead_row_left;
+  wire pace_ahead_tag = ahead_tag_left;
+  wire signed [REACH_W-1:0] pace_ahead_reach = (ahead_reach_left > ahead_reach_right) ?
+      ahead_reach_left : ahead_reach_right;
+
+  assign ahead_ready_left = pace_ahead_ready & pace_ahead_valid;
+  assign ahead_ready_right = pace_ahead_ready & pace_ahead_valid;
+
+  // The pacer does not take the look-ahead yet
+  assign pace_ahead_ready = 1'b0;
+
   // Output pacer
   wire map_valid;
   wire [WORD_W-1:0] map_word;
@@ -941,6 +1014,12 @@ module gsn_top #(
       .map_row           (map_row),
       .map_col           (map_col),
       .map_tag           (map_tag),
+      .rd_req_valid      (rd_req_valid),
+      .rd_req_ready      (rd_req_ready),
+      .rd_req_addr       (rd_req_addr),
+      .rd_beat_valid     (rd_beat_valid),
+      .rd_beat_data      (rd_beat_data),
+      .rd_beat_index     (rd_beat_index),
       .dma_drop          (dma_drop),
       .dma_write_error   (dma_write_error),
       .dma_read_error    (dma_read_error),
@@ -1026,6 +1105,7 @@ module gsn_top #(
     end
   end
 
-  wire unused_ok = &{1'b0, paired_tag};
+  wire unused_ok = &{1'b0, paired_tag, pace_ahead_row, pace_ahead_tag, pace_ahead_reach,
+                     ahead_row_right, ahead_tag_right};
 
 endmodule

@@ -63,6 +63,8 @@ module gsn_census_tb #(
   logic [   COST_BITS-1:0] cost_cost_data;
   logic [       LANES-1:0] cost_cost_invalid;
   logic                    cost_prev_underrun;
+  logic                    cost_prev_req_valid;
+  logic [31:0]             cost_prev_req_addr;
 
   always #5 clk = ~clk;
 
@@ -131,9 +133,17 @@ module gsn_census_tb #(
       .s_right_sig   (census_right_sig),
       .s_right_valid (census_right_valid),
       .s_edge        (census_edge),
-      .prev_valid    (1'b0),
-      .prev_word     ('0),
-      .prev_underrun (cost_prev_underrun),
+      .frame_accept   (1'b0),
+      .accept_tag     (1'b0),
+      .frame_cancel   (1'b0),
+      .cancel_tag     (1'b0),
+      .prev_req_valid (cost_prev_req_valid),
+      .prev_req_ready (1'b0),
+      .prev_req_addr  (cost_prev_req_addr),
+      .prev_beat_valid(1'b0),
+      .prev_beat_data (128'd0),
+      .prev_beat_index(2'd0),
+      .prev_underrun  (cost_prev_underrun),
       .m_strobe      (cost_strobe),
       .m_slot_b      (cost_slot_b),
       .m_valid       (cost_valid),

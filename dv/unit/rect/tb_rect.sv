@@ -58,6 +58,12 @@ module tb_rect;
   logic [11:0] m_rect_col;
   logic m_rect_tag;
   logic grid_underrun;
+  logic grid_req_valid;
+  logic [31:0] grid_req_addr;
+  logic ahead_valid;
+  logic [11:0] ahead_row;
+  logic ahead_tag;
+  logic signed [12:0] ahead_reach;
 
   gsn_rect #(
       .IMG_WIDTH (IMG_WIDTH),
@@ -90,7 +96,22 @@ module tb_rect;
       .m_rect_row   (m_rect_row),
       .m_rect_col   (m_rect_col),
       .m_rect_tag   (m_rect_tag),
-      .grid_underrun(grid_underrun)
+      .grid_underrun(grid_underrun),
+      .frame_accept   (1'b0),
+      .accept_tag     (1'b0),
+      .frame_cancel   (1'b0),
+      .cancel_tag     (1'b0),
+      .grid_req_valid (grid_req_valid),
+      .grid_req_ready (1'b0),
+      .grid_req_addr  (grid_req_addr),
+      .grid_beat_valid(1'b0),
+      .grid_beat_data (128'd0),
+      .grid_beat_index(2'd0),
+      .ahead_valid    (ahead_valid),
+      .ahead_ready    (1'b0),
+      .ahead_row      (ahead_row),
+      .ahead_tag      (ahead_tag),
+      .ahead_reach    (ahead_reach)
   );
 
   // Forced source coordinates
