@@ -174,24 +174,59 @@ module gsn_agg #(
 
   // Path-row SRAM
   // Address x holds row B's upper-left result at x-1, upper at x and
-  // upper-right at x+1, so a row A pixel reads one word in its strobe cycle.
-  // B writes word c-1 once its pixel c is done, in the last cycle of a slot
-  // pair, where A never reads.
+  // upper-right at x+1. B writes word c-1 once its pixel c is done, in the
+  // last cycle of a slot pair, where A never reads.
   localparam RAM_W = 3 * ROW_PATHS_W;
   localparam RAM_ADDR_W = $clog2(IMG_WIDTH);
 
-  wire ram_read = capture & ~s_slot_b & s_valid;
   wire [RAM_W-1:0] ram_rdata;
-  wire [RAM_ADDR_W-1:0] ram_read_addr = s_col[RAM_ADDR_W-1:0];
+
+  // Row A fetches one pixel ahead
+  // Pixel x reads word x+1 and the last pixel reads word 0 for the next A
+  // row, so the upper paths start from ram_word_reg and the macro read has a
+  // cycle of its own. Word 0 is ready by then only because W is at least 12,
+  // which leaves B's pixel 1 done when A reaches column W-1. The last pixel
+  // skips the read when no A row of this frame follows, which it knows from
+  // its own last_row flag or from that of the B row running beside it.
+  reg b_last_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_last_row_reg <= 1'b0;
+    end else if (capture && s_slot_b && s_valid) begin
+      b_last_row_reg <= s_last_row;
+    end
+  end
+
+  wire fetch_wanted = s_last ? ~(s_last_row | b_last_row_reg) : ~top_row;
+  wire ram_read = capture & ~s_slot_b & s_valid & fetch_wanted;
+  wire [RAM_ADDR_W-1:0] ram_read_addr = s_last ? {RAM_ADDR_W{1'b0}} : s_col[RAM_ADDR_W-1:0] + 1'b1;
+
+  reg fetch_reg;
+  reg [RAM_W-1:0] ram_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_reg <= 1'b0;
+    end else if (capture) begin
+      fetch_reg <= ram_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en && phase_reg[1] && fetch_reg) begin
+      ram_word_reg <= ram_rdata;
+    end
+  end
 
   // Predecessors
   wire [ROW_PATHS_W-1:0] left_prev = slot_b0_reg ? left_b : left_a;
   wire [ROW_PATHS_W-1:0] upper_left_prev =
-      slot_b0_reg ? skew_upper_left : ram_rdata[ROW_PATHS_W-1:0];
+      slot_b0_reg ? skew_upper_left : ram_word_reg[ROW_PATHS_W-1:0];
   wire [ROW_PATHS_W-1:0] upper_prev =
-      slot_b0_reg ? skew_upper : ram_rdata[2*ROW_PATHS_W-1:ROW_PATHS_W];
+      slot_b0_reg ? skew_upper : ram_word_reg[2*ROW_PATHS_W-1:ROW_PATHS_W];
   wire [ROW_PATHS_W-1:0] upper_right_prev =
-      slot_b0_reg ? skew_upper_right : ram_rdata[3*ROW_PATHS_W-1:2*ROW_PATHS_W];
+      slot_b0_reg ? skew_upper_right : ram_word_reg[3*ROW_PATHS_W-1:2*ROW_PATHS_W];
 
   // Path recurrences
   gsn_agg_path #(

@@ -5,9 +5,8 @@
 `include "gsn_defs.vh"
 
 module gsn_agg_checker #(
-    parameter int IMG_WIDTH = 1920,
-    parameter int NUM_DISP  = 128,
-    parameter int LATENCY   = 6
+    parameter int NUM_DISP = 128,
+    parameter int LATENCY  = 6
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -52,10 +51,7 @@ module gsn_agg_checker #(
     input logic [  NUM_DISP*`GSN_PATH_W-1:0] upper_right_b,
     input logic                              ram_read,
     input logic                              ram_write,
-    input logic                              tail_write,
-    input logic [     $clog2(IMG_WIDTH)-1:0] ram_addr,
-    input logic                              b_done,
-    input logic [            `GSN_ROW_W-1:0] b_row
+    input logic                              tail_write
 );
 
   localparam int HALF = NUM_DISP / 2;
@@ -251,64 +247,6 @@ module gsn_agg_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pipe_en && ram_write |-> !tail_write)
   else $error("gsn_agg %m: path-row SRAM written twice in one cycle");
 
-  // Path-row words
-  // We note which B row wrote each word and whether row A has read it since.
-  // Row y > 0 must read the words of row y-1, and a B row must not overwrite
-  // a word of the B row two above before the A row between has read it.
-  localparam int ROW_W = `GSN_ROW_W;
-
-  logic [ROW_W-1:0] word_row                                [IMG_WIDTH];
-  logic             word_written                            [IMG_WIDTH];
-  logic             word_read                               [IMG_WIDTH];
-  logic [ROW_W-1:0] writer_row;
-
-  wire              ram_any_write = ram_write || tail_write;
-  wire  [ROW_W-1:0] write_row = b_done ? b_row : writer_row;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int column = 0; column < IMG_WIDTH; column++) begin
-        word_written[column] <= 1'b0;
-        word_read[column] <= 1'b0;
-      end
-    end else if (pipe_en) begin
-      if (b_done) begin
-        writer_row <= b_row;
-      end
-      if (ram_any_write) begin
-        word_row[ram_addr] <= write_row;
-        word_written[ram_addr] <= 1'b1;
-        word_read[ram_addr] <= 1'b0;
-      end else if (ram_read) begin
-        word_read[ram_addr] <= 1'b1;
-      end
-    end
-  end
-
-  a_ram_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && ram_read && s_row != '0 |->
-      word_written[ram_addr] && word_row[ram_addr] == s_row - 1'b1)
-  else
-    $error(
-        "gsn_agg %m: path-row word %0d read by row %0d before row %0d wrote it",
-        ram_addr,
-        s_row,
-        s_row - 1'b1
-    );
-
-  a_ram_write_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && ram_any_write && write_row > ROW_W'(2) |->
-      word_written[ram_addr] && word_read[ram_addr] && word_row[ram_addr] == write_row - ROW_W'(2))
-  else
-    $error(
-        "gsn_agg %m: path-row word %0d of row %0d overwritten by row %0d before it was read",
-        ram_addr,
-        write_row - ROW_W'(2),
-        write_row
-    );
-
   a_sum_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && m_strobe && m_valid |-> sum_bound_ok(
@@ -413,8 +351,7 @@ module gsn_agg_checker #(
 endmodule
 
 bind gsn_agg gsn_agg_checker #(
-    .IMG_WIDTH(IMG_WIDTH),
-    .NUM_DISP (NUM_DISP)
+    .NUM_DISP(NUM_DISP)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -459,8 +396,5 @@ bind gsn_agg gsn_agg_checker #(
     .upper_right_b (upper_right_b),
     .ram_read      (ram_read),
     .ram_write     (ram_write),
-    .tail_write    (tail_write),
-    .ram_addr      (ram_addr),
-    .b_done        (b_done),
-    .b_row         (side4_reg[SIDE_W-1-:`GSN_ROW_W])
+    .tail_write    (tail_write)
 );

@@ -27,7 +27,10 @@ FAULTS = {
     "bound_upper_right": "upper-right path cost above 62 + P2",
     "ram_clash": "path-row SRAM read and written in one cycle",
     "ram_unwritten": "wrote it",
-    "ram_unread": "before it was read",
+    "ram_unread": "path-row word used by row",
+    "ram_overwrite": "before it was read",
+    "skew_stale": "skew-buffer entry used by row",
+    "path_late": "not written exactly in the fourth cycle",
     "lost": "did not leave",
     "order": "is not the next one in",
     "sum": "sum above the enabled paths",
@@ -487,6 +490,12 @@ def break_stimulus(source, target, fault, latency):
     strobes = [index for index in enabled_lines
                if lines[index][1] == "1" and lines[index][3] == "1"]
     pick = strobes[len(strobes) // 2]
+    if fault == "ram_clash":
+        # A row A pixel that reads the path-row SRAM, so the forced write
+        # meets a read in the same cycle
+        reads = [index for index in strobes if lines[index][2] == "0"
+                 and int(lines[index][4], 16) > 0 and lines[index][8] == "0"]
+        pick = reads[len(reads) // 2]
     force_at = enabled_lines.index(pick)
     if fault == "hold":
         # Second cycle of the picked pixel's own output slot, which holds a pixel
@@ -500,6 +509,9 @@ def break_stimulus(source, target, fault, latency):
         lines[following][2] = lines[pick][2]
         lines[following][3] = "1"
         lines[following][7] = "1"
+        # Row 0 and not the last column, so the extra pixel reads no SRAM word
+        lines[following][4] = "0"
+        lines[following][8] = "0"
         # Clean invalid flags keep the invalid-cost rule quiet
         lines[following][20] = "0"
         lines[enabled_lines[enabled_lines.index(pick) + 3]][20] = "0"

@@ -10,13 +10,14 @@ AGG_BUILD := $(BUILD)/agg
 AGG_LATENCY := 6
 
 AGG_FILES := rtl/gsn_defs.vh rtl/gsn_agg.v rtl/gsn_agg_path.v rtl/gsn_agg_sum.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
-  dv/checkers/gsn_agg_checker.sv $(AGG_DIR)/tb_gsn_agg.sv
+  dv/checkers/gsn_agg_checker.sv dv/checkers/gsn_formal_agg_checker.sv $(AGG_DIR)/tb_gsn_agg.sv
 AGG_SOURCES := +incdir+rtl $(filter-out %.vh,$(AGG_FILES))
 
 AGG_SCENARIOS := random extremes ties invalid bubbles path_en freeze narrow path_mix tall \
   tall_stalls
 AGG_FAULTS := none bound bound_upper_left bound_upper bound_upper_right ram_clash ram_unwritten \
-  ram_unread sum lost order hold cadence out_cadence alternate invalid_cost
+  ram_unread ram_overwrite skew_stale path_late sum lost order hold cadence out_cadence \
+  alternate invalid_cost
 
 # Disparities and image width of each size
 AGG_SIZES := 128:40 64:32 32:24 16:16 8:24
