@@ -5,6 +5,7 @@ gsn_ram_1r1w.v
 gsn_ram_rowpick.v
 gsn_regs.v
 gsn_dma.v
+gsn_dma_read.v
 gsn_rect.v
 gsn_rect_coord.v
 gsn_rect_sampler.v

@@ -1,4 +1,4 @@
-// AXI4 master: map write combining, frame-done tracking, read channel idle
+// AXI4 master: map write combining, frame-done tracking and the read clients
 //
 // Map words arrive in raster order, at most one a cycle, and are written
 // straight into a slot of a small burst buffer, sixteen words to a slot. A slot
@@ -6,6 +6,7 @@
 // word by word when no slot is free, so the core never waits. Full slots leave
 // as four-beat INCR bursts with AW and W handled independently. A frame is done
 // when the B responses have caught up with the bursts taken before its last word.
+// Reads of the three clients go through gsn_dma_read on their own channels.
 
 `include "gsn_defs.vh"
 
@@ -101,9 +102,6 @@ module gsn_dma #(
   assign m_axi_awprot = 3'd0;
   assign m_axi_awqos = 4'd0;
 
-  // Read channel idle until the read clients land
-  assign m_axi_arid = `GSN_AXI_ID_GRID_L;
-  assign m_axi_araddr = {`GSN_AXI_ADDR_W{1'b0}};
   assign m_axi_arlen = {6'd0, LAST_BEAT};
   assign m_axi_arsize = 3'd4;
   assign m_axi_arburst = 2'd1;
@@ -111,9 +109,8 @@ module gsn_dma #(
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot = 3'd0;
   assign m_axi_arqos = 4'd0;
-  assign m_axi_arvalid = 1'b0;
 
-  // Response channels
+  // B channel
   reg ready_reg;
   always @(posedge clk) begin
     if (!rst_n) ready_reg <= 1'b0;
@@ -121,7 +118,6 @@ module gsn_dma #(
   end
   // Outputs are gated with the reset itself, so no port moves in its first cycle
   assign m_axi_bready = ready_reg & rst_n;
-  assign m_axi_rready = ready_reg & rst_n;
 
   // Word settings by frame tag
   wire [`GSN_CFG_W-1:0] cfg = map_tag ? cfg_bank1 : cfg_bank0;
@@ -339,13 +335,26 @@ module gsn_dma #(
     end
   end
 
-  // The read clients are not served yet
-  assign rd_req_ready = {`GSN_RD_CLIENTS{1'b0}};
-  assign rd_beat_valid = {`GSN_RD_CLIENTS{1'b0}};
-  assign rd_beat_data = {`GSN_AXI_DATA_W{1'b0}};
-  assign rd_beat_index = {`GSN_RD_BEAT_W{1'b0}};
+  // Read clients
+  gsn_dma_read u_read (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req_addr  (rd_req_addr),
+      .rd_beat_valid(rd_beat_valid),
+      .rd_beat_data (rd_beat_data),
+      .rd_beat_index(rd_beat_index),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
 
-  wire unused_ok = &{1'b0, m_axi_bid, m_axi_rid, m_axi_rdata, m_axi_rlast, m_axi_arready,
-                     rd_req_valid, rd_req_addr};
+  wire unused_ok = &{1'b0, m_axi_bid, m_axi_rlast};
 
 endmodule

@@ -1,4 +1,6 @@
-// AXI4 rules on the memory port of gsn_top
+// AXI4 rules on the memory port of gsn_top, and the read clients behind it
+`include "gsn_defs.vh"
+
 module gsn_axi_checker (
     input logic         clk,
     input logic         rst_n,
@@ -38,8 +40,18 @@ module gsn_axi_checker (
     input logic [  1:0] rresp,
     input logic         rlast,
     input logic         rvalid,
-    input logic         rready
+    input logic         rready,
+    input logic [  2:0] rd_req_valid,
+    input logic [  2:0] rd_req_ready,
+    input logic [ 95:0] rd_req_addr,
+    input logic [  2:0] rd_beat_valid,
+    input logic [127:0] rd_beat_data,
+    input logic [  1:0] rd_beat_index
 );
+
+  localparam int GridL = `GSN_RD_GRID_L;
+  localparam int GridR = `GSN_RD_GRID_R;
+  localparam int Prev = `GSN_RD_PREV;
 
   // The first edge of a run has no reset edge behind it.
   logic started = 1'b0;
@@ -49,20 +61,67 @@ module gsn_axi_checker (
   wire [60:0] ar_payload = {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos};
 
   // Write beats of the open burst, reads in flight
+  // R beats are counted per ID, because bursts of different IDs may interleave.
   logic [1:0] w_beat;
   logic [5:0] reads_open;
-  logic [1:0] r_beat;
+  logic [5:0] id_open[4];
+  logic [1:0] id_beat[4];
+
+  wire r_fire = rvalid && rready;
+  wire rid_known = rid >= 4'd1 && rid <= 4'd3;
+  wire [1:0] rid_index = rid[1:0];
 
   always_ff @(posedge clk)
     if (!rst_n) begin
       w_beat <= 2'd0;
       reads_open <= 6'd0;
-      r_beat <= 2'd0;
+      for (int id = 0; id < 4; id++) begin
+        id_open[id] <= 6'd0;
+        id_beat[id] <= 2'd0;
+      end
     end else begin
       if (wvalid && wready) w_beat <= w_beat + 2'd1;
-      if (rvalid && rready) r_beat <= r_beat + 2'd1;
-      reads_open <= reads_open + 6'(arvalid && arready) - 6'(rvalid && rready && rlast);
+      reads_open <= reads_open + 6'(arvalid && arready) - 6'(r_fire && rlast);
+      for (int id = 0; id < 4; id++) begin
+        id_open[id] <= id_open[id] + 6'(arvalid && arready && arid == 4'(id)) -
+            6'(r_fire && rid == 4'(id) && id_beat[id] == 2'd3);
+        if (r_fire && rid == 4'(id)) id_beat[id] <= id_beat[id] + 2'd1;
+      end
     end
+
+  // Requests granted and bursts handed on, per client
+  logic [5:0] client_open[3];
+  logic [1:0] client_beat[3];
+  int         last_grid;
+
+  always_ff @(posedge clk)
+    if (!rst_n) begin
+      last_grid <= GridR;
+      for (int client = 0; client < 3; client++) begin
+        client_open[client] <= 6'd0;
+        client_beat[client] <= 2'd0;
+      end
+    end else begin
+      if (rd_req_ready[GridL]) last_grid <= GridL;
+      if (rd_req_ready[GridR]) last_grid <= GridR;
+      for (int client = 0; client < 3; client++) begin
+        client_open[client] <= client_open[client] + 6'(rd_req_valid[client] && rd_req_ready[client]) -
+            6'(rd_beat_valid[client] && client_beat[client] == 2'd3);
+        if (rd_beat_valid[client]) client_beat[client] <= client_beat[client] + 2'd1;
+      end
+    end
+
+  wire [1:0] r_beat = id_beat[rid_index];
+  wire [2:0] r_client;
+  assign r_client[GridL] = rid == `GSN_AXI_ID_GRID_L;
+  assign r_client[GridR] = rid == `GSN_AXI_ID_GRID_R;
+  assign r_client[Prev] = rid == `GSN_AXI_ID_PREV;
+
+  wire [5:0] granted_open = client_open[0] + client_open[1] + client_open[2];
+  wire [31:0] grant_addr = rd_req_ready[GridL] ? rd_req_addr[GridL*32+:32] :
+      rd_req_ready[GridR] ? rd_req_addr[GridR*32+:32] : rd_req_addr[Prev*32+:32];
+  wire [3:0] grant_id = rd_req_ready[GridL] ? `GSN_AXI_ID_GRID_L :
+      rd_req_ready[GridR] ? `GSN_AXI_ID_GRID_R : `GSN_AXI_ID_PREV;
 
   // Valid held until ready, payload stable
   a_aw_held :
@@ -123,8 +182,13 @@ module gsn_axi_checker (
   else $error("%m: wlast %0d on beat %0d", wlast, w_beat);
 
   a_rlast :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rlast == (r_beat == 2'd3))
-  else $error("%m: rlast %0d on beat %0d", rlast, r_beat);
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && rid_known |-> rlast == (id_beat[rid_index] == 2'd3))
+  else $error("%m: rlast %0d on beat %0d of ID %0d", rlast, id_beat[rid_index], rid);
+
+  // The memory answers only bursts it was asked for
+  a_r_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rid_known && id_open[rid_index] != 6'd0)
+  else $error("%m: R beat of ID %0d with no burst open", rid);
 
   a_wstrb_words :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |->
@@ -137,16 +201,60 @@ module gsn_axi_checker (
   assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 6'd16)
   else $error("%m: %0d reads outstanding", reads_open);
 
+  a_granted_open :
+  assert property (@(posedge clk) disable iff (!rst_n) granted_open <= 6'd16)
+  else $error("%m: %0d client requests granted and not handed back", granted_open);
+
   a_rready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rready)
-  else $error("%m: rready low");
+  assert property (@(posedge clk) rst_n |-> rready)
+  else $error("%m: rready low out of reset");
+
+  // Read arbitration: one grant, grids first, the grids in turn
+  a_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_req_ready) && (rd_req_ready & ~rd_req_valid) == 3'd0)
+  else $error("%m: ready %b for requests %b", rd_req_ready, rd_req_valid);
+
+  a_grid_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_ready[Prev] |-> !rd_req_valid[GridL] && !rd_req_valid[GridR])
+  else $error("%m: previous map granted while a grid asks");
+
+  a_grid_turns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[GridL] && rd_req_valid[GridR] |-> !rd_req_ready[last_grid])
+  else $error("%m: grid %0d granted twice in a row while the other asks", last_grid);
+
+  a_grant_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_ready != 3'd0 |=> arvalid && araddr == $past(grant_addr) && arid == $past(grant_id))
+  else $error("%m: granted request not on AR");
+
+  // Every R beat goes, one cycle later, to the client of its ID, which has a
+  // burst open, with the beat's place in that burst
+  a_beat_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire && rid_known |=> rd_beat_valid == $past(r_client) && rd_beat_data == $past(rdata) &&
+      rd_beat_index == $past(r_beat))
+  else $error("%m: R beat of ID %0d handed on as %b index %0d", $past(rid), rd_beat_valid, rd_beat_index);
+
+  a_beat_from_r :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_beat_valid != 3'd0 |-> $past(r_fire && rst_n))
+  else $error("%m: beat %b without an R beat", rd_beat_valid);
+
+  for (genvar client = 0; client < 3; client++) begin : g_client
+    a_beat_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_beat_valid[client] |-> client_open[client] != 6'd0 && rd_beat_index == client_beat[client])
+    else $error("%m: beat %0d to client %0d with %0d bursts open", rd_beat_index, client, client_open[client]);
+  end
 
   // Reset
   a_reset_idle :
-  assert property (@(posedge clk) started && !rst_n |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
+  assert property (@(posedge clk) started && !rst_n |->
+      !awvalid && !wvalid && !arvalid && !bready && !rready && rd_req_ready == 3'd0 && rd_beat_valid == 3'd0)
   else
-    $error("%m: in reset awvalid %b wvalid %b arvalid %b bready %b rready %b", awvalid, wvalid, arvalid, bready,
-           rready);
+    $error("%m: in reset awvalid %b wvalid %b arvalid %b bready %b rready %b ready %b beat %b", awvalid, wvalid,
+           arvalid, bready, rready, rd_req_ready, rd_beat_valid);
 
 endmodule
 
@@ -189,5 +297,11 @@ bind gsn_top gsn_axi_checker u_axi_checker (
     .rresp  (m_axi_rresp),
     .rlast  (m_axi_rlast),
     .rvalid (m_axi_rvalid),
-    .rready (m_axi_rready)
+    .rready (m_axi_rready),
+    .rd_req_valid (rd_req_valid),
+    .rd_req_ready (rd_req_ready),
+    .rd_req_addr  (rd_req_addr),
+    .rd_beat_valid(rd_beat_valid),
+    .rd_beat_data (rd_beat_data),
+    .rd_beat_index(rd_beat_index)
 );

@@ -1,10 +1,29 @@
-# Map write path of gsn_dma
+# gsn_dma: map write path, and the read side with map writes alongside
 
-DMA_SOURCES := -Irtl rtl/gsn_dma.v dv/unit/dma/tb_gsn_dma.sv
+DMA_RTL := -Irtl rtl/gsn_dma.v rtl/gsn_dma_read.v
+DMA_SOURCES := $(DMA_RTL) dv/unit/dma/tb_gsn_dma.sv
+DMA_READ_SOURCES := +incdir+rtl rtl/gsn_dma.v rtl/gsn_dma_read.v dv/checkers/gsn_axi_checker.sv \
+  dv/checkers/gsn_formal_dma_checker.sv dv/unit/dma/tb_gsn_dma_read.sv
 
-TESTS += dma_write
+TESTS += dma_write dma_read dma_read_4state dma_read_4state_w40
 
 dma_write:
 	$(call verilator_build,$@,tb_gsn_dma,$(DMA_SOURCES))
 	$(call verilator_run,$@)
 	$(call expect_line,$(BUILD)/$@/run.log,PASS tb_gsn_dma)
+
+dma_read:
+	$(call verilator_build,$@,tb_gsn_dma_read,$(DMA_READ_SOURCES))
+	$(call verilator_run,$@)
+	$(call expect_line,$(BUILD)/$@/run.log,PASS tb_gsn_dma_read)
+
+# The four-state run at 40 columns shows unknown data on the unstrobed lanes
+# of a row's last burst (see known_issues.mk), so the read side runs four-state
+# at 48 columns as well.
+dma_read_4state:
+	$(call sim_run,$@,tb_gsn_dma_read,-GIMG_WIDTH=48 $(DMA_READ_SOURCES))
+	$(call expect_line,$(BUILD)/$@/run.log,PASS tb_gsn_dma_read)
+
+dma_read_4state_w40:
+	$(call sim_run,$@,tb_gsn_dma_read,$(DMA_READ_SOURCES))
+	$(call expect_line,$(BUILD)/$@/run.log,PASS tb_gsn_dma_read)
