@@ -2,27 +2,25 @@
 
 // Rectifier of one eye. Source rows from the framer go into a 64-row line
 // cache, numbered across frames so that the cache slot of a row is its number
-// modulo 64. On row_start we walk the row's source coordinates through the
-// bilinear sampler, one pixel every two enabled cycles, and the write side
-// stalls only when its next row would evict a row that an unread row needs.
+// modulo 64. The grid unit fetches the eye's grid and works out the reach of
+// every row ahead of the sequencer. On row_start we walk the row's source
+// coordinates through the bilinear sampler, one pixel every two enabled
+// cycles, and the write side stalls only when its next row would evict a row
+// that an unread row needs.
 module gsn_rect #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
     /* verilator lint_off UNUSEDPARAM */
-    // The disparity count is passed to every unit, and EYE picks the grid
-    // base, which the identity map does not read.
+    // The disparity count is passed to every unit
     parameter NUM_DISP   = `GSN_NUM_DISP,
-    parameter EYE        = 0
     /* verilator lint_on UNUSEDPARAM */
+    parameter EYE        = 0
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
     input  wire                          pipe_en,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // No configuration field is read while the map is the identity.
     input  wire        [ `GSN_CFG_W-1:0] cfg_bank0,
     input  wire        [ `GSN_CFG_W-1:0] cfg_bank1,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                          s_src_valid,
     output wire                          s_src_ready,
     input  wire        [`GSN_LUMA_W-1:0] s_src_luma,
@@ -41,6 +39,8 @@ module gsn_rect #(
     input  wire                          reach_tag,
     output wire                          reach_valid,
     output wire signed [   `GSN_ROW_W:0] reach,
+    input  wire                          peer_reach_valid,
+    input  wire signed [   `GSN_ROW_W:0] peer_reach,
     output wire                          row_busy,
     output wire                          m_rect_valid,
     output wire        [`GSN_LUMA_W-1:0] m_rect_luma,
@@ -53,14 +53,11 @@ module gsn_rect #(
     input  wire                          frame_accept,
     input  wire                          accept_tag,
     input  wire                          frame_cancel,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the newest frame can be cancelled, and the grid is not fetched yet
     input  wire                          cancel_tag,
     input  wire                          grid_req_ready,
     input  wire                          grid_beat_valid,
     input  wire [`GSN_AXI_DATA_W-1:0]    grid_beat_data,
     input  wire [ `GSN_RD_BEAT_W-1:0]    grid_beat_index,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                          grid_req_valid,
     output wire [`GSN_AXI_ADDR_W-1:0]    grid_req_addr,
 
@@ -87,11 +84,16 @@ module gsn_rect #(
   localparam [ROW_W:0] LAST_ROW = IMG_HEIGHT[ROW_W:0] - 1'b1;
   localparam [ROW_NUM_W-1:0] FRAME_STEP = IMG_HEIGHT[ROW_NUM_W-1:0];
   localparam [2:0] QUERY_READY = 3'd4;
+  localparam SLOT_W = 3;
+  localparam ROW_INFO_W = 2 * SLOT_W + 2;
+  localparam NODE_AW = $clog2((8 * (((IMG_WIDTH + 31) / 32 + 1 + 15) / 16)) * 4);
 
   genvar bank;
 
   // Source side
   reg  src_ready_reg;
+  reg  reading_reg;
+  reg  [1:0] wait_age_reg;
   wire src_take = s_src_valid & s_src_ready;
   wire src_row_end = src_take & (s_src_col == LAST_COL);
 
@@ -167,46 +169,70 @@ module gsn_rect #(
   wire row_go = pipe_en & row_start;
 
   // Reach query
-  // Every stage recomputes in each enabled cycle. A result counts once the
-  // same request has stood for four enabled cycles with no row start between,
-  // because a row start moves the frame numbering. The sequencer starts a row
-  // only while the reach of that row is valid, so the row takes its numbering
-  // and floors from the end of this pipeline.
+  // The answer comes from the head of the reach ring. Every stage recomputes
+  // in each enabled cycle, and a result counts once the same request has
+  // stood for four enabled cycles with no row start or cancel between.
+  wire head_valid;
+  wire [ROW_W-1:0] head_row;
+  wire head_tag;
+  wire signed [ROW_W:0] head_reach;
+  wire head_underrun;
+  wire head_identity;
+  wire [SLOT_W-1:0] head_top_slot;
+  wire [SLOT_W-1:0] head_bottom_slot;
+
   reg [ROW_W-1:0] q1_row_reg;
   reg q1_tag_reg;
   reg q1_next_frame_reg;
+  reg q1_hit_reg;
+  reg signed [ROW_W:0] q1_reach_reg;
+  reg [ROW_INFO_W-1:0] q1_info_reg;
   reg [ROW_NUM_W-1:0] q2_base_reg;
+  reg [ROW_W-1:0] q2_row_reg;
+  reg q2_hit_reg;
   reg signed [ROW_W:0] q2_reach_reg;
-  reg signed [LOW_W-1:0] q2_low_reg;
+  reg [ROW_INFO_W-1:0] q2_info_reg;
   reg [ROW_NUM_W-1:0] q3_base_reg;
+  reg [ROW_NUM_W-1:0] q3_source_reg;
+  reg q3_hit_reg;
   reg signed [ROW_W:0] q3_reach_reg;
-  reg [ROW_W:0] q3_span_reg;
-  reg [ROW_W:0] q3_gate_reg;
+  reg [ROW_INFO_W-1:0] q3_info_reg;
   reg [ROW_NUM_W-1:0] q4_base_reg;
+  reg q4_hit_reg;
+  reg q4_held_reg;
+  reg q4_blocked_reg;
   reg signed [ROW_W:0] q4_reach_reg;
-  reg [ROW_W:0] q4_span_reg;
-  reg [ROW_NUM_W-1:0] q4_floor_reg;
+  reg [ROW_INFO_W-1:0] q4_info_reg;
   reg [2:0] q_age_reg;
+  reg q_stale_reg;
 
   wire query_match = (reach_row == q1_row_reg) && (reach_tag == q1_tag_reg);
   wire query_next_frame = !rd_started_reg || (reach_tag != rd_tag_reg)
                         || (reach_row < rd_last_row_reg);
-  wire q2_negative = q2_low_reg[LOW_W-1];
-  wire q2_past_end = !q2_negative && (q2_low_reg[ROW_W:0] > FRAME_ROWS);
-  wire q2_past_last = !q2_negative && (q2_low_reg[ROW_W:0] > LAST_ROW);
+  wire query_hit = head_valid && (head_row == reach_row) && (head_tag == reach_tag);
+  wire query_ready = (q_age_reg == QUERY_READY) && query_match && !q_stale_reg;
+  wire [ROW_NUM_W-1:0] q3_source_lead = write_row - q3_source_reg - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      q1_row_reg <= {ROW_W{1'b0}};
-      q1_tag_reg <= 1'b0;
-      q_age_reg  <= 3'd0;
-    end else if (pipe_en) begin
-      q1_row_reg <= reach_row;
-      q1_tag_reg <= reach_tag;
-      if (row_start || !query_match) begin
-        q_age_reg <= 3'd0;
-      end else if (q_age_reg != QUERY_READY) begin
-        q_age_reg <= q_age_reg + 3'd1;
+      q1_row_reg  <= {ROW_W{1'b0}};
+      q1_tag_reg  <= 1'b0;
+      q_age_reg   <= 3'd0;
+      q_stale_reg <= 1'b0;
+    end else begin
+      if (frame_cancel) begin
+        q_stale_reg <= 1'b1;
+      end else if (pipe_en) begin
+        q_stale_reg <= 1'b0;
+      end
+      if (pipe_en) begin
+        q1_row_reg <= reach_row;
+        q1_tag_reg <= reach_tag;
+        if (row_start || !query_match || q_stale_reg) begin
+          q_age_reg <= 3'd0;
+        end else if (q_age_reg != QUERY_READY) begin
+          q_age_reg <= q_age_reg + 3'd1;
+        end
       end
     end
   end
@@ -214,27 +240,52 @@ module gsn_rect #(
   always @(posedge clk) begin
     if (pipe_en) begin
       q1_next_frame_reg <= query_next_frame;
+      q1_hit_reg <= query_hit;
+      q1_reach_reg <= head_reach;
+      q1_info_reg <= {head_underrun, head_identity, head_top_slot, head_bottom_slot};
 
       q2_base_reg <= q1_next_frame_reg ? rd_next_base_reg : rd_base_reg;
-      q2_reach_reg <= $signed({1'b0, q1_row_reg});
-      q2_low_reg <= $signed({2'b00, q1_row_reg}) - $signed(SPAN_BACK);
+      q2_row_reg <= q1_row_reg;
+      q2_hit_reg <= q1_hit_reg;
+      q2_reach_reg <= q1_reach_reg;
+      q2_info_reg <= q1_info_reg;
 
       q3_base_reg <= q2_base_reg;
+      q3_source_reg <= q2_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, q2_row_reg};
+      q3_hit_reg <= q2_hit_reg;
       q3_reach_reg <= q2_reach_reg;
-      q3_span_reg       <= q2_negative ? {(ROW_W + 1) {1'b0}}
-                         : (q2_past_end ? FRAME_ROWS : q2_low_reg[ROW_W:0]);
-      q3_gate_reg       <= q2_negative ? {(ROW_W + 1) {1'b0}}
-                         : (q2_past_last ? LAST_ROW : q2_low_reg[ROW_W:0]);
+      q3_info_reg <= q2_info_reg;
 
       q4_base_reg <= q3_base_reg;
+      q4_held_reg <= !q3_source_lead[ROW_NUM_W-1];
+      q4_blocked_reg <= (wait_age_reg == 2'd3);
+      q4_hit_reg <= q3_hit_reg;
       q4_reach_reg <= q3_reach_reg;
-      q4_span_reg <= q3_span_reg;
-      q4_floor_reg <= q3_base_reg + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, q3_gate_reg};
+      q4_info_reg <= q3_info_reg;
     end
   end
 
-  assign reach_valid = (q_age_reg == QUERY_READY) && query_match;
+  assign reach_valid = query_ready && q4_hit_reg;
   assign reach = q4_reach_reg;
+
+  wire q4_underrun = q4_info_reg[2*SLOT_W+1];
+  wire q4_identity = q4_info_reg[2*SLOT_W];
+
+  // Span of the row from the larger reach of the two eyes
+  // The other eye's reach counts only once it answers the same query, and the
+  // sequencer starts a row only when both do. Until then we keep the write
+  // gate on our own reach, which is the lower floor.
+  wire signed [ROW_W:0] pair_reach = (peer_reach_valid && peer_reach > q4_reach_reg) ? peer_reach
+                                                                                     : q4_reach_reg;
+  wire pair_below = pair_reach[ROW_W];
+  wire pair_past = !pair_below && (pair_reach[ROW_W-1:0] > LAST_ROW[ROW_W-1:0]);
+  wire [ROW_W:0] pair_newest = pair_below ? {(ROW_W + 1) {1'b0}}
+                             : (pair_past ? LAST_ROW : {1'b0, pair_reach[ROW_W-1:0]});
+  wire [ROW_W:0] pair_low = pair_newest - SPAN_BACK[ROW_W:0];
+  wire [ROW_W:0] pair_span = (pair_newest < SPAN_BACK[ROW_W:0]) ? {(ROW_W + 1) {1'b0}} : pair_low;
+  wire [ROW_W:0] pair_gate = pair_span;
+  wire [ROW_NUM_W-1:0] pair_floor = q4_base_reg
+                                  + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_gate};
 
   // Row start
   always @(posedge clk) begin
@@ -254,7 +305,6 @@ module gsn_rect #(
   end
 
   reg row_busy_reg;
-  reg reading_reg;
   reg [ROW_NUM_W-1:0] floor_hold_reg;
   reg [2:0] setup_reg;
   wire sample_last;
@@ -276,7 +326,7 @@ module gsn_rect #(
 
       if (row_go) begin
         reading_reg    <= 1'b1;
-        floor_hold_reg <= q4_floor_reg;
+        floor_hold_reg <= pair_floor;
       end else if (sample_last) begin
         reading_reg <= 1'b0;
       end
@@ -299,6 +349,9 @@ module gsn_rect #(
   reg [ROW_NUM_W-1:0] evict_reg;
   reg [ROW_W:0] evict_row_reg;
   reg [ROW_W:0] floor_reg;
+  reg identity_reg;
+  reg [SLOT_W-1:0] top_slot_reg;
+  reg [SLOT_W-1:0] bottom_slot_reg;
 
   wire evict_negative = evict_reg[ROW_NUM_W-1];
   wire evict_past_end = !evict_negative && (evict_reg > {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, FRAME_ROWS});
@@ -309,7 +362,10 @@ module gsn_rect #(
         row_index_reg <= row_index;
         row_tag_reg <= row_tag;
         slot_base_reg <= q4_base_reg[5:0];
-        span_reg <= q4_span_reg;
+        span_reg <= pair_span;
+        identity_reg <= q4_identity;
+        top_slot_reg <= q4_info_reg[2*SLOT_W-1:SLOT_W];
+        bottom_slot_reg <= q4_info_reg[SLOT_W-1:0];
         oldest_reg <= write_row - CACHE_ROWS + {{(ROW_NUM_W - 1) {1'b0}}, src_open_reg | src_take};
       end
 
@@ -334,11 +390,29 @@ module gsn_rect #(
   // takes the last pixel of a row.
   reg [ROW_NUM_W-1:0] gate_floor_reg;
 
-  wire [ROW_NUM_W-1:0] gate_floor = (reading_reg || !reach_valid) ? floor_hold_reg : q4_floor_reg;
+  // After the last row of a frame the next row can only need rows of the
+  // next frame. Waiting for its reach there would hold the input for good,
+  // because that frame's acceptance comes with input still to be written.
+  wire frame_read = rd_started_reg && (rd_last_row_reg == LAST_ROW[ROW_W-1:0]);
+  wire [ROW_NUM_W-1:0] gate_wait = frame_read ? rd_next_base_reg : floor_hold_reg;
+  wire [ROW_NUM_W-1:0] gate_floor = reading_reg ? floor_hold_reg
+                                  : (reach_valid ? pair_floor : gate_wait);
   wire [ROW_NUM_W-1:0] gate_lead = write_row - gate_floor_reg;
   wire gate_behind = gate_lead[ROW_NUM_W-1];
   wire lead_ok = gate_behind || (gate_lead[ROW_NUM_W-2:6] == {(ROW_NUM_W - 7) {1'b0}});
   wire lead_next_ok = lead_ok && (gate_behind || (gate_lead[5:0] != 6'd63));
+
+  // Input held for the reach
+  // The input counts as held once the gate has stood on the floor of the
+  // last row for three cycles, which outlasts the two-cycle lag of ready
+  // after a row has been read.
+  always @(posedge clk) begin
+    if (!rst_n || reading_reg || reach_valid || src_ready_reg) begin
+      wait_age_reg <= 2'd0;
+    end else if (wait_age_reg != 2'd3) begin
+      wait_age_reg <= wait_age_reg + 2'd1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -354,6 +428,10 @@ module gsn_rect #(
   assign s_src_ready = rst_n & src_ready_reg;
 
   // Coordinates and sampling
+  wire node_rd_en;
+  wire [NODE_AW-1:0] node_rd_addr;
+  wire [`GSN_AXI_DATA_W-1:0] node_rd_data;
+  wire sampler_clamp;
   wire coord_valid;
   wire [COORD_W-1:0] coord_u;
   wire [COORD_W-1:0] coord_v;
@@ -364,14 +442,21 @@ module gsn_rect #(
 
   gsn_rect_coord #(
       .IMG_WIDTH(IMG_WIDTH),
-      .COORD_W  (COORD_W)
+      .COORD_W  (COORD_W),
+      .SLOT_W   (SLOT_W)
   ) u_coord (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pipe_en  (pipe_en),
-      .start    (setup_reg[2]),
-      .start_row(row_index_reg),
-      .start_tag(row_tag_reg),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pipe_en          (pipe_en),
+      .start            (setup_reg[2]),
+      .start_row        (row_index_reg),
+      .start_tag        (row_tag_reg),
+      .start_identity   (identity_reg),
+      .start_top_slot   (top_slot_reg),
+      .start_bottom_slot(bottom_slot_reg),
+      .node_rd_en       (node_rd_en),
+      .node_rd_addr     (node_rd_addr),
+      .node_rd_data     (node_rd_data),
       .m_valid  (coord_valid),
       .m_u      (coord_u),
       .m_v      (coord_v),
@@ -404,65 +489,79 @@ module gsn_rect #(
       .rd_last    (sample_last),
       .m_valid    (out_valid),
       .m_luma     (m_rect_luma),
-      .m_clamp    (m_rect_clamp),
+      .m_clamp    (sampler_clamp),
       .m_row      (m_rect_row),
       .m_col      (m_rect_col),
       .m_tag      (m_rect_tag),
       .m_last     (out_last)
   );
 
-  // Reach look-ahead
-  // Frames queue here from their acceptance, at most two, and each offers
-  // its rows in order. A cancelled frame is always the newest one.
-  reg [1:0] ahead_frames_reg;
-  reg ahead_head_tag_reg;
-  reg ahead_tail_tag_reg;
-  reg [ROW_W-1:0] ahead_row_reg;
+  // Grid rows and reach
+  gsn_rect_grid #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .EYE       (EYE),
+      .SLOT_W    (SLOT_W)
+  ) u_grid (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_bank0       (cfg_bank0),
+      .cfg_bank1       (cfg_bank1),
+      .frame_accept    (frame_accept),
+      .accept_tag      (accept_tag),
+      .frame_cancel    (frame_cancel),
+      .cancel_tag      (cancel_tag),
+      .grid_req_valid  (grid_req_valid),
+      .grid_req_ready  (grid_req_ready),
+      .grid_req_addr   (grid_req_addr),
+      .grid_beat_valid (grid_beat_valid),
+      .grid_beat_data  (grid_beat_data),
+      .grid_beat_index (grid_beat_index),
+      .node_rd_en      (node_rd_en),
+      .node_rd_addr    (node_rd_addr),
+      .node_rd_data    (node_rd_data),
+      .force_valid     (query_ready & (q4_held_reg | q4_blocked_reg)),
+      .force_row       (q1_row_reg),
+      .force_tag       (q1_tag_reg),
+      .row_go          (row_go),
+      .row_index       (row_index),
+      .row_tag         (row_tag),
+      .head_valid      (head_valid),
+      .head_row        (head_row),
+      .head_tag        (head_tag),
+      .head_reach      (head_reach),
+      .head_underrun   (head_underrun),
+      .head_identity   (head_identity),
+      .head_top_slot   (head_top_slot),
+      .head_bottom_slot(head_bottom_slot),
+      .ahead_valid     (ahead_valid),
+      .ahead_ready     (ahead_ready),
+      .ahead_row       (ahead_row),
+      .ahead_tag       (ahead_tag),
+      .ahead_reach     (ahead_reach)
+  );
 
-  wire ahead_take = ahead_valid & ahead_ready;
-  wire ahead_frame_end = ahead_take & (ahead_row_reg == LAST_ROW[ROW_W-1:0]);
-  wire cancel_head = frame_cancel & (ahead_frames_reg == 2'd1);
-  wire cancel_tail = frame_cancel & (ahead_frames_reg == 2'd2);
-  wire [1:0] frames_after_pop = ahead_frames_reg - {1'b0, ahead_frame_end};
-  wire [1:0] frames_after_cancel = frames_after_pop - {1'b0, cancel_head | cancel_tail};
+  // Underrun rows
+  // Every pixel of such a row is flagged, and the row counts once, at its
+  // start.
+  reg underrun_row_reg;
+  reg underrun_pulse_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ahead_frames_reg   <= 2'd0;
-      ahead_head_tag_reg <= 1'b0;
-      ahead_tail_tag_reg <= 1'b0;
-      ahead_row_reg      <= {ROW_W{1'b0}};
+      underrun_row_reg   <= 1'b0;
+      underrun_pulse_reg <= 1'b0;
     end else begin
-      ahead_frames_reg <= frames_after_cancel + {1'b0, frame_accept};
-
-      if (ahead_frame_end || cancel_head) begin
-        ahead_row_reg <= {ROW_W{1'b0}};
-      end else if (ahead_take) begin
-        ahead_row_reg <= ahead_row_reg + 1'b1;
-      end
-
-      if (ahead_frame_end) begin
-        ahead_head_tag_reg <= ahead_tail_tag_reg;
-      end
-      if (frame_accept) begin
-        ahead_tail_tag_reg <= accept_tag;
-        if (frames_after_cancel == 2'd0) begin
-          ahead_head_tag_reg <= accept_tag;
-        end
+      underrun_pulse_reg <= row_go & q4_underrun;
+      if (row_go) begin
+        underrun_row_reg <= q4_underrun;
       end
     end
   end
 
-  assign ahead_valid = (ahead_frames_reg != 2'd0) & !frame_cancel;
-  assign ahead_row = ahead_row_reg;
-  assign ahead_tag = ahead_head_tag_reg;
-  assign ahead_reach = $signed({1'b0, ahead_row_reg});
-
-  assign grid_req_valid = 1'b0;
-  assign grid_req_addr = {`GSN_AXI_ADDR_W{1'b0}};
-
   assign m_rect_valid = out_valid;
+  assign m_rect_clamp = sampler_clamp | underrun_row_reg;
   assign row_busy = row_busy_reg;
-  assign grid_underrun = 1'b0;
+  assign grid_underrun = underrun_pulse_reg;
 
 endmodule

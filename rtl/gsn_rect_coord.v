@@ -1,9 +1,14 @@
 `include "gsn_defs.vh"
 
-// Source coordinates of a rectified row, one sample every two enabled cycles
+// Source coordinates of a rectified row, one sample every two enabled cycles.
+// With a grid we first interpolate each node column vertically for the row,
+// exactly, and then step along the row by the difference of two neighbouring
+// columns, which gives the bilinear products of the specification without a
+// multiply per pixel.
 module gsn_rect_coord #(
     parameter IMG_WIDTH = `GSN_IMG_WIDTH,
-    parameter COORD_W   = 27
+    parameter COORD_W   = 27,
+    parameter SLOT_W    = 3
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -11,6 +16,12 @@ module gsn_rect_coord #(
     input  wire                  start,
     input  wire [`GSN_ROW_W-1:0] start_row,
     input  wire                  start_tag,
+    input  wire                  start_identity,
+    input  wire [    SLOT_W-1:0] start_top_slot,
+    input  wire [    SLOT_W-1:0] start_bottom_slot,
+    output wire                  node_rd_en,
+    output wire [$clog2((8*(((IMG_WIDTH+31)/32+1+15)/16))*4)-1:0] node_rd_addr,
+    input  wire [`GSN_AXI_DATA_W-1:0] node_rd_data,
     output wire                  m_valid,
     output wire [   COORD_W-1:0] m_u,
     output wire [   COORD_W-1:0] m_v,
@@ -24,33 +35,161 @@ module gsn_rect_coord #(
   localparam ROW_W = `GSN_ROW_W;
   localparam COL_W = `GSN_COL_W;
   localparam [COL_W-1:0] LAST_COL = IMG_WIDTH[COL_W-1:0] - 1'b1;
+  localparam NODES = (IMG_WIDTH + 31) / 32 + 1;
+  localparam WORDS = 4 * ((NODES + 15) / 16);
+  localparam WORD_AW = $clog2((1 << SLOT_W) * WORDS);
+  localparam NODE_W = ($clog2(NODES + 1) > 3) ? $clog2(NODES + 1) : 3;
+  localparam [NODE_W-1:0] NODE_COUNT = NODES[NODE_W-1:0];
+  localparam COLUMN_W = 22;
+  localparam STEP_W = COLUMN_W + 1;
 
-  // Column walk
-  reg active_reg;
-  reg phase_reg;
-  reg [COL_W-1:0] col_reg;
+  // Row setup
   reg [ROW_W-1:0] row_reg;
   reg tag_reg;
+  reg identity_reg;
+  reg [SLOT_W-1:0] top_slot_reg;
+  reg [SLOT_W-1:0] bottom_slot_reg;
+  reg [5:0] weight_reg;
 
-  wire issue = active_reg & !phase_reg;
-  wire issue_last = issue & (col_reg == LAST_COL);
+  always @(posedge clk) begin
+    if (pipe_en && start) begin
+      row_reg         <= start_row;
+      tag_reg         <= start_tag;
+      identity_reg    <= start_identity;
+      top_slot_reg    <= start_top_slot;
+      bottom_slot_reg <= start_bottom_slot;
+      weight_reg      <= {1'b0, start_row[4:0]};
+    end
+  end
+
+  // Node columns
+  // One node column every four enabled cycles: top read, bottom read,
+  // products, sum. Two finished columns wait in a queue for the walk.
+  reg [1:0] node_step_reg;
+  reg [NODE_W-1:0] node_index_reg;
+  reg [1:0] node_lane_reg;
+  reg [31:0] node_top_reg;
+  reg signed [COLUMN_W-1:0] product_u_top_reg;
+  reg signed [COLUMN_W-1:0] product_u_bottom_reg;
+  reg signed [COLUMN_W-1:0] product_v_top_reg;
+  reg signed [COLUMN_W-1:0] product_v_bottom_reg;
+  reg signed [COLUMN_W-1:0] queue_u_reg[0:1];
+  reg signed [COLUMN_W-1:0] queue_v_reg[0:1];
+  reg [1:0] queue_count_reg;
+  reg running_reg;
+
+  wire queue_pop;
+  wire [1:0] queue_pending = queue_count_reg + {1'b0, node_step_reg != 2'd0};
+  wire node_begin = running_reg & !identity_reg & (node_step_reg == 2'd0)
+                  & (node_index_reg != NODE_COUNT) & (queue_pending < 2'd2);
+  wire node_push = (node_step_reg == 2'd3);
+  wire [SLOT_W-1:0] node_slot = (node_step_reg == 2'd0) ? top_slot_reg : bottom_slot_reg;
+  wire [31:0] node_word = node_rd_data[32*node_lane_reg+:32];
+  wire queue_slot = queue_count_reg[0] ^ queue_pop;
+  wire signed [6:0] weight_top = $signed({1'b0, 6'd32 - weight_reg});
+  wire signed [6:0] weight_bottom = $signed({1'b0, weight_reg});
+
+  assign node_rd_en = pipe_en & (node_begin | (node_step_reg == 2'd1));
+  assign node_rd_addr = node_slot * WORDS[WORD_AW-1:0]
+                      + {{(WORD_AW - NODE_W + 2) {1'b0}}, node_index_reg[NODE_W-1:2]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg <= 1'b0;
-      phase_reg  <= 1'b0;
-      col_reg    <= {COL_W{1'b0}};
+      node_step_reg   <= 2'd0;
+      node_index_reg  <= {NODE_W{1'b0}};
+      queue_count_reg <= 2'd0;
+      running_reg     <= 1'b0;
     end else if (pipe_en) begin
       if (start) begin
-        active_reg <= 1'b1;
-        phase_reg  <= 1'b0;
-        col_reg    <= {COL_W{1'b0}};
+        node_step_reg   <= 2'd0;
+        node_index_reg  <= {NODE_W{1'b0}};
+        queue_count_reg <= 2'd0;
+        running_reg     <= 1'b1;
+      end else begin
+        if (node_begin || node_step_reg != 2'd0) begin
+          node_step_reg <= node_step_reg + 2'd1;
+        end
+        if (node_push) begin
+          node_index_reg <= node_index_reg + 1'b1;
+        end
+        queue_count_reg <= queue_count_reg + {1'b0, node_push} - {1'b0, queue_pop};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      node_lane_reg <= node_index_reg[1:0];
+      if (node_step_reg == 2'd1) begin
+        node_top_reg <= node_word;
+      end
+      if (node_step_reg == 2'd2) begin
+        product_u_top_reg    <= $signed(node_top_reg[15:0]) * weight_top;
+        product_v_top_reg    <= $signed(node_top_reg[31:16]) * weight_top;
+        product_u_bottom_reg <= $signed(node_word[15:0]) * weight_bottom;
+        product_v_bottom_reg <= $signed(node_word[31:16]) * weight_bottom;
+      end
+      if (queue_pop) begin
+        queue_u_reg[0] <= queue_u_reg[1];
+        queue_v_reg[0] <= queue_v_reg[1];
+      end
+      if (node_push) begin
+        queue_u_reg[queue_slot] <= product_u_top_reg + product_u_bottom_reg;
+        queue_v_reg[queue_slot] <= product_v_top_reg + product_v_bottom_reg;
+      end
+    end
+  end
+
+  // Column walk
+  // A grid row waits for its first two node columns before its first pixel.
+  reg active_reg;
+  reg phase_reg;
+  reg primed_reg;
+  reg [COL_W-1:0] col_reg;
+  reg signed [COORD_W-1:0] step_u_acc_reg;
+  reg signed [COORD_W-1:0] step_v_acc_reg;
+  reg signed [STEP_W-1:0] step_u_reg;
+  reg signed [STEP_W-1:0] step_v_reg;
+  reg signed [COLUMN_W-1:0] right_u_reg;
+  reg signed [COLUMN_W-1:0] right_v_reg;
+  reg prime_half_reg;
+
+  wire ready = identity_reg | primed_reg;
+  wire issue = active_reg & !phase_reg & ready;
+  wire issue_last = issue & (col_reg == LAST_COL);
+  wire cell_end = issue & !identity_reg & (col_reg[4:0] == 5'd31) & !issue_last;
+  wire prime_pop = active_reg & !identity_reg & !primed_reg & (queue_count_reg != 2'd0);
+  assign queue_pop = prime_pop | cell_end;
+
+  wire signed [STEP_W-1:0] step_u_next = queue_u_reg[0] - right_u_reg;
+  wire signed [STEP_W-1:0] step_v_next = queue_v_reg[0] - right_v_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg     <= 1'b0;
+      phase_reg      <= 1'b0;
+      primed_reg     <= 1'b0;
+      prime_half_reg <= 1'b0;
+      col_reg        <= {COL_W{1'b0}};
+    end else if (pipe_en) begin
+      if (start) begin
+        active_reg     <= 1'b1;
+        phase_reg      <= 1'b0;
+        primed_reg     <= 1'b0;
+        prime_half_reg <= 1'b0;
+        col_reg        <= {COL_W{1'b0}};
       end else if (active_reg) begin
-        phase_reg <= !phase_reg;
+        if (prime_pop) begin
+          prime_half_reg <= 1'b1;
+          primed_reg     <= prime_half_reg;
+        end
+        if (ready) begin
+          phase_reg <= !phase_reg;
+        end
         if (issue_last) begin
           active_reg <= 1'b0;
         end
-        if (phase_reg) begin
+        if (ready && phase_reg) begin
           col_reg <= col_reg + {{(COL_W - 1) {1'b0}}, 1'b1};
         end
       end
@@ -58,9 +197,22 @@ module gsn_rect_coord #(
   end
 
   always @(posedge clk) begin
-    if (pipe_en && start) begin
-      row_reg <= start_row;
-      tag_reg <= start_tag;
+    if (pipe_en) begin
+      if (queue_pop) begin
+        right_u_reg <= queue_u_reg[0];
+        right_v_reg <= queue_v_reg[0];
+      end
+      if (prime_pop && prime_half_reg) begin
+        step_u_acc_reg <= $signed({right_u_reg, 5'd0});
+        step_v_acc_reg <= $signed({right_v_reg, 5'd0});
+      end else if (issue) begin
+        step_u_acc_reg <= step_u_acc_reg + {{(COORD_W - STEP_W) {step_u_reg[STEP_W-1]}}, step_u_reg};
+        step_v_acc_reg <= step_v_acc_reg + {{(COORD_W - STEP_W) {step_v_reg[STEP_W-1]}}, step_v_reg};
+      end
+      if ((prime_pop && prime_half_reg) || cell_end) begin
+        step_u_reg <= step_u_next;
+        step_v_reg <= step_v_next;
+      end
     end
   end
 
@@ -83,8 +235,10 @@ module gsn_rect_coord #(
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      u_reg        <= {{(COORD_W - COL_W - FRAC_W) {1'b0}}, col_reg, {FRAC_W{1'b0}}};
-      v_reg        <= {{(COORD_W - ROW_W - FRAC_W) {1'b0}}, row_reg, {FRAC_W{1'b0}}};
+      u_reg <= identity_reg ? {{(COORD_W - COL_W - FRAC_W) {1'b0}}, col_reg, {FRAC_W{1'b0}}}
+                            : step_u_acc_reg;
+      v_reg <= identity_reg ? {{(COORD_W - ROW_W - FRAC_W) {1'b0}}, row_reg, {FRAC_W{1'b0}}}
+                            : step_v_acc_reg;
       out_row_reg  <= row_reg;
       out_col_reg  <= col_reg;
       out_tag_reg  <= tag_reg;

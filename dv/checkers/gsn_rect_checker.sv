@@ -20,6 +20,8 @@ module gsn_rect_checker #(
     input logic                       reach_tag,
     input logic                       reach_valid,
     input logic signed [        12:0] reach,
+    input logic                       peer_reach_valid,
+    input logic signed [        12:0] peer_reach,
     input logic                       row_busy,
     input logic                       m_rect_valid,
     input logic        [        11:0] m_rect_row,
@@ -87,16 +89,20 @@ module gsn_rect_checker #(
     end
   end
 
-  // Floor of the row the sequencer asks about
+  // Floor of the row the sequencer asks about, from the larger reach of the
+  // two eyes once the other eye answers
   int query_floor;
   bit blocked;
+  int pair_reach;
+
+  assign pair_reach = (peer_reach_valid && peer_reach > reach) ? int'(peer_reach) : int'(reach);
 
   always_comb begin
     int base;
     bit same_frame;
     same_frame = started && reach_tag == last_tag && int'(reach_row) >= last_index;
     base = same_frame ? frame_base : (started ? frame_base + IMG_HEIGHT : 0);
-    query_floor = base + limit(int'(reach) - 62, 0, IMG_HEIGHT - 1);
+    query_floor = base + limit(limit(pair_reach, 0, IMG_HEIGHT - 1) - 62, 0, IMG_HEIGHT - 1);
     blocked = (source_rows - 64) >= last_floor
             || (reach_valid && (source_rows - 64) >= query_floor);
   end
@@ -160,9 +166,9 @@ module gsn_rect_checker #(
         started    <= 1'b1;
         last_index <= int'(row_index);
         last_tag   <= row_tag;
-        row_floor  <= base + limit(int'(reach) - 62, 0, IMG_HEIGHT - 1);
-        row_top    <= base + limit(int'(reach), 0, IMG_HEIGHT - 1);
-        last_floor <= base + limit(int'(reach) - 62, 0, IMG_HEIGHT - 1);
+        row_floor  <= base + limit(limit(pair_reach, 0, IMG_HEIGHT - 1) - 62, 0, IMG_HEIGHT - 1);
+        row_top    <= base + limit(pair_reach, 0, IMG_HEIGHT - 1);
+        last_floor <= base + limit(limit(pair_reach, 0, IMG_HEIGHT - 1) - 62, 0, IMG_HEIGHT - 1);
         pixels     <= 0;
       end else if (pipe_en && m_rect_valid) begin
         pixels <= pixels + 1;
@@ -269,6 +275,8 @@ bind gsn_rect gsn_rect_checker #(
     .reach_tag   (reach_tag),
     .reach_valid (reach_valid),
     .reach       (reach),
+    .peer_reach_valid(peer_reach_valid),
+    .peer_reach  (peer_reach),
     .row_busy    (row_busy),
     .m_rect_valid(m_rect_valid),
     .m_rect_row  (m_rect_row),

@@ -1,4 +1,4 @@
-// gsn_rect with a source model, a row sequencer model and random freezes
+// gsn_rect with a source model, a row sequencer model, a grid memory and random freezes
 `include "gsn_defs.vh"
 
 module tb_rect;
@@ -20,6 +20,30 @@ module tb_rect;
   int FORCE_MAP = 0;
   int RESET_CYCLE = 0;
   int EXPECT_READY = 0;
+
+  // Grid options
+  // +grid=1 sets RECT_EN in both banks and serves the grid words of +memory.
+  // Read latency is drawn from +lat_min..+lat_max cycles, request ready and
+  // beats come with +req_ready and +beat_rate percent. +hold_rows keeps every
+  // beat back until that many source rows are in. +cancel_frame accepts and
+  // cancels a frame with another grid base before that frame, +cancel_delay
+  // cycles apart. +ahead_ready is the percent of cycles the look-ahead is taken.
+  // +accept_lead is the blanking between a frame's acceptance and its first
+  // pixel.
+  int GRID = 0;
+  int LAT_MIN = 20;
+  int LAT_MAX = 400;
+  int REQ_READY = 70;
+  int BEAT_RATE = 80;
+  int HOLD_ROWS = 0;
+  int CANCEL_FRAME = -1;
+  int CANCEL_DELAY = 300;
+  int AHEAD_READY = 60;
+  int ACCEPT_LEAD = 0;
+  int RESET_ACCEPT = 0;
+  localparam logic [31:0] GRID_BASE0 = 32'h0001_0000;
+  localparam logic [31:0] GRID_BASE1 = 32'h0002_0000;
+  localparam logic [31:0] GRID_BASE_CANCEL = 32'h0003_0000;
 
   localparam int COORD_W = 27;
   localparam int PIXELS = FRAMES * IMG_HEIGHT * IMG_WIDTH;
@@ -59,7 +83,16 @@ module tb_rect;
   logic m_rect_tag;
   logic grid_underrun;
   logic grid_req_valid;
+  logic grid_req_ready = 1'b0;
   logic [31:0] grid_req_addr;
+  logic grid_beat_valid = 1'b0;
+  logic [127:0] grid_beat_data = '0;
+  logic [1:0] grid_beat_index = '0;
+  logic frame_accept = 1'b0;
+  logic accept_tag = 1'b0;
+  logic frame_cancel = 1'b0;
+  logic cancel_tag = 1'b0;
+  logic ahead_ready = 1'b0;
   logic ahead_valid;
   logic [11:0] ahead_row;
   logic ahead_tag;
@@ -89,6 +122,8 @@ module tb_rect;
       .reach_tag    (reach_tag),
       .reach_valid  (reach_valid),
       .reach        (reach),
+      .peer_reach_valid(1'b0),
+      .peer_reach   (13'sd0),
       .row_busy     (row_busy),
       .m_rect_valid (m_rect_valid),
       .m_rect_luma  (m_rect_luma),
@@ -97,18 +132,18 @@ module tb_rect;
       .m_rect_col   (m_rect_col),
       .m_rect_tag   (m_rect_tag),
       .grid_underrun(grid_underrun),
-      .frame_accept   (1'b0),
-      .accept_tag     (1'b0),
-      .frame_cancel   (1'b0),
-      .cancel_tag     (1'b0),
+      .frame_accept   (frame_accept),
+      .accept_tag     (accept_tag),
+      .frame_cancel   (frame_cancel),
+      .cancel_tag     (cancel_tag),
       .grid_req_valid (grid_req_valid),
-      .grid_req_ready (1'b0),
+      .grid_req_ready (grid_req_ready),
       .grid_req_addr  (grid_req_addr),
-      .grid_beat_valid(1'b0),
-      .grid_beat_data (128'd0),
-      .grid_beat_index(2'd0),
+      .grid_beat_valid(grid_beat_valid),
+      .grid_beat_data (grid_beat_data),
+      .grid_beat_index(grid_beat_index),
       .ahead_valid    (ahead_valid),
-      .ahead_ready    (1'b0),
+      .ahead_ready    (ahead_ready),
       .ahead_row      (ahead_row),
       .ahead_tag      (ahead_tag),
       .ahead_reach    (ahead_reach)
@@ -231,6 +266,127 @@ module tb_rect;
     return (value < 0) ? 0 : ((value > IMG_HEIGHT - 1) ? IMG_HEIGHT - 1 : value);
   endfunction
 
+  // Grid memory
+  // Requests are answered in order, each after its own latency, four beats a
+  // burst. Every served burst and every look-ahead row taken is logged.
+  int events;
+  logic [31:0] grid_mem[int];
+  int read_addr_q[$];
+  int read_due_q[$];
+  int beat_next = 0;
+  int grid_reads = 0;
+  int request_waits = 0;
+  bit request_held = 1'b0;
+  logic [31:0] request_addr_held;
+
+  function automatic logic [31:0] grid_word(int addr);
+    return grid_mem.exists(addr) ? grid_mem[addr] : 32'h0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_addr_q.delete();
+      read_due_q.delete();
+      beat_next = 0;
+      grid_beat_valid <= 1'b0;
+      grid_req_ready  <= 1'b0;
+      ahead_ready     <= 1'b0;
+      request_held = 1'b0;
+    end else begin
+      // Request side, with the request held until taken
+      if (request_held && (!grid_req_valid || grid_req_addr != request_addr_held)) begin
+        $error("grid request dropped or changed before it was taken");
+        errors++;
+      end
+      request_held = grid_req_valid && !grid_req_ready;
+      request_addr_held = grid_req_addr;
+      if (grid_req_valid && grid_req_ready) begin
+        if (grid_req_addr[5:0] != 6'd0) begin
+          $error("grid request %08x not 64-byte aligned", grid_req_addr);
+          errors++;
+        end
+        read_addr_q.push_back(int'(grid_req_addr));
+        read_due_q.push_back(cycle + $urandom_range(LAT_MAX, LAT_MIN));
+        grid_reads <= grid_reads + 1;
+      end
+      if (grid_req_valid && !grid_req_ready) request_waits <= request_waits + 1;
+      grid_req_ready <= ($urandom_range(99) < REQ_READY);
+
+      // Beats
+      grid_beat_valid <= 1'b0;
+      if (read_addr_q.size() != 0 && read_due_q[0] <= cycle && rows_done >= HOLD_ROWS
+          && $urandom_range(99) < BEAT_RATE) begin
+        int addr;
+        addr = read_addr_q[0] + 16 * beat_next;
+        grid_beat_valid <= 1'b1;
+        grid_beat_index <= 2'(beat_next);
+        grid_beat_data  <= {grid_word(addr + 12), grid_word(addr + 8), grid_word(addr + 4),
+                            grid_word(addr)};
+        if (beat_next == 3) begin
+          $fwrite(events, "grid %0d %0d\n", cycle, read_addr_q[0]);
+          beat_next = 0;
+          void'(read_addr_q.pop_front());
+          void'(read_due_q.pop_front());
+        end else begin
+          beat_next = beat_next + 1;
+        end
+      end
+
+      // Look-ahead taker
+      if (ahead_valid && ahead_ready) begin
+        $fwrite(events, "ahead %0d %0d %0d %0d\n", cycle, ahead_tag, ahead_row, ahead_reach);
+      end
+      ahead_ready <= ($urandom_range(99) < AHEAD_READY);
+    end
+  end
+
+  // Frame acceptance
+  // A frame is accepted before its first pixel, once the frame two back has
+  // started its last row, so at most two frames are in flight.
+  int accepted = 0;
+  bit cancel_done = 1'b0;
+  int accept_wait = 0;
+
+  task automatic set_base(bit tag, logic [31:0] base);
+    if (tag) cfg_bank1[`GSN_CFG_GRID_BASE_L] = base;
+    else cfg_bank0[`GSN_CFG_GRID_BASE_L] = base;
+  endtask
+
+  always @(posedge clk) begin
+    frame_accept <= 1'b0;
+    frame_cancel <= 1'b0;
+    if (rst_n && accepted == source_frame && !source_done && seq_frame >= accepted - 1) begin
+      if (accept_wait > 0) begin
+        accept_wait--;
+      end else if (accepted == CANCEL_FRAME && !cancel_done) begin
+        // The frame to be cancelled fetches from another base, and the real
+        // frame takes the same tag after it.
+        set_base(accepted[0], GRID_BASE_CANCEL);
+        frame_accept <= 1'b1;
+        accept_tag   <= accepted[0];
+        $fwrite(events, "accept %0d %0d cancelled\n", cycle, accepted);
+        @(posedge clk);
+        frame_accept <= 1'b0;
+        repeat (CANCEL_DELAY - 1) @(posedge clk);
+        frame_cancel <= 1'b1;
+        cancel_tag   <= accepted[0];
+        $fwrite(events, "cancel %0d %0d\n", cycle, accepted);
+        @(posedge clk);
+        frame_cancel <= 1'b0;
+        set_base(accepted[0], accepted[0] ? GRID_BASE1 : GRID_BASE0);
+        cancel_done = 1'b1;
+        accept_wait = 3;
+      end else begin
+        frame_accept <= 1'b1;
+        accept_tag   <= accepted[0];
+        $fwrite(events, "accept %0d %0d\n", cycle, accepted);
+        accepted = accepted + 1;
+        accept_wait = 2;
+        source_wait = source_wait + ACCEPT_LEAD;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
@@ -240,6 +396,7 @@ module tb_rect;
         s_src_valid <= 1'b0;
         if (source_col == IMG_WIDTH - 1) begin
           rows_done   = rows_done + 1;
+          $fwrite(events, "source %0d %0d %0d\n", cycle, source_frame, source_row);
           source_col  = 0;
           source_wait = line_gap();
           if (source_row == IMG_HEIGHT - 1) begin
@@ -257,7 +414,7 @@ module tb_rect;
       end else if (s_src_valid) begin
         ready_low <= ready_low + 1;
       end
-      if (!source_done && (!s_src_valid || s_src_ready)) begin
+      if (!source_done && (!s_src_valid || s_src_ready) && accepted > source_frame) begin
         if (source_wait == 0) present_next();
         else source_wait = source_wait - 1;
       end
@@ -277,8 +434,11 @@ module tb_rect;
         end
       end
       if (grid_underrun) begin
-        $error("grid underrun with no grid");
-        errors++;
+        $fwrite(events, "underrun %0d\n", cycle);
+        if (GRID == 0) begin
+          $error("grid underrun with no grid");
+          errors++;
+        end
       end
 
       // Sequencer: row_start in this cycle is taken, then the next row is asked about
@@ -288,6 +448,8 @@ module tb_rect;
         seq_seen_busy = 1'b0;
         row_frame   <= seq_frame;
         start_cycle <= enabled_cycles;
+        $fwrite(events, "start %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, reach,
+                u_dut.u_grid.ring_used);
         first_pixel <= 1'b1;
         seq_rows    <= seq_rows + 1;
         seq_armed = 1'b0;
@@ -299,6 +461,7 @@ module tb_rect;
         end
         reach_row <= 12'(seq_row);
         reach_tag <= seq_frame[0];
+        $fwrite(events, "query %0d %0d %0d\n", cycle, seq_frame, seq_row);
       end
       if (seq_started && row_busy) seq_seen_busy = 1'b1;
       if (seq_started && seq_seen_busy && !row_busy) seq_started = 1'b0;
@@ -308,7 +471,7 @@ module tb_rect;
       end
 
       // Reach of the identity map
-      if (reach_valid && reach != 13'(reach_row)) begin
+      if (GRID == 0 && reach_valid && reach != 13'(reach_row)) begin
         $error("reach %0d for row %0d", reach, reach_row);
         errors++;
       end
@@ -343,9 +506,27 @@ module tb_rect;
     void'($value$plusargs("force_map=%d", FORCE_MAP));
     void'($value$plusargs("reset_cycle=%d", RESET_CYCLE));
     void'($value$plusargs("expect_ready=%d", EXPECT_READY));
+    void'($value$plusargs("grid=%d", GRID));
+    void'($value$plusargs("lat_min=%d", LAT_MIN));
+    void'($value$plusargs("lat_max=%d", LAT_MAX));
+    void'($value$plusargs("req_ready=%d", REQ_READY));
+    void'($value$plusargs("beat_rate=%d", BEAT_RATE));
+    void'($value$plusargs("hold_rows=%d", HOLD_ROWS));
+    void'($value$plusargs("cancel_frame=%d", CANCEL_FRAME));
+    void'($value$plusargs("cancel_delay=%d", CANCEL_DELAY));
+    void'($value$plusargs("ahead_ready=%d", AHEAD_READY));
+    void'($value$plusargs("accept_lead=%d", ACCEPT_LEAD));
     #1;
-    if (RESET_CYCLE > 0) begin
-      wait (cycle == RESET_CYCLE);
+    void'($value$plusargs("reset_accept=%d", RESET_ACCEPT));
+    if (RESET_CYCLE > 0 || RESET_ACCEPT > 0) begin
+      // +reset_accept resets that many cycles after the second acceptance,
+      // while its grid reads are in flight.
+      if (RESET_ACCEPT > 0) begin
+        wait (accepted == 2);
+        repeat (RESET_ACCEPT) @(posedge clk);
+      end else begin
+        wait (cycle == RESET_CYCLE);
+      end
       @(negedge clk);
       rst_n = 1'b0;
       s_src_valid = 1'b0;
@@ -353,6 +534,9 @@ module tb_rect;
       pipe_en = 1'b0;
       restart_frame = source_frame + 1;
       $fwrite(results, "reset %0d\n", restart_frame);
+      $fwrite(events, "reset %0d %0d\n", cycle, restart_frame);
+      accepted = restart_frame;
+      accept_wait = 0;
       source_frame = restart_frame;
       source_row = 0;
       source_col = 0;
@@ -383,6 +567,8 @@ module tb_rect;
     string source_file;
     string coord_file;
     string result_file;
+    string event_file;
+    string memory_file;
     if (!$value$plusargs("source=%s", source_file)) $fatal(1, "no +source file");
     if (!$value$plusargs("results=%s", result_file)) $fatal(1, "no +results file");
     $readmemh(source_file, source);
@@ -395,10 +581,24 @@ module tb_rect;
     end
     results = $fopen(result_file, "w");
     if (results == 0) $fatal(1, "cannot write %s", result_file);
+    if (!$value$plusargs("events=%s", event_file)) $fatal(1, "no +events file");
+    events = $fopen(event_file, "w");
+    if (events == 0) $fatal(1, "cannot write %s", event_file);
+    if (GRID != 0) begin
+      int handle;
+      int addr;
+      int word;
+      if (!$value$plusargs("memory=%s", memory_file)) $fatal(1, "no +memory file");
+      handle = $fopen(memory_file, "r");
+      if (handle == 0) $fatal(1, "cannot read %s", memory_file);
+      while ($fscanf(handle, "%h %h", addr, word) == 2) grid_mem[addr] = word;
+      $fclose(handle);
+    end
 
-    // Identity whatever RECT_EN says
-    cfg_bank0[`GSN_CFG_RECT_EN] = 1'b0;
-    cfg_bank1[`GSN_CFG_RECT_EN] = 1'b1;
+    cfg_bank0[`GSN_CFG_RECT_EN] = GRID[0];
+    cfg_bank1[`GSN_CFG_RECT_EN] = GRID[0];
+    set_base(1'b0, GRID_BASE0);
+    set_base(1'b1, GRID_BASE1);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -406,6 +606,8 @@ module tb_rect;
     wait (seq_frame == FRAMES && !row_busy && !row_start);
     repeat (40) @(negedge clk);
     $fclose(results);
+    $fclose(events);
+    $display("rect grid: %0d bursts read, request waited %0d cycles", grid_reads, request_waits);
     $display("rect %0dx%0d: %0d rows, %0d pixels, latency %0d..%0d enabled cycles, %0d cycles",
              IMG_WIDTH, IMG_HEIGHT, seq_rows, out_pixels, latency_min, latency_max, cycle);
     $display("rect: source held off for %0d cycles, %0d bank conflicts, %0d frozen row cycles",

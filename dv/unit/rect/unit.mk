@@ -14,7 +14,7 @@ RECT_RAM_CHECKERS := dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_
 RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
   $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_sampler.sv
 RECT_UNIT_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
-  rtl/gsn_rect_writer.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
+  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
   $(RECT_DIR)/tb_rect.sv
 rect_sources = +incdir+rtl $(filter-out %.vh,$(1))
 
@@ -94,7 +94,7 @@ $(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
 	  --seed $(5) --source $(BUILD)/$(1)/source.hex --coords $(BUILD)/$(1)/coords.hex
 	$(RECT_BUILD)/unit_$(2)x$(3)/sim $(VERILATOR_RUN_FLAGS) $(6) \
 	  +source=$(BUILD)/$(1)/source.hex +coords=$(BUILD)/$(1)/coords.hex \
-	  +results=$(BUILD)/$(1)/results.txt 2>&1 | tee $(BUILD)/$(1)/run.log
+	  +results=$(BUILD)/$(1)/results.txt +events=$(BUILD)/$(1)/events.txt 2>&1 | tee $(BUILD)/$(1)/run.log
 	$(RECT_PYTHON) $(RECT_DIR)/rect_unit.py check --width $(2) --height $(3) --frames $(4) \
 	  --source $(BUILD)/$(1)/source.hex \
 	  $(if $(findstring force_map=1,$(6)),--coords $(BUILD)/$(1)/coords.hex) \
@@ -121,7 +121,46 @@ rect_forced_4state: $(RECT_UNIT_FILES)
 	$(call sim_run,$@,tb_rect,-GIMG_WIDTH=16 -GIMG_HEIGHT=80 -GFRAMES=3 \
 	  $(call rect_sources,$(RECT_UNIT_FILES)),+source_mode=1 +force_map=1 +start_delay=500 \
 	  +source=$(BUILD)/$@/source.hex +coords=$(BUILD)/$@/coords.hex \
-	  +results=$(BUILD)/$@/results.txt)
+	  +results=$(BUILD)/$@/results.txt +events=$(BUILD)/$@/events.txt)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_unit.py check --width 16 --height 80 --frames 3 \
 	  --source $(BUILD)/$@/source.hex --coords $(BUILD)/$@/coords.hex \
 	  --results $(BUILD)/$@/results.txt
+
+# Grid rectification
+# $(call rect_grid_run,NAME,WIDTH,HEIGHT,FRAMES,SEED,KIND,UNDERRUNS,PLUSARGS)
+# UNDERRUNS is 0 where no grid row may be late and 1 where some must be.
+define rect_grid_run
+TESTS += $(1)
+
+$(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py generate --width $(2) --height $(3) --frames $(4) \
+	  --seed $(5) --kind $(6) --source $(BUILD)/$(1)/source.hex --memory $(BUILD)/$(1)/memory.txt \
+	  --grids $(BUILD)/$(1)/grids.npy
+	$(RECT_BUILD)/unit_$(2)x$(3)/sim $(VERILATOR_RUN_FLAGS) +grid=1 $(8) \
+	  +source=$(BUILD)/$(1)/source.hex +memory=$(BUILD)/$(1)/memory.txt \
+	  +results=$(BUILD)/$(1)/results.txt +events=$(BUILD)/$(1)/events.txt 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width $(2) --height $(3) --frames $(4) \
+	  --source $(BUILD)/$(1)/source.hex --grids $(BUILD)/$(1)/grids.npy \
+	  --results $(BUILD)/$(1)/results.txt --events $(BUILD)/$(1)/events.txt --expect-underruns $(7)
+endef
+
+$(eval $(call rect_grid_run,rect_grid_identity,64,70,3,31,identity,0,+source_mode=0 +accept_lead=800))
+$(eval $(call rect_unit_build,64,200,2))
+
+RECT_GRID_PACE := +source_mode=0 +accept_lead=800
+$(eval $(call rect_grid_run,rect_grid_up4,64,70,3,32,up4,0,$(RECT_GRID_PACE)))
+$(eval $(call rect_grid_run,rect_grid_down4,64,70,3,33,down4,0,$(RECT_GRID_PACE)))
+$(eval $(call rect_grid_run,rect_grid_roll,64,70,3,34,roll,0,$(RECT_GRID_PACE)))
+$(eval $(call rect_grid_run,rect_grid_span,64,200,2,35,span,0,$(RECT_GRID_PACE)))
+$(eval $(call rect_grid_run,rect_grid_uout,64,70,3,36,uout,0,+source_mode=2 +accept_lead=800))
+$(eval $(call rect_grid_run,rect_grid_jitter,64,70,3,37,jitter,0,+source_mode=1 +accept_lead=800 \
+  +lat_min=300 +req_ready=30 +beat_rate=50))
+$(eval $(call rect_grid_run,rect_grid_delayed,64,70,3,38,jitter,1,+source_mode=0 +hold_rows=3))
+$(eval $(call rect_grid_run,rect_grid_cancel,64,70,3,39,roll,0,+source_mode=0 +accept_lead=800 \
+  +cancel_frame=1 +cancel_delay=350 +lat_min=200))
+$(eval $(call rect_grid_run,rect_grid_reset,64,70,3,40,down4,0,+source_mode=0 +accept_lead=800 \
+  +reset_accept=150))
+$(eval $(call rect_grid_run,rect_grid_lead,64,200,2,41,roll,0,+source_mode=0 +freeze=0 \
+  +accept_lead=800 +ahead_ready=90))

@@ -1,0 +1,307 @@
+#!/usr/bin/env python3
+"""Grids, grid memory and checks for the gsn_rect testbench with RECT_EN set."""
+
+import argparse
+import math
+import os
+import random
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+
+from dv.model import gsn_rect as model  # noqa: E402
+
+BASES = (0x10000, 0x20000)
+CANCEL_BASE = 0x30000
+KINDS = ("identity", "up4", "down4", "roll", "span", "uout", "jitter")
+
+
+def make_grid(kind, width, height, rng):
+    """Node array (NY, NX, 2) in 1/16 pixel for one of the test maps."""
+    nx, ny = model.grid_shape(width, height)
+    i, j = np.meshgrid(np.arange(nx), np.arange(ny))
+    x = 32.0 * i
+    y = 32.0 * j
+    if kind == "identity":
+        u, v = x, y
+    elif kind == "up4":
+        u, v = x, y - 4
+    elif kind == "down4":
+        u, v = x, y + 4
+    elif kind == "roll":
+        # Half a degree of roll and 5% magnification about the centre
+        cx, cy = (width - 1) / 2, (height - 1) / 2
+        angle = math.radians(0.5)
+        u = cx + 1.05 * (math.cos(angle) * (x - cx) - math.sin(angle) * (y - cy))
+        v = cy + 1.05 * (math.sin(angle) * (x - cx) + math.cos(angle) * (y - cy))
+    elif kind == "span":
+        # The left half of every row looks 80 rows back, past the cache span
+        u = x
+        v = np.where(i < nx // 2, y - 80, y + 2)
+    elif kind == "uout":
+        u, v = 1.3 * x - 40, y - 1
+    elif kind == "jitter":
+        u = x + np.array([[rng.uniform(-3, 3) for _ in range(nx)] for _ in range(ny)])
+        v = y + np.array([[rng.uniform(-3, 1) for _ in range(nx)] for _ in range(ny)])
+    else:
+        raise ValueError(kind)
+    grid = np.stack([np.round(16 * u), np.round(16 * v)], axis=-1).astype(np.int64)
+    return np.clip(grid, -32768, 32767)
+
+
+def generate(args):
+    rng = random.Random(args.seed)
+    width, height, frames = args.width, args.height, args.frames
+    with open(args.source, "w") as handle:
+        for _ in range(frames * height * width):
+            handle.write(f"{rng.randrange(4096):03x}\n")
+    grids = [make_grid(args.kind, width, height, rng) for _ in BASES]
+    if args.kind in ("jitter",):
+        grids[1] = make_grid(args.kind, width, height, rng)
+    # The cancelled frame's grid is far off, so any of its words used shows
+    nx, ny = model.grid_shape(width, height)
+    cancelled = np.stack([np.full((ny, nx), 16 * (width // 2)), np.full((ny, nx), -16 * 200)], axis=-1)
+    memory = {}
+    for base, grid in zip(BASES + (CANCEL_BASE,), grids + [cancelled]):
+        memory.update(model.grid_memory(grid, base, width))
+    with open(args.memory, "w") as handle:
+        for addr in sorted(memory):
+            handle.write(f"{addr:08x} {memory[addr]:08x}\n")
+    np.save(args.grids, np.stack(grids))
+    return 0
+
+
+def read_events(path):
+    events = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields:
+                events.append(fields)
+    return events
+
+
+def grid_arrivals(events, width, height, restart_cycle):
+    """Cycle at which each (frame, grid row) was complete, from the served bursts."""
+    nx, ny = model.grid_shape(width, height)
+    pitch = model.grid_pitch(width)
+    bursts = pitch // 64
+    accepts = {}
+    order = {0: [], 1: []}
+    for fields in events:
+        if fields[0] == "accept" and len(fields) == 3 and int(fields[1]) >= restart_cycle:
+            frame = int(fields[2])
+            order[frame % 2].append(frame)
+            accepts[frame] = int(fields[1])
+    served = {0: 0, 1: 0}
+    arrival = {}
+    for fields in events:
+        if fields[0] != "grid" or int(fields[1]) < restart_cycle:
+            continue
+        cycle, addr = int(fields[1]), int(fields[2])
+        for tag, base in enumerate(BASES):
+            if base <= addr < base + ny * pitch:
+                count = served[tag]
+                served[tag] += 1
+                index = count // (ny * bursts)
+                if index < len(order[tag]):
+                    frame = order[tag][index]
+                    row = (addr - base) // pitch
+                    if (addr - base) % pitch == (bursts - 1) * 64:
+                        arrival[(frame, row)] = cycle
+    return arrival
+
+
+def check(args):
+    width, height, frames = args.width, args.height, args.frames
+    with open(args.source) as handle:
+        source = np.array([int(line, 16) for line in handle if line.strip()], dtype=np.int64)
+    images = source.reshape(frames, height, width)
+    grids = np.load(args.grids)
+    events = read_events(args.events)
+    nx, _ = model.grid_shape(width, height)
+    failures = []
+
+    restart = 0
+    restart_cycle = 0
+    for fields in events:
+        if fields[0] == "reset":
+            restart_cycle, restart = int(fields[1]), int(fields[2])
+
+    # Row starts, underrun pulses and the cycles that bound an underrun
+    starts = {}
+    last_start = None
+    underruns = set()
+    source_done = {}
+    query_cycle = {}
+    for fields in events:
+        kind = fields[0]
+        if kind == "start":
+            cycle, frame, row, reach, used = map(int, fields[1:6])
+            if frame >= restart:
+                starts[(frame, row)] = (cycle, reach, used)
+                last_start = (frame, row)
+        elif kind == "underrun" and last_start is not None:
+            underruns.add(last_start)
+        elif kind == "source":
+            source_done[(int(fields[2]), int(fields[3]))] = int(fields[1])
+        elif kind == "query":
+            query_cycle[(int(fields[2]), int(fields[3]))] = int(fields[1])
+    arrival = grid_arrivals(events, width, height, restart_cycle)
+
+    worst_float = 0.0
+    bad = 0
+    checked = 0
+    clamped = 0
+    results = {}
+    with open(args.results) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0] == "reset":
+                continue
+            frame, row, col = int(fields[0]), int(fields[1]), int(fields[2])
+            if (frame, row, col) in results:
+                failures.append(f"pixel {(frame, row, col)} came out twice")
+            results[(frame, row, col)] = (int(fields[3], 16), int(fields[4]))
+
+    def row_expect(frame, row, grid, identity):
+        """Luma, flags and float samples of one row, and its reach."""
+        if identity:
+            u = np.arange(width)[None, :] * model.ONE
+            v = np.full((1, width), row * model.ONE)
+            reach = np.array([row])
+        else:
+            u, v = model.source_coordinates(grid, width, height)
+            u, v = u[row:row + 1], v[row:row + 1]
+            reach = model.eye_reach(grid, width, height)[row:row + 1]
+        lu, lv, flag = model.limit_coordinates(u, v, reach, width, height)
+        image = images[frame]
+        return (model.sample(image, lu, lv)[0], flag[0], model.sample_float(image, lu, lv)[0],
+                int(reach[0]))
+
+    for frame in range(restart, frames):
+        grid = grids[frame % 2]
+        for row in range(height):
+            start = starts.get((frame, row))
+            if start is None:
+                failures.append(f"row {(frame, row)} never started")
+                continue
+            got_row = [results.get((frame, row, col)) for col in range(width)]
+            if any(value is None for value in got_row):
+                failures.append(f"row {(frame, row)} has pixels that never came out")
+                bad += sum(value is None for value in got_row)
+                continue
+            candidates = []
+            underrun = (frame, row) in underruns
+            if not underrun:
+                candidates.append(row_expect(frame, row, grid, False))
+            else:
+                # The grid rows that had arrived by the row's start bound what
+                # the row may use: the identity map, or the newest of them.
+                j = row // 32
+                got = [arrival.get((frame, k)) for k in (j, j + 1)]
+                decided = max(source_done.get((frame, row), 0), query_cycle.get((frame, row), 0))
+                if all(c is not None and c + 2 * nx + 24 < decided for c in got):
+                    failures.append(f"row {(frame, row)} underrun although its grid came in time")
+                arrived = [k for k in range(grid.shape[0])
+                           if arrival.get((frame, k)) is not None and arrival[(frame, k)] < start[0]]
+                first = arrival.get((frame, 0))
+                if first is None or first >= decided:
+                    candidates.append(row_expect(frame, row, grid, True))
+                for newest in range(len(arrived)):
+                    if newest in arrived and newest < j + 1:
+                        sub = grid.copy()
+                        sub[j], sub[j + 1] = grid[min(j, newest)], grid[min(j + 1, newest)]
+                        candidates.append(row_expect(frame, row, sub, False))
+            match = None
+            for luma, flag, floating, reach in candidates:
+                flags = flag | underrun
+                want = [(int(luma[col]), int(flags[col])) for col in range(width)]
+                if reach == start[1] and want == got_row:
+                    match = (want, floating)
+                    break
+            checked += width
+            clamped += sum(value[1] for value in got_row)
+            if match is None:
+                bad += width
+                luma, flag, _, reach = candidates[0] if candidates else (None, None, None, None)
+                failures.append(f"row {(frame, row)}: reach {start[1]} (model {reach}), first pixels "
+                                f"{got_row[:3]}, model {None if luma is None else list(zip(luma[:3], flag[:3]))}")
+                continue
+            for col in range(width):
+                distance = abs(got_row[col][0] - match[1][col])
+                worst_float = max(worst_float, distance)
+                if distance > 1.0:
+                    failures.append(f"pixel {(frame, row, col)} more than 1 LSB off the float model")
+
+    # Look-ahead: in row order per frame, with the reach the row then starts with
+    cancels = [int(f[1]) for f in events if f[0] == "cancel"]
+    accept_list = [(int(f[1]), int(f[2]), len(f) > 3) for f in events if f[0] == "accept"]
+    offered = 0
+    last_row = {}
+    for fields in events:
+        if fields[0] != "ahead":
+            continue
+        cycle, tag, row, reach = map(int, fields[1:5])
+        if cycle < restart_cycle:
+            continue
+        owner = None
+        for accept_cycle, frame, cancelled in accept_list:
+            if accept_cycle <= cycle and frame % 2 == tag:
+                owner = (frame, cancelled, accept_cycle)
+        if owner is None:
+            failures.append(f"look-ahead row {row} with tag {tag} before any acceptance")
+            continue
+        frame, cancelled, accept_cycle = owner
+        if cancelled:
+            if any(accept_cycle <= c < cycle for c in cancels):
+                failures.append(f"look-ahead row {row} of a cancelled frame after its cancel")
+            continue
+        if row <= last_row.get(frame, -1):
+            failures.append(f"look-ahead row {row} of frame {frame} out of order")
+        last_row[frame] = row
+        offered += 1
+        start = starts.get((frame, row))
+        if start is not None and start[1] != reach:
+            failures.append(f"look-ahead reach {reach} of row {(frame, row)}, started with {start[1]}")
+
+    if args.expect_underruns == 0 and underruns:
+        failures.append(f"{len(underruns)} underrun rows where none were expected")
+    if args.expect_underruns and not underruns:
+        failures.append("no underrun although the grid was held back")
+
+    leads = [used - 1 for (frame, row), (_, _, used) in starts.items() if 64 <= row < height - 64]
+    lead_text = f"{min(leads)}..{max(leads)}" if leads else "n/a"
+    for line in failures[:20]:
+        print(line)
+    print(f"rect grid: {checked} pixels checked, {clamped} flagged, {len(underruns)} underrun rows, "
+          f"{offered} look-ahead rows, rows decided past the started row {lead_text}, "
+          f"largest distance to the float model {worst_float:.3f}")
+    print(f"{checked - bad} passed, {bad} failed, {len(failures)} findings")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("command", choices=("generate", "check"))
+    parser.add_argument("--width", type=int, required=True)
+    parser.add_argument("--height", type=int, required=True)
+    parser.add_argument("--frames", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=KINDS, default="identity")
+    parser.add_argument("--source", required=True)
+    parser.add_argument("--memory")
+    parser.add_argument("--grids", required=True)
+    parser.add_argument("--results")
+    parser.add_argument("--events")
+    parser.add_argument("--expect-underruns", type=int)
+    args = parser.parse_args()
+    if args.command == "generate":
+        return generate(args)
+    return check(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
