@@ -30,59 +30,61 @@ module gsn_formal_agg_checker #(
   localparam int Depth = SKEW + 1;
   localparam int Ages = 5;
 
-  // A pixel by frame, row and column. Frames are counted here from the slot
-  // stream, and row B takes the frame of the A row beside it.
+  // A pixel by pair and column, with its row for messages. Pairs are
+  // numbered from the slot stream: a pair begins with row A's first pixel,
+  // and row B takes the number of the A row beside it. Row A of pair q finds
+  // its upper predecessors in row B of pair q-1, which is the row above it
+  // whenever row A is not row 0.
   typedef struct packed {
     logic                  known;
-    logic [31:0]           frame;
-    logic [`GSN_ROW_W-1:0] row;
+    logic [31:0]           pair;
     logic [`GSN_COL_W-1:0] col;
     logic                  last;
     logic                  last_row;
+    logic [`GSN_ROW_W-1:0] row;
   } pixel_t;
 
   function automatic logic same_pixel(input pixel_t held, input pixel_t wanted);
-    return held.known && held.frame == wanted.frame && held.row == wanted.row &&
-        held.col == wanted.col;
+    return held.known && held.pair == wanted.pair && held.col == wanted.col;
   endfunction
 
-  function automatic pixel_t moved(input pixel_t pixel, input int rows, input int cols);
+  function automatic pixel_t moved(input pixel_t pixel, input int pairs, input int cols);
     pixel_t result = pixel;
-    result.row = pixel.row + `GSN_ROW_W'(rows);
+    result.pair = pixel.pair + 32'(pairs);
     result.col = pixel.col + `GSN_COL_W'(cols);
     return result;
   endfunction
 
   // Slots by age in enabled cycles
-  logic [31:0] frame_a;
-  logic [31:0] frame_b;
+  logic [31:0] pair_a;
+  logic [31:0] pair_b;
   logic        age_strobe[1:Ages];
   logic        age_valid [1:Ages];
   logic        age_b     [1:Ages];
   pixel_t      age_pixel [1:Ages];
 
   wire         capture = pipe_en && s_strobe;
-  wire         a_starts = capture && s_valid && !s_slot_b && s_first && s_row == '0;
-  wire  [31:0] frame_now = a_starts ? frame_a + 1 : frame_a;
+  wire         a_starts = capture && s_valid && !s_slot_b && s_first;
+  wire  [31:0] pair_now = a_starts ? pair_a + 1 : pair_a;
   pixel_t      pixel_in;
 
   always_comb begin
     pixel_in.known = 1'b1;
-    pixel_in.frame = !s_slot_b ? frame_now : s_first ? frame_a : frame_b;
-    pixel_in.row = s_row;
+    pixel_in.pair = !s_slot_b ? pair_now : s_first ? pair_a : pair_b;
     pixel_in.col = s_col;
     pixel_in.last = s_last;
     pixel_in.last_row = s_last_row;
+    pixel_in.row = s_row;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_a <= '0;
-      frame_b <= '0;
+      pair_a <= '0;
+      pair_b <= '0;
       for (int age = 1; age <= Ages; age++) age_strobe[age] <= 1'b0;
     end else if (pipe_en) begin
-      frame_a <= frame_now;
-      if (capture && s_valid && s_slot_b && s_first) frame_b <= frame_a;
+      pair_a <= pair_now;
+      if (capture && s_valid && s_slot_b && s_first) pair_b <= pair_a;
       age_strobe[1] <= s_strobe;
       age_valid[1] <= s_valid;
       age_b[1] <= s_slot_b;
@@ -222,9 +224,9 @@ module gsn_formal_agg_checker #(
 
   a_skew_upper :
   assert property (@(posedge clk) disable iff (!rst_n)
-      use_skew |-> same_pixel(skew[SKEW], moved(user, -1, 0)) &&
-      (!has_left || same_pixel(skew[SKEW+1], moved(user, -1, -1))) &&
-      (!has_right || same_pixel(skew[SKEW-1], moved(user, -1, 1))))
+      use_skew |-> same_pixel(skew[SKEW], moved(user, 0, 0)) &&
+      (!has_left || same_pixel(skew[SKEW+1], moved(user, 0, -1))) &&
+      (!has_right || same_pixel(skew[SKEW-1], moved(user, 0, 1))))
   else
     $error(
         "gsn_agg %m: skew-buffer entry used by row %0d column %0d does not hold row %0d",
