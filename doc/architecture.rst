@@ -25,7 +25,8 @@ gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,
                output pacer, output stream, lag measurement, pipeline freeze           buffer, per eye a 512-beat input FIFO
                                                                                        and one line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
-gsn_rect       Source line cache, sampler, reach, clamp flags (two instances)          64-row cache in four banks
+gsn_rect       Source line cache, grid fetch, grid interpolation, sampler, reach unit  64-row cache in four banks, eight grid
+               with look-ahead, clamp flags (two instances)                            rows in two copies, 64-row reach ring
 gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
 gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows
 gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums             Path-row SRAM, skew buffer, left-path
@@ -102,7 +103,10 @@ Framer to rectifier (one per eye, in ``gsn_top``)
 Sequencer to rectifiers
   ``row_start`` (pulse), ``row_index``, ``row_tag``. The rectifier reports the
   reach of the next row to be started as ``reach_valid`` and ``reach[12:0]``
-  (signed, unclamped), and ``row_done`` when it has emitted a row. Both
+  (signed, unclamped), and ``row_done`` when it has emitted a row. Each
+  rectifier also gets the other eye's answer as ``peer_reach_valid`` and
+  ``peer_reach``. Its write gate and span floor use the larger reach once both
+  eyes answer, and its own reach before that, which is the safe side. Both
   rectifiers get the same commands and produce their rows in lockstep, one
   pixel every two enabled cycles: ``rect_valid``, ``rect_luma[11:0]``,
   ``rect_clamp``, ``rect_row``, ``rect_col``, ``rect_tag``.
@@ -176,7 +180,30 @@ Rectifier to DMA and to the pacer
   exactly the one offered for it, so the pacer and the rectifier never disagree.
   ``gsn_top`` takes the larger of the two eyes' offers for the pacer. Only the
   newest frame can be cancelled, and whoever holds look-ahead rows of it drops
-  them. With the identity map the offer of row y is y.
+  them. With ``RECT_EN`` clear nothing is fetched and the offer of row y is y.
+
+Inside the rectifier (``gsn_rect_grid``)
+  Grid rows are numbered across frames and held in an eight-row buffer, two
+  copies of 128-bit beats, one read by the coordinate walk and one by the
+  reach unit. A row's slot is reserved when its first burst is asked for, and
+  at most 15 bursts are outstanding, so every beat has a place when it
+  arrives. A slot is freed when a started row no longer needs it. Each
+  outstanding burst remembers its frame tag, and a cancel marks the bursts of
+  the cancelled frame so that their beats are dropped, and rolls the fetch and
+  reach counters back to the frame's start.
+
+  The reach unit reads the two grid rows of a row, one node every two
+  cycles, and writes the row's reach, its grid slots and its underrun and
+  identity bits into a 64-row ring. The ring offers rows to the pacer and
+  answers the sequencer from its head, so the unit runs up to 63 rows ahead of
+  the row being started (about four grid rows). A row that the pacer has not
+  taken by the time it starts is not offered any more. Today ``gsn_top`` does
+  not take the offers, and this keeps the ring moving.
+
+  The coordinate walk interpolates two node columns vertically per 32 pixels
+  and then adds their difference once per pixel, which gives U and V exactly
+  without a multiply per pixel. It needs its first two node columns, about ten
+  enabled cycles, before the first pixel of a grid row.
 
 Previous map to cost
   ``gsn_cost`` is the previous-map client. It prefetches the rows of the

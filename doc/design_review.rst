@@ -47,18 +47,19 @@ Second review
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-C1   With a 5% magnification the rectifier falls      High     Rows that the cache has overwritten, or will        Needs grid rectification, not built yet.
-     behind and samples rows that the input has                overwrite while the row is read, count as outside   The span floor and its clamp are covered by
-     already overwritten, unflagged                            the span, so samples are clamped and flagged        ``rect_forced``
+C1   With a 5% magnification the rectifier falls      High     The write gate holds the input rather than          ``rect_grid_roll`` (roll and 5%
+     behind and samples rows that the input has                overwrite a row inside the span of a row not yet    magnification), ``rect_grid_span`` (map
+     already overwritten, unflagged                            read, and samples outside the span are clamped      past the 64-row span), unit level only
+                                                               and flagged
 C2   A map with v = y - 4 makes rows 0 to 4 wait for  High     Still open. Rectified rows are produced at one      Listed as a known issue. Needs grid
      source row 0, and the backlog breaks the lag              pixel every 2 cycles, and the pair schedule has     rectification to be shown
      limit for about 50 rows                                   only 224 cycles of slack per pair to catch up
 C3   A lost start of frame on one eye pairs images    High     A start of frame without its partner within 1024    ``tb_err_l_missing_tuser``,
      of different frames from then on                          cycles discards the frame on both eyes, raises      ``tb_err_r_missing_tuser``
                                                                ``SOF_UNPAIRED`` and realigns at the next pair
-C4   A late first grid fetch reuses the previous      Medium   A grid row from another frame is never used. Until  Needs grid rectification, not built yet
-     frame's last grid row, so row 0 waits for                 the first rows arrive the identity map is used,
-     source row H - 1                                          pixels are flagged and underruns counted
+C4   A late first grid fetch reuses the previous      Medium   A grid row from another frame is never used. Until  ``rect_grid_delayed`` (grid held back past
+     frame's last grid row, so row 0 waits for                 the first rows arrive the identity map is used,     source row 2), ``rect_grid_cancel``, unit
+     source row H - 1                                          pixels are flagged and underruns counted            level only
 C5   A start of frame between two register writes     Medium   Shadow registers reach a frame only through the     ``tb_shadow_split``, ``tb_shadow_mid_frame``
      takes half of a new setting                               set committed by a GO write
 ==== ================================================ ======== ================================================== ==========================================

@@ -443,17 +443,35 @@ in that order. Then ``u0 = U // 16384``, ``fu = U % 16384``, likewise ``v0`` and
     sample = ((16384-fu)(16384-fv) p(u0,v0) + fu(16384-fv) p(u0+1,v0)
               + (16384-fu) fv p(u0,v0+1) + fu fv p(u0+1,v0+1) + 2^27) >> 28
 
-where a term with zero weight reads no pixel. The source rows that the cache
-has overwritten, or will overwrite while row y is read, count as outside the
-span as well. This only happens when the rectifier falls more than a cache's
-worth behind the input, which the schedule avoids.
+where a term with zero weight reads no pixel.
 
-Until a frame's first grid rows have arrived, both reach and sampling use the
-identity map for the rows concerned, their pixels are flagged, and each such
-row counts a grid-fetch underrun. A grid row from another frame is never used.
-Later, if a grid row needed for an output row has not arrived, the rectifier
-uses the newest grid row of the same frame that it holds, and counts an
-underrun.
+The cache never overwrites a source row inside the span of a row that has not
+been read. When the rectifier falls behind, for example under output
+backpressure or with a map whose reach runs ahead of its rows, the input is
+held instead (``s_axis_*_tready`` low) until the row has been read. With the
+output ready and a map inside the span this never happens. The one exception
+is a reach that goes back by more than a row: source rows that the cache
+overwrote before row y started then count as outside the span of row y.
+
+Grid rows are fetched from the frame's acceptance, and each row's grid rows
+and reach are decided once, in row order, ahead of the row. Row y needs grid
+rows ``j = y // 32`` and ``j + 1``. When both have arrived the row uses them.
+Otherwise the row waits, and it becomes an underrun once the sequencer asks
+for its reach while the eye holds source row ``min(y, H - 1)`` of the frame,
+or while the eye's input is held because the cache is full up to the span of
+the row before it.
+An underrun row uses the identity map, with reach y, if no grid row of its
+frame has arrived yet. Otherwise grid rows j and j + 1 are replaced by
+``min(j, g)`` and ``min(j + 1, g)``, where g is the newest grid row of the
+frame that has arrived. A grid row from another frame is never used. Every
+pixel of an underrun row is flagged, and the row counts one grid-fetch
+underrun when it starts.
+
+Which rows become underruns depends on the read latency and on when the
+source rows arrive, so it is not fixed by the inputs alone. Each eye decides
+on its own. A reference model that follows a run takes the list of underrun
+rows from it, and the model's ``grid_identity_rows`` covers the identity case
+when both eyes have the same list.
 
 Census
 ~~~~~~
