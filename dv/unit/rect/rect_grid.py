@@ -202,7 +202,9 @@ def check(args):
                 # the row may use: the identity map, or the newest of them.
                 j = row // 32
                 got = [arrival.get((frame, k)) for k in (j, j + 1)]
-                decided = max(source_done.get((frame, row), 0), query_cycle.get((frame, row), 0))
+                # A held input can make the row an underrun as soon as it is
+                # asked about, so the query is the earliest decision.
+                decided = query_cycle.get((frame, row), 0)
                 if all(c is not None and c + 2 * nx + 24 < decided for c in got):
                     failures.append(f"row {(frame, row)} underrun although its grid came in time")
                 arrived = [k for k in range(grid.shape[0])

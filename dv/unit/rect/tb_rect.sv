@@ -29,7 +29,8 @@ module tb_rect;
   // cancels a frame with another grid base before that frame, +cancel_delay
   // cycles apart. +ahead_ready is the percent of cycles the look-ahead is taken.
   // +accept_lead is the blanking between a frame's acceptance and its first
-  // pixel.
+  // pixel. +stall_after stops serving bursts once that many have been served
+  // until cycle +stall_cycle, so a later grid row comes late.
   int GRID = 0;
   int LAT_MIN = 20;
   int LAT_MAX = 400;
@@ -40,6 +41,8 @@ module tb_rect;
   int CANCEL_DELAY = 300;
   int AHEAD_READY = 60;
   int ACCEPT_LEAD = 0;
+  int STALL_AFTER = -1;
+  int STALL_CYCLE = 0;
   int RESET_ACCEPT = 0;
   localparam logic [31:0] GRID_BASE0 = 32'h0001_0000;
   localparam logic [31:0] GRID_BASE1 = 32'h0002_0000;
@@ -275,6 +278,7 @@ module tb_rect;
   int read_due_q[$];
   int beat_next = 0;
   int grid_reads = 0;
+  int grid_served = 0;
   int request_waits = 0;
   bit request_held = 1'b0;
   logic [31:0] request_addr_held;
@@ -315,6 +319,7 @@ module tb_rect;
       // Beats
       grid_beat_valid <= 1'b0;
       if (read_addr_q.size() != 0 && read_due_q[0] <= cycle && rows_done >= HOLD_ROWS
+          && (STALL_AFTER < 0 || grid_served < STALL_AFTER || cycle >= STALL_CYCLE)
           && $urandom_range(99) < BEAT_RATE) begin
         int addr;
         addr = read_addr_q[0] + 16 * beat_next;
@@ -324,6 +329,7 @@ module tb_rect;
                             grid_word(addr)};
         if (beat_next == 3) begin
           $fwrite(events, "grid %0d %0d\n", cycle, read_addr_q[0]);
+          grid_served++;
           beat_next = 0;
           void'(read_addr_q.pop_front());
           void'(read_due_q.pop_front());
@@ -516,6 +522,8 @@ module tb_rect;
     void'($value$plusargs("cancel_delay=%d", CANCEL_DELAY));
     void'($value$plusargs("ahead_ready=%d", AHEAD_READY));
     void'($value$plusargs("accept_lead=%d", ACCEPT_LEAD));
+    void'($value$plusargs("stall_after=%d", STALL_AFTER));
+    void'($value$plusargs("stall_cycle=%d", STALL_CYCLE));
     #1;
     void'($value$plusargs("reset_accept=%d", RESET_ACCEPT));
     if (RESET_CYCLE > 0 || RESET_ACCEPT > 0) begin

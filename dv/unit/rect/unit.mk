@@ -164,3 +164,5 @@ $(eval $(call rect_grid_run,rect_grid_reset,64,70,3,40,down4,0,+source_mode=0 +a
   +reset_accept=150))
 $(eval $(call rect_grid_run,rect_grid_lead,64,200,2,41,roll,0,+source_mode=0 +freeze=0 \
   +accept_lead=800 +ahead_ready=90))
+$(eval $(call rect_grid_run,rect_grid_late_row,64,200,2,42,jitter,1,+source_mode=0 +accept_lead=800 \
+  +stall_after=3 +stall_cycle=40000))
