@@ -28,8 +28,11 @@ review with the test that covers each finding is in
 - Input framing with every error rule of the specification, start-of-frame
   pairing of the two eyes, frame acceptance with GO, frame tags and two active
   register banks loaded from a set committed by the GO write.
-- Rectification with the identity map from a 64-row banked source cache, through
-  a bilinear sampler that is already general (clamp and span flags).
+- Rectification from a 64-row banked source cache: grid fetch from the frame's
+  acceptance into an eight-row buffer, exact interpolation of the grid, a reach
+  unit that runs up to 63 rows ahead and offers each row's reach to the pacer,
+  underrun rows, and a bilinear sampler with clamp and span flags. It is
+  tested at unit level against the reference model (`rect_grid_*`).
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation and search offset.
 - Four-path semi-global aggregation (left, upper-left, upper, upper-right) on
@@ -93,7 +96,8 @@ with no target of its own.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Grid rectification (grid fetch, interpolation, reach from the grids) | Not built | `RECT_EN` keeps the identity map. Tests `tb_rect_identity_future`, `tb_rect_misaligned_future`, `tb_rect_latency400_future` and `tb_rect_rresp_error_future` fail |
+| Grid rectification in the whole engine | Not built | The rectifier fetches its grid, but the read side of `gsn_dma` and the pacer's use of the look-ahead are not built yet, so with `RECT_EN` set no grid arrives and every row is an underrun. Tests `tb_rect_identity_future`, `tb_rect_misaligned_future`, `tb_rect_latency400_future` and `tb_rect_rresp_error_future` fail |
+| Rectifier catch-up rate | Not built | Rectified rows are still produced at one pixel every 2 enabled cycles, not one a cycle |
 | Vertical vote with run-length-coded row buffers and the run budget | Not built | The final vote is the horizontal vote. `RUN_OVERFLOWS` never counts. Tests `tb_vertical_vote_future` and `tb_vertical_vote_planes_future` fail |
 | Temporal bonus and previous-map reads | Not built | `TEMPORAL_EN` has no effect and the AXI master issues no reads. Test `tb_temporal_future` fails |
 | Full feature set at full width | Not built | Test `tb_full_width_future` fails for the reasons above |
