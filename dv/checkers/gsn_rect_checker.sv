@@ -27,6 +27,19 @@ module gsn_rect_checker #(
     input logic        [        11:0] m_rect_row,
     input logic        [        11:0] m_rect_col,
     input logic                       m_rect_tag,
+    input logic                       frame_cancel,
+    input logic                       grid_req_valid,
+    input logic                       grid_req_ready,
+    input logic        [        31:0] grid_req_addr,
+    input logic                       grid_beat_valid,
+    input logic        [         1:0] grid_beat_index,
+    input logic        [         4:0] grid_outstanding,
+    input logic        [         6:0] ring_used,
+    input logic                       ahead_valid,
+    input logic                       ahead_ready,
+    input logic        [        11:0] ahead_row,
+    input logic                       ahead_tag,
+    input logic signed [        12:0] ahead_reach,
     input logic        [         3:0] bank_en,
     input logic        [         3:0] bank_we,
     input logic        [4*ADDR_W-1:0] bank_addr
@@ -256,6 +269,61 @@ module gsn_rect_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $fell(row_busy) |-> pixels == IMG_WIDTH)
   else $error("gsn_rect %m: row %0d had %0d pixels", last_index, pixels);
 
+  // Grid reads
+  a_grid_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grid_req_valid && !grid_req_ready |=> grid_req_valid && $stable(grid_req_addr))
+  else $error("gsn_rect %m: grid request withdrawn or changed before it was taken");
+
+  a_grid_request_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_req_valid |-> grid_req_addr[5:0] == 6'd0)
+  else $error("gsn_rect %m: grid request %08x not on a burst boundary", grid_req_addr);
+
+  a_grid_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_outstanding <= 5'd16)
+  else $error("gsn_rect %m: %0d grid bursts outstanding", grid_outstanding);
+
+  a_grid_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_beat_valid |-> grid_outstanding != 5'd0)
+  else $error("gsn_rect %m: grid beat %0d with no burst outstanding", grid_beat_index);
+
+  // Look-ahead
+  // An offer stays until it is taken, cancelled, or its row starts. The
+  // reach a row starts with must be the one offered for it.
+  int offered_reach[int];
+  int offer_key;
+  int start_key;
+
+  assign offer_key = int'({ahead_tag, ahead_row});
+  assign start_key = int'({row_tag, row_index});
+
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 7'd64)
+  else $error("gsn_rect %m: %0d rows in the reach ring", ring_used);
+
+  a_ahead_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_valid && !ahead_ready && !frame_cancel
+      && !(pipe_en && row_start && row_index == ahead_row && row_tag == ahead_tag)
+      |=> ahead_valid && $stable(ahead_row) && $stable(ahead_tag) && $stable(ahead_reach))
+  else $error("gsn_rect %m: look-ahead row %0d changed before it was taken", $past(ahead_row));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offered_reach.delete();
+    end else begin
+      if (ahead_valid) offered_reach[offer_key] = int'(ahead_reach);
+      if (pipe_en && row_start) begin
+        if (offered_reach.exists(start_key)
+            && offered_reach[start_key] != int'(reach)) begin
+          $error("gsn_rect %m: row %0d starts with reach %0d, offered %0d", row_index, reach,
+                 offered_reach[start_key]);
+        end
+        offered_reach.delete(start_key);
+      end
+    end
+  end
+
 endmodule
 
 bind gsn_rect gsn_rect_checker #(
@@ -282,6 +350,19 @@ bind gsn_rect gsn_rect_checker #(
     .m_rect_row  (m_rect_row),
     .m_rect_col  (m_rect_col),
     .m_rect_tag  (m_rect_tag),
+    .frame_cancel(frame_cancel),
+    .grid_req_valid(grid_req_valid),
+    .grid_req_ready(grid_req_ready),
+    .grid_req_addr(grid_req_addr),
+    .grid_beat_valid(grid_beat_valid),
+    .grid_beat_index(grid_beat_index),
+    .grid_outstanding(u_grid.out_count_reg),
+    .ring_used   (u_grid.ring_used),
+    .ahead_valid (ahead_valid),
+    .ahead_ready (ahead_ready),
+    .ahead_row   (ahead_row),
+    .ahead_tag   (ahead_tag),
+    .ahead_reach (ahead_reach),
     .bank_en     (bank_en),
     .bank_we     (bank_we),
     .bank_addr   (bank_addr)

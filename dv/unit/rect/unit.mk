@@ -166,3 +166,19 @@ $(eval $(call rect_grid_run,rect_grid_lead,64,200,2,41,roll,0,+source_mode=0 +fr
   +accept_lead=800 +ahead_ready=90))
 $(eval $(call rect_grid_run,rect_grid_late_row,64,200,2,42,jitter,1,+source_mode=0 +accept_lead=800 \
   +stall_after=3 +stall_cycle=40000))
+
+TESTS += rect_grid_4state
+
+rect_grid_4state: $(RECT_UNIT_FILES)
+	rm -rf $(BUILD)/$@
+	mkdir -p $(BUILD)/$@
+	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py generate --width 64 --height 70 --frames 2 --seed 43 \
+	  --kind roll --source $(BUILD)/$@/source.hex --memory $(BUILD)/$@/memory.txt \
+	  --grids $(BUILD)/$@/grids.npy
+	$(call sim_run,$@,tb_rect,-GIMG_WIDTH=64 -GIMG_HEIGHT=70 -GFRAMES=2 \
+	  $(call rect_sources,$(RECT_UNIT_FILES)),+grid=1 +source_mode=0 +accept_lead=800 \
+	  +cancel_frame=1 +lat_min=200 +source=$(BUILD)/$@/source.hex +memory=$(BUILD)/$@/memory.txt \
+	  +results=$(BUILD)/$@/results.txt +events=$(BUILD)/$@/events.txt)
+	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 70 --frames 2 \
+	  --source $(BUILD)/$@/source.hex --grids $(BUILD)/$@/grids.npy \
+	  --results $(BUILD)/$@/results.txt --events $(BUILD)/$@/events.txt --expect-underruns 0
