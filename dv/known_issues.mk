@@ -1,14 +1,10 @@
 # Tests that fail for a known reason, one per line with that reason above it
 
-# The vertical vote of refinement is not built yet
-KNOWN_FAILING += tb_vertical_vote_future
-# The vertical vote of refinement is not built yet
-KNOWN_FAILING += tb_vertical_vote_planes_future
 # Grid fetch and interpolation are not built yet, so RECT_EN keeps the identity map
 KNOWN_FAILING += tb_rect_misaligned_future
 # The temporal bonus and the previous-map reads are not built yet
 KNOWN_FAILING += tb_temporal_future
-# Needs grid rectification and the vertical vote, neither built yet
+# Full width with the vertical vote, which has not been run at full width yet
 KNOWN_FAILING += tb_full_width_future
 # Grid reads are not built yet, so the engine issues no AXI reads
 KNOWN_FAILING += tb_rect_latency400_future

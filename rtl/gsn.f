@@ -21,7 +21,10 @@ gsn_select_merge.v
 gsn_lrc.v
 gsn_refine.v
 gsn_refine_hvote.v
+gsn_refine_mode.v
+gsn_refine_rlc.v
 gsn_refine_ring.v
+gsn_refine_vote.v
 gsn_top.v
 gsn_top_accept.v
 gsn_top_events.v

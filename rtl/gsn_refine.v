@@ -1,11 +1,12 @@
 `include "gsn_defs.vh"
 
 // Cross-based refinement of the left-right check result. The horizontal vote
-// runs on both row streams of a pair as they arrive, and every pixel's record
-// waits in a ring of 16 rows until the rows below it that the vertical vote
-// needs are in. Rows then leave in raster order on a ready/valid stream, which
-// is not frozen with the pipeline. When the ring has no row for the next input
-// row we ask gsn_top to freeze the pipeline.
+// runs on both row streams of a pair as they arrive, and the vertical pass
+// votes rows y and y + 1 column by column while the pair of row y + 8 goes by.
+// Every pixel's record waits in a ring of 16 rows and leaves in raster order
+// as soon as its final vote is written, on a ready/valid stream that is not
+// frozen with the pipeline. When the ring or the vote slots would overflow we
+// ask gsn_top to freeze the pipeline.
 module gsn_refine #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -60,50 +61,113 @@ module gsn_refine #(
   localparam DEPTH = RING_ROWS * IMG_WIDTH;
   localparam ADDR_W = $clog2(DEPTH);
   localparam REC_W = `GSN_WORD_W + IDX_W;
+  localparam VALUE_W = IDX_W + 2;
+  localparam VOTE_DEPTH = 4 * IMG_WIDTH;
+  localparam VADDR_W = $clog2(VOTE_DEPTH);
 
-  wire              reserve = pipe_en & s_strobe & s_valid & s_first;
-  wire [SLOT_W-1:0] reserve_slot;
+  wire                    reserve = pipe_en & s_strobe & s_valid & s_first;
+  wire [      SLOT_W-1:0] reserve_slot;
 
-  wire              write_valid;
-  wire [ADDR_W-1:0] write_addr;
-  wire              write_last;
-  wire [ REC_W-1:0] write_record;
+  wire                    write_valid;
+  wire [      ADDR_W-1:0] write_addr;
+  wire [       REC_W-1:0] write_record;
 
-  wire              ram_write = pipe_en & write_valid;
-  wire              ram_read;
-  wire [ADDR_W-1:0] read_addr;
-  wire              ram_en = ram_write | ram_read;
-  wire [ADDR_W-1:0] ram_addr = ram_write ? write_addr : read_addr;
-  wire [ REC_W-1:0] ram_rdata;
+  wire                    slot_out;
+  wire                    slot_stream;
+  wire                    slot_present;
+  wire [       COL_W-1:0] slot_col;
+  wire [  `GSN_ROW_W-1:0] slot_row;
+  wire                    slot_tag;
+  wire [`GSN_LUMA8_W-1:0] slot_luma;
+  wire                    slot_vote_valid;
+  wire [       IDX_W-1:0] slot_vote;
+
+  wire                    ring_hold;
+  wire                    vote_hold;
+  wire [             2:0] jobs_done;
+  wire [             2:0] jobs_emitted;
+  wire [       COL_W-1:0] cols_done;
+  wire                    vote_write;
+  wire [     VADDR_W-1:0] vote_write_addr;
+  wire [   2*VALUE_W-1:0] vote_write_data;
+  wire [     VADDR_W-1:0] vote_read_addr;
+  wire [   2*VALUE_W-1:0] vote_read_data;
+
+  wire                    ram_write = pipe_en & write_valid;
+  wire                    ram_read;
+  wire [      ADDR_W-1:0] read_addr;
+  wire                    ram_en = ram_write | ram_read;
+  wire [      ADDR_W-1:0] ram_addr = ram_write ? write_addr : read_addr;
+  wire [       REC_W-1:0] ram_rdata;
 
   gsn_refine_hvote #(
       .IMG_WIDTH(IMG_WIDTH),
       .NUM_DISP (NUM_DISP),
       .RING_ROWS(RING_ROWS)
   ) u_hvote (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pipe_en      (pipe_en),
-      .arm_thr_bank0(cfg_bank0[`GSN_CFG_ARM_THR]),
-      .arm_thr_bank1(cfg_bank1[`GSN_CFG_ARM_THR]),
-      .s_strobe     (s_strobe),
-      .s_slot_b     (s_slot_b),
-      .s_valid      (s_valid),
-      .s_col        (s_col[COL_W-1:0]),
-      .s_tag        (s_tag),
-      .s_first      (s_first),
-      .s_last       (s_last),
-      .s_luma8      (s_luma8),
-      .s_disp       (s_disp),
-      .s_conf       (s_conf),
-      .s_ok         (s_ok),
-      .s_index      (s_index),
-      .reserve      (reserve),
-      .reserve_slot (reserve_slot),
-      .wr_valid     (write_valid),
-      .wr_addr      (write_addr),
-      .wr_last      (write_last),
-      .wr_record    (write_record)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pipe_en       (pipe_en),
+      .arm_thr_bank0 (cfg_bank0[`GSN_CFG_ARM_THR]),
+      .arm_thr_bank1 (cfg_bank1[`GSN_CFG_ARM_THR]),
+      .s_strobe      (s_strobe),
+      .s_slot_b      (s_slot_b),
+      .s_valid       (s_valid),
+      .s_row         (s_row),
+      .s_col         (s_col[COL_W-1:0]),
+      .s_tag         (s_tag),
+      .s_first       (s_first),
+      .s_last        (s_last),
+      .s_luma8       (s_luma8),
+      .s_disp        (s_disp),
+      .s_conf        (s_conf),
+      .s_ok          (s_ok),
+      .s_index       (s_index),
+      .reserve       (reserve),
+      .reserve_slot  (reserve_slot),
+      .wr_valid      (write_valid),
+      .wr_addr       (write_addr),
+      .wr_record     (write_record),
+      .out_slot      (slot_out),
+      .out_stream    (slot_stream),
+      .out_present   (slot_present),
+      .out_col       (slot_col),
+      .out_row       (slot_row),
+      .out_tag       (slot_tag),
+      .out_luma      (slot_luma),
+      .out_vote_valid(slot_vote_valid),
+      .out_vote      (slot_vote)
+  );
+
+  gsn_refine_vote #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP)
+  ) u_vote (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pipe_en        (pipe_en),
+      .refine_en_bank0(cfg_bank0[`GSN_CFG_REFINE_EN]),
+      .refine_en_bank1(cfg_bank1[`GSN_CFG_REFINE_EN]),
+      .arm_thr_bank0  (cfg_bank0[`GSN_CFG_ARM_THR]),
+      .arm_thr_bank1  (cfg_bank1[`GSN_CFG_ARM_THR]),
+      .in_slot        (slot_out),
+      .in_stream      (slot_stream),
+      .in_present     (slot_present),
+      .in_col         (slot_col),
+      .in_row         (slot_row),
+      .in_tag         (slot_tag),
+      .in_luma        (slot_luma),
+      .in_vote_valid  (slot_vote_valid),
+      .in_vote        (slot_vote),
+      .jobs_emitted   (jobs_emitted),
+      .hold           (vote_hold),
+      .run_overflow   (run_overflow),
+      .vote_wr_en     (vote_write),
+      .vote_wr_addr   (vote_write_addr),
+      .vote_wr_data   (vote_write_data),
+      .jobs_done      (jobs_done),
+      .cols_done      (cols_done)
   );
 
   gsn_refine_ring #(
@@ -119,15 +183,19 @@ module gsn_refine #(
       .reserve_tag    (s_tag),
       .reserve_slot   (reserve_slot),
       .ram_write      (ram_write),
-      .write_last     (write_last),
       .ram_read       (ram_read),
       .read_addr      (read_addr),
       .read_data      (ram_rdata),
+      .jobs_done      (jobs_done),
+      .cols_done      (cols_done),
+      .jobs_emitted   (jobs_emitted),
+      .vote_read_addr (vote_read_addr),
+      .vote_read_data (vote_read_data),
       .refine_en_bank0(cfg_bank0[`GSN_CFG_REFINE_EN]),
       .refine_en_bank1(cfg_bank1[`GSN_CFG_REFINE_EN]),
       .offset_bank0   (cfg_bank0[`GSN_CFG_OFFSET]),
       .offset_bank1   (cfg_bank1[`GSN_CFG_OFFSET]),
-      .hold           (hold),
+      .hold           (ring_hold),
       .m_out_valid    (m_out_valid),
       .m_out_ready    (m_out_ready),
       .m_out_word     (m_out_word),
@@ -149,7 +217,20 @@ module gsn_refine #(
       .rdata(ram_rdata)
   );
 
-  // No runs are stored without the vertical pass
-  assign run_overflow = 1'b0;
+  // Vertical votes of the last four jobs, two rows to a word
+  gsn_ram_1r1w #(
+      .DEPTH(VOTE_DEPTH),
+      .WIDTH(2 * VALUE_W)
+  ) u_vote_ram (
+      .clk    (clk),
+      .wr_en  (vote_write),
+      .wr_addr(vote_write_addr),
+      .wr_data(vote_write_data),
+      .rd_en  (ram_read),
+      .rd_addr(vote_read_addr),
+      .rd_data(vote_read_data)
+  );
+
+  assign hold = ring_hold | vote_hold;
 
 endmodule

@@ -19,6 +19,7 @@ module gsn_refine_hvote #(
     input  wire                                    s_strobe,
     input  wire                                    s_slot_b,
     input  wire                                    s_valid,
+    input  wire [                  `GSN_ROW_W-1:0] s_row,
     input  wire [           $clog2(IMG_WIDTH)-1:0] s_col,
     input  wire                                    s_tag,
     input  wire                                    s_first,
@@ -32,8 +33,16 @@ module gsn_refine_hvote #(
     input  wire [           $clog2(RING_ROWS)-1:0] reserve_slot,
     output wire                                    wr_valid,
     output wire [ $clog2(RING_ROWS*IMG_WIDTH)-1:0] wr_addr,
-    output wire                                    wr_last,
-    output wire [`GSN_WORD_W+$clog2(NUM_DISP)-1:0] wr_record
+    output wire [`GSN_WORD_W+$clog2(NUM_DISP)-1:0] wr_record,
+    output wire                                    out_slot,
+    output wire                                    out_stream,
+    output wire                                    out_present,
+    output wire [           $clog2(IMG_WIDTH)-1:0] out_col,
+    output wire [                  `GSN_ROW_W-1:0] out_row,
+    output wire                                    out_tag,
+    output wire [                `GSN_LUMA8_W-1:0] out_luma,
+    output wire                                    out_vote_valid,
+    output wire [            $clog2(NUM_DISP)-1:0] out_vote
 );
 
   localparam IDX_W = $clog2(NUM_DISP);
@@ -43,6 +52,7 @@ module gsn_refine_hvote #(
   localparam LUMA_W = `GSN_LUMA8_W;
   localparam DISP_W = `GSN_DISP_W;
   localparam CONF_W = `GSN_CONF_W;
+  localparam ROW_W = `GSN_ROW_W;
 
   localparam REACH = 15;
   localparam TAPS = 2 * REACH + 1;
@@ -54,20 +64,23 @@ module gsn_refine_hvote #(
   localparam COUNT_W = 5;
   localparam KEY_W = COUNT_W + IDX_W;
 
-  // Center line entry: {slot, tag, col, conf, disp}
+  // Center line entry: {slot, row, tag, col, conf, disp}
   localparam OWN_CONF = DISP_W;
   localparam OWN_COL = OWN_CONF + CONF_W;
   localparam OWN_TAG = OWN_COL + COL_W;
-  localparam OWN_SLOT = OWN_TAG + 1;
+  localparam OWN_ROW = OWN_TAG + 1;
+  localparam OWN_SLOT = OWN_ROW + ROW_W;
   localparam OWN_W = OWN_SLOT + SLOT_W;
 
-  // Payload: {stream, last, ok, luma, conf, disp}
+  // Payload: {row, tag, col, stream, ok, luma, conf, disp}
   localparam PAY_CONF = DISP_W;
   localparam PAY_LUMA = PAY_CONF + CONF_W;
   localparam PAY_OK = PAY_LUMA + LUMA_W;
-  localparam PAY_LAST = PAY_OK + 1;
-  localparam PAY_STREAM = PAY_LAST + 1;
-  localparam PAY_W = PAY_STREAM + 1;
+  localparam PAY_STREAM = PAY_OK + 1;
+  localparam PAY_COL = PAY_STREAM + 1;
+  localparam PAY_TAG = PAY_COL + COL_W;
+  localparam PAY_ROW = PAY_TAG + 1;
+  localparam PAY_W = PAY_ROW + ROW_W;
 
   // Arm, segment, hit, key and five tree stages
   localparam STAGES = 9;
@@ -132,7 +145,7 @@ module gsn_refine_hvote #(
   assign shift = pipe_en & s_strobe;
   assign stream = s_valid ? s_slot_b : ~last_stream_reg;
   assign entry_slot = reserve ? reserve_slot : row_slot_reg[stream];
-  assign own_entry = {entry_slot, s_tag, s_col, s_conf, s_disp};
+  assign own_entry = {entry_slot, s_row, s_tag, s_col, s_conf, s_disp};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -200,6 +213,7 @@ module gsn_refine_hvote #(
 
   reg [       PAY_W-1:0] pay_reg          [0:STAGES-1];
   reg [      STAGES-1:0] pixel_reg;
+  reg [      STAGES-1:0] slot_reg;
 
   always @(posedge clk) begin
     if (pipe_en) begin
@@ -212,8 +226,10 @@ module gsn_refine_hvote #(
       arm_slot_reg <= center_own[OWN_SLOT+:SLOT_W];
       arm_col_reg <= center_own[OWN_COL+:COL_W];
       pay_reg[0] <= {
+        center_own[OWN_ROW+:ROW_W],
+        center_own[OWN_TAG],
+        center_own[OWN_COL+:COL_W],
         slot_stream_reg,
-        win_last[CENTER],
         win_ok[CENTER],
         center_luma,
         center_own[OWN_CONF+:CONF_W],
@@ -226,8 +242,10 @@ module gsn_refine_hvote #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pixel_reg <= {STAGES{1'b0}};
+      slot_reg  <= {STAGES{1'b0}};
     end else if (pipe_en) begin
       pixel_reg <= {pixel_reg[STAGES-2:0], slot_valid_reg & win_present[CENTER]};
+      slot_reg  <= {slot_reg[STAGES-2:0], slot_valid_reg};
     end
   end
 
@@ -384,16 +402,28 @@ module gsn_refine_hvote #(
   // A valid pixel always votes for itself, and an invalid one has disparity
   // 0xFFFF and confidence 0. The confidence field of an invalid pixel carries
   // its vote-valid flag instead, so a record fits the 39-bit RAM macros at
-  // D = 128.
+  // D = 128. The record keeps the horizontal vote because a pixel whose
+  // vertical segment meets an overflowed run line takes it as its final vote,
+  // and the line itself has not stored it.
   wire [PAY_W-1:0] done_pay = pay_reg[STAGES-1];
   wire vote_valid = |tree5_reg[KEY_W-1:IDX_W];
   wire [IDX_W-1:0] vote = ~tree5_reg[IDX_W-1:0];
   wire [CONF_W-1:0] record_conf = done_pay[PAY_OK] ? done_pay[PAY_CONF+:CONF_W] :
       {{(CONF_W - 1) {1'b0}}, vote_valid};
 
-  assign wr_valid  = pixel_reg[STAGES-1];
-  assign wr_addr   = addr_reg[STAGES-1];
-  assign wr_last   = done_pay[PAY_LAST];
+  assign wr_valid = pixel_reg[STAGES-1];
+  assign wr_addr = addr_reg[STAGES-1];
   assign wr_record = {vote, done_pay[PAY_LUMA+:LUMA_W], record_conf, done_pay[DISP_W-1:0]};
+
+  // Slot stream for the vertical pass, bubbles included
+  assign out_slot = slot_reg[STAGES-1];
+  assign out_stream = done_pay[PAY_STREAM];
+  assign out_present = pixel_reg[STAGES-1];
+  assign out_col = done_pay[PAY_COL+:COL_W];
+  assign out_row = done_pay[PAY_ROW+:ROW_W];
+  assign out_tag = done_pay[PAY_TAG];
+  assign out_luma = done_pay[PAY_LUMA+:LUMA_W];
+  assign out_vote_valid = vote_valid;
+  assign out_vote = vote;
 
 endmodule

@@ -1,10 +1,10 @@
 `include "gsn_defs.vh"
 
 // Control of the record ring and the raster hand-off. A row takes the next of
-// the ring's rows when its first pixel arrives, and leaves once the row that
-// its vertical vote reaches, min(y + 8, H - 1), is complete in the ring. Rows
-// are read in ring order at up to one word per cycle, in the cycles the
-// pipeline does not write, and the vote decision is applied on the way out.
+// the ring's rows when its first pixel arrives. Rows are read in ring order at
+// up to one word per cycle, in the cycles the pipeline does not write, and
+// each column leaves as soon as the vertical pass has written its final vote,
+// which is applied on the way out.
 module gsn_refine_ring #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -18,10 +18,14 @@ module gsn_refine_ring #(
     input  wire                                    reserve_tag,
     output wire [           $clog2(RING_ROWS)-1:0] reserve_slot,
     input  wire                                    ram_write,
-    input  wire                                    write_last,
     output wire                                    ram_read,
     output wire [ $clog2(RING_ROWS*IMG_WIDTH)-1:0] read_addr,
     input  wire [`GSN_WORD_W+$clog2(NUM_DISP)-1:0] read_data,
+    input  wire [                             2:0] jobs_done,
+    input  wire [           $clog2(IMG_WIDTH)-1:0] cols_done,
+    output wire [                             2:0] jobs_emitted,
+    output wire [         $clog2(4*IMG_WIDTH)-1:0] vote_read_addr,
+    input  wire [          2*$clog2(NUM_DISP)+3:0] vote_read_data,
     input  wire                                    refine_en_bank0,
     input  wire                                    refine_en_bank1,
     input  wire [               `GSN_OFFSET_W-1:0] offset_bank0,
@@ -46,11 +50,14 @@ module gsn_refine_ring #(
   localparam CONF_W = `GSN_CONF_W;
   localparam REC_W = WORD_W + IDX_W;
   localparam REC_VOTE = WORD_W;
+  localparam VALUE_W = IDX_W + 2;
+  localparam JOB_W = 3;
+  localparam VADDR_W = $clog2(4 * IMG_WIDTH);
 
   // Row counters run modulo four rings, so differences stay unambiguous
   localparam COUNT_W = SLOT_W + 2;
-  localparam NEED_W = 4;
-  localparam [NEED_W-1:0] LOOK_ROWS = 8;
+  localparam [31:0] WIDTH_FULL = IMG_WIDTH;
+  localparam [VADDR_W-1:0] SLOT_WORDS = WIDTH_FULL[VADDR_W-1:0];
   localparam [31:0] LAST_ROW_FULL = IMG_HEIGHT - 1;
   localparam [31:0] LAST_COL_FULL = IMG_WIDTH - 1;
   localparam [31:0] LAST_ADDR_FULL = RING_ROWS * IMG_WIDTH - 1;
@@ -64,45 +71,31 @@ module gsn_refine_ring #(
   localparam CREDIT_W = PTR_W + 1;
   localparam [CREDIT_W-1:0] FULL_CREDIT = FIFO_DEPTH;
 
-  localparam [1:0] ST_FETCH = 2'd0;
-  localparam [1:0] ST_WAIT = 2'd1;
-  localparam [1:0] ST_READ = 2'd2;
+  localparam ST_FETCH = 1'b0;
+  localparam ST_READ = 1'b1;
 
   integer i;
 
   // Row reservations
   reg [COUNT_W-1:0] reserved_reg;
-  reg [COUNT_W-1:0] completed_reg;
   reg [COUNT_W-1:0] emitted_reg;
   reg [ROW_W-1:0] row_table[0:RING_ROWS-1];
   reg tag_table[0:RING_ROWS-1];
-  reg [NEED_W-1:0] need_table[0:RING_ROWS-1];
-
-  wire [ROW_W-1:0] rows_left = LAST_ROW - reserve_row;
-  wire [ NEED_W-1:0] reserve_need = (rows_left < {{(ROW_W - NEED_W) {1'b0}}, LOOK_ROWS}) ?
-      rows_left[NEED_W-1:0] : LOOK_ROWS;
 
   assign reserve_slot = reserved_reg[SLOT_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserved_reg  <= {COUNT_W{1'b0}};
-      completed_reg <= {COUNT_W{1'b0}};
-    end else begin
-      if (reserve) begin
-        reserved_reg <= reserved_reg + 1'b1;
-      end
-      if (ram_write && write_last) begin
-        completed_reg <= completed_reg + 1'b1;
-      end
+      reserved_reg <= {COUNT_W{1'b0}};
+    end else if (reserve) begin
+      reserved_reg <= reserved_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (reserve) begin
-      row_table[reserve_slot]  <= reserve_row;
-      tag_table[reserve_slot]  <= reserve_tag;
-      need_table[reserve_slot] <= reserve_need;
+      row_table[reserve_slot] <= reserve_row;
+      tag_table[reserve_slot] <= reserve_tag;
     end
   end
 
@@ -111,55 +104,56 @@ module gsn_refine_ring #(
   // before its first write, so the two enabled cycles that follow a hold never
   // reach a ring row that is still being read.
   wire [COUNT_W-1:0] occupancy = reserved_reg - emitted_reg;
-  wire [COUNT_W-1:0] rows_ready = completed_reg - emitted_reg;
 
   assign hold = occupancy > CAPACITY;
 
   // Emission
-  reg  [         1:0] state_reg;
+  // A row belongs to the vote job of its pair of output rows, which ends with
+  // an odd row or the frame's last row. A column is ready once the job has
+  // written it.
+  reg                 state_reg;
   reg  [  ADDR_W-1:0] read_addr_reg;
+  reg  [ VADDR_W-1:0] vote_addr_reg;
   reg  [   COL_W-1:0] col_reg;
   reg  [   ROW_W-1:0] row_reg;
   reg                 tag_reg;
-  reg  [  NEED_W-1:0] need_reg;
   reg                 refine_reg;
   reg  [OFFSET_W-1:0] offset_reg;
   reg  [CREDIT_W-1:0] credit_reg;
+  reg  [   JOB_W-1:0] job_reg;
 
   wire [  SLOT_W-1:0] emit_slot = emitted_reg[SLOT_W-1:0];
   wire                emit_tag = tag_table[emit_slot];
   wire                pop = m_out_valid & m_out_ready;
+  wire                vote_ready = (job_reg != jobs_done) || (col_reg < cols_done);
+  wire                job_end = row_reg[0] || (row_reg == LAST_ROW);
 
-  assign ram_read  = (state_reg == ST_READ) && (credit_reg != {CREDIT_W{1'b0}}) && !ram_write;
+  // No read in reset, where the state is still that from before it
+  assign ram_read = rst_n && (state_reg == ST_READ) && (credit_reg != {CREDIT_W{1'b0}}) &&
+      !ram_write && vote_ready;
   assign read_addr = read_addr_reg;
+  assign vote_read_addr = vote_addr_reg;
+  assign jobs_emitted = job_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg     <= ST_FETCH;
       emitted_reg   <= {COUNT_W{1'b0}};
       read_addr_reg <= {ADDR_W{1'b0}};
-    end else begin
-      case (state_reg)
-        ST_FETCH: begin
-          if (occupancy != {COUNT_W{1'b0}}) begin
-            state_reg <= ST_WAIT;
-          end
+      job_reg       <= {JOB_W{1'b0}};
+    end else if (state_reg == ST_FETCH) begin
+      if (occupancy != {COUNT_W{1'b0}}) begin
+        state_reg <= ST_READ;
+      end
+    end else if (ram_read) begin
+      read_addr_reg <= (read_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : read_addr_reg + 1'b1;
+      if (col_reg == LAST_COL) begin
+        emitted_reg <= emitted_reg + 1'b1;
+        state_reg   <= ST_FETCH;
+        if (job_end) begin
+          job_reg <= job_reg + 1'b1;
         end
-        ST_WAIT: begin
-          if (rows_ready > {{(COUNT_W - NEED_W) {1'b0}}, need_reg}) begin
-            state_reg <= ST_READ;
-          end
-        end
-        default: begin
-          if (ram_read) begin
-            read_addr_reg <= (read_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : read_addr_reg + 1'b1;
-            if (col_reg == LAST_COL) begin
-              emitted_reg <= emitted_reg + 1'b1;
-              state_reg   <= ST_FETCH;
-            end
-          end
-        end
-      endcase
+      end
     end
   end
 
@@ -170,30 +164,37 @@ module gsn_refine_ring #(
     if (state_reg == ST_FETCH) begin
       row_reg <= row_table[emit_slot];
       tag_reg <= emit_tag;
-      need_reg <= need_table[emit_slot];
       refine_reg <= emit_tag ? refine_en_bank1 : refine_en_bank0;
       offset_reg <= emit_tag ? offset_bank1 : offset_bank0;
       col_reg <= {COL_W{1'b0}};
+      vote_addr_reg <= SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, job_reg[1:0]};
     end else if (ram_read) begin
       col_reg <= col_reg + 1'b1;
+      vote_addr_reg <= vote_addr_reg + 1'b1;
     end
   end
 
   // Read pipeline: address, record, target, difference
-  reg                read_valid_reg;
-  reg                record_valid_reg;
-  reg                target_valid_reg;
-  reg                delta_valid_reg;
+  reg read_valid_reg;
+  reg record_valid_reg;
+  reg target_valid_reg;
+  reg delta_valid_reg;
 
-  reg [   ROW_W-1:0] meta_row_reg     [0:3];
-  reg [   COL_W-1:0] meta_col_reg     [0:3];
-  reg                meta_tag_reg     [0:3];
-  reg                meta_refine_reg  [0:3];
-  reg [OFFSET_W-1:0] meta_offset_reg  [0:1];
-  reg [   REC_W-1:0] record_reg       [1:3];
-  reg [OFFSET_W-1:0] target_reg       [2:3];
-  reg [  DISP_W+1:0] delta_reg;
-  reg                own_valid_reg;
+  reg [ROW_W-1:0] meta_row_reg[0:3];
+  reg [COL_W-1:0] meta_col_reg[0:3];
+  reg meta_tag_reg[0:3];
+  reg meta_refine_reg[0:3];
+  reg [OFFSET_W-1:0] meta_offset_reg[0:1];
+  reg [REC_W-1:0] record_reg[1:3];
+  reg [OFFSET_W-1:0] target_reg[2:3];
+  reg [VALUE_W-1:0] vote_reg[1:3];
+  reg [DISP_W+1:0] delta_reg;
+  reg own_valid_reg;
+
+  // A vote word is {touched, valid, vote}, and a touched column takes the
+  // record's horizontal vote
+  wire [IDX_W-1:0] final_vote = vote_reg[1][IDX_W+1] ? record_reg[1][REC_VOTE+:IDX_W] :
+      vote_reg[1][IDX_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -227,8 +228,12 @@ module gsn_refine_ring #(
     record_reg[2] <= record_reg[1];
     record_reg[3] <= record_reg[2];
 
-    target_reg[2] <= meta_offset_reg[1] + {{(OFFSET_W - IDX_W) {1'b0}},
-                                           record_reg[1][REC_VOTE+:IDX_W]};
+    vote_reg[1] <= meta_row_reg[0][0] ? vote_read_data[2*VALUE_W-1:VALUE_W] :
+        vote_read_data[VALUE_W-1:0];
+    vote_reg[2] <= vote_reg[1];
+    vote_reg[3] <= vote_reg[2];
+
+    target_reg[2] <= meta_offset_reg[1] + {{(OFFSET_W - IDX_W) {1'b0}}, final_vote};
     target_reg[3] <= target_reg[2];
 
     delta_reg <= {2'b00, record_reg[2][DISP_W-1:0]} - {2'b00, target_reg[2], 4'b0000};
@@ -238,10 +243,12 @@ module gsn_refine_ring #(
   // Own versus vote
   // The own disparity stays when it is valid and within 16 sixteenths of the
   // vote, otherwise the vote is taken with a zero fraction. An invalid pixel
-  // keeps its vote-valid flag in the confidence field and leaves with 0.
+  // keeps its horizontal vote-valid flag in the confidence field and leaves
+  // with 0.
   wire [REC_W-1:0] done_record = record_reg[3];
   wire [CONF_W-1:0] own_conf = own_valid_reg ? done_record[DISP_W+:CONF_W] : {CONF_W{1'b0}};
-  wire vote_valid = own_valid_reg | done_record[DISP_W];
+  wire horizontal_valid = own_valid_reg | done_record[DISP_W];
+  wire vote_valid = vote_reg[3][IDX_W+1] ? horizontal_valid : vote_reg[3][IDX_W];
   wire near_vote = ($signed(delta_reg) >= -18'sd16) && ($signed(delta_reg) <= 18'sd16);
   wire replace = meta_refine_reg[3] & vote_valid & ~(own_valid_reg & near_vote);
   wire [WORD_W-1:0] push_word = {

@@ -26,8 +26,7 @@ module gsn_refine_checker #(
     input logic                                   m_out_tag,
     input logic                                   ram_en,
     input logic                                   ram_write,
-    input logic [$clog2(RING_ROWS*IMG_WIDTH)-1:0] ram_addr,
-    input logic                                   write_last
+    input logic [$clog2(RING_ROWS*IMG_WIDTH)-1:0] ram_addr
 );
 
   localparam int DEPTH = RING_ROWS * IMG_WIDTH;
@@ -71,7 +70,7 @@ module gsn_refine_checker #(
         assert (!unread[ram_addr])
         else $error("gsn_refine %m: ring word %0d overwritten before it was read", ram_addr);
         unread[ram_addr] <= 1'b1;
-        if (write_last) begin
+        if (int'(ram_addr) % IMG_WIDTH == IMG_WIDTH - 1) begin
           a_complete_order :
           assert (int'(ram_addr) == next_complete_slot * IMG_WIDTH + IMG_WIDTH - 1)
           else $error("gsn_refine %m: row completed at word %0d out of ring order", ram_addr);
@@ -112,8 +111,8 @@ module gsn_refine_checker #(
   else $error("gsn_refine %m: %0d rows in a ring of %0d", occupancy, RING_ROWS);
 
   a_hold_level :
-  assert property (@(posedge clk) disable iff (!rst_n) hold == (occupancy > RING_ROWS))
-  else $error("gsn_refine %m: hold %0b with %0d rows in the ring", hold, occupancy);
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy > RING_ROWS |-> hold)
+  else $error("gsn_refine %m: no hold with %0d rows in the ring", occupancy);
 
   // Raster order of the output
   logic [11:0] expect_row;
@@ -156,8 +155,7 @@ module gsn_refine_checker #(
 
   // Input words
   // The ring stores no valid flag. It takes a pixel as valid when its
-  // disparity is not 0xFFFF, and keeps the vote flag of an invalid pixel in
-  // its confidence field.
+  // disparity is not 0xFFFF.
   a_invalid_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && s_strobe && s_valid && !s_ok |-> s_disp == 16'hFFFF && s_conf == 8'd0)
@@ -258,6 +256,78 @@ bind gsn_refine gsn_refine_checker #(
     .m_out_tag  (m_out_tag),
     .ram_en     (ram_en),
     .ram_write  (ram_write),
-    .ram_addr   (ram_addr),
-    .write_last (write_last)
+    .ram_addr   (ram_addr)
+);
+
+// Checker for the vertical pass of gsn_refine
+module gsn_refine_vote_checker #(
+    parameter int IMG_WIDTH = 1920,
+    parameter int LINES     = 18
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         pipe_en,
+    input logic                         tick,
+    input logic                         in_present,
+    input logic [$clog2(IMG_WIDTH)-1:0] in_col,
+    input logic [                 11:0] in_row,
+    input logic                         event_valid,
+    input logic [$clog2(IMG_WIDTH)-1:0] event_col,
+    input logic [                 11:0] event_row,
+    input logic                         event_job,
+    input logic                         job_tail,
+    input logic [            LINES-1:0] enc_tick,
+    input logic [            LINES-1:0] dec_tick,
+    input logic [                  2:0] jobs_waiting
+);
+
+  // Row B meets row A of its pair at the same column
+  a_pair_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tick && in_present |-> event_valid && in_col == event_col && in_row == event_row + 1'b1)
+  else
+    $error(
+        "gsn_refine %m: row %0d column %0d met row %0d column %0d",
+        in_row,
+        in_col,
+        event_row,
+        event_col
+    );
+
+  // A frame's tail jobs end before the next frame's first voting pair
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) !(event_job && job_tail))
+  else $error("gsn_refine %m: a tail job and a pair job on one tick");
+
+  // No line is written and decoded on one tick
+  a_line_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_en |-> (enc_tick & dec_tick) == '0)
+  else $error("gsn_refine %m: lines %b written and decoded at once", enc_tick & dec_tick);
+
+  // Four vote slots
+  a_vote_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_waiting <= 3'd4)
+  else $error("gsn_refine %m: %0d jobs hold vote slots", jobs_waiting);
+
+endmodule
+
+bind gsn_refine_vote gsn_refine_vote_checker #(
+    .IMG_WIDTH(IMG_WIDTH),
+    .LINES    (LINES)
+) u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pipe_en     (pipe_en),
+    .tick        (tick),
+    .in_present  (in_present),
+    .in_col      (in_col),
+    .in_row      (in_row),
+    .event_valid (event_valid),
+    .event_col   (event_col),
+    .event_row   (event_row),
+    .event_job   (event_job),
+    .job_tail    (job_tail),
+    .enc_tick    (enc_tick),
+    .dec_tick    (dec_tick),
+    .jobs_waiting(jobs_waiting)
 );

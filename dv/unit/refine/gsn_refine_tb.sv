@@ -30,6 +30,7 @@ module gsn_refine_tb #(
   logic [40:0] stim_mem[MAX_FRAMES*PIXELS];
   logic [31:0] expect_mem[MAX_FRAMES*PIXELS];
   logic [20:0] cfg_mem[MAX_FRAMES];
+  logic [31:0] overflow_mem[1];
 
   // Random numbers, xorshift32
   int unsigned rand_state;
@@ -252,9 +253,10 @@ module gsn_refine_tb #(
     end
   end
 
-  // Input row completion, for the hand-off rule
-  bit in_done  [MAX_FRAMES][IMG_HEIGHT];
-  int in_time  [MAX_FRAMES][IMG_HEIGHT];
+  // Input progress, for the hand-off rule: the highest column in and the
+  // cycle of the last column
+  int in_col[MAX_FRAMES][IMG_HEIGHT];
+  int in_time[MAX_FRAMES][IMG_HEIGHT];
   int in_frame;
   int cycle;
 
@@ -264,15 +266,17 @@ module gsn_refine_tb #(
       cycle <= 0;
       for (int f = 0; f < MAX_FRAMES; f++) begin
         for (int y = 0; y < IMG_HEIGHT; y++) begin
-          in_done[f][y] <= 1'b0;
+          in_col[f][y] <= -1;
         end
       end
     end else begin
       cycle <= cycle + 1;
-      if (pipe_en && s_strobe && s_valid && s_last) begin
-        in_done[in_frame][int'(s_row)] <= 1'b1;
-        in_time[in_frame][int'(s_row)] <= cycle;
-        if (int'(s_row) == IMG_HEIGHT - 1) in_frame <= in_frame + 1;
+      if (pipe_en && s_strobe && s_valid) begin
+        in_col[in_frame][int'(s_row)] <= int'(s_col);
+        if (s_last) begin
+          in_time[in_frame][int'(s_row)] <= cycle;
+          if (int'(s_row) == IMG_HEIGHT - 1) in_frame <= in_frame + 1;
+        end
       end
     end
   end
@@ -284,6 +288,7 @@ module gsn_refine_tb #(
   int run_left;
   int lag_min;
   int lag_max;
+  int overflows;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -318,15 +323,14 @@ module gsn_refine_tb #(
       errors <= 0;
       lag_min <= 1 << 30;
       lag_max <= 0;
+      overflows <= 0;
     end else begin
-      if (run_overflow) begin
-        $error("run_overflow raised without a vertical pass");
-        errors <= errors + 1;
-      end
+      if (run_overflow) overflows <= overflows + 1;
       if (m_out_valid && m_out_ready) begin
         automatic int row = out_index / IMG_WIDTH;
         automatic int col = out_index % IMG_WIDTH;
         automatic int need = (row + 8 < IMG_HEIGHT - 1) ? row + 8 : IMG_HEIGHT - 1;
+        automatic int need_col = (col + 15 < IMG_WIDTH - 1) ? col + 15 : IMG_WIDTH - 1;
         automatic logic [31:0] expected = expect_mem[frames_out*PIXELS+out_index];
         if (m_out_word !== expected || int'(m_out_row) != row || int'(m_out_col) != col
             || m_out_tag !== frames_out[0]) begin
@@ -338,14 +342,16 @@ module gsn_refine_tb #(
           end
           errors <= errors + 1;
         end
-        if (col == 0) begin
-          if (!in_done[frames_out][need]) begin
-            $display("EARLY frame %0d row %0d left before row %0d was in", frames_out, row, need);
-            errors <= errors + 1;
-          end else if (ready_mode == 0) begin
-            lag_min <= (cycle - in_time[frames_out][need] < lag_min) ? cycle - in_time[frames_out][need] : lag_min;
-            lag_max <= (cycle - in_time[frames_out][need] > lag_max) ? cycle - in_time[frames_out][need] : lag_max;
-          end
+        // A column can leave once the columns its vote reads are in
+        if (in_col[frames_out][need] < need_col) begin
+          $display("EARLY frame %0d row %0d col %0d left before column %0d of row %0d was in",
+                   frames_out, row, col, need_col, need);
+          errors <= errors + 1;
+        end
+        // Hand-off: the row's last column against the last column of its row y + 8
+        if (col == IMG_WIDTH - 1 && ready_mode == 0) begin
+          lag_min <= (cycle - in_time[frames_out][need] < lag_min) ? cycle - in_time[frames_out][need] : lag_min;
+          lag_max <= (cycle - in_time[frames_out][need] > lag_max) ? cycle - in_time[frames_out][need] : lag_max;
         end
         if (out_index == PIXELS - 1) begin
           out_index  <= 0;
@@ -384,6 +390,12 @@ module gsn_refine_tb #(
     fd = $fopen({dir, "/cfg.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/cfg.hex", dir);
     $fclose(fd);
+    fd = $fopen({dir, "/overflow.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/overflow.hex", dir);
+    $fclose(fd);
+    overflow_mem[0] = 'x;
+    $readmemh({dir, "/overflow.hex"}, overflow_mem, 0, 0);
+    if ($isunknown(overflow_mem[0])) $fatal(1, "no overflow count in %s/overflow.hex", dir);
     $readmemh({dir, "/stim.hex"}, stim_mem, 0, frames * PIXELS - 1);
     $readmemh({dir, "/expect.hex"}, expect_mem, 0, frames * PIXELS - 1);
     $readmemh({dir, "/cfg.hex"}, cfg_mem, 0, frames - 1);
@@ -416,9 +428,12 @@ module gsn_refine_tb #(
       $fatal(1, "hold was high %0d cycles, the test needs at least %0d", hold_cycles, min_hold);
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("PASS %0d frames of %0dx%0d, %0d cycles, hold %0d cycles%s", frames, IMG_WIDTH,
-             IMG_HEIGHT, cycle, hold_cycles, ready_mode == 0 ? $sformatf
-             (", hand-off %0d to %0d cycles", lag_min, lag_max) : "");
+    if (overflows != int'(overflow_mem[0])) begin
+      $fatal(1, "run_overflow counted %0d rows, expected %0d", overflows, overflow_mem[0]);
+    end
+    $display("PASS %0d frames of %0dx%0d, %0d cycles, hold %0d cycles, %0d run overflows%s", frames,
+             IMG_WIDTH, IMG_HEIGHT, cycle, hold_cycles, overflows, ready_mode == 0 ? $sformatf
+             (", row end after row y + 8 ends %0d to %0d cycles", lag_min, lag_max) : "");
     $finish;
   end
 

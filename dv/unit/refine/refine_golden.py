@@ -1,60 +1,34 @@
 #!/usr/bin/env python3
 """Stimulus and expected output words for the gsn_refine unit test.
 
-The expected words follow the Refinement section of the interface
-specification, with the horizontal vote as the final vote.
+The expected words and run overflow counts come from the reference model in
+dv/model (gsn_refine.refine with the vertical vote).
 """
 
 import argparse
 import os
+import sys
+from types import SimpleNamespace
 
 import numpy as np
 
-REACH = 15
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+from model import gsn_refine  # noqa: E402
+
 INVALID = 0xFFFF
 
 
-def arm(luma, y, x, step, width, thr):
-    reach = 0
-    for k in range(1, REACH + 1):
-        col = x + step * k
-        if col < 0 or col >= width:
-            break
-        if abs(int(luma[y, col]) - int(luma[y, x])) > thr:
-            break
-        reach = k
-    return reach
-
-
-def horizontal_vote(luma, ok, index, y, x, thr):
-    width = luma.shape[1]
-    left = arm(luma, y, x, -1, width, thr)
-    right = arm(luma, y, x, 1, width, thr)
-    counts = {}
-    for col in range(x - left, x + right + 1):
-        if ok[y, col]:
-            counts[int(index[y, col])] = counts.get(int(index[y, col]), 0) + 1
-    if not counts:
-        return None
-    best = max(counts.values())
-    return min(value for value, count in counts.items() if count == best)
-
-
-def refine_frame(frame, cfg):
+def refine_frame(frame, cfg, num_disp):
     luma, conf, disp, ok, index = (frame[name] for name in ("luma", "conf", "disp", "ok", "index"))
-    height, width = luma.shape
-    words = np.zeros((height, width), dtype=np.uint64)
-    for y in range(height):
-        for x in range(width):
-            out = int(disp[y, x])
-            if cfg["refine_en"]:
-                vote = horizontal_vote(luma, ok, index, y, x, cfg["arm_thr"])
-                if vote is not None:
-                    target = (cfg["offset"] + vote) * 16
-                    if not (ok[y, x] and abs(out - target) <= 16):
-                        out = target
-            words[y, x] = (int(luma[y, x]) << 24) | (int(conf[y, x]) << 16) | out
-    return words
+    out = disp.astype(np.int64)
+    overflows = 0
+    if cfg["refine_en"]:
+        bank = SimpleNamespace(arm_threshold=cfg["arm_thr"], search_offset=cfg["offset"])
+        refined, overflows, _ = gsn_refine.refine(disp, ok, index, luma, bank, num_disp, vertical=True)
+        out = refined.astype(np.int64)
+    words = (luma.astype(np.uint64) << 24) | (conf.astype(np.uint64) << 16) | out.astype(np.uint64)
+    return words, overflows
 
 
 def make_luma(rng, height, width, style):
@@ -95,12 +69,52 @@ def make_index(rng, height, width, num_disp, style):
     return index
 
 
+def budget_rows(rng, height, width, num_disp):
+    """Rows whose horizontal votes have a chosen number of runs.
+
+    Luma is flat inside a run and steps by more than any threshold used here
+    between runs, so every segment stays inside its run and h repeats the
+    run's index. The run counts sit at and around the budget of W/8.
+    """
+    budget = width // 8
+    luma = np.zeros((height, width), dtype=np.int64)
+    index = np.zeros((height, width), dtype=np.int64)
+    for y in range(height):
+        runs = int(np.clip(budget + rng.choice([-2, -1, 0, 0, 1, 1, 2, 5]), 1, width))
+        starts = np.sort(rng.choice(np.arange(1, width), size=runs - 1, replace=False))
+        bounds = [0] + [int(v) for v in starts] + [width]
+        value = int(rng.integers(0, num_disp))
+        level = 0 if rng.random() < 0.5 else 255
+        for k in range(runs):
+            index[y, bounds[k] : bounds[k + 1]] = value
+            luma[y, bounds[k] : bounds[k + 1]] = level
+            value = (value + int(rng.integers(1, num_disp))) % num_disp
+            level = 255 - level
+    return luma, index
+
+
 def make_frame(rng, height, width, num_disp, cfg, style):
+    if style in ("budget", "columns"):
+        luma, index = budget_rows(rng, height, width, num_disp)
+        if style == "columns":
+            # Rows share luma and indices in blocks, so vertical arms grow long
+            repeat = rng.integers(0, 2, size=height).astype(bool)
+            for y in range(1, height):
+                if repeat[y]:
+                    luma[y] = luma[y - 1]
+                    index[y] = index[y - 1]
+        ok = rng.random((height, width)) < 0.95
+        cfg["arm_thr"] = int(rng.integers(0, 60))
+        return finish_frame(rng, height, width, num_disp, cfg, luma, index, ok)
     luma_style = {"random": "random", "flat": "flat", "ties": "flat"}.get(style, "steps")
     luma = make_luma(rng, height, width, luma_style)
     index = make_index(rng, height, width, num_disp, style)
     valid_rate = {"sparse": 0.15, "invalid": 0.0}.get(style, 0.8)
     ok = rng.random((height, width)) < valid_rate
+    return finish_frame(rng, height, width, num_disp, cfg, luma, index, ok)
+
+
+def finish_frame(rng, height, width, num_disp, cfg, luma, index, ok):
     # A fraction needs both neighbouring candidates, as the subpixel fit does
     frac = rng.integers(-8, 9, size=(height, width))
     inner = (index >= 1) & (index <= num_disp - 2)
@@ -125,9 +139,11 @@ def main():
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    styles = ["steps", "random", "ties", "sparse", "flat", "steps", "invalid", "random"]
+    styles = ["steps", "budget", "ties", "columns", "flat", "budget", "invalid", "random", "columns",
+              "sparse"]
     thresholds = [20, 0, 255, 8, 40]
     os.makedirs(args.out, exist_ok=True)
+    overflow_total = 0
     with open(os.path.join(args.out, "cfg.hex"), "w") as cfg_file, open(
         os.path.join(args.out, "stim.hex"), "w"
     ) as stim_file, open(os.path.join(args.out, "expect.hex"), "w") as expect_file:
@@ -139,7 +155,8 @@ def main():
             }
             style = styles[number % len(styles)]
             frame = make_frame(rng, args.height, args.width, args.disp, cfg, style)
-            words = refine_frame(frame, cfg)
+            words, overflows = refine_frame(frame, cfg, args.disp)
+            overflow_total += overflows
             cfg_file.write(f"{(int(cfg['refine_en']) << 20) | (cfg['arm_thr'] << 12) | cfg['offset']:06x}\n")
             for y in range(args.height):
                 for x in range(args.width):
@@ -152,6 +169,8 @@ def main():
                     )
                     stim_file.write(f"{packed:011x}\n")
                     expect_file.write(f"{int(words[y, x]):08x}\n")
+    with open(os.path.join(args.out, "overflow.hex"), "w") as overflow_file:
+        overflow_file.write(f"{overflow_total:08x}\n")
 
 
 if __name__ == "__main__":

@@ -9,7 +9,7 @@ REFINE_GOLDEN := $(REFINE_DIR)/refine_golden.py
 REFINE_PYTHON ?= python3
 
 REFINE_FILES := rtl/gsn_defs.vh rtl/gsn_refine.v rtl/gsn_refine_hvote.v rtl/gsn_refine_ring.v \
-  rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v rtl/gsn_ram_1r1w.v dv/checkers/gsn_refine_checker.sv \
+  rtl/gsn_refine_vote.v rtl/gsn_refine_rlc.v rtl/gsn_refine_mode.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v rtl/gsn_ram_1r1w.v dv/checkers/gsn_refine_checker.sv dv/checkers/gsn_formal_rlc_checker.sv \
   dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv \
   dv/checkers/gsn_binds.sv $(REFINE_DIR)/gsn_refine_tb.sv
 REFINE_SOURCES := +incdir+rtl $(filter-out %.vh,$(REFINE_FILES))
@@ -42,7 +42,7 @@ refine_plusargs = +dir=$(REFINE_BUILD)/$(1)/data +frames=$(call refine_word,$(1)
   $(REFINE_$(2)) $(if $(filter stall%,$(2)),+min_hold=$(call refine_word,$(1),6))
 
 define REFINE_SIZE
-$(REFINE_BUILD)/$(1)/data/expect.hex: $(REFINE_GOLDEN)
+$(REFINE_BUILD)/$(1)/data/expect.hex: $(REFINE_GOLDEN) dv/model/gsn_refine.py
 	@mkdir -p $(REFINE_BUILD)/$(1)/data
 	$(REFINE_PYTHON) $(REFINE_GOLDEN) --width $(call refine_word,$(1),1) \
 	  --height $(call refine_word,$(1),2) --disp $(call refine_word,$(1),3) \
