@@ -32,7 +32,8 @@ gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums      
                                                                                        state per row stream
 gsn_select     WTA, uniqueness, subpixel fit, right-view running minimum               Diagonal minima per row stream
 gsn_lrc        Left-right check, confidence                                            Delay line and right ring per row stream
-gsn_refine     Cross arms, horizontal vote, record ring, raster hand-off               Record ring
+gsn_refine     Cross arms, horizontal vote, run-length lines, vertical vote, overflow  Record ring, 18 run-length lines of W/8
+               rule, raster hand-off column by column                                  runs, 18 luma rows, votes of four jobs
 gsn_dma        AXI4 master, map write combining (read clients later)                   Write buffer
 ============== ======================================================================= ==========================================
 
@@ -50,8 +51,8 @@ of that part updates under ``pipe_en``, and every RAM of it is enabled only
 under it, so a freeze is exact and loses nothing. ``gsn_top`` drives
 ``pipe_en`` from a register, and a unit that needs a freeze asserts its hold
 request early enough to absorb two more enabled cycles. Only ``gsn_refine``
-requests a freeze, when its record ring cannot take another row because the
-output buffer is full. The input framers, the cache write side, the output
+requests a freeze, when its record ring cannot take another row or its vote
+slots hold three jobs not yet sent, both because the output buffer is full. The input framers, the cache write side, the output
 buffer, the output stream and the DMA never freeze.
 
 Slot streams
@@ -140,9 +141,13 @@ Left-right check to refinement
 
 Refinement to output buffer
   A ready/valid raster stream: ``out_valid``, ``out_ready``, ``out_word[31:0]``,
-  ``out_row``, ``out_col``, ``out_tag``. ``gsn_refine`` emits row y once row
-  ``min(y + 8, H - 1)`` of its input is complete, which is where the vertical
-  vote will need it, and asserts ``refine_hold`` when its ring is full.
+  ``out_row``, ``out_col``, ``out_tag``. The vertical pass votes rows y and
+  y + 1 (y even) column by column as the pair of rows y + 8 and y + 9 goes by,
+  one column per slot pair, and each column of row y leaves as soon as its
+  vote is written. Row y + 1 follows at up to one word a cycle once row y is
+  out. A frame's bottom rows are voted by tail jobs on the slot pairs after
+  its last pair, ahead of the next frame's first voting pair. ``gsn_refine``
+  asserts ``refine_hold`` when its record ring or its vote slots are full.
 
 Output buffer to DMA
   ``map_valid``, ``map_word``, ``map_row``, ``map_col``, ``map_tag`` in the

@@ -586,6 +586,12 @@ W/8 runs. When a row needs more, its remaining columns store no runs, every
 pixel whose vertical segment includes that row at such a column takes h as its
 final vote, and ``RUN_OVERFLOWS`` counts the row once.
 
+The budget is the line buffer of one eighth of a row that "Hardware Components
+for Real-Time Stereo Matching" evaluates in Section 4.4. Its test disparity
+maps compress 12 to 20 times without a lost pixel there, so rows of smooth
+surfaces fit with room to spare, and only rows with a change of vote every
+eight pixels or less on average overflow.
+
 Memory layout
 -------------
 
