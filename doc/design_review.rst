@@ -36,9 +36,9 @@ R6   A reset in mid-burst leaves the interconnect     High     ``rst_n`` is also
      expecting W beats, shifting every later burst             the interconnect is reset with the engine
 R7   A missing ``tlast`` on a frame's last line       Medium   A beat with ``tuser`` always ends the frame and     ``tb_err_l_last_line_no_tlast``,
      swallows the next start of frame and frame                starts a new one, whatever the drop or pad state    ``tb_err_r_last_line_no_tlast``
-R8   The vertical vote can only decode closed runs,   Medium   The two rows still being encoded reach the          Not built yet (vertical pass). The lag with
-     so row y waits for row y + 8 to end                       vertical pass through an uncompressed delay         refinement on is measured by
-                                                                                                                   ``tb_full_width``
+R8   The vertical vote can only decode closed runs,   Medium   The two rows still being encoded reach the          ``tb_vertical_vote_planes_future`` (lag
+     so row y waits for row y + 8 to end                       vertical pass through an uncompressed delay         with the vertical vote on planes) and the
+                                                                                                                   refine unit tests (row end after row y + 8)
 ==== ================================================ ======== ================================================== ==========================================
 
 Second review
