@@ -13,6 +13,7 @@ gsn_census.v
 gsn_census_ring.v
 gsn_census_window.v
 gsn_cost.v
+gsn_cost_prefetch.v
 gsn_agg.v
 gsn_agg_path.v
 gsn_agg_sum.v

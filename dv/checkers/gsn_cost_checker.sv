@@ -24,7 +24,15 @@ module gsn_cost_checker #(
     input logic [             7:0] s_luma8,
     input logic                    s_clamp,
     input logic [             3:0] s_edge,
+    input logic                    prev_req_valid,
+    input logic                    prev_req_ready,
+    input logic [            31:0] prev_req_addr,
+    input logic                    prev_beat_valid,
+    input logic [             1:0] prev_beat_index,
     input logic                    prev_underrun,
+    input logic                    accept_pending,
+    input logic                    frame_pending,
+    input logic                    frame_starting,
     input logic                    m_strobe,
     input logic                    m_slot_b,
     input logic                    m_valid,
@@ -190,10 +198,67 @@ module gsn_cost_checker #(
       pipe_en && m_valid && enabled_count > LATENCY |-> lane_bad == '0)
   else $error("gsn_cost %m: cost out of range or invalid cost not 62 at column %0d", m_col);
 
-  // Temporal bonus
-  a_no_underrun :
-  assert property (@(posedge clk) disable iff (!rst_n) !prev_underrun)
-  else $error("gsn_cost %m: previous-map underrun");
+  // Underruns
+  logic m_temporal;
+  assign m_temporal = m_tag ? cfg_bank1[`GSN_CFG_TEMPORAL_EN] : cfg_bank0[`GSN_CFG_TEMPORAL_EN];
+
+  a_underrun_on_pixel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prev_underrun |-> m_strobe && m_valid && m_temporal)
+  else $error("gsn_cost %m: underrun pulse without a pixel of a temporal frame");
+
+  a_underrun_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) prev_underrun |=> !prev_underrun)
+  else $error("gsn_cost %m: underrun pulse longer than one cycle");
+
+  // Read requests
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prev_req_valid && !prev_req_ready |=> prev_req_valid && $stable(prev_req_addr))
+  else $error("gsn_cost %m: previous-map request dropped or changed before ready");
+
+  a_request_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prev_req_valid |-> prev_req_addr[5:0] == 6'd0)
+  else $error("gsn_cost %m: previous-map request %h not 64-byte aligned", prev_req_addr);
+
+  // Bursts in flight
+  // Bursts return whole and in order, so a beat needs an open burst and comes
+  // with the next index.
+  int       open_bursts;
+  logic [1:0] next_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_bursts <= 0;
+      next_index  <= 2'd0;
+    end else begin
+      open_bursts <= open_bursts + int'(prev_req_valid && prev_req_ready)
+          - int'(prev_beat_valid && prev_beat_index == 2'd3);
+      if (prev_beat_valid) next_index <= prev_beat_index + 2'd1;
+    end
+  end
+
+  a_beat_has_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) prev_beat_valid |-> open_bursts > 0)
+  else $error("gsn_cost %m: previous-map beat without an open burst");
+
+  a_beat_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prev_beat_valid |-> prev_beat_index == next_index)
+  else $error("gsn_cost %m: beat %0d where %0d was due", prev_beat_index, next_index);
+
+  a_bursts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) open_bursts <= `GSN_AXI_MAX_READS)
+  else $error("gsn_cost %m: %0d previous-map bursts open", open_bursts);
+
+  // The client holds one frame that waits for its fetch to start. Two frames
+  // in flight never need a second, because the fetch of a frame ends once the
+  // slots are done with it.
+  a_one_frame_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_pending |-> !frame_pending || frame_starting)
+  else $error("gsn_cost %m: frame accepted while another still waits for its fetch");
 
 endmodule
 
@@ -217,7 +282,15 @@ bind gsn_cost gsn_cost_checker #(
     .s_luma8       (s_luma8),
     .s_clamp       (s_clamp),
     .s_edge        (s_edge),
-    .prev_underrun (prev_underrun),
+    .prev_req_valid (prev_req_valid),
+    .prev_req_ready (prev_req_ready),
+    .prev_req_addr  (prev_req_addr),
+    .prev_beat_valid(prev_beat_valid),
+    .prev_beat_index(prev_beat_index),
+    .prev_underrun  (prev_underrun),
+    .accept_pending (u_prefetch.accept_reg && !u_prefetch.cancel_accept),
+    .frame_pending  (u_prefetch.pend_reg),
+    .frame_starting (u_prefetch.start),
     .m_strobe      (m_strobe),
     .m_slot_b      (m_slot_b),
     .m_valid       (m_valid),

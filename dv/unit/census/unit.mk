@@ -12,6 +12,7 @@ CENSUS_SOURCES := \
 	rtl/gsn_census_window.v \
 	rtl/gsn_census.v \
 	rtl/gsn_cost.v \
+	rtl/gsn_cost_prefetch.v \
 	dv/checkers/gsn_ram_sp_checker.sv \
 	dv/checkers/gsn_ram_1r1w_checker.sv \
 	dv/checkers/gsn_binds.sv \
