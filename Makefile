@@ -175,7 +175,7 @@ endef
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_UNITS := gsn_regs gsn_top_accept gsn_top_framer gsn_top_events gsn_top_seq \
   gsn_top_queue gsn_rect gsn_census gsn_cost gsn_agg gsn_select gsn_lrc gsn_refine \
-  gsn_top_pacer gsn_dma
+  gsn_top_pacer gsn_top_target gsn_dma
 
 synth:
 	$(call synth_run,$(TOP),rtl/gsn_full.f,syn/gsn.sdc,$(SYNTH_DIR)/full)

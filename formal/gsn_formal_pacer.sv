@@ -16,13 +16,9 @@ module gsn_formal_pacer #(
     input                    queue_empty,
     input signed [     12:0] queue_reach,
     input [`GSN_TIME_W-1:0]  cycle,
-    input [ `GSN_ROW_W-1:0]  rows_done0,
-    input [ `GSN_ROW_W-1:0]  rows_done1,
-    input [`GSN_TIME_W-1:0]  last_event0,
-    input [`GSN_TIME_W-1:0]  last_event1,
-    input [`GSN_TIME_W-1:0]  period0,
-    input [`GSN_TIME_W-1:0]  period1,
-    input [`GSN_TIME_W-1:0]  ring_rd_data,
+    input                    target_empty,
+    input [`GSN_TIME_W-1:0]  target_time,
+    input [`GSN_TIME_W-1:0]  target_base,
 
     input [7:0] watch_index
 );
@@ -31,16 +27,14 @@ module gsn_formal_pacer #(
   localparam COL_W = `GSN_COL_W;
   localparam WORD_W = `GSN_WORD_W;
   localparam COUNT_W = 8;
-  localparam BUFFER_WORDS = 2 * IMG_WIDTH;
+  localparam BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
   localparam [COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [COUNT_W-1:0] HELD_MAX = BUFFER_WORDS + 1;
 
   wire s_out_ready;
   wire queue_pop;
-  wire ring_rd_en;
-  wire ring_rd_tag;
-  wire [ROW_W-1:0] ring_rd_row;
+  wire target_pop;
   wire [WORD_W-1:0] m_axis_out_tdata;
   wire m_axis_out_tvalid;
   wire m_axis_out_tuser;
@@ -55,9 +49,11 @@ module gsn_formal_pacer #(
   wire frame_done;
   wire frame_done_tag;
 
-  // Reach queue
+  // Reach queue and targets
   // Rows are started in raster order, H to a frame, and paired frames take
   // tags 0, 1, 0, ... from reset. The entry shows one cycle after its pop.
+  // The target of a row comes with the same row and tag, and its times are
+  // left free, so the proof holds for any schedule.
   reg [ROW_W-1:0] next_row_reg;
   reg next_tag_reg;
   reg [ROW_W-1:0] queue_row_reg;
@@ -79,8 +75,7 @@ module gsn_formal_pacer #(
 
   gsn_top_pacer #(
       .IMG_WIDTH (IMG_WIDTH),
-      .IMG_HEIGHT(IMG_HEIGHT),
-      .NUM_DISP  (NUM_DISP)
+      .IMG_HEIGHT(IMG_HEIGHT)
   ) u_pacer (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -93,16 +88,9 @@ module gsn_formal_pacer #(
       .queue_tag        (queue_tag_reg),
       .queue_row        (queue_row_reg),
       .queue_reach      (queue_reach),
-      .rows_done0       (rows_done0),
-      .rows_done1       (rows_done1),
-      .last_event0      (last_event0),
-      .last_event1      (last_event1),
-      .period0          (period0),
-      .period1          (period1),
-      .ring_rd_en       (ring_rd_en),
-      .ring_rd_tag      (ring_rd_tag),
-      .ring_rd_row      (ring_rd_row),
-      .ring_rd_data     (ring_rd_data),
+      .target_empty     (target_empty),
+      .target_pop       (target_pop),
+      .target_data      ({queue_tag_reg, queue_row_reg, target_time, target_base}),
       .m_axis_out_tdata (m_axis_out_tdata),
       .m_axis_out_tvalid(m_axis_out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
@@ -246,8 +234,6 @@ module gsn_formal_pacer #(
   // Invariants for the induction
   // The raster position that the schedule entry ahead of the output belongs
   // to, and the one the model hands out on the next pop.
-  localparam [2:0] SCHED_IDLE = 3'd0;
-  localparam [2:0] SCHED_TAKE = 3'd1;
   localparam ADDR_W = $clog2(BUFFER_WORDS);
   localparam [ADDR_W-1:0] LAST_ADDR = BUFFER_WORDS - 1;
 
@@ -255,7 +241,7 @@ module gsn_formal_pacer #(
   wire ahead_now = (out_col_reg == {COL_W{1'b0}});
   wire [ROW_W-1:0] ahead_row = ahead_now ? out_row_reg : (out_row_last ? {ROW_W{1'b0}} : out_row_reg + 1'b1);
   wire ahead_tag = ahead_now ? out_tag_reg : out_tag_reg ^ out_row_last;
-  wire entry_taken = (u_pacer.sched_state_reg != SCHED_IDLE) || u_pacer.sched_valid_reg;
+  wire entry_taken = u_pacer.take_reg || u_pacer.sched_valid_reg;
   wire [ROW_W-1:0] pop_row = !entry_taken ? ahead_row :
       ((ahead_row == LAST_ROW) ? {ROW_W{1'b0}} : ahead_row + 1'b1);
   wire pop_tag = !entry_taken ? ahead_tag : ahead_tag ^ (ahead_row == LAST_ROW);
@@ -283,8 +269,7 @@ module gsn_formal_pacer #(
 
       if (u_pacer.tvalid_reg) assert (u_pacer.loaded_reg);
       assert (u_pacer.col_reg == out_col_reg);
-      assert (u_pacer.sched_state_reg <= 3'd6);
-      if (u_pacer.sched_state_reg != SCHED_IDLE) assert (!u_pacer.sched_valid_reg);
+      if (u_pacer.take_reg) assert (!u_pacer.sched_valid_reg);
       if (u_pacer.tvalid_reg && ahead_now) assert (u_pacer.sched_valid_reg);
       if (u_pacer.tvalid_reg) assert (u_pacer.out_row_reg == out_row_reg);
       if (u_pacer.tvalid_reg) assert (u_pacer.out_tag_reg == out_tag_reg);
@@ -292,10 +277,9 @@ module gsn_formal_pacer #(
       if (!ahead_now) assert (u_pacer.cur_tag_reg == out_tag_reg);
       if (u_pacer.sched_valid_reg) assert (u_pacer.sched_row_reg == ahead_row);
       if (u_pacer.sched_valid_reg) assert (u_pacer.sched_tag_reg == ahead_tag);
-      if (u_pacer.sched_state_reg == SCHED_TAKE) assert (queue_row_reg == ahead_row);
-      if (u_pacer.sched_state_reg == SCHED_TAKE) assert (queue_tag_reg == ahead_tag);
-      if (u_pacer.sched_state_reg > SCHED_TAKE) assert (u_pacer.entry_row_reg == ahead_row);
-      if (u_pacer.sched_state_reg > SCHED_TAKE) assert (u_pacer.entry_tag_reg == ahead_tag);
+      if (u_pacer.take_reg) assert (queue_row_reg == ahead_row);
+      if (u_pacer.take_reg) assert (queue_tag_reg == ahead_tag);
+      assert (target_pop == queue_pop);
       assert (next_row_reg == pop_row);
       assert (next_tag_reg == pop_tag);
       assert (out_row_reg <= LAST_ROW);

@@ -29,3 +29,4 @@ gsn_top_framer.v
 gsn_top_pacer.v
 gsn_top_queue.v
 gsn_top_seq.v
+gsn_top_target.v

@@ -4,7 +4,7 @@
 // frames for the rectifiers, and the sequencer starts rectified rows and
 // census pairs as the source rows arrive. The chain from the rectifiers' read
 // side to gsn_refine runs under pipe_en, and the pacer sends each output row
-// on its deadline from a two-row buffer behind gsn_refine.
+// on its deadline from a buffer of a few rows behind gsn_refine.
 module gsn_top #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -101,6 +101,7 @@ module gsn_top #(
   localparam REACH_W = ROW_W + 1;
   localparam QUEUE_W = 1 + ROW_W + REACH_W;
   localparam QUEUE_DEPTH = 64;
+  localparam TARGET_W = 1 + ROW_W + 2 * TIME_W;
 
   // Registers
   wire go;
@@ -332,6 +333,8 @@ module gsn_top #(
   wire [TIME_W-1:0] last_event1;
   wire [TIME_W-1:0] period0;
   wire [TIME_W-1:0] period1;
+  wire [TIME_W-1:0] newest_event0;
+  wire [TIME_W-1:0] newest_event1;
   wire ring_rd_en;
   wire ring_rd_tag;
   wire [ROW_W-1:0] ring_rd_row;
@@ -355,6 +358,8 @@ module gsn_top #(
       .last_event1       (last_event1),
       .period0           (period0),
       .period1           (period1),
+      .newest_event0     (newest_event0),
+      .newest_event1     (newest_event1),
       .ring_rd_en        (ring_rd_en),
       .ring_rd_tag       (ring_rd_tag),
       .ring_rd_row       (ring_rd_row),
@@ -944,8 +949,39 @@ module gsn_top #(
   assign ahead_ready_left = pace_ahead_ready & pace_ahead_valid;
   assign ahead_ready_right = pace_ahead_ready & pace_ahead_valid;
 
-  // The pacer does not take the look-ahead yet
-  assign pace_ahead_ready = 1'b0;
+  // Lag targets
+  wire target_pop;
+  wire target_empty;
+  wire [TARGET_W-1:0] target_data;
+
+  gsn_top_target #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP)
+  ) u_target (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_ahead_valid(pace_ahead_valid),
+      .s_ahead_ready(pace_ahead_ready),
+      .s_ahead_row  (pace_ahead_row),
+      .s_ahead_tag  (pace_ahead_tag),
+      .s_ahead_reach(pace_ahead_reach),
+      .frame_cancel (frame_cancel),
+      .cancel_tag   (cancel_tag),
+      .rows_done0   (rows_done0),
+      .rows_done1   (rows_done1),
+      .newest_event0(newest_event0),
+      .newest_event1(newest_event1),
+      .period0      (period0),
+      .period1      (period1),
+      .ring_rd_en   (ring_rd_en),
+      .ring_rd_tag  (ring_rd_tag),
+      .ring_rd_row  (ring_rd_row),
+      .ring_rd_data (ring_rd_data),
+      .target_pop   (target_pop),
+      .target_empty (target_empty),
+      .target_data  (target_data)
+  );
 
   // Output pacer
   wire map_valid;
@@ -956,8 +992,7 @@ module gsn_top #(
 
   gsn_top_pacer #(
       .IMG_WIDTH (IMG_WIDTH),
-      .IMG_HEIGHT(IMG_HEIGHT),
-      .NUM_DISP  (NUM_DISP)
+      .IMG_HEIGHT(IMG_HEIGHT)
   ) u_pacer (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -970,16 +1005,9 @@ module gsn_top #(
       .queue_tag        (queue_data[QUEUE_W-1]),
       .queue_row        (queue_data[QUEUE_W-2-:ROW_W]),
       .queue_reach      ($signed(queue_data[REACH_W-1:0])),
-      .rows_done0       (rows_done0),
-      .rows_done1       (rows_done1),
-      .last_event0      (last_event0),
-      .last_event1      (last_event1),
-      .period0          (period0),
-      .period1          (period1),
-      .ring_rd_en       (ring_rd_en),
-      .ring_rd_tag      (ring_rd_tag),
-      .ring_rd_row      (ring_rd_row),
-      .ring_rd_data     (ring_rd_data),
+      .target_empty     (target_empty),
+      .target_pop       (target_pop),
+      .target_data      (target_data),
       .m_axis_out_tdata (m_axis_out_tdata),
       .m_axis_out_tvalid(m_axis_out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
@@ -1105,7 +1133,6 @@ module gsn_top #(
     end
   end
 
-  wire unused_ok = &{1'b0, paired_tag, pace_ahead_row, pace_ahead_tag, pace_ahead_reach,
-                     ahead_row_right, ahead_tag_right};
+  wire unused_ok = &{1'b0, paired_tag, ahead_row_right, ahead_tag_right};
 
 endmodule

@@ -2,8 +2,9 @@
 
 // Source row events E(s) by frame tag. Each eye counts the rows it has
 // delivered per tag, and a row is complete once both counts have passed it.
-// The cycle of that event is kept in a ring per tag, and the last event and
-// line period of a frame are kept in registers for the virtual rows.
+// The cycle of that event is kept in a ring per tag. The newest event, the
+// last event and the line period E(1) - E(0) of a frame are kept in registers
+// for the predicted and virtual rows.
 module gsn_top_events #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
@@ -26,6 +27,8 @@ module gsn_top_events #(
     output [`GSN_TIME_W-1:0] last_event1,
     output [`GSN_TIME_W-1:0] period0,
     output [`GSN_TIME_W-1:0] period1,
+    output [`GSN_TIME_W-1:0] newest_event0,
+    output [`GSN_TIME_W-1:0] newest_event1,
 
     input                    ring_rd_en,
     input                    ring_rd_tag,
@@ -92,6 +95,7 @@ module gsn_top_events #(
       wire [ROW_W-1:0] both = (left_rows_reg[tag] < right_rows_reg[tag]) ?
           left_rows_reg[tag] : right_rows_reg[tag];
       wire both_last = (both_rows_reg[tag] == LAST_ROW);
+      wire both_second = (both_rows_reg[tag] == {{(ROW_W - 1) {1'b0}}, 1'b1});
 
       assign event_now[tag] = ~clear_here & (both != both_rows_reg[tag]);
 
@@ -112,10 +116,8 @@ module gsn_top_events #(
       always @(posedge clk) begin
         if (event_now[tag]) begin
           prev_event_reg[tag] <= stamp_late_reg;
-          if (both_last) begin
-            last_event_reg[tag] <= stamp_late_reg;
-            period_reg[tag] <= stamp_late_reg - prev_event_reg[tag];
-          end
+          if (both_second) period_reg[tag] <= stamp_late_reg - prev_event_reg[tag];
+          if (both_last) last_event_reg[tag] <= stamp_late_reg;
         end
       end
 
@@ -146,6 +148,8 @@ module gsn_top_events #(
   assign last_event1 = last_event_reg[1];
   assign period0 = period_reg[0];
   assign period1 = period_reg[1];
+  assign newest_event0 = prev_event_reg[0];
+  assign newest_event1 = prev_event_reg[1];
 
   wire unused_ok = &{1'b0, ring_rd_row[ROW_W-1:RING_W]};
 

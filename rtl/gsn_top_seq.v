@@ -3,8 +3,9 @@
 // Row sequencer. Rectified rows start one at a time once both eyes hold the
 // source row of their reach and the census has a free ring row, and pairs
 // start once their look-ahead row has started and the census is idle. Pairs
-// whose look-ahead row lies past the frame also wait for its virtual row
-// event, counted from the last row event in steps of the line period.
+// whose look-ahead row lies past the frame also wait for the event of source
+// row Rc(2p) + 4, which is virtual past the frame and then counted from the
+// last row event in steps of the line period.
 module gsn_top_seq #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
@@ -54,6 +55,7 @@ module gsn_top_seq #(
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [ROW_W:0] LOOK_AHEAD = 4;
   localparam [ROW_W-1:0] LAST_PAIR = (IMG_HEIGHT + 1) / 2 - 1;
+  localparam [ROW_W-1:0] TAIL_FIRST = IMG_HEIGHT - 4;
   localparam signed [REACH_W-1:0] LAST_REACH = IMG_HEIGHT - 1;
 
   // Enabled cycles to wait after a start before the unit status and our own
@@ -140,6 +142,16 @@ module gsn_top_seq #(
     end
   end
 
+  // Clamped reach of the last four rows, for the pairs past the frame
+  reg [ROW_W-1:0] tail_reach_reg[0:3];
+  wire [1:0] tail_slot = rect_row_reg[1:0] - TAIL_FIRST[1:0];
+  wire [ROW_W-1:0] start_row = (start_reach_reg < 0) ? {ROW_W{1'b0}} :
+      (start_reach_reg > LAST_REACH) ? LAST_ROW : start_reach_reg[ROW_W-1:0];
+
+  always @(posedge clk) begin
+    if (rect_go && rect_row_reg >= TAIL_FIRST) tail_reach_reg[tail_slot] <= start_row;
+  end
+
   // Starts go out in the decision cycle, so a unit sees its start together
   // with the pipe_en that allowed it.
   assign row_start = rect_go;
@@ -158,6 +170,9 @@ module gsn_top_seq #(
   reg [ROW_W:0] ahead_row_reg;
   reg [ROW_W-1:0] pair_need_reg;
   reg pair_virtual_reg;
+  reg [ROW_W:0] tail_source_reg;
+  reg source_real_reg;
+  reg source_in_reg;
   reg [2:0] pair_steps_reg;
   reg rows_ok_reg;
 
@@ -171,16 +186,24 @@ module gsn_top_seq #(
   wire [TIME_W-1:0] pair_period = pair_tag_reg ? period1 : period0;
   wire frame_complete = (pair_rows_done == LAST_ROW + 1'b1);
 
+  wire [1:0] pair_slot = {pair_reg[0], 1'b0} - TAIL_FIRST[1:0];
+  wire source_ok = source_real_reg ? source_in_reg : virtual_reached_reg;
   wire pair_go = (pair_quiet_reg == QUIET) & rows_ok_reg & census_idle_reg & pipe_en &
-      (~pair_virtual_reg | virtual_reached_reg);
+      (~pair_virtual_reg | source_ok);
   wire pair_frame_end = pair_go & (pair_reg == LAST_PAIR);
 
-  // Look-ahead row 2p + 4 of the pair and how far it lies past the frame
+  // Look-ahead row 2p + 4 of the pair and, past the frame, the source row
+  // Rc(2p) + 4 it waits for and how far that lies past the frame. A map that
+  // shrinks the image reaches the last source row late, so its bottom pairs
+  // must not wait for virtual rows counted from the output row.
   always @(posedge clk) begin
     ahead_row_reg <= {pair_reg, 1'b0} + LOOK_AHEAD;
+    tail_source_reg <= {1'b0, tail_reach_reg[pair_slot]} + LOOK_AHEAD;
     pair_virtual_reg <= (ahead_row_reg > {1'b0, LAST_ROW});
     pair_need_reg <= (ahead_row_reg > {1'b0, LAST_ROW}) ? LAST_ROW : ahead_row_reg[ROW_W-1:0];
-    pair_steps_reg <= ahead_row_reg[2:0] - LAST_ROW[2:0];
+    source_real_reg <= (tail_source_reg <= {1'b0, LAST_ROW});
+    source_in_reg <= ({1'b0, pair_rows_done} > tail_source_reg);
+    pair_steps_reg <= tail_source_reg[2:0] - LAST_ROW[2:0];
     rows_ok_reg <= (rect_frame_reg != pair_frame_reg) | (rect_row_reg > pair_need_reg);
   end
 

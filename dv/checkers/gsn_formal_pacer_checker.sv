@@ -28,7 +28,7 @@ module gsn_formal_pacer_checker #(
     input logic [12:0] rd_addr_reg
 );
 
-  localparam int BufferWords = 2 * IMG_WIDTH;
+  localparam int BufferWords = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
   localparam int Depth = BufferWords + 2;
   localparam logic [11:0] LastCol = 12'(IMG_WIDTH - 1);
   localparam logic [11:0] LastRow = 12'(IMG_HEIGHT - 1);

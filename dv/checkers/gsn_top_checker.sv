@@ -310,9 +310,51 @@ module gsn_top_checker #(
 
 endmodule
 
-// Output buffer bounds and row event lookups of the pacer
+// Output buffer bounds of the pacer, and its two schedule entries, which
+// must belong to the same row
 module gsn_top_pacer_checker #(
     parameter IMG_WIDTH  = 12,
+    parameter IMG_HEIGHT = 8
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [12:0] count_reg,
+    input logic        s_out_valid,
+    input logic        s_out_ready,
+    input logic        read_word,
+    input logic        loaded_reg,
+    input logic        tvalid_reg,
+    input logic        take_reg,
+    input logic        queue_tag,
+    input logic [11:0] queue_row,
+    input logic [76:0] target_data
+);
+
+  localparam int BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
+
+  a_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 13'(BUFFER_WORDS))
+  else $error("gsn_top_pacer: output buffer holds %0d words", count_reg);
+
+  a_no_fill_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_reg == 13'(BUFFER_WORDS) |-> !(s_out_valid && s_out_ready))
+  else $error("gsn_top_pacer: write into a full output buffer");
+
+  a_word_behind_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid_reg |-> loaded_reg && !read_word)
+  else $error("gsn_top_pacer: output offered without its word");
+
+  a_target_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_reg |-> target_data[75:64] == queue_row && target_data[76] == queue_tag)
+  else $error("gsn_top_pacer: target of row %0d taken for started row %0d", target_data[75:64],
+              queue_row);
+
+endmodule
+
+// Row event lookups and look-ahead buffer of the target engine
+module gsn_top_target_checker #(
     parameter IMG_HEIGHT = 8
 ) (
     input logic        clk,
@@ -322,12 +364,10 @@ module gsn_top_pacer_checker #(
     input logic [11:0] ring_rd_row,
     input logic [11:0] rows_done0,
     input logic [11:0] rows_done1,
-    input logic [12:0] count_reg,
-    input logic        s_out_valid,
-    input logic        s_out_ready,
-    input logic        read_word,
-    input logic        loaded_reg,
-    input logic        tvalid_reg
+    input logic [ 7:0] count_reg,
+    input logic [ 7:0] newest_count_reg,
+    input logic        s_ahead_valid,
+    input logic        s_ahead_ready
 );
 
   // The event ring of a tag keeps the last RING_ROWS rows.
@@ -340,20 +380,18 @@ module gsn_top_pacer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_rd_en |-> ring_rows_done > ring_rd_row &&
       32'(ring_rows_done) <= 32'(ring_rd_row) + RING_ROWS)
-  else $error("gsn_top_pacer: event of row %0d read while not in the ring", ring_rd_row);
+  else $error("gsn_top_target: event of row %0d read while not in the ring", ring_rd_row);
 
-  a_buffer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 13'(2 * IMG_WIDTH))
-  else $error("gsn_top_pacer: output buffer holds %0d words", count_reg);
-
-  a_no_fill_when_full :
+  a_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_reg == 13'(2 * IMG_WIDTH) |-> !(s_out_valid && s_out_ready))
-  else $error("gsn_top_pacer: write into a full output buffer");
+      count_reg <= 8'(2 * `GSN_PACE_AHEAD) && newest_count_reg <= count_reg)
+  else $error("gsn_top_target: look-ahead buffer holds %0d rows, %0d of the newest frame",
+              count_reg, newest_count_reg);
 
-  a_word_behind_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid_reg |-> loaded_reg && !read_word)
-  else $error("gsn_top_pacer: output offered without its word");
+  a_ahead_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ahead_valid && !s_ahead_ready |=> s_ahead_valid)
+  else $error("gsn_top_target: look-ahead offer withdrawn");
 
 endmodule
 
@@ -421,15 +459,30 @@ bind gsn_top_pacer gsn_top_pacer_checker #(
 ) u_pacer_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .ring_rd_en (ring_rd_en),
-    .ring_rd_tag(ring_rd_tag),
-    .ring_rd_row(ring_rd_row),
-    .rows_done0 (rows_done0),
-    .rows_done1 (rows_done1),
     .count_reg  (13'(count_reg)),
     .s_out_valid(s_out_valid),
     .s_out_ready(s_out_ready),
     .read_word  (read_word),
     .loaded_reg (loaded_reg),
-    .tvalid_reg (tvalid_reg)
+    .tvalid_reg (tvalid_reg),
+    .take_reg   (take_reg),
+    .queue_tag  (queue_tag),
+    .queue_row  (queue_row),
+    .target_data(target_data)
+);
+
+bind gsn_top_target gsn_top_target_checker #(
+    .IMG_HEIGHT(IMG_HEIGHT)
+) u_target_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ring_rd_en      (ring_rd_en),
+    .ring_rd_tag     (ring_rd_tag),
+    .ring_rd_row     (ring_rd_row),
+    .rows_done0      (rows_done0),
+    .rows_done1      (rows_done1),
+    .count_reg       (8'(count_reg)),
+    .newest_count_reg(8'(newest_count_reg)),
+    .s_ahead_valid   (s_ahead_valid),
+    .s_ahead_ready   (s_ahead_ready)
 );

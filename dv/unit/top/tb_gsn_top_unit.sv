@@ -7,7 +7,6 @@ module tb_gsn_top_unit;
   localparam int W = `GSN_IMG_WIDTH;
   localparam int H = `GSN_IMG_HEIGHT;
   localparam int D = `GSN_NUM_DISP;
-  localparam int PACE_DELAY = 6 * W + 4 * D + 1024;
   localparam int MAX_FRAMES = 16;
   localparam int RESET_CYCLES = 8;
 
@@ -324,7 +323,7 @@ module tb_gsn_top_unit;
     if (rst_n && dut.row_lag_valid) begin
       lag_count++;
       if (pace_check != 0 && dut.row_lag != expected_lag) begin
-        $error("tb_gsn_top_unit: row lag %0d, expected 12P + PACE_DELAY = %0d", dut.row_lag,
+        $error("tb_gsn_top_unit: row lag %0d, expected 12P + PACE_CONST = %0d", dut.row_lag,
                expected_lag);
         failures++;
       end
@@ -332,22 +331,19 @@ module tb_gsn_top_unit;
   end
 
   // Deadlines against the input
-  // Row y of a frame ends a fixed number of cycles after E(y + 12) plus
-  // PACE_DELAY, where E is taken at the input ports and continued past the
-  // frame with the last line period.
+  // With the identity map and a constant line period, row y of a frame ends
+  // exactly L = 12P + PACE_CONST after E(y), where E is taken at the input
+  // ports and P = E(1) - E(0).
   task automatic check_pace();
     int offset = 0;
     for (int frame = 0; frame < expected_frames; frame++) begin
-      int event_row[H + 16];
-      int period;
+      int event_row[H];
       for (int row = 0; row < H; row++) begin
         event_row[row] = (left_row_end[frame][row] > right_row_end[frame][row]) ?
             left_row_end[frame][row] : right_row_end[frame][row];
       end
-      period = event_row[H-1] - event_row[H-2];
-      for (int row = H; row < H + 16; row++) event_row[row] = event_row[row-1] + period;
       for (int row = 0; row < H; row++) begin
-        int gap = out_row_end[frame][row] - event_row[row+`GSN_LOOK_ROWS] - PACE_DELAY;
+        int gap = out_row_end[frame][row] - event_row[row] - expected_lag;
         if (frame == 0 && row == 0) begin
           offset = gap;
           $display("tb_gsn_top_unit: deadline offset %0d cycles", offset);

@@ -169,8 +169,8 @@ def scenario(name, width, height, disp, rng):
     bits = 10
     left, right = Eye(), Eye()
     line_period = 2 * width + LINE_GAP
-    pace_delay = 6 * width + 4 * disp + 1024
-    # A frame is done about 12 lines and PACE_DELAY after its last row, and
+    pace_delay = 7 * width + 4 * disp + 1344
+    # A frame is done about 12 lines and PACE_CONST after its last row, and
     # frames must not pile up past two in flight unless a test wants that.
     period = max((height + 3) * line_period,
                  ((height + 12) * line_period + pace_delay) // 2 + 4 * line_period)
@@ -301,11 +301,11 @@ def main():
     error_bits = 0
     for name in result["errors"]:
         error_bits |= 1 << ERR[name]
-    pace_delay = 6 * args.width + 4 * args.disp + 1024
+    pace_const = 7 * args.width + 4 * args.disp + 1344
     block = result["block"] or (0, 0)
     with open(out / "plusargs", "w") as plus:
         plus.write(f"+frames={len(result['frames'])} +errors={error_bits} "
-                   f"+pace_check={result['pace_check']} +lag={12 * result['period'] + pace_delay} "
+                   f"+pace_check={result['pace_check']} +lag={12 * result['period'] + pace_const} "
                    f"+block_from={block[0]} +block_to={block[1]} +end={result['end']} "
                    f"+map={result['map']}\n")
     print(f"{args.scenario}: {len(result['frames'])} frames, errors 0x{error_bits:04x}")

@@ -1,0 +1,314 @@
+`include "gsn_defs.vh"
+
+// Lag target engine of the output pacer. The clamped reach of every offered
+// row waits in a look-ahead buffer, and once the source row of output row y is
+// in, we walk the window from min(y + 63, H - 1) back to y, one step every two
+// cycles, with E of rows not yet in predicted from the newest row event and
+// the line period. Each finished row leaves its target B(y) and E(Rc(y)) in a
+// small queue for the pacer.
+module gsn_top_target #(
+    parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
+    parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
+    parameter NUM_DISP   = `GSN_NUM_DISP
+) (
+    input clk,
+    input rst_n,
+
+    input                          s_ahead_valid,
+    output                         s_ahead_ready,
+    input         [`GSN_ROW_W-1:0] s_ahead_row,
+    input                          s_ahead_tag,
+    input  signed [  `GSN_ROW_W:0] s_ahead_reach,
+
+    input frame_cancel,
+    input cancel_tag,
+
+    input  [ `GSN_ROW_W-1:0] rows_done0,
+    input  [ `GSN_ROW_W-1:0] rows_done1,
+    input  [`GSN_TIME_W-1:0] newest_event0,
+    input  [`GSN_TIME_W-1:0] newest_event1,
+    input  [`GSN_TIME_W-1:0] period0,
+    input  [`GSN_TIME_W-1:0] period1,
+    output                   ring_rd_en,
+    output                   ring_rd_tag,
+    output [ `GSN_ROW_W-1:0] ring_rd_row,
+    input  [`GSN_TIME_W-1:0] ring_rd_data,
+
+    input                                      target_pop,
+    output                                     target_empty,
+    output [1+`GSN_ROW_W+2*`GSN_TIME_W-1:0] target_data
+);
+
+  localparam ROW_W = `GSN_ROW_W;
+  localparam TIME_W = `GSN_TIME_W;
+  localparam REACH_W = ROW_W + 1;
+  localparam AHEAD = `GSN_PACE_AHEAD;
+  localparam DEPTH = 2 * AHEAD;
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam ENTRY_W = 1 + 2 * ROW_W;
+  localparam RESULT_W = 1 + ROW_W + 2 * TIME_W;
+  localparam RESULT_DEPTH = 4;
+  localparam HALF_W = ROW_W / 2;
+
+  localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
+  localparam signed [REACH_W-1:0] LAST_REACH = IMG_HEIGHT - 1;
+  localparam [ROW_W-1:0] LAST_STEP = AHEAD - 1;
+  localparam [ADDR_W:0] FULL_COUNT = DEPTH;
+  localparam [TIME_W-1:0] PACE_CONST = 7 * IMG_WIDTH + 4 * NUM_DISP + `GSN_PACE_MARGIN;
+  localparam [TIME_W-1:0] ROW_TIME = 2 * IMG_WIDTH;
+  localparam [TIME_W-1:0] NO_ROW_TIME = -ROW_TIME;
+  localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
+
+  // Earlier of two times a little apart, by the sign of the difference
+  function [TIME_W-1:0] time_min;
+    input [TIME_W-1:0] first;
+    input [TIME_W-1:0] second;
+    reg [TIME_W-1:0] difference;
+    begin
+      difference = first - second;
+      time_min   = difference[TIME_W-1] ? first : second;
+    end
+  endfunction
+
+  // Look-ahead buffer
+  reg [ADDR_W-1:0] wr_addr_reg;
+  reg [ADDR_W-1:0] head_addr_reg;
+  reg [ADDR_W:0] count_reg;
+  reg newest_tag_reg;
+  reg [ADDR_W:0] newest_count_reg;
+
+  wire take = s_ahead_valid & s_ahead_ready;
+  wire free_head;
+  wire [ROW_W-1:0] clamped_reach = (s_ahead_reach < 0) ? {ROW_W{1'b0}} :
+      (s_ahead_reach > LAST_REACH) ? LAST_ROW : s_ahead_reach[ROW_W-1:0];
+  wire drop_newest = frame_cancel & (newest_tag_reg == cancel_tag);
+  wire [ADDR_W:0] count_after_free = count_reg - {{ADDR_W{1'b0}}, free_head};
+  wire newest_freed = free_head & (newest_count_reg == count_reg);
+
+  // Only the newest frame can be cancelled, and its rows sit at the tail of
+  // the buffer since its last row 0. Nothing is taken in the cancel cycle.
+  assign s_ahead_ready = rst_n & ~frame_cancel & (count_reg != FULL_COUNT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_addr_reg      <= {ADDR_W{1'b0}};
+      head_addr_reg    <= {ADDR_W{1'b0}};
+      count_reg        <= {(ADDR_W + 1) {1'b0}};
+      newest_tag_reg   <= 1'b0;
+      newest_count_reg <= {(ADDR_W + 1) {1'b0}};
+    end else begin
+      if (free_head) head_addr_reg <= head_addr_reg + 1'b1;
+
+      if (drop_newest) begin
+        wr_addr_reg <= wr_addr_reg - newest_count_reg[ADDR_W-1:0];
+        count_reg <= count_after_free - (newest_count_reg - {{ADDR_W{1'b0}}, newest_freed});
+        newest_count_reg <= {(ADDR_W + 1) {1'b0}};
+      end else begin
+        if (take) wr_addr_reg <= wr_addr_reg + 1'b1;
+        count_reg <= count_after_free + {{ADDR_W{1'b0}}, take};
+        if (take && s_ahead_row == {ROW_W{1'b0}}) begin
+          newest_tag_reg   <= s_ahead_tag;
+          newest_count_reg <= {{ADDR_W{1'b0}}, 1'b1};
+        end else begin
+          newest_count_reg <= newest_count_reg + {{ADDR_W{1'b0}}, take} -
+              {{ADDR_W{1'b0}}, newest_freed};
+        end
+      end
+    end
+  end
+
+  wire entry_read;
+  wire [ADDR_W-1:0] entry_addr;
+  wire [ENTRY_W-1:0] entry_data;
+
+  gsn_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (take),
+      .wr_addr(wr_addr_reg),
+      .wr_data({s_ahead_tag, s_ahead_row, clamped_reach}),
+      .rd_en  (entry_read),
+      .rd_addr(entry_addr),
+      .rd_data(entry_data)
+  );
+
+  wire entry_tag = entry_data[ENTRY_W-1];
+  wire [ROW_W-1:0] entry_row = entry_data[ENTRY_W-2-:ROW_W];
+  wire [ROW_W-1:0] entry_reach = entry_data[ROW_W-1:0];
+
+  // Walk control
+  localparam WALK_IDLE = 3'd0;
+  localparam WALK_HEAD = 3'd1;
+  localparam WALK_WAIT = 3'd2;
+  localparam WALK_LOAD = 3'd3;
+  localparam WALK_STEP = 3'd4;
+  localparam WALK_DRAIN = 3'd5;
+
+  localparam STAGES = 6;
+
+  reg [2:0] walk_state_reg;
+  reg phase_reg;
+  reg [ROW_W-1:0] step_reg;
+  reg [ROW_W-1:0] span_reg;
+  reg row_tag_reg;
+  reg [ROW_W-1:0] row_index_reg;
+  reg [ROW_W-1:0] row_reach_reg;
+  reg [ROW_W-1:0] newest_row_reg;
+  reg [TIME_W-1:0] newest_time_reg;
+  reg [TIME_W-1:0] period_reg;
+  reg [TIME_W-1:0] lag_reg;
+  reg [STAGES-1:0] stage_valid_reg;
+
+  wire result_full;
+  wire [ROW_W-1:0] row_rows_done = row_tag_reg ? rows_done1 : rows_done0;
+  wire [ROW_W-1:0] rows_to_end = LAST_ROW - entry_row;
+  wire walk_ready = ({{(ROW_W - ADDR_W - 1) {1'b0}}, count_reg} > span_reg) & (row_rows_done > row_reach_reg) &
+      (row_rows_done > {{(ROW_W - 1) {1'b0}}, 1'b1});
+  wire issue = (walk_state_reg == WALK_STEP) & ~phase_reg;
+  wire last_issue = issue & (step_reg == {ROW_W{1'b0}});
+  wire walk_done = (walk_state_reg == WALK_DRAIN) & (stage_valid_reg == {STAGES{1'b0}});
+
+  assign entry_read = rst_n & ((walk_state_reg == WALK_IDLE && count_reg != {(ADDR_W + 1) {1'b0}} &&
+      !result_full) || issue);
+  assign entry_addr = (walk_state_reg == WALK_IDLE) ? head_addr_reg :
+      head_addr_reg + step_reg[ADDR_W-1:0];
+  assign free_head = walk_done & ~frame_cancel;
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_cancel) begin
+      walk_state_reg <= WALK_IDLE;
+    end else begin
+      case (walk_state_reg)
+        WALK_IDLE: if (entry_read) walk_state_reg <= WALK_HEAD;
+        WALK_HEAD: walk_state_reg <= WALK_WAIT;
+        WALK_WAIT: if (walk_ready) walk_state_reg <= WALK_LOAD;
+        WALK_LOAD: walk_state_reg <= WALK_STEP;
+        WALK_STEP: if (last_issue) walk_state_reg <= WALK_DRAIN;
+        WALK_DRAIN: if (walk_done) walk_state_reg <= WALK_IDLE;
+        default: walk_state_reg <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  // Row at the head, its window and the events it starts from
+  always @(posedge clk) begin
+    if (walk_state_reg == WALK_HEAD) begin
+      row_tag_reg   <= entry_tag;
+      row_index_reg <= entry_row;
+      row_reach_reg <= entry_reach;
+      span_reg      <= (rows_to_end > LAST_STEP) ? LAST_STEP : rows_to_end;
+    end
+    if (walk_state_reg == WALK_WAIT) begin
+      newest_row_reg <= row_rows_done - 1'b1;
+      newest_time_reg <= row_tag_reg ? newest_event1 : newest_event0;
+      period_reg <= row_tag_reg ? period1 : period0;
+    end
+    if (walk_state_reg == WALK_LOAD) begin
+      lag_reg <= {period_reg[TIME_W-4:0], 3'b000} + {period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
+      step_reg <= span_reg;
+      phase_reg <= 1'b0;
+    end
+    if (walk_state_reg == WALK_STEP) begin
+      phase_reg <= ~phase_reg;
+      if (issue) step_reg <= step_reg - 1'b1;
+    end
+  end
+
+  // Step pipeline
+  // Stage 1 has the reach of row i, stage 2 its event or the two partial
+  // products of the prediction, stage 3 E(Rc(i)), stage 4 the two candidate
+  // terms, stage 5 the sum through B(i+1) and stage 6 B(i).
+  always @(posedge clk) begin
+    if (!rst_n || frame_cancel) stage_valid_reg <= {STAGES{1'b0}};
+    else stage_valid_reg <= {stage_valid_reg[STAGES-2:0], issue};
+  end
+
+  reg [ROW_W-1:0] reach1_reg;
+  reg arrived1_reg;
+  reg [ROW_W-1:0] ahead1_reg;
+  reg [ROW_W-1:0] reach2_reg;
+  reg arrived2_reg;
+  reg [TIME_W-1:0] low_product_reg;
+  reg [TIME_W-HALF_W-1:0] high_product_reg;
+  reg [ROW_W-1:0] reach3_reg;
+  reg [TIME_W-1:0] event3_reg;
+  reg [ROW_W-1:0] reach_next_reg;
+  reg [TIME_W-1:0] event_next_reg;
+  reg have_next_reg;
+  reg [TIME_W-1:0] own_term_reg;
+  reg [TIME_W-1:0] step_term_reg;
+  reg first_term_reg;
+  reg [TIME_W-1:0] own5_reg;
+  reg [TIME_W-1:0] chained_reg;
+  reg first5_reg;
+  reg [TIME_W-1:0] target_reg;
+
+  wire arrived = (entry_reach <= newest_row_reg);
+  wire [TIME_W-1:0] predicted = newest_time_reg + low_product_reg +
+      {high_product_reg, {HALF_W{1'b0}}};
+  wire [TIME_W-1:0] event3 = arrived2_reg ? ring_rd_data : predicted;
+  wire advance_one = have_next_reg & (reach_next_reg == reach3_reg + 1'b1);
+  wire [TIME_W-1:0] hold_term = event3_reg - event_next_reg + LAG_STEP;
+
+  assign ring_rd_en = stage_valid_reg[0] & arrived;
+  assign ring_rd_tag = row_tag_reg;
+  assign ring_rd_row = entry_reach;
+
+  always @(posedge clk) begin
+    if (stage_valid_reg[0]) begin
+      reach1_reg   <= entry_reach;
+      arrived1_reg <= arrived;
+      ahead1_reg   <= entry_reach - newest_row_reg;
+    end
+    if (stage_valid_reg[1]) begin
+      reach2_reg <= reach1_reg;
+      arrived2_reg <= arrived1_reg;
+      low_product_reg <= {{(TIME_W - HALF_W) {1'b0}}, ahead1_reg[HALF_W-1:0]} * period_reg;
+      high_product_reg <= {{(TIME_W - 2 * HALF_W) {1'b0}}, ahead1_reg[ROW_W-1:HALF_W]} *
+          period_reg[TIME_W-HALF_W-1:0];
+    end
+    if (stage_valid_reg[2]) begin
+      reach3_reg <= reach2_reg;
+      event3_reg <= event3;
+    end
+
+    // Row i against row i + 1, which the previous step left behind
+    if (walk_state_reg == WALK_LOAD) have_next_reg <= 1'b0;
+    if (stage_valid_reg[3]) begin
+      own_term_reg <= event3_reg + lag_reg;
+      step_term_reg <= advance_one ? time_min(hold_term, NO_ROW_TIME) : NO_ROW_TIME;
+      first_term_reg <= ~have_next_reg;
+      reach_next_reg <= reach3_reg;
+      event_next_reg <= event3_reg;
+      have_next_reg <= 1'b1;
+    end
+    if (stage_valid_reg[4]) begin
+      own5_reg <= own_term_reg;
+      chained_reg <= target_reg + step_term_reg;
+      first5_reg <= first_term_reg;
+    end
+    if (stage_valid_reg[5]) begin
+      target_reg <= first5_reg ? own5_reg : time_min(own5_reg, chained_reg);
+    end
+  end
+
+  // Results in row order
+  wire result_push = free_head;
+
+  gsn_top_queue #(
+      .DEPTH(RESULT_DEPTH),
+      .WIDTH(RESULT_W)
+  ) u_results (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (result_push),
+      .push_data({row_tag_reg, row_index_reg, target_reg, event_next_reg}),
+      .full     (result_full),
+      .pop      (target_pop),
+      .pop_data (target_data),
+      .empty    (target_empty)
+  );
+
+endmodule
