@@ -256,7 +256,7 @@ class Case:
 
     def simulate(self):
         longest = max(self.stream_time) + self.cfg["right_skew"]
-        tail = 20 * self.line_period + gsn_out.pace_delay(self.width, self.num_disp)
+        tail = 20 * self.line_period + gsn_out.pace_const(self.width, self.num_disp)
         probe = self._run([("WAIT", longest + tail + 4 * self.done_slack + 20000)])
         count = probe.frames_out
         final = [("WAITFRAME", count)] if count else []
@@ -339,6 +339,7 @@ class Case:
                          subpix_en=frame.bank.subpix_en, rect_en=frame.bank.rect_en)
             arrays[f"checked_{index}"] = detail["checked"]
             arrays[f"dstar_{index}"] = detail["selection"]["dstar"]
+            arrays[f"reach_{index}"] = result.reach
             arrays[f"fit_{index}"] = gsn_match.subpixel_float(detail["total"], detail["selection"]["dstar"],
                                                               frame.bank.search_offset)
             left_raw, right_raw = frame.images()
@@ -357,7 +358,7 @@ class Case:
         return dict(name=self.name, description=self.description, future=self.future,
                     width=self.width, height=self.height, num_disp=self.num_disp,
                     line_period=self.line_period,
-                    pace_delay=gsn_out.pace_delay(self.width, self.num_disp),
+                    pace_const=gsn_out.pace_const(self.width, self.num_disp),
                     vertical_vote=self.options.vertical_vote,
                     errors=sorted({name for _, name in engine.errors}),
                     frames_in=self.frame_index, frames_out=len(frames), frames=per_frame)

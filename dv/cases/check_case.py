@@ -69,12 +69,12 @@ def read_lags(path):
 
 
 def lag_limit(info):
-    """16 line periods, or the pacing formula itself where it is longer (small frames)."""
+    """16 line periods, or the lag target itself plus one step where it is longer (small frames)."""
     period = info["line_period"]
-    nominal = 12 * period + info["pace_delay"]
-    if nominal <= 16 * period:
+    target = 12 * period + info["pace_const"]
+    if target <= 16 * period:
         return 16 * period, False
-    return nominal + LAG_STEP, True
+    return target + LAG_STEP, True
 
 
 class Checker:
@@ -173,9 +173,9 @@ class Checker:
         expected = read_lags(self.path("expected_lag.txt"))
         height = self.info["height"]
         frames = self.info["frames_out"]
-        limit, formula = lag_limit(self.info)
-        if formula:
-            self.notes.append(f"12P + PACE_DELAY exceeds 16 line periods at this size; lag limit "
+        limit, small = lag_limit(self.info)
+        if small:
+            self.notes.append(f"12P + PACE_CONST exceeds 16 line periods at this size; lag limit "
                               f"{limit} cycles")
         missing = [key for key in expected if key not in lags]
         if missing:
@@ -184,8 +184,9 @@ class Checker:
         if extra:
             self.fail(f"lag.txt has {len(extra)} rows not expected, "
                       f"first frame {extra[0][0]} row {extra[0][1]}")
-        worst = 0
+        worst, worst_step, steps = 0, 0, 0
         for frame in range(frames):
+            reach = np.clip(self.model[f"reach_{frame}"], 0, height - 1)
             for row in range(height):
                 lag = lags.get((frame, row))
                 if lag is None:
@@ -196,9 +197,15 @@ class Checker:
                 if abs(lag - expected[frame, row]) > LAG_STEP:
                     self.fail(f"frame {frame} row {row}: lag {lag}, paced lag {expected[frame, row]}")
                 previous = lags.get((frame, row - 1))
-                if previous is not None and abs(lag - previous) > LAG_STEP:
+                # The variation is promised only where the clamped reach advances by one.
+                if previous is None or reach[row] != reach[row - 1] + 1:
+                    continue
+                steps += 1
+                worst_step = max(worst_step, abs(lag - previous))
+                if abs(lag - previous) > LAG_STEP:
                     self.fail(f"frame {frame} row {row}: lag moves by {lag - previous} from the row above")
-        self.notes.append(f"largest lag {worst} cycles (limit {limit})")
+        self.notes.append(f"largest lag {worst} cycles (limit {limit}), largest change {worst_step} "
+                          f"cycles over {steps} rows whose reach advances by one")
 
 
 def main():

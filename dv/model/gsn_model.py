@@ -149,6 +149,8 @@ class Engine:
         self.last_event = 0
         self.event_window = (0, 0)
         self.sync = -1
+        # The pacing rule runs across frames from the last row that left.
+        self.last_leave = None
 
     # bookkeeping
     def _change(self, name, lo, hi=None):
@@ -179,7 +181,9 @@ class Engine:
         self.results[frame.tag] = result
         frame.row_complete_times = frame.row_complete()
         deadline, lag = gsn_out.deadlines(frame.row_complete_times, result.reach,
-                                          self.width, self.num_disp)
+                                          self.width, self.num_disp,
+                                          previous_leave=self.last_leave)
+        self.last_leave = int(deadline[-1])
         frame.deadline = deadline
         frame.lag = lag
         lo = int(deadline[-1])
@@ -328,6 +332,7 @@ class Engine:
         if self.in_flight or self.pending is not None:
             raise TimingMarginError(f"reset at {lo} with a frame in flight")
         self.regs.reset()
+        self.last_leave = None
         for framer in self.framers:
             framer.reset()
         self.resets.append((lo, hi + cycles))

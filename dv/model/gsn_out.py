@@ -62,39 +62,65 @@ def read_map(memory, base, width, height, fill=None):
     return words
 
 
-def pace_delay(width, num_disp):
-    return 6 * width + 4 * num_disp + 1024
+PACE_AHEAD = 64
+LAG_STEP = 64
 
 
-def row_events(row_complete, count):
-    """E(s) for s = 0 .. count-1, virtual rows past the frame's last."""
-    row_complete = np.asarray(row_complete, dtype=np.int64)
-    height = len(row_complete)
-    period = row_complete[-1] - row_complete[-2]
-    s = np.arange(count)
-    extra = np.maximum(s - (height - 1), 0)
-    return np.where(s < height, row_complete[np.minimum(s, height - 1)],
-                    row_complete[-1] + extra * period)
+def pace_const(width, num_disp):
+    return 7 * width + 4 * num_disp + 1344
 
 
-def deadlines(row_complete, reach, width, num_disp, leave=None):
+def line_period(row_complete):
+    """P of a frame, E(1) - E(0)."""
+    return int(row_complete[1] - row_complete[0])
+
+
+def lag_target(period, width, num_disp):
+    return 12 * period + pace_const(width, num_disp)
+
+
+def clamped_reach(reach, height):
+    return np.clip(np.asarray(reach, dtype=np.int64), 0, height - 1)
+
+
+def targets(row_complete, reach, width, num_disp):
+    """target(y) of every row, the latest schedule over the look-ahead."""
+    events = np.asarray(row_complete, dtype=np.int64)
+    height = len(events)
+    rc = clamped_reach(reach, height)
+    anchor = events[rc]
+    lag = lag_target(line_period(events), width, num_disp)
+    result = np.zeros(height, dtype=np.int64)
+    for y in range(height):
+        n = min(y + PACE_AHEAD - 1, height - 1)
+        bound = int(anchor[n]) + lag
+        for i in range(n - 1, y - 1, -1):
+            latest = min(int(anchor[i]) + lag, bound - 2 * width)
+            if rc[i + 1] == rc[i] + 1:
+                latest = min(latest, bound - int(anchor[i + 1]) + int(anchor[i]) + LAG_STEP)
+            bound = latest
+        result[y] = bound
+    return result
+
+
+def deadlines(row_complete, reach, width, num_disp, leave=None, previous_leave=None):
     """Deadline of every output row and its lag.
 
     row_complete holds E(s) for the frame's rows. leave, when given, holds the
     cycles the rows actually left (late data), from which the rule continues.
+    previous_leave is the cycle the last row of the frame before left, None
+    after a reset.
     """
     height = len(row_complete)
-    reach = np.asarray(reach, dtype=np.int64)
-    events = row_events(row_complete, int(max(reach.max(), 0)) + 13)
-    delay = pace_delay(width, num_disp)
+    target = targets(row_complete, reach, width, num_disp)
     deadline = np.zeros(height, dtype=np.int64)
-    previous = None
+    previous = previous_leave
     for y in range(height):
-        start = events[max(reach[y] + 12, 0)] + delay
+        due = int(target[y])
         if previous is not None:
-            start = max(start, previous + 2 * width)
-        deadline[y] = start
-        previous = start if leave is None else leave[y]
-    anchor = np.asarray(row_complete, dtype=np.int64)[np.clip(reach, 0, height - 1)]
+            due = max(due, int(previous) + 2 * width)
+        deadline[y] = due
+        previous = due if leave is None else int(leave[y])
+    anchor = np.asarray(row_complete, dtype=np.int64)[clamped_reach(reach, height)]
     final = deadline if leave is None else np.asarray(leave, dtype=np.int64)
     return deadline, final - anchor

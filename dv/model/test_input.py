@@ -30,7 +30,7 @@ def join(lines):
     return [item for line in lines for item in line]
 
 
-def run(left_frames, right_frames, go_at_start=True, extra_ops=(), skew=0, frame_blank=3000):
+def run(left_frames, right_frames, go_at_start=True, extra_ops=(), skew=0, frame_blank=3600):
     timing = gsn_model.Timing(pixel_gap=2, line_blank=128, frame_blank=frame_blank, right_skew=skew)
     engine = gsn_model.Engine(W, H, D, gsn_model.ModelOptions(vertical_vote=False), timing)
     ops = [("W", ADDRESS["CTRL"], 1, 0xF)] if go_at_start else []

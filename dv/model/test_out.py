@@ -36,38 +36,91 @@ class MapTest(unittest.TestCase):
 
 
 class PacingTest(unittest.TestCase):
-    def test_constant_period(self):
-        period, width, disp, height = 3968, 1920, 128, 40
-        events = 1000 + period * np.arange(height)
-        deadline, lag = gsn_out.deadlines(events, np.arange(height), width, disp)
-        self.assertEqual(set(lag.tolist()), {12 * period + 6 * width + 4 * disp + 1024})
-        self.assertEqual(12 * period + gsn_out.pace_delay(width, disp), 60672)
-        # rows past the last source row use virtual events
-        self.assertEqual(int(deadline[-1]), int(events[-1]) + 12 * period + gsn_out.pace_delay(width, disp))
+    # W 64, D 16 and P 400 give L = 4800 + 1856 = 6656 and 2W = 128.
+    WIDTH, DISP, PERIOD = 64, 16, 400
+    LAG = 6656
 
-    def test_reach_stall_and_jump(self):
-        period, width, disp, height = 400, 64, 16, 30
-        events = period * np.arange(height)
-        reach = np.arange(height)
-        reach[10:] -= 1
-        reach[10] = 8
+    def pace(self, reach, **kwargs):
+        height = len(reach)
+        events = 1000 + self.PERIOD * np.arange(height)
+        return events, gsn_out.deadlines(events, np.asarray(reach), self.WIDTH, self.DISP, **kwargs)
+
+    def test_constants(self):
+        self.assertEqual(gsn_out.lag_target(self.PERIOD, self.WIDTH, self.DISP), self.LAG)
+        self.assertEqual(gsn_out.lag_target(3968, 1920, 128), 62912)
+
+    def test_identity(self):
+        events, (deadline, lag) = self.pace(np.arange(40))
+        self.assertEqual(set(lag.tolist()), {self.LAG})
+        self.assertEqual(int(deadline[-1]), int(events[-1]) + self.LAG)
+
+    def test_period_from_first_rows(self):
+        events = np.concatenate([[0, 400], 400 + 500 * np.arange(1, 20)])
+        _, lag = gsn_out.deadlines(events, np.arange(21), self.WIDTH, self.DISP)
+        self.assertEqual(set(lag.tolist()), {self.LAG})
+
+    def test_shift_up_stall_group(self):
+        # v = y - 4: rows 0 to 4 all wait for source row 0 and leave 2W apart.
+        events, (deadline, lag) = self.pace(np.arange(20) - 4)
+        self.assertEqual(lag.tolist()[:6], [self.LAG - 512, self.LAG - 384, self.LAG - 256,
+                                            self.LAG - 128, self.LAG, self.LAG])
+        self.assertEqual(set(lag.tolist()[4:]), {self.LAG})
+        self.assertEqual(int(deadline[0]), int(events[0]) + self.LAG - 512)
+
+    def test_shift_down_clamps(self):
+        # v = y + 4: the last five rows share source row H - 1, and row 14 starts the spread.
+        _, (_, lag) = self.pace(np.arange(20) + 4)
+        self.assertEqual(lag.tolist()[-6:], [self.LAG - 448, self.LAG - 512, self.LAG - 384,
+                                             self.LAG - 256, self.LAG - 128, self.LAG])
+
+    def test_isolated_stall(self):
+        # Rows 10 and 11 share reach 10. Row 9 may leave only 64 cycles earlier than L.
+        reach = np.concatenate([np.arange(12), np.arange(11, 20)])
+        reach[11] = 10
+        _, (_, lag) = self.pace(reach)
+        self.assertEqual(lag.tolist()[7:13], [self.LAG, self.LAG, self.LAG - 64, self.LAG - 128,
+                                              self.LAG, self.LAG])
+
+    def test_isolated_stall_full_width(self):
+        # At W 1920 the 3840 cycles of a stall spread over the 60 rows ahead of it.
+        width, disp, period = 1920, 128, 3968
+        lag_full = gsn_out.lag_target(period, width, disp)
+        reach = np.arange(130)
+        reach[101:] -= 1
+        events = period * np.arange(130)
         deadline, lag = gsn_out.deadlines(events, reach, width, disp)
-        # row 10 waits on the same source row as row 9: it leaves 2W later
-        self.assertEqual(int(deadline[10] - deadline[9]), 2 * width)
-        self.assertEqual(int(deadline[11] - deadline[10]), period - 2 * width)
-        reach = np.arange(height)
-        reach[15:] += 2
-        deadline, lag = gsn_out.deadlines(events, reach, width, disp)
-        self.assertEqual(int(deadline[15] - deadline[14]), 3 * period)
+        self.assertEqual(int(lag[100]), lag_full - 3840)
+        self.assertEqual(int(lag[101]), lag_full)
+        self.assertEqual([int(lag[100 - m]) for m in (1, 30, 59, 60, 61)],
+                         [lag_full - 3776, lag_full - 1920, lag_full - 64, lag_full, lag_full])
+        self.assertTrue((np.abs(np.diff(lag[:101])) <= 64).all())
+        self.assertTrue((np.diff(deadline) >= 2 * width).all())
+
+    def test_look_ahead_ends(self):
+        # With 2W = 4480 the spread needs 70 rows, but row 38 is the first that sees the stall.
+        width, disp, period = 2240, 16, 5000
+        lag_full = gsn_out.lag_target(period, width, disp)
+        reach = np.arange(120)
+        reach[101:] -= 1
+        _, lag = gsn_out.deadlines(period * np.arange(120), reach, width, disp)
+        self.assertEqual(int(lag[37]), lag_full)
+        self.assertEqual(int(lag[38]), lag_full - 4480 + 62 * 64)
+        self.assertEqual(int(lag[100]), lag_full - 4480)
+
+    def test_previous_frame(self):
+        # The previous frame's last row left 500 cycles too late for row 0.
+        events, (plain, _) = self.pace(np.arange(10))
+        previous = int(plain[0]) - 128 + 500
+        _, (deadline, lag) = self.pace(np.arange(10), previous_leave=previous)
+        self.assertEqual(int(deadline[0]), previous + 128)
+        self.assertEqual(lag.tolist()[:3], [self.LAG + 500, self.LAG + 228, self.LAG])
 
     def test_late_row(self):
-        period, width, disp, height = 400, 64, 16, 20
-        events = period * np.arange(height)
-        deadline, _ = gsn_out.deadlines(events, np.arange(height), width, disp)
+        _, (deadline, _) = self.pace(np.arange(20))
         leave = deadline.copy()
         leave[5] += 1000
-        later, lag = gsn_out.deadlines(events, np.arange(height), width, disp, leave=leave)
-        self.assertEqual(int(later[6]), int(leave[5]) + 2 * width)
+        _, (later, lag) = self.pace(np.arange(20), leave=leave)
+        self.assertEqual(int(later[6]), int(leave[5]) + 128)
         self.assertEqual(int(lag[5] - lag[4]), 1000)
 
 

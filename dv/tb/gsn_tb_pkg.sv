@@ -3,7 +3,7 @@
 package gsn_tb_pkg;
 
   localparam longint SOF_WINDOW = 1024;
-  localparam longint PACE_MARGIN = 1024;
+  localparam longint PACE_BASE = 1344;
   localparam longint LAG_STEP = 64;
   localparam int MISMATCH_REPORTS = 20;
 
@@ -544,11 +544,11 @@ package gsn_tb_pkg;
         longint previous = -1;
         complete = frame.rows_left.size() == height && frame.rows_right.size() == height;
         if (complete) begin
-          period = frame.row_event(height - 1) - frame.row_event(height - 2);
+          period = frame.row_event(1) - frame.row_event(0);
           constant = 1'b1;
           for (int s = 1; s < height; s++)
             if (frame.row_event(s) - frame.row_event(s - 1) != period) constant = 1'b0;
-          nominal = 12 * period + 6 * width + 4 * num_disp + PACE_MARGIN;
+          nominal = 12 * period + 7 * width + 4 * num_disp + PACE_BASE;
           limit = 16 * period;
           // At small sizes the paced lag itself passes 16 line periods.
           if (nominal > limit) limit = nominal + LAG_STEP;
