@@ -5,7 +5,7 @@ GSN_MODEL_BUILD ?= build/model
 
 TESTS += model-selftest
 
-.PHONY: model-selftest model-cases
+.PHONY: model-selftest model-cases model-envelope
 
 # Bytecode stays out of the source tree.
 model-selftest: export PYTHONDONTWRITEBYTECODE = 1
@@ -20,3 +20,8 @@ model-selftest:
 model-cases: export PYTHONDONTWRITEBYTECODE = 1
 model-cases:
 	python3 $(GSN_MODEL_DIR)/../cases/cases.py $(GSN_MODEL_BUILD)/cases
+
+model-envelope: export PYTHONDONTWRITEBYTECODE = 1
+model-envelope:
+	@mkdir -p $(GSN_MODEL_BUILD)
+	python3 $(GSN_MODEL_DIR)/pace_envelope.py | tee $(GSN_MODEL_BUILD)/envelope.txt
