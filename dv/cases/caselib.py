@@ -322,6 +322,11 @@ class Case:
             for index, frame in enumerate(frames):
                 for y, lag in enumerate(frame.lag):
                     out.write(f"{index} {y} {int(lag)}\n")
+        if any(frame.bank.rect_en for frame in frames):
+            with open(os.path.join(outdir, "expected_reach.txt"), "w") as out:
+                for index, frame in enumerate(frames):
+                    for y, reach in enumerate(engine.result(frame).reach):
+                        out.write(f"{index} {y} {int(reach)}\n")
 
         info = self._info(engine, frames, outdir)
         with open(os.path.join(outdir, "case_info.json"), "w") as out:
@@ -355,6 +360,13 @@ class Case:
             entry["input_frame"] = frame.input_index
             per_frame.append(entry)
         np.savez_compressed(os.path.join(outdir, "model.npz"), **arrays)
+        if any(frame.bank.rect_en for frame in frames):
+            # The testbench compares the left rectifier's output with these, in 1/1024 LSB.
+            with open(os.path.join(outdir, "rect_float.txt"), "w") as out:
+                for index in range(len(frames)):
+                    luma = np.rint(arrays[f"luma_{index}"] * 1024).astype(np.int64)
+                    for y in range(self.height):
+                        out.write("".join(f"{index} {y} {x} {int(luma[y, x])}\n" for x in range(self.width)))
         return dict(name=self.name, description=self.description, future=self.future,
                     width=self.width, height=self.height, num_disp=self.num_disp,
                     line_period=self.line_period,
@@ -377,7 +389,8 @@ class Case:
         right = gsn_input.align(right_raw, frame.bank.input_bits)
         grids = [gsn_rect.grid_from_memory(self.memory, base, self.width, self.height)
                  for base in (frame.bank.grid_base_l, frame.bank.grid_base_r)]
-        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1])[0]
+        identity_rows = tuple(self.options.grid_identity_rows.get(frame.tag, ()))
+        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1], identity_rows)[0]
 
 
 def format_op(op):

@@ -15,8 +15,10 @@ class ModelOptions:
     vertical_vote: bool = True
     # A start of frame in the middle of a line: "pad" ends it as a short line, "drop" loses it.
     partial_line_on_sof: str = "pad"
-    # Output rows whose grid rows are taken as late (identity map, flagged, counted).
-    grid_identity_rows: tuple = ()
+    # Output rows whose grid rows are taken as late (identity map, flagged, counted), by frame tag.
+    grid_identity_rows: dict = field(default_factory=dict)
+    # Frames, by tag, whose previous-map words all arrive too late (no bonus, every pixel counted).
+    prev_late_frames: tuple = ()
 
 
 @dataclass
@@ -38,10 +40,12 @@ class FrameResult:
     reach: np.ndarray
     run_overflows: int = 0
     grid_underruns: int = 0
+    prev_underruns: int = 0
     detail: dict = field(default_factory=dict)
 
 
-def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None, prev_words=None):
+def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None, prev_words=None,
+                  tag=0):
     """Output words of one frame from the raw tdata the framers delivered."""
     options = options or ModelOptions()
     memory = memory if memory is not None else {}
@@ -54,9 +58,10 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
     if bank.rect_en:
         grid_left = gsn_rect.grid_from_memory(memory, bank.grid_base_l, width, height)
         grid_right = gsn_rect.grid_from_memory(memory, bank.grid_base_r, width, height)
+        identity_rows = tuple(options.grid_identity_rows.get(tag, ()))
         left, right, flags, reach = gsn_rect.rectify_pair(
-            left, right, grid_left, grid_right, options.grid_identity_rows)
-        grid_underruns = len(options.grid_identity_rows)
+            left, right, grid_left, grid_right, identity_rows)
+        grid_underruns = len(identity_rows)
     else:
         flags = np.zeros((height, width), dtype=bool)
         reach = np.arange(height)
@@ -67,7 +72,10 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
     right_sig = gsn_match.census(right)
     edges = gsn_match.edge_flags(left, bank.edge_threshold)
     cost = gsn_match.costs(left_sig, right_sig, num_disp, bank.search_offset)
-    if bank.temporal_en:
+    prev_underruns = 0
+    if bank.temporal_en and tag in options.prev_late_frames:
+        prev_underruns = width * height
+    elif bank.temporal_en:
         if prev_words is None:
             prev_words = gsn_out.read_map(memory, bank.prev_map_base, width, height)
         cost = gsn_match.temporal_bonus(cost, prev_words, luma8, bank)
@@ -90,7 +98,7 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
         detail.update(votes)
     words = gsn_out.output_words(disparity, confidence, luma8)
     return FrameResult(words=words, reach=np.asarray(reach), run_overflows=run_overflows,
-                       grid_underruns=grid_underruns, detail=detail)
+                       grid_underruns=grid_underruns, prev_underruns=prev_underruns, detail=detail)
 
 
 class TimingMarginError(RuntimeError):
@@ -177,7 +185,8 @@ class Engine:
         if frame.discarded or not frame.complete():
             return
         left, right = frame.images()
-        result = process_frame(left, right, frame.bank, self.num_disp, self.memory, self.options)
+        result = process_frame(left, right, frame.bank, self.num_disp, self.memory, self.options,
+                               tag=frame.tag)
         self.results[frame.tag] = result
         frame.row_complete_times = frame.row_complete()
         deadline, lag = gsn_out.deadlines(frame.row_complete_times, result.reach,
@@ -203,6 +212,11 @@ class Engine:
             self.regs.count("GRID_UNDERRUNS", result.grid_underruns)
             self._error("GRID_UNDERRUN", frame.accept_time)
             for name in ("GRID_UNDERRUNS", "ERROR_STATUS", "IRQ_STATUS"):
+                self._change(name, frame.accept_time, hi)
+        if result.prev_underruns:
+            self.regs.count("PREV_UNDERRUNS", result.prev_underruns)
+            self._error("PREV_UNDERRUN", frame.accept_time)
+            for name in ("PREV_UNDERRUNS", "ERROR_STATUS", "IRQ_STATUS"):
                 self._change(name, frame.accept_time, hi)
         self._change("MAX_ROW_LAG", first, hi)
         self._push(lo, "done", frame)

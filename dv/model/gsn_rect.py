@@ -164,12 +164,18 @@ def rectify_pair(left, right, grid_left, grid_right, identity_rows=()):
     return images[0], images[1], flags[0], reach
 
 
-def rectify_pair_float(left, right, grid_left, grid_right):
+def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=()):
     height, width = left.shape
+    identity = np.zeros(height, dtype=bool)
+    identity[list(identity_rows)] = True
     reach = np.maximum(eye_reach(grid_left, width, height), eye_reach(grid_right, width, height))
+    reach = np.where(identity, np.arange(height), reach)
     out = []
     for image, grid in ((left, grid_left), (right, grid_right)):
         u, v = source_coordinates(grid, width, height)
+        ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
+        u = np.where(identity[:, None], ident_u, u)
+        v = np.where(identity[:, None], ident_v, v)
         u, v, _ = limit_coordinates(u, v, reach, width, height)
         out.append(sample_float(image, u, v))
     return out[0], out[1]

@@ -28,6 +28,8 @@ package gsn_tb_pkg;
     longint    cycle;
   } gsn_seen_t;
 
+  typedef struct packed {int luma;} rect_sample_t;
+
   typedef enum bit [3:0] {
     OP_WRITE,
     OP_READ,
@@ -134,6 +136,8 @@ package gsn_tb_pkg;
     bit [31:0] partial_map[bit [31:0]];
     bit has_map;
     bit [31:0] memory_init[bit [31:0]];
+    int reach[$];
+    rect_sample_t rect_expected[$];
 
     function new(string dir, string name);
       this.dir = dir;
@@ -175,6 +179,9 @@ package gsn_tb_pkg;
       cfg["axi_r_gap_pct"] = 10;
       cfg["axi_bresp_error"] = -1;
       cfg["axi_rresp_error"] = -1;
+      cfg["axi_rd_hold_ids"] = 0;
+      cfg["axi_rd_hold_until"] = 0;
+      cfg["axi_r_interleave"] = 0;
       cfg["map_drops_expected"] = 0;
       cfg["reset_cuts_frame"] = 0;
       cfg["lag_register_slack"] = int'(LAG_STEP);
@@ -193,6 +200,51 @@ package gsn_tb_pkg;
       has_map = read_words("expected_map.txt", expected_map, 1'b1);
       void'(read_words("expected_map_partial.txt", partial_map, 1'b1));
       void'(read_words("memory.txt", memory_init, 1'b1));
+      read_reach(width, height);
+      read_rect(width, height);
+    endfunction
+
+    // Reach of every output row, frames in output order; the identity where absent
+    function void read_reach(int width, int height);
+      string line, fields[$];
+      int number = 0, frame, row, value;
+      int fd = open("expected_reach.txt", 1'b0);
+      if (fd == 0) return;
+      while ($fgets(line, fd) > 0) begin
+        number++;
+        split(line, fields);
+        if (fields.size() == 0) continue;
+        if (fields.size() != 3 || !parse_int(fields[0], frame) || !parse_int(fields[1], row) ||
+            !parse_int(fields[2], value) || row != reach.size() % height || frame != reach.size() / height) begin
+          bad_line("expected_reach.txt", number, "expected 'frame row reach' in order", line);
+          continue;
+        end
+        reach.push_back(value);
+      end
+      $fclose(fd);
+    endfunction
+
+    // Floating-point rectified left luma, 1/1024 LSB of the 12-bit scale, frames in output order
+    function void read_rect(int width, int height);
+      string line, fields[$];
+      int number = 0, frame, row, col, value;
+      int fd = open("rect_float.txt", 1'b0);
+      if (fd == 0) return;
+      while ($fgets(line, fd) > 0) begin
+        rect_sample_t item;
+        number++;
+        split(line, fields);
+        if (fields.size() == 0) continue;
+        if (fields.size() != 4 || !parse_int(fields[0], frame) || !parse_int(fields[1], row) ||
+            !parse_int(fields[2], col) || !parse_int(fields[3], value) ||
+            frame * width * height + row * width + col != rect_expected.size()) begin
+          bad_line("rect_float.txt", number, "expected 'frame row col luma' in raster order", line);
+          continue;
+        end
+        item.luma = value;
+        rect_expected.push_back(item);
+      end
+      $fclose(fd);
     endfunction
 
     function int open(string file, bit required);
@@ -438,6 +490,7 @@ package gsn_tb_pkg;
     longint pending_cycle;
     gsn_frame_rec pending_frame;
     longint max_lag;
+    int reach[$];
 
     function new(int width, int height, int num_disp);
       this.width = width;
@@ -457,6 +510,15 @@ package gsn_tb_pkg;
       end
       // A frame cut before its first word left has no expected words either.
       while (frames.size() > 0 && frames[frames.size()-1].words_out == 0) void'(frames.pop_back());
+    endfunction
+
+    // Clamped reach of row y of output frame k
+    function int reach_row(int k, int row);
+      int value = row;
+      if (k * height + row < reach.size()) value = reach[k*height+row];
+      if (value < 0) return 0;
+      if (value > height - 1) return height - 1;
+      return value;
     endfunction
 
     function void ctrl_write(bit [31:0] data);
@@ -521,13 +583,14 @@ package gsn_tb_pkg;
 
     function void out_word(int frame_index, int row, int col, longint now);
       gsn_frame_rec frame;
+      int anchor = reach_row(frame_index, row);
       if (frame_index >= frames.size()) return;
       frame = frames[frame_index];
       frame.words_out++;
       if (col != width - 1) return;
       while (frame.row_out.size() < row) frame.row_out.push_back(-1);
       frame.row_out.push_back(now);
-      if (frame.has_event(row) && now - frame.row_event(row) > max_lag) max_lag = now - frame.row_event(row);
+      if (frame.has_event(anchor) && now - frame.row_event(anchor) > max_lag) max_lag = now - frame.row_event(anchor);
       if (row == height - 1 && in_flight > 0) in_flight--;
     endfunction
 
@@ -562,18 +625,20 @@ package gsn_tb_pkg;
           gsn_log::note($sformatf("line period %0d cycles, paced lag %0d, lag limit %0d", period, nominal, limit));
         for (int y = 0; y < frame.row_out.size(); y++) begin
           longint lag;
-          if (frame.row_out[y] < 0 || !frame.has_event(y)) begin
+          int anchor = reach_row(k, y);
+          if (frame.row_out[y] < 0 || !frame.has_event(anchor)) begin
             previous = -1;
             continue;
           end
-          lag = frame.row_out[y] - frame.row_event(y);
+          lag = frame.row_out[y] - frame.row_event(anchor);
           if (fd != 0) $fdisplay(fd, "%0d %0d %0d", k, y, lag);
           if (lag > worst) begin
             worst = lag;
             worst_frame = k;
             worst_row = y;
           end
-          if (previous >= 0) begin
+          // The variation is promised only where the clamped reach advances by one.
+          if (previous >= 0 && y > 0 && anchor == reach_row(k, y - 1) + 1) begin
             longint step = lag > previous ? lag - previous : previous - lag;
             if (step > worst_step) worst_step = step;
             if (check && constant && step > LAG_STEP)
@@ -590,6 +655,64 @@ package gsn_tb_pkg;
       if (fd != 0) $fclose(fd);
       gsn_log::note($sformatf("largest lag %0d cycles (frame %0d row %0d), largest change between rows %0d",
                               worst, worst_frame, worst_row, worst_step));
+    endfunction
+  endclass
+
+  // Rectified left luma against the floating-point sampler, within 1 LSB
+  class gsn_rect_check;
+    static rect_sample_t expected[$];
+    static int width;
+    static int height;
+    static int frame = -1;
+    static int last_row = -1;
+    static int last_col = -1;
+    static int pixels;
+    static int mismatches;
+    static int worst;
+    static bit stopped;
+
+    static function void sample(bit valid, int luma, int row, int col);
+      int index, expect_luma, difference;
+      if (!valid || stopped || expected.size() == 0) return;
+      if (row == last_row && col == last_col) return;
+      if (row == 0 && col == 0) frame++;
+      last_row = row;
+      last_col = col;
+      index = frame * width * height + row * width + col;
+      if (frame < 0 || index >= expected.size()) begin
+        mismatches++;
+        if (mismatches <= MISMATCH_REPORTS)
+          gsn_log::error($sformatf("rectified left pixel (%0d, %0d) of frame %0d is past the expected ones", col, row,
+                                   frame));
+        else gsn_log::errors++;
+        return;
+      end
+      pixels++;
+      expect_luma = expected[index].luma;
+      difference = luma * 1024 - expect_luma;
+      if (difference < 0) difference = -difference;
+      if (difference > worst) worst = difference;
+      if (difference > 1024) begin
+        mismatches++;
+        if (mismatches <= MISMATCH_REPORTS)
+          gsn_log::error($sformatf("frame %0d rectified left (%0d, %0d): %0d, floating point %0.3f", frame, col, row,
+                                   luma, expect_luma / 1024.0));
+        else gsn_log::errors++;
+      end
+    endfunction
+
+    // A reset cuts the frame being rectified, so the comparison ends there.
+    static function void reset();
+      if (expected.size() > 0 && !stopped) gsn_log::note("reset: rectified luma no longer compared");
+      stopped = 1'b1;
+    endfunction
+
+    static function void finish();
+      if (expected.size() == 0) return;
+      if (!stopped && pixels != expected.size())
+        gsn_log::error($sformatf("rectified left luma: %0d pixels seen, %0d expected", pixels, expected.size()));
+      gsn_log::note($sformatf("rectified left luma: %0d pixels compared, %0d beyond 1 LSB, largest difference %0.3f",
+                              pixels, mismatches, worst / 1024.0));
     endfunction
   endclass
 
@@ -831,9 +954,14 @@ package gsn_tb_pkg;
     int w_beat;
     request_t b_queue[$];
     bit b_shown;
-    request_t r_queue[$];
-    int r_beat;
+    request_t r_queue[4][$];
+    int r_beat[4];
+    int r_current;
     bit r_shown;
+    int r_hold_ids;
+    longint r_hold_until;
+    bit r_interleave;
+    int ar_count_id[4];
     int aw_count;
     int ar_count;
     int bursts_written;
@@ -846,6 +974,7 @@ package gsn_tb_pkg;
       rng = new(seed);
       bresp_error = -1;
       rresp_error = -1;
+      r_current = -1;
       idle();
     endfunction
 
@@ -873,9 +1002,12 @@ package gsn_tb_pkg;
       w_data.delete();
       w_strb.delete();
       b_queue.delete();
-      r_queue.delete();
+      foreach (r_queue[id]) begin
+        r_queue[id].delete();
+        r_beat[id] = 0;
+      end
       w_beat = 0;
-      r_beat = 0;
+      r_current = -1;
       b_shown = 1'b0;
       r_shown = 1'b0;
     endfunction
@@ -911,19 +1043,40 @@ package gsn_tb_pkg;
       vif.bresp = b_shown ? b_queue[0].resp : 2'(rng.next());
 
       // read data, with random gaps between beats
-      if (!r_shown && r_queue.size() > 0 && r_queue[0].due <= now && !rng.percent(r_gap_pct)) r_shown = 1'b1;
+      if (!r_shown && !rng.percent(r_gap_pct)) begin
+        r_current = pick_read(now);
+        r_shown = r_current >= 0;
+      end
       vif.rvalid = r_shown;
       if (r_shown) begin
-        vif.rid = r_queue[0].id;
-        vif.rdata = read_beat(r_queue[0].addr + 16 * r_beat);
-        vif.rresp = r_queue[0].resp;
-        vif.rlast = r_beat == 3;
+        request_t head = r_queue[r_current][0];
+        vif.rid = head.id;
+        vif.rdata = read_beat(head.addr + 16 * r_beat[r_current]);
+        vif.rresp = head.resp;
+        vif.rlast = r_beat[r_current] == 3;
       end else begin
         vif.rid = 4'(rng.next());
         vif.rdata = {rng.next(), rng.next(), rng.next(), rng.next()};
         vif.rresp = 2'(rng.next());
         vif.rlast = 1'(rng.next());
       end
+    endfunction
+
+    // Bursts of one ID return in order, and IDs are picked at random among the due
+    // ones. Without interleaving a started burst goes on to its last beat.
+    function int pick_read(longint now);
+      int ready[$];
+      if (!r_interleave && r_current >= 0 && r_beat[r_current] != 0) return r_current;
+      for (int id = 1; id < 4; id++)
+        if (r_queue[id].size() > 0 && r_queue[id][0].due <= now) ready.push_back(id);
+      if (ready.size() == 0) return -1;
+      return ready[rng.below(ready.size())];
+    endfunction
+
+    function int reads_open();
+      int open = 0;
+      foreach (r_queue[id]) open += r_queue[id].size();
+      return open;
     endfunction
 
     function void sample(longint now, bit rst_n);
@@ -967,6 +1120,7 @@ package gsn_tb_pkg;
 
       if (vif.arvalid && vif.arready) begin
         request_t request;
+        int id;
         if (vif.arid < 1 || vif.arid > 3 || vif.arlen != 3 || vif.arsize != 4 || vif.arburst != 1 ||
             vif.arlock != 0 || vif.arcache != 4'b0011 || vif.arprot != 0 || vif.arqos != 0 ||
             vif.araddr[5:0] != 0)
@@ -977,18 +1131,23 @@ package gsn_tb_pkg;
         request.addr = vif.araddr;
         request.resp = ar_count == rresp_error ? 2'b10 : 2'b00;
         request.due = now + longint'(rd_latency);
-        r_queue.push_back(request);
+        // A burst with a bad ARID is never answered; its shape error is reported above.
+        id = (vif.arid >= 1 && vif.arid <= 3) ? int'(vif.arid) : 0;
+        if (r_hold_ids[id] && request.due < r_hold_until) request.due = r_hold_until;
+        r_queue[id].push_back(request);
         ar_count++;
-        if (r_queue.size() > 16) shape($sformatf("%0d reads outstanding", r_queue.size()));
+        ar_count_id[id]++;
+        if (reads_open() > 16) shape($sformatf("%0d reads outstanding", reads_open()));
       end
 
       if (vif.rvalid && vif.rready) begin
         beats_read++;
         r_shown = 1'b0;
-        r_beat++;
-        if (r_beat == 4) begin
-          void'(r_queue.pop_front());
-          r_beat = 0;
+        r_beat[r_current]++;
+        if (r_beat[r_current] == 4) begin
+          void'(r_queue[r_current].pop_front());
+          r_beat[r_current] = 0;
+          r_current = -1;
         end
       end
 
@@ -1012,7 +1171,7 @@ package gsn_tb_pkg;
     endfunction
 
     function bit busy();
-      return aw_queue.size() > 0 || w_data.size() > 0 || b_queue.size() > 0 || r_queue.size() > 0;
+      return aw_queue.size() > 0 || w_data.size() > 0 || b_queue.size() > 0 || reads_open() > 0;
     endfunction
   endclass
 
@@ -1243,6 +1402,10 @@ package gsn_tb_pkg;
       out_seed = run_case.get("out_ready_seed") + 7919 * seed;
 
       tracker = new(width, height, build_disp);
+      tracker.reach = run_case.reach;
+      gsn_rect_check::expected = run_case.rect_expected;
+      gsn_rect_check::width = width;
+      gsn_rect_check::height = height;
       tracker.reset();
       left = new(left_if, "left eye", 0, tracker, 11 + seed);
       right = new(right_if, "right eye", 1, tracker, 13 + seed);
@@ -1261,6 +1424,9 @@ package gsn_tb_pkg;
       memory.rd_latency = run_case.get("axi_rd_latency");
       memory.bresp_error = run_case.get("axi_bresp_error");
       memory.rresp_error = run_case.get("axi_rresp_error");
+      memory.r_hold_ids = run_case.get("axi_rd_hold_ids");
+      memory.r_hold_until = longint'(run_case.get("axi_rd_hold_until"));
+      memory.r_interleave = run_case.get("axi_r_interleave") != 0;
       memory.mem = run_case.memory_init;
 
       apb = new(apb_if, ctl, board, tracker, axi_seed + 1);
@@ -1284,6 +1450,7 @@ package gsn_tb_pkg;
         memory.reset();
         board.reset();
         tracker.reset();
+        gsn_rect_check::reset();
       end
       if (now >= 0 && !last_rst_n && rst_n) begin
         left.reset_ended(now);
@@ -1396,10 +1563,11 @@ package gsn_tb_pkg;
       if (!right.done()) gsn_log::error($sformatf("right eye: %0d of %0d beats sent", right.index, right.items.size()));
       if (apb.state != gsn_apb_master::DONE) gsn_log::error($sformatf("APB script stopped at operation %0d", apb.index));
       board.finish();
+      gsn_rect_check::finish();
       if (memory.busy())
         gsn_log::error($sformatf("AXI: %0d write bursts, %0d write beats, %0d responses and %0d reads still open",
                                  memory.aw_queue.size(), memory.w_data.size(), memory.b_queue.size(),
-                                 memory.r_queue.size()));
+                                 memory.reads_open()));
       void'(map_missing(1'b1));
       if (run_case.get("expect_input_stall") != 0 && (left.refusals == 0 || right.refusals == 0))
         gsn_log::error("an eye was never held back, so input backpressure went untested");
