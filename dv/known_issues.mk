@@ -12,7 +12,35 @@ KNOWN_FAILING += tb_temporal_future
 KNOWN_FAILING += tb_full_width_future
 # Grid reads are not built yet, so the engine issues no AXI reads
 KNOWN_FAILING += tb_rect_latency400_future
-# Grid reads are not built yet, so no read can return an error
+# Grid reads are not built yet, so no read returns an error and the right eye comes out uncorrected
 KNOWN_FAILING += tb_rect_rresp_error_future
 # Grid reads are not built yet, and the case requires them
 KNOWN_FAILING += tb_rect_identity_future
+# The pacer is not built to the new rule yet: it gives every row 12P + 6W + 4D + 1024 cycles, 2,240 short of the target 12P + PACE_CONST at 1920 columns
+KNOWN_FAILING += tb_lag_identity
+# The pacer is not built to the new rule yet: it gives every row 12P + 6W + 4D + 1024 cycles, 2,240 short of the target 12P + PACE_CONST at 1920 columns
+KNOWN_FAILING += tb_lag_identity_slow
+# Grid rectification and the new pacer are not built yet, so the rows come out unshifted and off the lag target
+KNOWN_FAILING += tb_lag_shift_up_future
+# Needs grid rectification and the new pacer, and the pacing rule itself gives row 71 a lag of 70,336 cycles, over 16 line periods (63,488): the 64-row look-ahead sees the five rows at reach H - 1 too late to spread them
+KNOWN_FAILING += tb_lag_shift_down_future
+# Needs grid rectification and the new pacer, and the pacing rule itself moves the lag by 128 cycles between rows whose reach advances by one, where the look-ahead first sees the three rows at reach H - 1
+KNOWN_FAILING += tb_lag_split_future
+# Grid rectification and the new pacer are not built yet, so the magnified rows come out unscaled and off the lag target
+KNOWN_FAILING += tb_lag_stall_future
+# Grid rectification and the new pacer are not built yet, so the second frame comes out unshifted
+KNOWN_FAILING += tb_seam_future
+# Grid rectification is not built yet, so the second frame comes out unshifted
+KNOWN_FAILING += tb_seam_no_blank_future
+# Grid rectification is not built yet, so the magnified and rolled rows come out unscaled
+KNOWN_FAILING += tb_rect_zoom_roll_future
+# Grid fetch is not built yet, so frame 0 is not flagged nor counted and frame 1 comes out unshifted
+KNOWN_FAILING += tb_rect_late_grid_future
+# Grid reads are not built yet, so frames 1 and 2 come out unshifted and the engine issues no read
+KNOWN_FAILING += tb_rect_reset_mid_read_future
+# The temporal bonus and the previous-map reads are not built yet, so the bonus words differ
+KNOWN_FAILING += tb_temporal_latency400_future
+# The temporal bonus and the previous-map reads are not built yet, so frame 1 lacks its bonus
+KNOWN_FAILING += tb_temporal_prev_late_future
+# The temporal bonus and the previous-map reads are not built yet, so frames 1 and 2 lack their bonus
+KNOWN_FAILING += tb_temporal_moving_future

@@ -11,7 +11,8 @@ TB_SIZE_odd := 64 25 16
 TB_SIZE_short := 64 8 16
 TB_SIZE_tall := 32 160 8
 TB_SIZE_full := 1920 32 128
-TB_SIZES := small odd short tall full
+TB_SIZE_lag := 1920 72 128
+TB_SIZES := small odd short tall full lag
 
 tb_defines = -DGSN_IMG_WIDTH=$(word 1,$(TB_SIZE_$(1))) -DGSN_IMG_HEIGHT=$(word 2,$(TB_SIZE_$(1))) \
   -DGSN_NUM_DISP=$(word 3,$(TB_SIZE_$(1)))
@@ -40,9 +41,12 @@ TB_CASES_full := full_width full_width_future
 
 # Cases of dv/tb/tb_cases.py
 TB_OWN_small := shadow_split map_bresp_error map_drop lag_latency400 burst_full_rate no_blanking \
-  rect_latency400_future rect_rresp_error_future
+  rect_latency400_future rect_rresp_error_future rect_late_grid_future rect_reset_mid_read_future \
+  seam_no_blank_future temporal_latency400_future temporal_prev_late_future temporal_moving_future
 TB_OWN_odd := backpressure_odd
-TB_OWN_tall := tall_rate_max tall_no_blanking
+TB_OWN_tall := tall_rate_max tall_no_blanking rect_zoom_roll_future out_hold_release
+TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_future lag_split_future \
+  lag_stall_future seam_future
 
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances and lag.

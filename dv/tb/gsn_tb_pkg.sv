@@ -180,6 +180,8 @@ package gsn_tb_pkg;
       cfg["axi_bresp_error"] = -1;
       cfg["axi_rresp_error"] = -1;
       cfg["axi_rd_hold_ids"] = 0;
+      cfg["out_hold_start"] = 0;
+      cfg["out_hold_cycles"] = 0;
       cfg["axi_rd_hold_until"] = 0;
       cfg["axi_r_interleave"] = 0;
       cfg["map_drops_expected"] = 0;
@@ -832,6 +834,8 @@ package gsn_tb_pkg;
     virtual gsn_axis_if vif;
     gsn_rng rng;
     int ready_pct;
+    longint hold_start;
+    longint hold_cycles;
     mailbox #(gsn_seen_t) seen;
 
     function new(virtual gsn_axis_if vif, int ready_pct, int seed);
@@ -844,6 +848,7 @@ package gsn_tb_pkg;
 
     function void drive(longint now);
       vif.tready = rng.percent(ready_pct);
+      if (hold_cycles > 0 && now >= hold_start && now < hold_start + hold_cycles) vif.tready = 1'b0;
     endfunction
 
     function void sample(longint now, bit rst_n);
@@ -1414,6 +1419,8 @@ package gsn_tb_pkg;
       right.configure(run_case.right_items, run_case.get("pixel_gap"), run_case.get("line_blank"),
                       run_case.get("frame_blank"), run_case.get("right_skew"), run_case.get("check_tready") != 0);
       sink = new(out_if, run_case.get("out_ready_pct"), out_seed);
+      sink.hold_start = longint'(run_case.get("out_hold_start"));
+      sink.hold_cycles = longint'(run_case.get("out_hold_cycles"));
       board = new(run_case.expected, tracker, width, height, run_case.path("observed_out.txt"));
 
       memory = new(axi_if, axi_seed);

@@ -8,9 +8,13 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "cases"))
 
+import numpy as np  # noqa: E402
+
 from caselib import Case  # noqa: E402
-from cases import GRID_BASE_L, GRID_BASE_R, grids, random_scene, steps_scene, today  # noqa: E402
-from model.gsn_regs import ADDRESS, enable_word  # noqa: E402
+from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
+from model import gsn_model, gsn_out, gsn_rect  # noqa: E402
+from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
+from scenes.gsn_scene import quantize  # noqa: E402
 
 MAP_A = 0x00100000
 MAP_B = 0x00140000
@@ -19,6 +23,9 @@ MAP_ENABLE = enable_word(path_en=0xF, map_en=True)
 AXI_READ = 1 << 10
 AXI_WRITE = 1 << 11
 MAP_DROP = 1 << 12
+RECT_ENABLE = enable_word(path_en=0xF, rect=True)
+GRID_IDS = 0b0110
+PREV_ID = 0b1000
 
 CASES = {}
 
@@ -270,15 +277,303 @@ def rect_latency400_future(seed, outdir):
     return info
 
 
+# The right eye 2.5 to 4 rows low and its grid that corrects it
+MISALIGN = np.array([2.5, 3.25, 4.0])
+GRID_BASE_SHIFT_L = 0x00202000
+GRID_BASE_SHIFT_R = 0x00203000
+
+
+def misaligned_case(name, description, **cfg):
+    c = Case(name, description, future=True, vertical_vote=False, **cfg)
+    c.shift = grids(c, MISALIGN)
+    today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
+    return c
+
+
+def add_misaligned(c, seed):
+    scene = builder(c, seed)
+    scene.plane(4.0, slope_x=0.05).step(12, 20, 40, 4, 20)
+    c.add_scene(scene.build(right_shift=c.shift))
+
+
 @case("rect_rresp_error_future")
 def rect_rresp_error_future(seed, outdir):
-    c = rect_case("rect_rresp_error_future", "The first grid read gets SLVERR; its data is used as returned "
-                  "(needs the grid reads).")
-    c.add_scene(random_scene(c, seed))
+    c = misaligned_case("rect_rresp_error_future", "The first grid read gets SLVERR; its data is used as "
+                        "returned, so the right grid still corrects the misalignment (needs the grid "
+                        "reads).")
+    add_misaligned(c, seed)
     info = c.build(outdir)
     add_config(outdir, axi_rresp_error=0, min_read_bursts=grid_bursts(c))
     edit_status(outdir, {"ERROR_STATUS": (AXI_READ, 0xFFFF), "IRQ_STATUS": (2, 0x3)})
     return info
+
+
+@case("rect_late_grid_future")
+def rect_late_grid_future(seed, outdir):
+    c = misaligned_case("rect_late_grid_future", "The memory holds every grid read until frame 0 has "
+                        "left: its rows take the identity map, flagged, and count 24 underruns without a "
+                        "stall; frame 1 is rectified as usual (needs the rectifier).", frame_blank=12000)
+    c.options.grid_identity_rows = {0: tuple(range(c.height))}
+    for k in range(2):
+        add_misaligned(c, seed + k)
+    # Holding the reads until the frame's last row has left makes every row late for certain.
+    frames = c.simulate().output_frames()
+    hold = int(frames[0].deadline[-1]) + 200
+    if hold > frames[1].accept_time - 1000:
+        raise RuntimeError("frame 1 is accepted before the held grid reads return")
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
+@case("rect_reset_mid_read_future")
+def rect_reset_mid_read_future(seed, outdir):
+    c = misaligned_case("rect_reset_mid_read_future", "Grid reads of frame 0 are held and start to return "
+                        "just before a reset between frames; an APB access and input beats come in the "
+                        "first cycle after it, and frames 1 and 2 are rectified as usual (needs the grid "
+                        "reads).", axi_rd_latency=400, axi_r_gap_pct=80)
+    c.options.grid_identity_rows = {0: tuple(range(c.height))}
+    add_misaligned(c, seed)
+    c.idle(20000)
+    c.wait_frame(1)
+    c.wait(300)
+    c.reset(16)
+    for name in ("FRAME_COUNT", "ENABLE", "GRID_BASE_R", "STATUS", "ERROR_STATUS", "GRID_UNDERRUNS"):
+        c.read(name)
+    today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
+    add_misaligned(c, seed + 1)
+    add_misaligned(c, seed + 2)
+    # The reset follows the last word of frame 0 by 300 cycles; the reads start 20 cycles before.
+    frames = c.simulate().output_frames()
+    hold = int(frames[0].deadline[-1]) + 280
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=3 * grid_bursts(c))
+    return info
+
+
+@case("rect_zoom_roll_future")
+def rect_zoom_roll_future(seed, outdir):
+    c = Case("rect_zoom_roll_future", "5% magnification with a roll of 0.01 rows per column on 160-row "
+             "frames that wrap the source cache: one word per input pair, flags and words as the model "
+             "gives them, tready high. The lag is not checked, as the map is outside the envelope "
+             "(needs the rectifier).", future=True, vertical_vote=False, check_lag=0, **TALL)
+    grid = map_grid(c, scale=1 / 1.05, roll=0.01)
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    return c.build(outdir)
+
+
+@case("out_hold_release")
+def out_hold_release(seed, outdir):
+    c = Case("out_hold_release", "m_axis_out_tready low for 70 line periods from the middle of row 10, "
+             "then high: the source cache wraps, the inputs are held back, and every word is bit-exact.",
+             check_lag=0, check_tready=0, frame_blank=40000, **TALL)
+    c.done_slack = 70 * c.line_period + 20000
+    today(c)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    start = int(c.simulate().output_frames()[0].deadline[10]) - c.width
+    info = c.build(outdir)
+    add_config(outdir, out_hold_start=start, out_hold_cycles=70 * c.line_period, expect_input_stall=1)
+    return info
+
+
+# Frame seams: an identity frame followed by a v = y - 4 frame
+def seam_case(c, seed):
+    identity = map_grid(c)
+    up = map_grid(c, offset=-4.0)
+    c.memory.update(gsn_rect.grid_memory(identity, GRID_BASE_L, c.width))
+    c.memory.update(gsn_rect.grid_memory(identity, GRID_BASE_R, c.width))
+    c.memory.update(gsn_rect.grid_memory(up, GRID_BASE_SHIFT_L, c.width))
+    c.memory.update(gsn_rect.grid_memory(up, GRID_BASE_SHIFT_R, c.width))
+    today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.configure(GRID_BASE_L=GRID_BASE_SHIFT_L, GRID_BASE_R=GRID_BASE_SHIFT_R)
+    c.go()
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+
+
+@case("seam_future")
+def seam_future(seed, outdir):
+    # The specification states no vertical blanking for the seam yet, so 4 line periods are used.
+    c = Case("seam_future", "An identity frame, then a v = y - 4 frame after 4 line periods of vertical "
+             "blanking, at full width with AXI read latency 400 (needs the rectifier).", future=True,
+             vertical_vote=False, axi_rd_latency=400, frame_blank=4 * 3968, **LAG)
+    seam_case(c, seed)
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=4 * grid_bursts(c), **LAG_AXI)
+    return info
+
+
+@case("seam_no_blank_future")
+def seam_no_blank_future(seed, outdir):
+    c = Case("seam_no_blank_future", "An identity frame, then a v = y - 4 frame with no vertical "
+             "blanking: bit-exact with tready high, lag not promised (needs the rectifier).", future=True,
+             vertical_vote=False, line_blank=128, frame_blank=0, check_lag=0)
+    seam_case(c, seed)
+    return c.build(outdir)
+
+
+# Temporal bonus
+def previous_words(c, seed):
+    """A valid previous map: the frame's own words without the bonus."""
+    scene = random_scene(c, seed)
+    left = quantize(scene.left, 8)
+    right = quantize(scene.right, 8)
+    regs = reset_values(c.width, c.height, c.num_disp)
+    regs["ENABLE"] = enable_word(path_en=0xF)
+    bank = load_bank(regs, c.num_disp)
+    return gsn_model.process_frame(left, right, bank, c.num_disp,
+                                   options=gsn_model.ModelOptions(vertical_vote=False)).words
+
+
+def fill_map(c, base, words):
+    pitch = gsn_out.map_pitch(c.width)
+    for y in range(c.height):
+        for x in range(c.width):
+            c.memory[base + y * pitch + 4 * x] = int(words[y, x])
+
+
+TEMPORAL = dict(TEMPORAL_BONUS=20, TEMPORAL_LUMA_THRESHOLD=8)
+
+
+@case("temporal_latency400_future")
+def temporal_latency400_future(seed, outdir):
+    c = misaligned_case("temporal_latency400_future", "Temporal bonus with the map as its own previous map, "
+                        "grid rectification, AXI read latency 400, arready 40% and 60% of due read beats "
+                        "held back: no previous-map word may be late (needs the grid and previous-map "
+                        "reads).", map_base=MAP_A, axi_rd_latency=400, axi_seed=seed + 3)
+    fill_map(c, MAP_A, previous_words(c, seed))
+    today(c, ENABLE=enable_word(path_en=0xF, rect=True, temporal=True, map_en=True), MAP_BASE=MAP_A,
+          PREV_MAP_BASE=MAP_A, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R, **TEMPORAL)
+    for k in range(3):
+        add_misaligned(c, seed)
+    info = c.build(outdir)
+    add_config(outdir, axi_ar_ready_pct=40, axi_r_gap_pct=60, min_read_bursts=3 * grid_bursts(c))
+    return info
+
+
+@case("temporal_prev_late_future")
+def temporal_prev_late_future(seed, outdir):
+    c = Case("temporal_prev_late_future", "The memory holds the previous-map reads of frame 0 until it has "
+             "left: no bonus on frame 0 and all 1536 pixels count in PREV_UNDERRUNS; frame 1 gets its "
+             "bonus from frame 0's map (needs the previous-map reads).", future=True, vertical_vote=False,
+             map_base=MAP_A, frame_blank=12000)
+    fill_map(c, MAP_A, previous_words(c, seed))
+    today(c, ENABLE=enable_word(path_en=0xF, temporal=True, map_en=True), MAP_BASE=MAP_A,
+          PREV_MAP_BASE=MAP_A, **TEMPORAL)
+    c.options.prev_late_frames = (0,)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed), seed=seed + k, noise=1.5)
+    # Held until frame 0 has left, the words are late for certain; frame 1 is accepted later.
+    frames = c.simulate().output_frames()
+    hold = int(frames[0].deadline[-1]) + 200
+    if hold > frames[1].accept_time - 1000:
+        raise RuntimeError("frame 1 is accepted before the held previous-map reads return")
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=PREV_ID, axi_rd_hold_until=hold)
+    return info
+
+
+@case("temporal_moving_future")
+def temporal_moving_future(seed, outdir):
+    c = Case("temporal_moving_future", "A block moving 2 pixels a frame over a plane, three frames with "
+             "the temporal bonus and the same three without (needs the previous-map reads).", future=True,
+             vertical_vote=False, map_base=MAP_A)
+    today(c, ENABLE=enable_word(path_en=0xF, temporal=True, map_en=True), MAP_BASE=MAP_A,
+          PREV_MAP_BASE=MAP_A, **TEMPORAL)
+    fill_map(c, MAP_A, np.full((c.height, c.width), 0xFFFF))
+    c.wait_until(c.frame_start(2) + c.frame_period // 2)
+    c.write("ENABLE", enable_word(path_en=0xF, map_en=True))
+    c.go()
+    for k in range(6):
+        scene = builder(c, seed)
+        scene.plane(3.0, slope_x=0.04).step(11, 10 + 2 * (k % 3), 30 + 2 * (k % 3), 5, 19)
+        c.add_scene(scene.build(), seed=seed + k, noise=1.0)
+    return c.build(outdir)
+
+
+# grid maps
+def map_grid(c, scale=1.0, offset=0.0, roll=0.0):
+    """Grid of v = scale * (y - H/2) + H/2 + offset + roll * (x - W/2), u scaled alike about W/2."""
+    nx, ny = gsn_rect.grid_shape(c.width, c.height)
+    i, j = np.meshgrid(np.arange(nx), np.arange(ny))
+    x, y = 32.0 * i, 32.0 * j
+    u = c.width / 2 + scale * (x - c.width / 2)
+    v = c.height / 2 + scale * (y - c.height / 2) + offset + roll * (x - c.width / 2)
+    return np.stack([np.rint(16 * u), np.rint(16 * v)], axis=-1).astype(np.int64)
+
+
+def shift_grid(c, rows):
+    return map_grid(c, offset=rows)
+
+
+def set_grids(c, left, right, enable=RECT_ENABLE, **registers):
+    c.memory.update(gsn_rect.grid_memory(left, GRID_BASE_L, c.width))
+    c.memory.update(gsn_rect.grid_memory(right, GRID_BASE_R, c.width))
+    today(c, ENABLE=enable, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R, **registers)
+
+
+def model_reach(c, left, right):
+    return np.maximum(gsn_rect.eye_reach(left, c.width, c.height), gsn_rect.eye_reach(right, c.width, c.height))
+
+
+# Row lag at full width: one 72-row frame, AXI read latency 400 with AR and R backpressure
+LAG = dict(width=1920, height=72, num_disp=128)
+LAG_AXI = dict(axi_ar_ready_pct=50, axi_r_gap_pct=30)
+
+
+def lag_case(seed, outdir, name, description, left_rows, right_rows, line_blank=128, future=True,
+             scale=1.0):
+    c = Case(name, description, future=future, vertical_vote=False, line_blank=line_blank,
+             axi_rd_latency=400, **LAG)
+    left = map_grid(c, scale=scale, offset=left_rows)
+    right = map_grid(c, scale=scale, offset=right_rows)
+    set_grids(c, left, right)
+    c.add_scene(random_scene(c, seed))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, **LAG_AXI)
+    return info
+
+
+@case("lag_identity")
+def lag_identity(seed, outdir):
+    return lag_case(seed, outdir, "lag_identity", "Identity grids at line period 3968: every row leaves "
+                    "at the lag target. The identity needs no grid read, so the case passes without "
+                    "the grid reads too.", 0.0, 0.0, future=False)
+
+
+@case("lag_identity_slow")
+def lag_identity_slow(seed, outdir):
+    return lag_case(seed, outdir, "lag_identity_slow", "Identity grids at line period 6600 (2760 cycles "
+                    "of line blanking).", 0.0, 0.0, line_blank=2760, future=False)
+
+
+@case("lag_shift_up_future")
+def lag_shift_up_future(seed, outdir):
+    return lag_case(seed, outdir, "lag_shift_up_future", "Both eyes at v = y - 4: rows 0 to 4 wait for "
+                    "source row 0 (needs the rectifier).", -4.0, -4.0)
+
+
+@case("lag_shift_down_future")
+def lag_shift_down_future(seed, outdir):
+    return lag_case(seed, outdir, "lag_shift_down_future", "Both eyes at v = y + 4: the last five rows "
+                    "share source row H - 1 (needs the rectifier).", 4.0, 4.0)
+
+
+@case("lag_split_future")
+def lag_split_future(seed, outdir):
+    return lag_case(seed, outdir, "lag_split_future", "Left eye at v = y - 2, right eye at v = y + 2 "
+                    "(needs the rectifier).", -2.0, 2.0)
+
+
+@case("lag_stall_future")
+def lag_stall_future(seed, outdir):
+    # A 1.25% magnification about the centre makes the reach repeat once, at row 37.
+    return lag_case(seed, outdir, "lag_stall_future", "About 1% magnification: the reach stalls once "
+                    "(needs the rectifier).", 0.0, 0.0, scale=1 / 1.0125)
 
 
 def main():
