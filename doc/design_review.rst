@@ -22,10 +22,13 @@ R2   With r(y) = floor(v) + 1 the bottom rows wait    High     Reach is the larg
      for source row H, and a negative reach at the             clamps it to 0 and H - 1, the last source row       row leaves and frame done fires, identity
      top is undefined                                          satisfies any reach past the frame                  map). Shifted maps need grid rectification,
                                                                                                                    which is not built yet
-                                                                                                                   (``tb_rect_misaligned_future``)
-R3   A reach that does not advance by one makes two   High     ``deadline(y) = max(E(r(y)+12) + D,                 ``tb_full_width`` and ``tb_lag_latency400``
-     rows due in the same cycle (2% zoom)                      deadline(y-1) + 2W)``, and the specification        (lag bound and variation, identity map).
-                                                               states the behaviour for stalls and double steps    Zoom and shifted maps are not built yet
+                                                                                                                   (``tb_rect_misaligned_future``,
+                                                                                                                   ``tb_lag_shift_up_future``,
+                                                                                                                   ``tb_lag_shift_down_future``)
+R3   A reach that does not advance by one makes two   High     Superseded by the pacing rule with look-ahead       ``tb_lag_identity``, ``tb_lag_latency400``
+     rows due in the same cycle (2% zoom)                      (P2 below). Rows at least 2W apart, the variation   (identity map). Stall and zoom maps need
+                                                               promised only where the reach advances by one       grid rectification (``tb_lag_stall_future``,
+                                                                                                                   ``tb_rect_zoom_roll_future``)
 R4   The bottom pairs run ahead of the pacer and      High     Bottom pairs start on the virtual row events, and   ``tb_back_to_back``, ``tb_no_blanking``,
      overwrite the two-row output buffer                       the output buffer holds refinement back when full   ``tb_tall_no_blanking`` (last rows of
                                                                                                                    back-to-back frames bit-exact)
@@ -47,18 +50,51 @@ Second review
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-C1   With a 5% magnification the rectifier falls      High     Rows that the cache has overwritten, or will        Needs grid rectification, not built yet.
-     behind and samples rows that the input has                overwrite while the row is read, count as outside   The span floor and its clamp are covered by
-     already overwritten, unflagged                            the span, so samples are clamped and flagged        ``rect_forced``
-C2   A map with v = y - 4 makes rows 0 to 4 wait for  High     Still open. Rectified rows are produced at one      Listed as a known issue. Needs grid
-     source row 0, and the backlog breaks the lag              pixel every 2 cycles, and the pair schedule has     rectification to be shown
-     limit for about 50 rows                                   only 224 cycles of slack per pair to catch up
+C1   With a 5% magnification the rectifier falls      High     Rows that the cache has overwritten, or will        ``tb_rect_zoom_roll_future`` (needs grid
+     behind and samples rows that the input has                overwrite while the row is read, count as outside   rectification). At 32 columns the schedule
+     already overwritten, unflagged                            the span, so samples are clamped and flagged. The   keeps up, so it checks words, flags and
+                                                               write gate holds the input instead of overwriting   ``tready`` but not the fall-behind itself.
+                                                               a row that is still needed (P4)                     The span floor is covered by ``rect_forced``
+C2   A map with v = y - 4 makes rows 0 to 4 wait for  High     The rectifier catches up at one pixel per cycle,    ``tb_lag_shift_up_future`` (1920 columns,
+     source row 0, and the backlog breaks the lag              the pacer looks 64 rows ahead, and rows ahead of    72 rows, needs grid rectification and the
+     limit for about 50 rows                                   the stall group leave early (P2)                    new pacer)
 C3   A lost start of frame on one eye pairs images    High     A start of frame without its partner within 1024    ``tb_err_l_missing_tuser``,
      of different frames from then on                          cycles discards the frame on both eyes, raises      ``tb_err_r_missing_tuser``
                                                                ``SOF_UNPAIRED`` and realigns at the next pair
-C4   A late first grid fetch reuses the previous      Medium   A grid row from another frame is never used. Until  Needs grid rectification, not built yet
-     frame's last grid row, so row 0 waits for                 the first rows arrive the identity map is used,
-     source row H - 1                                          pixels are flagged and underruns counted
+C4   A late first grid fetch reuses the previous      Medium   A grid row from another frame is never used. Until  ``tb_rect_late_grid_future``, with every grid
+     frame's last grid row, so row 0 waits for                 the first rows arrive the identity map is used,     read of frame 0 held until the frame has
+     source row H - 1                                          pixels are flagged and underruns counted            left (needs grid rectification)
 C5   A start of frame between two register writes     Medium   Shadow registers reach a frame only through the     ``tb_shadow_split``, ``tb_shadow_mid_frame``
      takes half of a new setting                               set committed by a GO write
+==== ================================================ ======== ================================================== ==========================================
+
+Review of the pacing amendment
+------------------------------
+
+The pacing rule with look-ahead (C2) was reviewed once more. The table keeps
+the faults shown against it.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix                                                Covered by
+==== ================================================ ======== ================================================== ==========================================
+P1   A lag constant fixed for P = 3,968 makes even    High     The lag target is ``12P + PACE_CONST`` with the     ``tb_lag_identity`` (P = 3,968),
+     rows late at P = 6,667 while odd rows are not,            frame's measured line period, so the lag follows    ``tb_lag_identity_slow`` (P = 6,600), both
+     so the lag alternates by about 2,800 cycles               P and stays within 16P                              at 1920 columns with AXI read latency 400
+P2   A look-ahead of four rows cannot spread an       High     The target is the latest schedule over 64 rows:     ``tb_lag_stall_future``,
+     isolated stall (reach 98, 99, 100, 100, 102),             lag at most L, rows 2W apart and at most 64         ``tb_lag_shift_up_future``,
+     and the second row at reach 100 ends 2,740                cycles of change where the reach advances by one.   ``tb_lag_shift_down_future``,
+     cycles over the limit                                     The reach unit evaluates rows from the prefetched   ``tb_lag_split_future`` (1920 columns, need
+                                                               grids ahead of the rectifier                        grid rectification). The model alone shows
+                                                                                                                   that the rule misses the limit for
+                                                                                                                   v = y + 4 at P = 3,968
+                                                                                                                   (``make model-envelope``)
+P3   An identity frame followed by a v = y - 4 frame  High     The deadline uses the clamped reach, the rule runs  ``tb_seam_future`` (4 line periods of
+     with no vertical blanking is not budgeted, and            across frames from the last row that left, and the  blanking, 1920 columns),
+     the earlier frame's last row and the later                seam needs vertical blanking. Without blanking      ``tb_seam_no_blank_future`` (no blanking,
+     frame's first row fall due together                       frames stay bit-exact, with no lag promise          bit-exact and ``tready`` high). Both need
+                                                                                                                   grid rectification
+P4   Under 70 line periods of output backpressure a   High     The write gate stays: the input is held only when   ``tb_out_hold_release`` (160-row frames that
+     write side that never stalls overwrites source            the next source row would overwrite a row still in  wrap the source cache)
+     rows still needed, and about 240 rows differ              the span of a rectified row not yet read
+     from the model without an error
 ==== ================================================ ======== ================================================== ==========================================
