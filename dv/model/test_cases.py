@@ -166,6 +166,33 @@ class CheckerTest(unittest.TestCase):
         self.assertEqual(run.returncode, 1)
         self.assertIn("lag", run.stdout)
 
+    def shift_lags(self):
+        """Row 11 leaves 60 cycles late and row 12 60 cycles early: a step of 120 between them."""
+        def by(amount):
+            def change(line):
+                frame, row, lag = line.split()
+                return f"{frame} {row} {int(lag) + amount}\n"
+            return change
+        self.edit("lag.txt", 11, by(60))
+        self.edit("lag.txt", 12, by(-60))
+
+    def test_lag_step_where_reach_advances(self):
+        self.shift_lags()
+        run = self.check()
+        self.assertEqual(run.returncode, 1)
+        self.assertIn("frame 0 row 12: lag moves by -120", run.stdout)
+
+    def test_lag_step_at_a_stall(self):
+        # Rows 11 and 12 share one reach, so no variation is promised between them.
+        path = os.path.join(self.case, "model.npz")
+        arrays = dict(np.load(path))
+        arrays["reach_0"] = arrays["reach_0"].copy()
+        arrays["reach_0"][12] = arrays["reach_0"][11]
+        np.savez_compressed(path, **arrays)
+        self.shift_lags()
+        run = self.check()
+        self.assertEqual(run.returncode, 0, run.stdout)
+
     def test_missing_files(self):
         os.remove(os.path.join(self.case, "lag.txt"))
         self.assertEqual(self.check().returncode, 2)
