@@ -703,10 +703,16 @@ package gsn_tb_pkg;
       end
     endfunction
 
-    // A reset cuts the frame being rectified, so the comparison ends there.
+    // A reset between frames keeps the count. One that cuts a frame ends the comparison,
+    // because the rest of that frame is never rectified.
     static function void reset();
-      if (expected.size() > 0 && !stopped) gsn_log::note("reset: rectified luma no longer compared");
-      stopped = 1'b1;
+      if (expected.size() == 0 || stopped) return;
+      if (frame >= 0 && !(last_row == height - 1 && last_col == width - 1)) begin
+        gsn_log::note("reset cuts a rectified frame: rectified luma no longer compared");
+        stopped = 1'b1;
+      end
+      last_row = -1;
+      last_col = -1;
     endfunction
 
     static function void finish();
@@ -1048,9 +1054,14 @@ package gsn_tb_pkg;
       vif.bresp = b_shown ? b_queue[0].resp : 2'(rng.next());
 
       // read data, with random gaps between beats
-      if (!r_shown && !rng.percent(r_gap_pct)) begin
-        r_current = pick_read(now);
-        r_shown = r_current >= 0;
+      // Draws are made only while a read is due, which keeps the write side's random
+      // sequence of a case without reads as it was.
+      if (!r_shown) begin
+        int pick = pick_read(now);
+        if (pick >= 0 && !rng.percent(r_gap_pct)) begin
+          r_current = pick;
+          r_shown = 1'b1;
+        end
       end
       vif.rvalid = r_shown;
       if (r_shown) begin
@@ -1075,6 +1086,7 @@ package gsn_tb_pkg;
       for (int id = 1; id < 4; id++)
         if (r_queue[id].size() > 0 && r_queue[id][0].due <= now) ready.push_back(id);
       if (ready.size() == 0) return -1;
+      if (ready.size() == 1) return ready[0];
       return ready[rng.below(ready.size())];
     endfunction
 

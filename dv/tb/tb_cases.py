@@ -442,8 +442,9 @@ TEMPORAL = dict(TEMPORAL_BONUS=20, TEMPORAL_LUMA_THRESHOLD=8)
 @case("temporal_latency400_future")
 def temporal_latency400_future(seed, outdir):
     c = misaligned_case("temporal_latency400_future", "Temporal bonus with the map as its own previous map, "
-                        "grid rectification, AXI read latency 400, arready 40% and 60% of due read beats "
-                        "held back: no previous-map word may be late (needs the grid and previous-map "
+                        "grid rectification, AXI read latency 400, arready 40%, 60% of due read beats "
+                        "held back and beats of the grid and previous-map bursts interleaved: no "
+                        "previous-map word may be late (needs the grid and previous-map "
                         "reads).", map_base=MAP_A, axi_rd_latency=400, axi_seed=seed + 3)
     fill_map(c, MAP_A, previous_words(c, seed))
     today(c, ENABLE=enable_word(path_en=0xF, rect=True, temporal=True, map_en=True), MAP_BASE=MAP_A,
@@ -451,7 +452,8 @@ def temporal_latency400_future(seed, outdir):
     for k in range(3):
         add_misaligned(c, seed)
     info = c.build(outdir)
-    add_config(outdir, axi_ar_ready_pct=40, axi_r_gap_pct=60, min_read_bursts=3 * grid_bursts(c))
+    add_config(outdir, axi_ar_ready_pct=40, axi_r_gap_pct=60, axi_r_interleave=1,
+               min_read_bursts=3 * grid_bursts(c))
     return info
 
 
