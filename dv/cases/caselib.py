@@ -256,7 +256,7 @@ class Case:
 
     def simulate(self):
         longest = max(self.stream_time) + self.cfg["right_skew"]
-        tail = 20 * self.line_period + gsn_out.pace_delay(self.width, self.num_disp)
+        tail = 20 * self.line_period + gsn_out.pace_const(self.width, self.num_disp)
         probe = self._run([("WAIT", longest + tail + 4 * self.done_slack + 20000)])
         count = probe.frames_out
         final = [("WAITFRAME", count)] if count else []
@@ -322,6 +322,11 @@ class Case:
             for index, frame in enumerate(frames):
                 for y, lag in enumerate(frame.lag):
                     out.write(f"{index} {y} {int(lag)}\n")
+        if any(frame.bank.rect_en for frame in frames):
+            with open(os.path.join(outdir, "expected_reach.txt"), "w") as out:
+                for index, frame in enumerate(frames):
+                    for y, reach in enumerate(engine.result(frame).reach):
+                        out.write(f"{index} {y} {int(reach)}\n")
 
         info = self._info(engine, frames, outdir)
         with open(os.path.join(outdir, "case_info.json"), "w") as out:
@@ -339,6 +344,7 @@ class Case:
                          subpix_en=frame.bank.subpix_en, rect_en=frame.bank.rect_en)
             arrays[f"checked_{index}"] = detail["checked"]
             arrays[f"dstar_{index}"] = detail["selection"]["dstar"]
+            arrays[f"reach_{index}"] = result.reach
             arrays[f"fit_{index}"] = gsn_match.subpixel_float(detail["total"], detail["selection"]["dstar"],
                                                               frame.bank.search_offset)
             left_raw, right_raw = frame.images()
@@ -354,10 +360,17 @@ class Case:
             entry["input_frame"] = frame.input_index
             per_frame.append(entry)
         np.savez_compressed(os.path.join(outdir, "model.npz"), **arrays)
+        if any(frame.bank.rect_en for frame in frames):
+            # The testbench compares the left rectifier's output with these, in 1/1024 LSB.
+            with open(os.path.join(outdir, "rect_float.txt"), "w") as out:
+                for index in range(len(frames)):
+                    luma = np.rint(arrays[f"luma_{index}"] * 1024).astype(np.int64)
+                    for y in range(self.height):
+                        out.write("".join(f"{index} {y} {x} {int(luma[y, x])}\n" for x in range(self.width)))
         return dict(name=self.name, description=self.description, future=self.future,
                     width=self.width, height=self.height, num_disp=self.num_disp,
                     line_period=self.line_period,
-                    pace_delay=gsn_out.pace_delay(self.width, self.num_disp),
+                    pace_const=gsn_out.pace_const(self.width, self.num_disp),
                     vertical_vote=self.options.vertical_vote,
                     errors=sorted({name for _, name in engine.errors}),
                     frames_in=self.frame_index, frames_out=len(frames), frames=per_frame)
@@ -376,7 +389,8 @@ class Case:
         right = gsn_input.align(right_raw, frame.bank.input_bits)
         grids = [gsn_rect.grid_from_memory(self.memory, base, self.width, self.height)
                  for base in (frame.bank.grid_base_l, frame.bank.grid_base_r)]
-        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1])[0]
+        identity_rows = tuple(self.options.grid_identity_rows.get(frame.tag, ()))
+        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1], identity_rows)[0]
 
 
 def format_op(op):
