@@ -110,6 +110,7 @@ KNOWN_FAILING :=
 -include dv/model/unit.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top.mk
+-include dv/top_quality.mk
 
 .PHONY: $(TESTS)
 

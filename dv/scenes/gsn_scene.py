@@ -176,3 +176,35 @@ def misalignment(width, height, node_shift_rows):
     right = gsn_rect.identity_grid(width, height, np.broadcast_to(node_shift[None, :], (ny, nx)))
     shift = np.interp(np.arange(width), np.arange(nx) * 32, node_shift / 16.0)
     return left, right, shift
+
+
+# Requirement scenes
+REQUIREMENT_SCENES = ("plane", "slanted", "steps")
+MISALIGNMENT_ROWS = (1.0, 4.0)
+
+
+def requirement_scene(kind, width, height, num_disp, seed=1, misaligned=False):
+    """A scene of the quality requirements, sized for one build.
+
+    With misaligned set the right eye sits 1 to 4 rows low, more towards the
+    right edge, and the grids that undo it come back with the scene. Returns
+    (scene, grids) where grids is None or (left grid, right grid).
+    """
+    builder = SceneBuilder(width, height, seed=seed, max_disparity=num_disp + 16)
+    if kind == "plane":
+        builder.plane(0.3 * num_disp + 0.25)
+    elif kind == "slanted":
+        builder.plane(1.5, slope_x=(num_disp - 8) / width, slope_y=4.0 / height)
+    elif kind == "steps":
+        builder.plane(2.5)
+        builder.step(num_disp // 2 + 0.5, width // 6, width // 2, height // 16, height - height // 16)
+        builder.step(num_disp - 3, width // 2, width - width // 6, height // 3, height)
+    else:
+        raise ValueError(f"unknown scene {kind}")
+
+    if not misaligned:
+        return builder.build(), None
+    nx, _ = gsn_rect.grid_shape(width, height)
+    low, high = MISALIGNMENT_ROWS
+    grid_left, grid_right, shift = misalignment(width, height, np.linspace(low, high, nx))
+    return builder.build(right_shift=shift), (grid_left, grid_right)
