@@ -16,3 +16,21 @@ KNOWN_FAILING += tb_rect_latency400_future
 KNOWN_FAILING += tb_rect_rresp_error_future
 # Grid reads are not built yet, and the case requires them
 KNOWN_FAILING += tb_rect_identity_future
+# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
+KNOWN_FAILING += tb_quality_plane_future
+# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
+KNOWN_FAILING += tb_quality_slanted_future
+# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
+KNOWN_FAILING += tb_quality_steps_future
+# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
+KNOWN_FAILING += tb_quality_plane_misaligned_future
+# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
+KNOWN_FAILING += tb_quality_slanted_misaligned_future
+# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
+KNOWN_FAILING += tb_quality_steps_misaligned_future
+# The vertical vote and the run budget are not built yet, so RUN_OVERFLOWS never counts
+KNOWN_FAILING += tb_refine_run_overflow_future
+# The vertical vote of refinement is not built yet
+KNOWN_FAILING += tb_refine_odd_height_future
+# The vertical vote of refinement is not built yet
+KNOWN_FAILING += tb_refine_backpressure_future

@@ -1,16 +1,46 @@
-# Quality runs of the reference model at full size
+# Quality runs: the reference model at full size and the RTL at 320 x 64
 
 QUALITY_DIR := $(BUILD)/quality
 QUALITY_JOBS ?= 3
 QUALITY_FLAGS ?=
 
-.PHONY: quality-model
+# Build of the quality cases: width, height and disparities
+TB_SIZE_quality := 320 64 64
+TB_SIZES += quality
+TEST_BUILDS += $(call tb_sim,quality)
+
+# Cases
+QUALITY_SCENES := plane slanted steps
+TB_CASES_quality := $(foreach scene,$(QUALITY_SCENES),quality_$(scene)_hvote quality_$(scene)_future \
+  quality_$(scene)_misaligned_future)
+QUALITY_REFINE_small := refine_run_overflow_future refine_off_budget refine_backpressure_future
+QUALITY_REFINE_odd := refine_odd_height_future
+TB_CASES_small += $(QUALITY_REFINE_small)
+TB_CASES_odd += $(QUALITY_REFINE_odd)
+
+$(foreach name,$(TB_CASES_quality),$(eval $(call tb_test,tb_$(name),$(TB_MAKE_CASE),$(name),quality,yes)))
+$(foreach size,small odd,$(foreach name,$(QUALITY_REFINE_$(size)), \
+  $(eval $(call tb_test,tb_$(name),$(TB_MAKE_CASE),$(name),$(size),yes))))
+
+.PHONY: quality-model quality-rtl quality-hvote
 
 # The model at 1920 x 1200 with D = 128, every scene aligned and misaligned.
 # A missed target fails the target, after the table is printed.
 quality-model:
 	@mkdir -p $(QUALITY_DIR)
 	python3 dv/quality/quality_run.py $(QUALITY_DIR)/model --jobs $(QUALITY_JOBS) $(QUALITY_FLAGS)
+
+# The RTL at 320 x 64 with D = 64, scored from the observed words. The cases
+# run on, whatever their own checks say, and the scoring fails a case that
+# did not finish or differs from the model.
+quality-rtl:
+	-$(MAKE) --no-print-directory -k $(TB_CASES_quality:%=tb_%)
+	python3 dv/quality/score_cases.py $(TB_CASES_quality:%=$(BUILD)/tb_%/case)
+
+# The horizontal-vote cases alone, which today's RTL can pass
+quality-hvote:
+	-$(MAKE) --no-print-directory -k $(QUALITY_SCENES:%=tb_quality_%_hvote)
+	python3 dv/quality/score_cases.py $(QUALITY_SCENES:%=$(BUILD)/tb_quality_%_hvote/case)
 
 # The strip runner gives the words of the whole-frame model
 TESTS += quality-strips

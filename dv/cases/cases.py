@@ -16,6 +16,7 @@ from caselib import TODAY_ENABLE, Case  # noqa: E402
 from model import gsn_rect  # noqa: E402
 from model.gsn_regs import enable_word  # noqa: E402
 from scenes.gsn_scene import SceneBuilder, misalignment  # noqa: E402
+from cases_quality import QUALITY_CASES  # noqa: E402
 
 CASES = {}
 
@@ -584,6 +585,9 @@ def full_width_future(seed):
     today(case, ENABLE=FUTURE_ENABLE)
     case.add_scene(random_scene(case, seed))
     return case
+
+
+CASES.update(QUALITY_CASES)
 
 
 def names(pattern="*", future=True):
