@@ -47,3 +47,10 @@ TESTS += quality-strips
 quality-strips: export PYTHONDONTWRITEBYTECODE = 1
 quality-strips:
 	python3 dv/quality/test_strips.py
+
+# The vertical-vote cases change words against the horizontal vote, and the
+# run-budget cases overflow on some rows only
+TESTS += quality-vote-cases
+quality-vote-cases: export PYTHONDONTWRITEBYTECODE = 1
+quality-vote-cases:
+	python3 dv/quality/test_vote_cases.py

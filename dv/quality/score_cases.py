@@ -11,7 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from quality_run import table  # noqa: E402
+from quality_run import GOOD_SHARE_TARGET, RMS_SCENES, RMS_TARGET  # noqa: E402
 from scenes import gsn_quality  # noqa: E402
 
 
@@ -37,9 +37,20 @@ def score_case(folder):
     result = gsn_quality.quality(words, model["truth_0"], model["mask_0"])
     name = info["name"]
     kind = name.split("_")[1]
-    result.update(name=name, kind=kind, run_overflows="-",
-                  exact=observed == expected)
+    result.update(name=name, kind=kind, exact=observed == expected,
+                  model=info["frames"][0]["model_quality"])
     return result, None
+
+
+def table(results):
+    lines = ["| Case | Pixels scored | Within 1, RTL | RMS, RTL | Within 1, model | RMS, model | Words |",
+             "|---|---|---|---|---|---|---|"]
+    for result in results:
+        model = result["model"]
+        lines.append(f"| {result['name']} | {result['pixels']} | {100 * result['good_share']:.2f}% | "
+                     f"{result['rms']:.3f} | {100 * model['good_share']:.2f}% | {model['rms']:.3f} | "
+                     f"{'as the model' if result['exact'] else 'differ'} |")
+    return "\n".join(lines)
 
 
 def main():
@@ -56,6 +67,8 @@ def main():
             if not result["exact"]:
                 problems.append(f"{result['name']}: observed words differ from the model's")
     print(table(results))
+    print(f"Targets at full size: within 1 at least {100 * GOOD_SHARE_TARGET:.0f}%, RMS at most "
+          f"{RMS_TARGET} pixel on the {', '.join(RMS_SCENES)} scene")
     for problem in problems:
         print(f"FAIL {problem}")
     return 1 if problems else 0

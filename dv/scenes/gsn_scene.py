@@ -144,7 +144,9 @@ class SceneBuilder:
             truth = np.where(front == index, layer.disparity_at(xs, ys), truth)
         xr = xs - truth
         seen = self._front(xr, ys, True) == front
-        occluded = (xr < 0) | ~seen
+        # A misaligned right eye never saw the rectified rows it shifts out of its sensor.
+        source_row = ys + shift[None, :]
+        occluded = (xr < 0) | ~seen | (source_row < 0) | (source_row > height - 1)
 
         if self.noise_lsb:
             left = left + self.rng.normal(0, self.noise_lsb / 4095.0, left.shape)
