@@ -44,3 +44,21 @@ KNOWN_FAILING += tb_temporal_latency400_future
 KNOWN_FAILING += tb_temporal_prev_late_future
 # The temporal bonus and the previous-map reads are not built yet, so frames 1 and 2 lack their bonus
 KNOWN_FAILING += tb_temporal_moving_future
+# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
+KNOWN_FAILING += tb_quality_plane_future
+# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
+KNOWN_FAILING += tb_quality_slanted_future
+# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
+KNOWN_FAILING += tb_quality_steps_future
+# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
+KNOWN_FAILING += tb_quality_plane_misaligned_future
+# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
+KNOWN_FAILING += tb_quality_slanted_misaligned_future
+# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
+KNOWN_FAILING += tb_quality_steps_misaligned_future
+# The vertical vote and the run budget are not built yet, so RUN_OVERFLOWS never counts
+KNOWN_FAILING += tb_refine_run_overflow_future
+# The vertical vote of refinement is not built yet
+KNOWN_FAILING += tb_refine_odd_height_future
+# The vertical vote of refinement is not built yet
+KNOWN_FAILING += tb_refine_backpressure_future
