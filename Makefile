@@ -208,7 +208,7 @@ synth-unit-%:
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla
-FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover census:prove census:cover
+FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover dma:cover_read census:prove census:cover
 
 formal:
 	@for tool in $(FORMAL_TOOLS); do \

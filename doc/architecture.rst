@@ -13,7 +13,7 @@ lag).
                                            +-> gsn_census -> gsn_cost -> gsn_agg -> gsn_select -> gsn_lrc -> gsn_refine -> output buffer -> m_axis_out
   s_axis_right -> framer R -> gsn_rect R --+                                                                               |
                                                                                                                            v map words
-  s_apb <-> gsn_regs                         gsn_dma <-> m_axi  (map writes now, grid and previous-map reads later)
+  s_apb <-> gsn_regs                         gsn_dma <-> m_axi  (map writes, grid and previous-map reads)
 
 Units
 -----
@@ -33,7 +33,7 @@ gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums      
 gsn_select     WTA, uniqueness, subpixel fit, right-view running minimum               Diagonal minima per row stream
 gsn_lrc        Left-right check, confidence                                            Delay line and right ring per row stream
 gsn_refine     Cross arms, horizontal vote, record ring, raster hand-off               Record ring
-gsn_dma        AXI4 master, map write combining (read clients later)                   Write buffer
+gsn_dma        AXI4 master, map write combining, read arbiter and R routing            Write buffer, open-read count
 ============== ======================================================================= ==========================================
 
 RAMs sit behind ``gsn_ram_sp`` (one port) and ``gsn_ram_1r1w``. Both have a
@@ -165,6 +165,18 @@ Read clients to DMA
   requests win over the previous map, the two grids take turns, at most
   ``GSN_AXI_MAX_READS`` (16) bursts are outstanding, and map writes never wait
   for reads. None of this is frozen by ``pipe_en``.
+
+  A request is taken in a cycle where ``rd_req_valid`` and ``rd_req_ready`` are
+  both high. ``rd_req_ready`` is a function of the requests of that cycle, so a
+  client must not wait for it before raising its valid. A taken request is on
+  AR in the next cycle. An R beat taken at the port in cycle t is on
+  ``rd_beat_*`` in cycle t + 1, and ``dma_read_error`` pulses in that same cycle
+  when its RRESP is not OKAY. Beats of different clients may interleave, so a
+  client counts its beats by ``rd_beat_index`` and never by a global order. In
+  reset ``rd_req_ready`` and ``rd_beat_valid`` are low, outstanding reads are
+  forgotten together with the interconnect, and a request raised in the first
+  cycle after reset is taken in that cycle. A client that is reset must
+  therefore also drop the room it had reserved.
 
 Rectifier to DMA and to the pacer
   Each rectifier is a read client for its eye's grid. It learns of frames from

@@ -32,8 +32,9 @@ R4   The bottom pairs run ahead of the pacer and      High     Bottom pairs star
 R5   P2e = max(P1, P2 >> 1) exceeds P2 when P1 > P2,  Medium   At bank load P2 is clamped to 193, then P1 to P2    ``tb_p1_above_p2``, ``tb_penalty_max``
      and P1 = 220 wraps 8 bits                                                                                     with the path-cost bound assertion on,
                                                                                                                    ``agg_d128`` extremes
-R6   A reset in mid-burst leaves the interconnect     High     ``rst_n`` is also the AXI4 interface reset, so      ``tb_reset_mid_frame``
-     expecting W beats, shifting every later burst             the interconnect is reset with the engine
+R6   A reset in mid-burst leaves the interconnect     High     ``rst_n`` is also the AXI4 interface reset, so      ``tb_reset_mid_frame``, ``dma_read``
+     expecting W beats, shifting every later burst             the interconnect is reset with the engine           (reset with 10 reads open, then a request
+                                                                                                                   in the first cycle after it)
 R7   A missing ``tlast`` on a frame's last line       Medium   A beat with ``tuser`` always ends the frame and     ``tb_err_l_last_line_no_tlast``,
      swallows the next start of frame and frame                starts a new one, whatever the drop or pad state    ``tb_err_r_last_line_no_tlast``
 R8   The vertical vote can only decode closed runs,   Medium   The two rows still being encoded reach the          Not built yet (vertical pass). The lag with

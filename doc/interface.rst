@@ -598,7 +598,18 @@ have their four strobe bits clear, and every other strobe is set. A word is
 dropped, ``MAP_DROPS`` counts and ``MAP_DROP`` is raised, when the write buffer
 is full. The previous map uses the same layout at ``PREV_MAP_BASE``.
 
-All reads are four-beat INCR bursts of 64 bytes. The engine issues at most 16
-reads at a time and keeps ``m_axi_rready`` high. Grid reads win over
-previous-map reads. An RRESP other than OKAY raises ``AXI_READ`` and the data is
+All reads are four-beat INCR bursts of 64 bytes to 64-byte aligned addresses,
+with ARID 1 for the left grid, 2 for the right grid and 3 for the previous map.
+At most 16 reads are outstanding, counted from the AR handshake to the last R
+beat, and ``m_axi_rready`` is high in every cycle out of reset. R beats of
+different IDs may interleave. The order of reads on AR follows two rules:
+
+* a grid read waiting for the address channel is always issued before a
+  previous-map read;
+* when both grids wait, the grid that was not issued most recently goes first,
+  and the left grid goes first after reset.
+
+For example, with both grids and the previous map asking continuously, the
+ARIDs after reset are 1, 2, 1, 2, ... and ID 3 is issued only in a cycle where
+neither grid asks. An RRESP other than OKAY raises ``AXI_READ`` and the data is
 used as returned. A BRESP other than OKAY raises ``AXI_WRITE``.

@@ -1,4 +1,4 @@
-// Proof harness for the map write path of gsn_dma
+// Proof harness for the map write path and the read side of gsn_dma
 `include "gsn_defs.vh"
 
 module gsn_formal_dma #(
@@ -13,6 +13,9 @@ module gsn_formal_dma #(
 
     input                   map_valid,
     input [`GSN_WORD_W-1:0] map_word,
+
+    input [                         `GSN_RD_CLIENTS-1:0] rd_req_valid,
+    input [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
 
     input m_axi_awready,
     input m_axi_wready,
@@ -91,6 +94,21 @@ module gsn_formal_dma #(
   wire dma_read_error;
   wire dma_frame_done;
   wire dma_frame_done_tag;
+  wire [`GSN_RD_CLIENTS-1:0] rd_req_ready;
+  wire [`GSN_RD_CLIENTS-1:0] rd_beat_valid;
+  wire [`GSN_AXI_DATA_W-1:0] rd_beat_data;
+  wire [`GSN_RD_BEAT_W-1:0] rd_beat_index;
+  wire [`GSN_AXI_ID_W-1:0] m_axi_arid;
+  wire [ADDR_W-1:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire m_axi_arlock;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  wire [3:0] m_axi_arqos;
+  wire m_axi_arvalid;
+  wire m_axi_rready;
 
   gsn_dma #(
       .IMG_WIDTH (IMG_WIDTH),
@@ -105,12 +123,12 @@ module gsn_formal_dma #(
       .map_row           (row_reg),
       .map_col           (col_reg),
       .map_tag           (tag_reg),
-      .rd_req_valid      (3'b000),
-      .rd_req_ready      (),
-      .rd_req_addr       (96'd0),
-      .rd_beat_valid     (),
-      .rd_beat_data      (),
-      .rd_beat_index     (),
+      .rd_req_valid      (rd_req_valid),
+      .rd_req_ready      (rd_req_ready),
+      .rd_req_addr       (rd_req_addr),
+      .rd_beat_valid     (rd_beat_valid),
+      .rd_beat_data      (rd_beat_data),
+      .rd_beat_index     (rd_beat_index),
       .dma_drop          (dma_drop),
       .dma_write_error   (dma_write_error),
       .dma_read_error    (dma_read_error),
@@ -136,23 +154,23 @@ module gsn_formal_dma #(
       .m_axi_bresp       (m_axi_bresp),
       .m_axi_bvalid      (m_axi_bvalid),
       .m_axi_bready      (m_axi_bready),
-      .m_axi_arid        (),
-      .m_axi_araddr      (),
-      .m_axi_arlen       (),
-      .m_axi_arsize      (),
-      .m_axi_arburst     (),
-      .m_axi_arlock      (),
-      .m_axi_arcache     (),
-      .m_axi_arprot      (),
-      .m_axi_arqos       (),
-      .m_axi_arvalid     (),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arqos       (m_axi_arqos),
+      .m_axi_arvalid     (m_axi_arvalid),
       .m_axi_arready     (m_axi_arready),
       .m_axi_rid         (m_axi_rid),
       .m_axi_rdata       (m_axi_rdata),
       .m_axi_rresp       (m_axi_rresp),
       .m_axi_rlast       (m_axi_rlast),
       .m_axi_rvalid      (m_axi_rvalid),
-      .m_axi_rready      ()
+      .m_axi_rready      (m_axi_rready)
   );
 
   // Channel counts
@@ -288,6 +306,111 @@ module gsn_formal_dma #(
     end
   end
 
+
+  // Read side
+  // The memory keeps, per ID, the bursts whose AR has gone and the beat it
+  // returns next. The clients keep the bursts granted and not yet handed back.
+  localparam OPEN_W = 6;
+  localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
+  localparam GRID_L = `GSN_RD_GRID_L;
+  localparam GRID_R = `GSN_RD_GRID_R;
+  localparam PREV = `GSN_RD_PREV;
+
+  wire ar_fire = m_axi_arvalid & m_axi_arready;
+  wire r_fire = m_axi_rvalid & m_axi_rready;
+  wire [1:0] rid_index = m_axi_rid[1:0];
+  wire rid_known = (m_axi_rid >= 4'd1) && (m_axi_rid <= 4'd3);
+
+  reg [OPEN_W-1:0] mem_open_reg[1:3];
+  reg [1:0] mem_beat_reg[1:3];
+  reg [OPEN_W-1:0] client_open_reg[0:2];
+  reg [1:0] client_beat_reg[0:2];
+  reg ar_pending_reg;
+  reg [`GSN_AXI_ID_W-1:0] ar_pending_id_reg;
+  reg [ADDR_W-1:0] ar_pending_addr_reg;
+  reg last_left_reg;
+
+  wire grant_any = |rd_req_ready;
+  wire [`GSN_AXI_ID_W-1:0] grant_id = rd_req_ready[GRID_L] ? `GSN_AXI_ID_GRID_L :
+      rd_req_ready[GRID_R] ? `GSN_AXI_ID_GRID_R : `GSN_AXI_ID_PREV;
+  wire [ADDR_W-1:0] grant_addr = rd_req_ready[GRID_L] ? rd_req_addr[GRID_L*ADDR_W+:ADDR_W] :
+      rd_req_ready[GRID_R] ? rd_req_addr[GRID_R*ADDR_W+:ADDR_W] : rd_req_addr[PREV*ADDR_W+:ADDR_W];
+
+  wire [1:0] r_beat = mem_beat_reg[rid_index];
+  wire r_last = r_fire && (r_beat == 2'd3);
+  wire [OPEN_W-1:0] mem_open_total = mem_open_reg[1] + mem_open_reg[2] + mem_open_reg[3];
+  wire [OPEN_W-1:0] client_open_total = client_open_reg[0] + client_open_reg[1] + client_open_reg[2];
+
+  integer id;
+  integer client;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (id = 1; id < 4; id = id + 1) begin
+        mem_open_reg[id] <= {OPEN_W{1'b0}};
+        mem_beat_reg[id] <= 2'd0;
+      end
+      for (client = 0; client < 3; client = client + 1) begin
+        client_open_reg[client] <= {OPEN_W{1'b0}};
+        client_beat_reg[client] <= 2'd0;
+      end
+      ar_pending_reg <= 1'b0;
+      last_left_reg <= 1'b0;
+    end else begin
+      for (id = 1; id < 4; id = id + 1) begin
+        mem_open_reg[id] <= mem_open_reg[id] + {{(OPEN_W - 1) {1'b0}}, ar_fire && m_axi_arid == id} -
+            {{(OPEN_W - 1) {1'b0}}, r_last && m_axi_rid == id};
+        if (r_fire && m_axi_rid == id) mem_beat_reg[id] <= mem_beat_reg[id] + 1'b1;
+      end
+      for (client = 0; client < 3; client = client + 1) begin
+        client_open_reg[client] <= client_open_reg[client] +
+            {{(OPEN_W - 1) {1'b0}}, rd_req_valid[client] && rd_req_ready[client]} -
+            {{(OPEN_W - 1) {1'b0}}, rd_beat_valid[client] && client_beat_reg[client] == 2'd3};
+        if (rd_beat_valid[client]) client_beat_reg[client] <= client_beat_reg[client] + 1'b1;
+      end
+      if (grant_any) ar_pending_reg <= 1'b1;
+      else if (ar_fire) ar_pending_reg <= 1'b0;
+      if (rd_req_ready[GRID_L]) last_left_reg <= 1'b1;
+      if (rd_req_ready[GRID_R]) last_left_reg <= 1'b0;
+    end
+    if (grant_any) begin
+      ar_pending_id_reg <= grant_id;
+      ar_pending_addr_reg <= grant_addr;
+    end
+  end
+
+  // R beat of the previous cycle
+  reg past_r_fire_reg;
+  reg [`GSN_AXI_ID_W-1:0] past_rid_reg;
+  reg [`GSN_AXI_DATA_W-1:0] past_rdata_reg;
+  reg [1:0] past_r_beat_reg;
+  reg past_arvalid_reg;
+  reg past_arready_reg;
+  reg [`GSN_AXI_ID_W-1:0] past_arid_reg;
+  reg [ADDR_W-1:0] past_araddr_reg;
+  reg [`GSN_RD_CLIENTS-1:0] past_req_valid_reg;
+  reg [`GSN_RD_CLIENTS-1:0] past_req_ready_reg;
+  reg [`GSN_RD_CLIENTS*ADDR_W-1:0] past_req_addr_reg;
+
+  always @(posedge clk) begin
+    past_r_fire_reg <= r_fire;
+    past_rid_reg <= m_axi_rid;
+    past_rdata_reg <= m_axi_rdata;
+    past_r_beat_reg <= r_beat;
+    past_arvalid_reg <= m_axi_arvalid;
+    past_arready_reg <= m_axi_arready;
+    past_arid_reg <= m_axi_arid;
+    past_araddr_reg <= m_axi_araddr;
+    past_req_valid_reg <= rd_req_valid;
+    past_req_ready_reg <= rd_req_ready;
+    past_req_addr_reg <= rd_req_addr;
+  end
+
+  wire [`GSN_RD_CLIENTS-1:0] past_client;
+  assign past_client[GRID_L] = past_r_fire_reg && (past_rid_reg == `GSN_AXI_ID_GRID_L);
+  assign past_client[GRID_R] = past_r_fire_reg && (past_rid_reg == `GSN_AXI_ID_GRID_R);
+  assign past_client[PREV] = past_r_fire_reg && (past_rid_reg == `GSN_AXI_ID_PREV);
+
   // Environment
   reg started_reg = 1'b0;
   reg [15:0] watch_index_reg;
@@ -316,6 +439,24 @@ module gsn_formal_dma #(
     if (m_axi_bvalid) assume (b_count_reg != done_min);
     if (aw_count_reg - b_count_reg >= OPEN_LIMIT) assume (!m_axi_awready);
     if (w_count_reg - b_count_reg >= OPEN_LIMIT) assume (!m_axi_wready);
+
+    // The cover tasks run one side at a time, since a search as deep as the
+    // write covers over both sides takes several times as long.
+`ifdef GSN_FORMAL_READS_IDLE
+    assume (rd_req_valid == 3'd0);
+`endif
+`ifdef GSN_FORMAL_WRITES_IDLE
+    assume (!map_valid);
+`endif
+
+    // Request addresses are 64-byte aligned
+    for (client = 0; client < 3; client = client + 1) assume (rd_req_addr[client*ADDR_W+:6] == 6'd0);
+
+    // R only for a burst whose AR has gone, with rlast on its fourth beat,
+    // and nothing from the memory in reset
+    if (m_axi_rvalid) assume (rid_known && mem_open_reg[rid_index] != {OPEN_W{1'b0}});
+    if (m_axi_rvalid) assume (m_axi_rlast == (r_beat == 2'd3));
+    if (!rst_n) assume (!m_axi_rvalid);
   end
 
   // Previous cycle
@@ -350,6 +491,17 @@ module gsn_formal_dma #(
   wire running = started_reg && past_rst_n_reg && rst_n;
   wire aw_hold = running && past_awvalid_reg && !past_awready_reg;
   wire w_hold = running && past_wvalid_reg && !past_wready_reg;
+  wire ar_read_hold = running && past_arvalid_reg && !past_arready_reg;
+
+  // Clients hold a request and its address until granted
+  always @(*) begin
+    if (running) begin
+      assume ((past_req_valid_reg & ~past_req_ready_reg & ~rd_req_valid) == 3'd0);
+      for (client = 0; client < 3; client = client + 1)
+        if (past_req_valid_reg[client] && !past_req_ready_reg[client])
+          assume (rd_req_addr[client*ADDR_W+:ADDR_W] == past_req_addr_reg[client*ADDR_W+:ADDR_W]);
+    end
+  end
 
   integer lane;
 
@@ -404,17 +556,72 @@ module gsn_formal_dma #(
       if (dma_frame_done) assert (head_due);
       if (dma_frame_done) assert (dma_frame_done_tag == head_tag);
       if (past_due_reg && head_due) assert (dma_frame_done);
+
+      // Read limit, counted at the port and from the grants
+      assert (mem_open_total <= MAX_READS);
+      assert (client_open_total <= MAX_READS);
+      assert (m_axi_rready);
+
+      // AR hold rule, fixed fields, and every grant on AR with its address
+      if (ar_read_hold) assert (m_axi_arvalid);
+      if (ar_read_hold) assert (m_axi_araddr == past_araddr_reg);
+      if (ar_read_hold) assert (m_axi_arid == past_arid_reg);
+      if (m_axi_arvalid) assert (m_axi_arlen == 8'd3);
+      if (m_axi_arvalid) assert (m_axi_arsize == 3'd4);
+      if (m_axi_arvalid) assert (m_axi_arburst == 2'd1);
+      if (m_axi_arvalid) assert (m_axi_arlock == 1'b0);
+      if (m_axi_arvalid) assert (m_axi_arcache == 4'b0011);
+      if (m_axi_arvalid) assert (m_axi_arprot == 3'd0);
+      if (m_axi_arvalid) assert (m_axi_arqos == 4'd0);
+      assert (m_axi_arvalid == ar_pending_reg);
+      if (m_axi_arvalid) assert (m_axi_arid == ar_pending_id_reg);
+      if (m_axi_arvalid) assert (m_axi_araddr == ar_pending_addr_reg);
+
+      // Arbitration
+      assert ((rd_req_ready & ~rd_req_valid) == 3'd0);
+      assert ((rd_req_ready & (rd_req_ready - 1'b1)) == 3'd0);
+      if (rd_req_ready[PREV]) assert (!rd_req_valid[GRID_L] && !rd_req_valid[GRID_R]);
+      if (rd_req_valid[GRID_L] && rd_req_valid[GRID_R] && last_left_reg) assert (!rd_req_ready[GRID_L]);
+      if (rd_req_valid[GRID_L] && rd_req_valid[GRID_R] && !last_left_reg) assert (!rd_req_ready[GRID_R]);
+      if (rd_req_valid != 3'd0 && (!m_axi_arvalid || m_axi_arready) && client_open_total < MAX_READS)
+        assert (grant_any);
+
+      // Every R beat handed on in the next cycle to the client of its ID, as
+      // the beat of that client's burst it is, and only to a client with a
+      // burst open
+      assert (rd_beat_valid == past_client);
+      if (past_r_fire_reg) assert (rd_beat_data == past_rdata_reg);
+      if (past_r_fire_reg) assert (rd_beat_index == past_r_beat_reg);
+      for (client = 0; client < 3; client = client + 1)
+        if (rd_beat_valid[client]) assert (client_open_reg[client] != {OPEN_W{1'b0}});
+      for (client = 0; client < 3; client = client + 1)
+        if (rd_beat_valid[client]) assert (rd_beat_index == client_beat_reg[client]);
+    end
+
+    // Reset
+    if (started_reg && !rst_n) begin
+      assert (rd_req_ready == 3'd0);
+      assert (!m_axi_arvalid);
+      assert (!m_axi_rready);
+      assert (rd_beat_valid == 3'd0);
     end
   end
 
   // Reachability
   always @(*) begin
     if (running) begin
+`ifndef GSN_FORMAL_WRITES_IDLE
       cover (w_fire && watch_burst && beat_reg == watch_lane_reg[3:2] && watch_lane_reg == 4'd5);
       cover (aw_fire && watch_aw_reg && aw_count_reg == watch_block_reg && w_count_reg == watch_block_reg);
       cover (b_fire && b_count_reg == 16'd1);
       cover (dma_drop);
       cover (reserved_now - w_count_reg == SLOT_COUNT && aw_count_reg - w_count_reg == SLOT_COUNT - 1'b1);
+`endif
+`ifndef GSN_FORMAL_READS_IDLE
+      cover (client_open_total == MAX_READS && rd_req_valid != 3'd0);
+      cover (rd_beat_valid[PREV] && rd_beat_index == 2'd3);
+      cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && past_req_ready_reg[GRID_L]);
+`endif
     end
   end
 
@@ -510,6 +717,29 @@ module gsn_formal_dma #(
       if (watch_busy) assert (watch_base_col_reg[3:0] == 4'd0);
       if (watch_busy) assert (watch_base_col_reg + watch_lane_reg <= LAST_COL);
       if (watch_pending_reg) assert (!watch_aw_reg && !watch_w_reg);
+
+      // Read side
+      assert (u_dma.u_read.open_reg == {4'd0, ar_pending_reg} + mem_open_total);
+      assert (u_dma.u_read.arvalid_reg == ar_pending_reg);
+      if (ar_pending_reg) assert (u_dma.u_read.arid_reg == ar_pending_id_reg);
+      if (ar_pending_reg) assert (u_dma.u_read.araddr_reg == ar_pending_addr_reg);
+      if (ar_pending_reg) assert (ar_pending_id_reg >= 4'd1 && ar_pending_id_reg <= 4'd3);
+      assert (u_dma.u_read.right_turn_reg == last_left_reg);
+      assert (mem_open_total + {5'd0, ar_pending_reg} <= MAX_READS);
+      for (id = 1; id < 4; id = id + 1) begin
+        assert (u_dma.u_read.beat_reg[id-1] == mem_beat_reg[id]);
+        assert (client_open_reg[id-1] == mem_open_reg[id] +
+            {5'd0, ar_pending_reg && ar_pending_id_reg == id} +
+            {5'd0, past_client[id-1] && past_r_beat_reg == 2'd3});
+        assert (client_beat_reg[id-1] == mem_beat_reg[id] - {1'b0, past_client[id-1]});
+        if (mem_beat_reg[id] != 2'd0) assert (mem_open_reg[id] != {OPEN_W{1'b0}});
+        assert (mem_open_reg[id] <= MAX_READS);
+      end
+      if (past_r_fire_reg) assert (past_rid_reg >= 4'd1 && past_rid_reg <= 4'd3);
+      if (past_r_fire_reg) assert (past_r_beat_reg == mem_beat_reg[past_rid_reg[1:0]] - 1'b1);
+      assert (u_dma.u_read.beat_valid_reg == past_client);
+      if (past_r_fire_reg) assert (u_dma.u_read.beat_data_reg == past_rdata_reg);
+      if (past_r_fire_reg) assert (u_dma.u_read.beat_index_reg == past_r_beat_reg);
     end
   end
 

@@ -224,6 +224,13 @@ module gsn_axi_checker (
       rd_req_valid[GridL] && rd_req_valid[GridR] |-> !rd_req_ready[last_grid])
   else $error("%m: grid %0d granted twice in a row while the other asks", last_grid);
 
+  // The reset is also sampled here, because disable iff sees the new value in
+  // the cycle reset ends, while the request vector is sampled from reset.
+  a_grant_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && rd_req_valid != 3'd0 && (!arvalid || arready) && granted_open < 6'd16 |-> rd_req_ready != 3'd0)
+  else $error("%m: requests %b wait with AR free and %0d bursts open", rd_req_valid, granted_open);
+
   a_grant_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_ready != 3'd0 |=> arvalid && araddr == $past(grant_addr) && arid == $past(grant_id))

@@ -483,6 +483,15 @@ module tb_gsn_dma_read #(
     if (waited == limit) fail("reads did not finish (watchdog)");
   endtask
 
+  task automatic wait_open(input int count);
+    int waited = 0;
+    while (reads_open < count && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reads_open < count) fail($sformatf("never %0d reads open (watchdog)", count));
+  endtask
+
   task automatic run_reads(input int bursts, input int pct);
     for (int client = 0; client < Clients; client++) begin
       quota[client] = bursts;
@@ -565,7 +574,7 @@ module tb_gsn_dma_read #(
     latency_max = 400;
     ar_ready_pct = 100;
     run_reads(8, 100);
-    while (reads_open < MaxReads) @(posedge clk);
+    wait_open(MaxReads);
     ar_ready_pct = 0;
     send_frame(3);
     repeat (100) @(posedge clk);
@@ -613,7 +622,7 @@ module tb_gsn_dma_read #(
     latency_min = 50;
     latency_max = 100;
     run_reads(40, 100);
-    while (reads_open < 10) @(posedge clk);
+    wait_open(10);
     $display("reset with %0d reads open", reads_open);
     rst_n <= 1'b0;
     for (int client = 0; client < Clients; client++) quota[client] = 0;
