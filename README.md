@@ -13,7 +13,7 @@ depends on. It never buffers a frame.
                                         +-> gsn_census -> gsn_cost -> gsn_agg -> gsn_select -> gsn_lrc -> gsn_refine -> pacer -> m_axis_out
  s_axis_right -> framer -> gsn_rect R -+                                                                                   |
                                                                                                                            v map words
- s_apb <-> gsn_regs                                          gsn_dma <-> m_axi (map writes; grid and previous-map reads to come)
+ s_apb <-> gsn_regs                                          gsn_dma <-> m_axi (map writes, grid and previous-map reads)
 ```
 
 The ports, registers and the bit-exact algorithm are specified in
@@ -42,6 +42,9 @@ review with the test that covers each finding is in
   raster order where the vertical vote will need them.
 - The output pacer, which gives every row the same lag, the output stream, lag
   measurement, and map writes over AXI4 in 64-byte bursts.
+- The read side of the AXI4 master for the two grid clients and the
+  previous-map client, with grid-first arbitration, at most 16 reads
+  outstanding and R routed by ID. The clients themselves do not ask yet.
 - The APB4 register file with status, interrupts and counters.
 
 ## Build and test
@@ -81,7 +84,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Share within 1 disparity, occluding steps | at least 95% | 90.9% to 91.3% (missed) | `make test ONLY=tb_steps` |
 | Timing, full size, slow corner | 2083 ps | met, +6 ps estimated after layout | `make synth` |
 | Cells and area, full size | | 523,929 cells, 675,116 um2 of which macros 596,144 | `make synth` |
-| Proofs: output pacer, map write path, census ring | | all pass by k-induction (k = 4) | `make formal` |
+| Proofs: output pacer, map write path, DMA read side, census ring | | all pass by k-induction (k = 4) | `make formal` |
 | Mutants | 30 killed, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The quality figures come from 64x24 frames with 16 disparities, all four
@@ -95,12 +98,13 @@ with no target of its own.
 |---|---|---|
 | Grid rectification (grid fetch, interpolation, reach from the grids) | Not built | `RECT_EN` keeps the identity map. Tests `tb_rect_identity_future`, `tb_rect_misaligned_future`, `tb_rect_latency400_future` and `tb_rect_rresp_error_future` fail |
 | Vertical vote with run-length-coded row buffers and the run budget | Not built | The final vote is the horizontal vote. `RUN_OVERFLOWS` never counts. Tests `tb_vertical_vote_future` and `tb_vertical_vote_planes_future` fail |
-| Temporal bonus and previous-map reads | Not built | `TEMPORAL_EN` has no effect and the AXI master issues no reads. Test `tb_temporal_future` fails |
+| Temporal bonus and previous-map reads | Not built | `TEMPORAL_EN` has no effect and the cost unit asks for no reads. Test `tb_temporal_future` fails |
 | Full feature set at full width | Not built | Test `tb_full_width_future` fails for the reasons above |
 | RMS on the slanted plane and the share on occluding steps | Target missed | See Measured results. Measured without the vertical vote, which is not built |
 | Timing margin of the path-row SRAM read | Weakness | Synthesis meets 2083 ps with 6 ps to spare. The SRAM read runs through the wrapper's hold and bank muxes into the upper paths' first stage in one cycle |
 | Upward vertical shift (v = y - 4) breaks the lag limit | Open | With rows produced at one pixel every 2 cycles, the backlog from rows that wait for source row 0 clears at only 224 cycles a pair. Not shown yet, as it needs grid rectification |
-| Proofs of the path-row SRAM order, run-length round trip and outstanding-read limit | Not built | The path-row SRAM order is checked in simulation only. The other two units are not built yet |
+| Proofs of the path-row SRAM order and run-length round trip | Not built | The path-row SRAM order is checked in simulation only. The vertical vote is not built yet |
+| Unknown data on unstrobed map lanes | Open | The map write path never writes the slot words past a row's end, so a row's last burst can carry unknown data on lanes whose strobes are clear until the slot has been filled once. AXI4 allows it, but the AXI checker's known-payload rule does not, and `dma_read_4state_w40` fails on it |
 | Mutant mix | Weakness | 20 of the 30 mutants are in control logic and 10 in data logic, not half and half |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
 
