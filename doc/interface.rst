@@ -594,7 +594,8 @@ the pitch ``MP = 4W`` rounded up to 64 bytes. With ``MAP_EN`` set every word is
 written, in the cycle order in which the words leave on ``m_axis_out``, as
 four-beat INCR bursts to 64-byte aligned addresses. Beat k of a burst carries
 the words at byte offsets 16k to 16k+15. Word lanes past the end of a row
-have their four strobe bits clear, and every other strobe is set. A word is
+have their four strobe bits clear and carry zero, and every other strobe is
+set. A word is
 dropped, ``MAP_DROPS`` counts and ``MAP_DROP`` is raised, when the write buffer
 is full. The previous map uses the same layout at ``PREV_MAP_BASE``.
 

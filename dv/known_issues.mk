@@ -16,7 +16,3 @@ KNOWN_FAILING += tb_rect_latency400_future
 KNOWN_FAILING += tb_rect_rresp_error_future
 # Grid reads are not built yet, and the case requires them
 KNOWN_FAILING += tb_rect_identity_future
-# The map write path leaves the slot words past a row's end unwritten, so the
-# first bursts after reset that end a row carry unknown data on lanes whose
-# strobes are clear, and the AXI checker's known-payload rule stops the run
-KNOWN_FAILING += dma_read_4state_w40

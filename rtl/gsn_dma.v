@@ -283,12 +283,16 @@ module gsn_dma #(
   wire [3:0] beat_mask = slot_mask_reg[w_slot_reg][{beat_reg, 2'b00}+:4];
   assign m_axi_wvalid = wvalid_reg & rst_n;
   assign m_axi_wlast = (beat_reg == LAST_BEAT);
-  assign m_axi_wdata = {
+  wire [`GSN_AXI_DATA_W-1:0] beat_words = {
     slot_word_reg[{w_slot_reg, beat_reg, 2'd3}],
     slot_word_reg[{w_slot_reg, beat_reg, 2'd2}],
     slot_word_reg[{w_slot_reg, beat_reg, 2'd1}],
     slot_word_reg[{w_slot_reg, beat_reg, 2'd0}]
   };
+
+  // Lanes past a row's end are driven as zero. Their slot words are never
+  // written, so they would otherwise carry stale or unknown data.
+  assign m_axi_wdata = beat_words & {{32{beat_mask[3]}}, {32{beat_mask[2]}}, {32{beat_mask[1]}}, {32{beat_mask[0]}}};
   assign m_axi_wstrb = {{4{beat_mask[3]}}, {4{beat_mask[2]}}, {4{beat_mask[1]}}, {4{beat_mask[0]}}};
 
   // Frame done targets

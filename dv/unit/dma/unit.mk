@@ -5,7 +5,7 @@ DMA_SOURCES := $(DMA_RTL) dv/unit/dma/tb_gsn_dma.sv
 DMA_READ_SOURCES := +incdir+rtl rtl/gsn_dma.v rtl/gsn_dma_read.v dv/checkers/gsn_axi_checker.sv \
   dv/checkers/gsn_formal_dma_checker.sv dv/unit/dma/tb_gsn_dma_read.sv
 
-TESTS += dma_write dma_read dma_read_4state dma_read_4state_w40
+TESTS += dma_write dma_read dma_read_4state
 
 dma_write:
 	$(call verilator_build,$@,tb_gsn_dma,$(DMA_SOURCES))
@@ -17,13 +17,6 @@ dma_read:
 	$(call verilator_run,$@)
 	$(call expect_line,$(BUILD)/$@/run.log,PASS tb_gsn_dma_read)
 
-# The four-state run at 40 columns shows unknown data on the unstrobed lanes
-# of a row's last burst (see known_issues.mk), so the read side runs four-state
-# at 48 columns as well.
 dma_read_4state:
-	$(call sim_run,$@,tb_gsn_dma_read,-GIMG_WIDTH=48 $(DMA_READ_SOURCES))
-	$(call expect_line,$(BUILD)/$@/run.log,PASS tb_gsn_dma_read)
-
-dma_read_4state_w40:
 	$(call sim_run,$@,tb_gsn_dma_read,$(DMA_READ_SOURCES))
 	$(call expect_line,$(BUILD)/$@/run.log,PASS tb_gsn_dma_read)

@@ -104,7 +104,6 @@ with no target of its own.
 | Timing margin of the path-row SRAM read | Weakness | Synthesis meets 2083 ps with 6 ps to spare. The SRAM read runs through the wrapper's hold and bank muxes into the upper paths' first stage in one cycle |
 | Upward vertical shift (v = y - 4) breaks the lag limit | Open | With rows produced at one pixel every 2 cycles, the backlog from rows that wait for source row 0 clears at only 224 cycles a pair. Not shown yet, as it needs grid rectification |
 | Proofs of the path-row SRAM order and run-length round trip | Not built | The path-row SRAM order is checked in simulation only. The vertical vote is not built yet |
-| Unknown data on unstrobed map lanes | Open | The map write path never writes the slot words past a row's end, so a row's last burst can carry unknown data on lanes whose strobes are clear until the slot has been filled once. AXI4 allows it, but the AXI checker's known-payload rule does not, and `dma_read_4state_w40` fails on it |
 | Mutant mix | Weakness | 20 of the 30 mutants are in control logic and 10 in data logic, not half and half |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
 
