@@ -60,11 +60,16 @@ def generate(args):
     grids = [make_grid(args.kind, width, height, rng) for _ in BASES]
     if args.kind in ("jitter",):
         grids[1] = make_grid(args.kind, width, height, rng)
+    if args.plain_odd:
+        # Frames with tag 1 run with RECT_EN clear, and the identity grid
+        # stands for the identity map in the check.
+        grids[1] = make_grid("identity", width, height, rng)
     # The cancelled frame's grid is far off, so any of its words used shows
     nx, ny = model.grid_shape(width, height)
     cancelled = np.stack([np.full((ny, nx), 16 * (width // 2)), np.full((ny, nx), -16 * 200)], axis=-1)
     memory = {}
-    for base, grid in zip(BASES + (CANCEL_BASE,), grids + [cancelled]):
+    stored = [grids[0], cancelled if args.plain_odd else grids[1]]
+    for base, grid in zip(BASES + (CANCEL_BASE,), stored + [cancelled]):
         memory.update(model.grid_memory(grid, base, width))
     with open(args.memory, "w") as handle:
         for addr in sorted(memory):
@@ -299,6 +304,7 @@ def main():
     parser.add_argument("--results")
     parser.add_argument("--events")
     parser.add_argument("--expect-underruns", type=int)
+    parser.add_argument("--plain-odd", action="store_true")
     args = parser.parse_args()
     if args.command == "generate":
         return generate(args)

@@ -30,7 +30,8 @@ module tb_rect;
   // cycles apart. +ahead_ready is the percent of cycles the look-ahead is taken.
   // +accept_lead is the blanking between a frame's acceptance and its first
   // pixel. +stall_after stops serving bursts once that many have been served
-  // until cycle +stall_cycle, so a later grid row comes late.
+  // until cycle +stall_cycle, so a later grid row comes late. +rect_odd=0
+  // clears RECT_EN in bank 1, so every second frame takes the identity map.
   int GRID = 0;
   int LAT_MIN = 20;
   int LAT_MAX = 400;
@@ -41,6 +42,7 @@ module tb_rect;
   int CANCEL_DELAY = 300;
   int AHEAD_READY = 60;
   int ACCEPT_LEAD = 0;
+  int RECT_ODD = 1;
   int STALL_AFTER = -1;
   int STALL_CYCLE = 0;
   int RESET_ACCEPT = 0;
@@ -524,6 +526,7 @@ module tb_rect;
     void'($value$plusargs("accept_lead=%d", ACCEPT_LEAD));
     void'($value$plusargs("stall_after=%d", STALL_AFTER));
     void'($value$plusargs("stall_cycle=%d", STALL_CYCLE));
+    void'($value$plusargs("rect_odd=%d", RECT_ODD));
     #1;
     void'($value$plusargs("reset_accept=%d", RESET_ACCEPT));
     if (RESET_CYCLE > 0 || RESET_ACCEPT > 0) begin
@@ -604,7 +607,7 @@ module tb_rect;
     end
 
     cfg_bank0[`GSN_CFG_RECT_EN] = GRID[0];
-    cfg_bank1[`GSN_CFG_RECT_EN] = GRID[0];
+    cfg_bank1[`GSN_CFG_RECT_EN] = GRID[0] & RECT_ODD[0];
     set_base(1'b0, GRID_BASE0);
     set_base(1'b1, GRID_BASE1);
 

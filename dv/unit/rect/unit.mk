@@ -136,7 +136,7 @@ $(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py generate --width $(2) --height $(3) --frames $(4) \
-	  --seed $(5) --kind $(6) --source $(BUILD)/$(1)/source.hex --memory $(BUILD)/$(1)/memory.txt \
+	  --seed $(5) --kind $(6) $(if $(findstring rect_odd=0,$(8)),--plain-odd) --source $(BUILD)/$(1)/source.hex --memory $(BUILD)/$(1)/memory.txt \
 	  --grids $(BUILD)/$(1)/grids.npy
 	$(RECT_BUILD)/unit_$(2)x$(3)/sim $(VERILATOR_RUN_FLAGS) +grid=1 $(8) \
 	  +source=$(BUILD)/$(1)/source.hex +memory=$(BUILD)/$(1)/memory.txt \
@@ -182,3 +182,5 @@ rect_grid_4state: $(RECT_UNIT_FILES)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 70 --frames 2 \
 	  --source $(BUILD)/$@/source.hex --grids $(BUILD)/$@/grids.npy \
 	  --results $(BUILD)/$@/results.txt --events $(BUILD)/$@/events.txt --expect-underruns 0
+$(eval $(call rect_grid_run,rect_grid_mixed,16,20,8,44,roll,0,+source_mode=1 +accept_lead=800 \
+  +rect_odd=0))
