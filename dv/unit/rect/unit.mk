@@ -1,7 +1,8 @@
 # Rectifier unit tests
 # The sampler runs alone against the model at three sizes. The whole unit
 # runs with a source model, a sequencer model and random freezes, on the
-# identity map and on coordinates forced from a file. Two runs are repeated
+# identity map, on coordinates forced from a file, and on grids served by a
+# memory model with up to 400 cycles of read latency. Three runs are repeated
 # in the four-state simulator.
 
 RECT_DIR := dv/unit/rect
