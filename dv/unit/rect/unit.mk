@@ -185,3 +185,5 @@ rect_grid_4state: $(RECT_UNIT_FILES)
 	  --results $(BUILD)/$@/results.txt --events $(BUILD)/$@/events.txt --expect-underruns 0
 $(eval $(call rect_grid_run,rect_grid_mixed,16,20,8,44,roll,0,+source_mode=1 +accept_lead=800 \
   +rect_odd=0))
+$(eval $(call rect_grid_run,rect_grid_wide,640,70,2,45,roll,0,+source_mode=1 +accept_lead=1500 \
+  +req_ready=40))
