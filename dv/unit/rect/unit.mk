@@ -187,3 +187,7 @@ $(eval $(call rect_grid_run,rect_grid_mixed,16,20,8,44,roll,0,+source_mode=1 +ac
   +rect_odd=0))
 $(eval $(call rect_grid_run,rect_grid_wide,640,70,2,45,roll,0,+source_mode=1 +accept_lead=1500 \
   +req_ready=40))
+$(eval $(call rect_grid_run,rect_grid_small,12,8,20,46,jitter,0,+source_mode=1 +accept_lead=600 \
+  +lat_max=300))
+$(eval $(call rect_grid_run,rect_grid_small_late,12,8,20,47,jitter,1,+source_mode=1 +lat_min=100 \
+  +lat_max=400 +beat_rate=30))
