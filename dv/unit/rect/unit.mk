@@ -160,7 +160,9 @@ $(eval $(call rect_grid_run,rect_grid_jitter,64,70,3,37,jitter,0,+source_mode=1 
   +lat_min=300 +req_ready=30 +beat_rate=50))
 $(eval $(call rect_grid_run,rect_grid_delayed,64,70,3,38,jitter,1,+source_mode=0 +hold_rows=3))
 $(eval $(call rect_grid_run,rect_grid_cancel,64,70,3,39,roll,0,+source_mode=0 +accept_lead=800 \
-  +cancel_frame=1 +cancel_delay=350 +lat_min=200))
+  +cancel_frame=1 +cancel_delay=100 +lat_min=200))
+$(eval $(call rect_grid_run,rect_grid_cancel_late,64,70,3,48,roll,0,+source_mode=0 +accept_lead=800 \
+  +cancel_frame=1 +cancel_delay=900 +lat_max=300))
 $(eval $(call rect_grid_run,rect_grid_reset,64,70,3,40,down4,0,+source_mode=0 +accept_lead=800 \
   +reset_accept=150))
 $(eval $(call rect_grid_run,rect_grid_lead,64,200,2,41,roll,0,+source_mode=0 +freeze=0 \
