@@ -450,8 +450,8 @@ been read. When the rectifier falls behind, for example under output
 backpressure or with a map whose reach runs ahead of its rows, the input is
 held instead (``s_axis_*_tready`` low) until the row has been read. With the
 output ready and a map inside the span this never happens. The one exception
-is a reach that goes back by more than a row: source rows that the cache
-overwrote before row y started then count as outside the span of row y.
+is a row whose reach is lower than that of the row before it. Source rows
+that the cache overwrote before such a row started count as outside its span.
 
 Grid rows are fetched from the frame's acceptance, and each row's grid rows
 and reach are decided once, in row order, ahead of the row. Row y needs grid
