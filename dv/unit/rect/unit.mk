@@ -1,7 +1,8 @@
 # Rectifier unit tests
 # The sampler runs alone against the model at three sizes. The whole unit
 # runs with a source model, a sequencer model and random freezes, on the
-# identity map and on coordinates forced from a file. Two runs are repeated
+# identity map, on coordinates forced from a file, and on grids served by a
+# memory model with up to 400 cycles of read latency. Three runs are repeated
 # in the four-state simulator.
 
 RECT_DIR := dv/unit/rect
@@ -136,7 +137,7 @@ $(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py generate --width $(2) --height $(3) --frames $(4) \
-	  --seed $(5) --kind $(6) --source $(BUILD)/$(1)/source.hex --memory $(BUILD)/$(1)/memory.txt \
+	  --seed $(5) --kind $(6) $(if $(findstring rect_odd=0,$(8)),--plain-odd) --source $(BUILD)/$(1)/source.hex --memory $(BUILD)/$(1)/memory.txt \
 	  --grids $(BUILD)/$(1)/grids.npy
 	$(RECT_BUILD)/unit_$(2)x$(3)/sim $(VERILATOR_RUN_FLAGS) +grid=1 $(8) \
 	  +source=$(BUILD)/$(1)/source.hex +memory=$(BUILD)/$(1)/memory.txt \
@@ -159,7 +160,9 @@ $(eval $(call rect_grid_run,rect_grid_jitter,64,70,3,37,jitter,0,+source_mode=1 
   +lat_min=300 +req_ready=30 +beat_rate=50))
 $(eval $(call rect_grid_run,rect_grid_delayed,64,70,3,38,jitter,1,+source_mode=0 +hold_rows=3))
 $(eval $(call rect_grid_run,rect_grid_cancel,64,70,3,39,roll,0,+source_mode=0 +accept_lead=800 \
-  +cancel_frame=1 +cancel_delay=350 +lat_min=200))
+  +cancel_frame=1 +cancel_delay=100 +lat_min=200))
+$(eval $(call rect_grid_run,rect_grid_cancel_late,64,70,3,48,roll,0,+source_mode=0 +accept_lead=800 \
+  +cancel_frame=1 +cancel_delay=900 +lat_max=300))
 $(eval $(call rect_grid_run,rect_grid_reset,64,70,3,40,down4,0,+source_mode=0 +accept_lead=800 \
   +reset_accept=150))
 $(eval $(call rect_grid_run,rect_grid_lead,64,200,2,41,roll,0,+source_mode=0 +freeze=0 \
@@ -182,3 +185,11 @@ rect_grid_4state: $(RECT_UNIT_FILES)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 70 --frames 2 \
 	  --source $(BUILD)/$@/source.hex --grids $(BUILD)/$@/grids.npy \
 	  --results $(BUILD)/$@/results.txt --events $(BUILD)/$@/events.txt --expect-underruns 0
+$(eval $(call rect_grid_run,rect_grid_mixed,16,20,8,44,roll,0,+source_mode=1 +accept_lead=800 \
+  +rect_odd=0))
+$(eval $(call rect_grid_run,rect_grid_wide,640,70,2,45,roll,0,+source_mode=1 +accept_lead=1500 \
+  +req_ready=40))
+$(eval $(call rect_grid_run,rect_grid_small,12,8,20,46,jitter,0,+source_mode=1 +accept_lead=600 \
+  +lat_max=300))
+$(eval $(call rect_grid_run,rect_grid_small_late,12,8,20,47,jitter,1,+source_mode=1 +lat_min=100 \
+  +lat_max=400 +beat_rate=30))
