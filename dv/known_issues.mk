@@ -16,3 +16,9 @@ KNOWN_FAILING += tb_rect_latency400_future
 KNOWN_FAILING += tb_rect_rresp_error_future
 # Grid reads are not built yet, and the case requires them
 KNOWN_FAILING += tb_rect_identity_future
+# v = y + 4 stalls its last five rows on source row H - 1, more than the 64-row look-ahead spreads: lag 70,336 against 63,488 at P = 3968
+KNOWN_FAILING += pace_up4
+# 60 fps at P = 6666 leaves 800 cycles of vertical blanking, and the identity to v = y - 4 seam needs 1,166
+KNOWN_FAILING += pace_down4_seam_p6666
+# Whole-row refinement hands over the rows just ahead of a reach stall up to 46 cycles late, so their lag moves by 104 cycles
+KNOWN_FAILING += pace_stall_rows

@@ -69,3 +69,45 @@ $(foreach build,$(TOP_UNIT_BUILDS),$(eval $(call top_unit_build,$(call top_unit_
 $(foreach run,$(TOP_UNIT_RUNS),$(eval $(call top_unit_run,$(call top_unit_field,$(run),1),$(call top_unit_field,$(run),2),$(call top_unit_field,$(run),3),$(call top_unit_suffix,$(call top_unit_field,$(run),4)),$(call top_unit_plusargs,$(call top_unit_field,$(run),5)))))
 
 $(foreach run,$(TOP_UNIT_RUNS),$(eval $(call top_unit_run_4state,$(call top_unit_field,$(run),1),$(call top_unit_field,$(run),2),$(call top_unit_field,$(run),3),$(call top_unit_suffix,$(call top_unit_field,$(run),4)),$(call top_unit_plusargs,$(call top_unit_field,$(run),5)))))
+
+# Pacing of full-size frames on a stub datapath: row events, reach look-ahead,
+# target engine and pacer of gsn_top, with the words of gsn_refine replayed
+# from a model of the datapath timing
+PACE_GOLDEN := dv/unit/top/pace_golden.py
+PACE_TB := dv/unit/top/tb_gsn_top_pace.sv
+PACE_SIZE := --width 1920 --height 1200 --disp 128
+
+# Runs: name, line period, maps of the frames, extra blanking between frames,
+# refine output (column or row), rectifier cycles a pixel
+PACE_RUNS := \
+  identity_p3968:3968:identity,identity:0:column:1 \
+  identity_p6600:6600:identity,identity:0:column:1 \
+  identity_rows:3968:identity,identity:0:row:1 \
+  down4_seam:3968:identity,down4:14656:column:1 \
+  down4_seam_p6666:6666:identity,down4:800:column:1 \
+  up4:3968:up4,up4:0:column:1 \
+  stall:3968:stall,stall:0:column:1 \
+  stall_p6600:6600:stall,stall:0:column:1 \
+  stall_rows:3968:stall,stall:0:row:1
+
+TEST_BUILDS += $(BUILD)/pace/sim
+$(BUILD)/pace/sim: rtl/gsn.f $(wildcard rtl/*.v rtl/*.vh) $(CHECKERS) $(PACE_TB)
+	$(call verilator_build,pace,tb_gsn_top_pace,+define+GSN_IMG_WIDTH=1920 +define+GSN_IMG_HEIGHT=1200 \
+	  +define+GSN_NUM_DISP=128 -F rtl/gsn.f $(CHECKERS) $(PACE_TB))
+
+# $(call pace_run,NAME,PERIOD,MAPS,BLANK,MODE,RECT)
+define pace_run
+TESTS += pace_$(1)
+pace_$(1): $(BUILD)/pace/sim
+	@mkdir -p $(BUILD)/pace/$(1)
+	python3 $(PACE_GOLDEN) generate $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) --mode $(5) \
+	  --rect-cycles $(6) --out $(BUILD)/pace/$(1)
+	$(BUILD)/pace/sim $(VERILATOR_RUN_FLAGS) +dir=$(BUILD)/pace/$(1) $$$$(cat $(BUILD)/pace/$(1)/plusargs) \
+	  2>&1 | tee $(BUILD)/pace/$(1)/run.log
+	$$(call expect_line,$(BUILD)/pace/$(1)/run.log,tb_gsn_top_pace: PASS)
+	python3 $(PACE_GOLDEN) check $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) --mode $(5) \
+	  --rect-cycles $(6) --out $(BUILD)/pace/$(1) | tee $(BUILD)/pace/$(1)/check.log
+	$$(call expect_line,$(BUILD)/pace/$(1)/check.log,pace_golden: PASS)
+endef
+
+$(foreach run,$(PACE_RUNS),$(eval $(call pace_run,$(call top_unit_field,$(run),1),$(call top_unit_field,$(run),2),$(call top_unit_field,$(run),3),$(call top_unit_field,$(run),4),$(call top_unit_field,$(run),5),$(call top_unit_field,$(run),6))))

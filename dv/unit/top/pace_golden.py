@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+"""Stimulus and checks for the pacer test with a stub datapath.
+
+The testbench drives the row events, the reach look-ahead, the started rows
+and the words of gsn_refine into the pacer's cluster of gsn_top. Here we make
+the schedule of those inputs from a model of the datapath timing, and after the
+run we check every row against the pacing rule of the interface
+specification, section Output pacing, computed on our own.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+LAG_STEP = 64
+AHEAD = 64
+FRAMER_LATENCY = 4      # a row pulse comes this long after its last beat at the ports
+SEQ_LATENCY = 8         # row event to the start of a rectified row
+PIPE_LATENCY = 712      # census, aggregation, select, left-right delay and refine
+REFINE_LATENCY = 100    # a pixel's entry into gsn_refine to its vote
+LATE_SLACK = 8          # pacer latency from a word's arrival to its beat
+
+
+def reach_of(kind, row):
+    if kind == "identity":
+        return row
+    if kind == "down4":
+        return row - 4
+    if kind == "up4":
+        return row + 4
+    if kind == "stall":
+        return row - row // 61
+    raise SystemExit(f"unknown map {kind}")
+
+
+def clamp(value, height):
+    return min(max(value, 0), height - 1)
+
+
+class Datapath:
+    """Row starts and refine output times of the datapath, from the schedule
+    of the architecture: rows start once their clamped reach is in, pairs
+    start once row 2p + 4 has started (or, past the frame, once the event of
+    source row Rc(2p) + 4 has passed) and take 4 (W + 12) + 8 cycles, and a
+    word of row y is voted once row y + 8 has passed its column."""
+
+    def __init__(self, width, height, rect_cycles, mode):
+        self.width = width
+        self.height = height
+        self.rect_cycles = rect_cycles
+        self.mode = mode
+        self.rect_free = 0
+        self.pair_free = 0
+
+    def frame(self, events, reaches, period):
+        width, height = self.width, self.height
+        starts = []
+        for row in range(height):
+            start = max(events[clamp(reaches[row], height)] + SEQ_LATENCY, self.rect_free)
+            starts.append(start)
+            self.rect_free = start + width * self.rect_cycles
+        pair_time = 4 * (width + 12) + 8
+        pairs = []
+        for pair in range((height + 1) // 2):
+            ahead = 2 * pair + 4
+            if ahead <= height - 1:
+                ready = starts[ahead] + SEQ_LATENCY
+            else:
+                # Past the frame the pair waits for source row Rc(2p) + 4,
+                # virtual beyond the last row
+                source = clamp(reaches[2 * pair], height) + 4
+                if source <= height - 1:
+                    wait = events[source]
+                else:
+                    wait = events[height - 1] + (source - height + 1) * period
+                ready = max(starts[height - 1], wait) + SEQ_LATENCY
+            start = max(ready, self.pair_free)
+            pairs.append(start)
+            self.pair_free = start + pair_time
+
+        def column_time(row, col):
+            return pairs[row // 2] + 16 + 4 * col + (32 if row % 2 else 0) + PIPE_LATENCY
+
+        # First word, word spacing and the cycle the row takes a row of the
+        # record ring of gsn_refine
+        words = []
+        for row in range(height):
+            need = min(row + 8, height - 1)
+            reserve = column_time(row, 0) - REFINE_LATENCY
+            if self.mode == "column":
+                words.append((column_time(need, 0), 4, reserve))
+            else:
+                words.append((column_time(need, width - 1) + 4, 2, reserve))
+        return starts, words
+
+
+def make_case(args):
+    width, height = args.width, args.height
+    maps = args.maps.split(",")
+    datapath = Datapath(width, height, args.rect_cycles, args.mode)
+    schedule = []
+    ahead = []
+    rows = []
+    frames = []
+    first = 1000 + 2 * args.period
+    tag = 0
+    for index, kind in enumerate(maps):
+        period = args.period
+        events = [first + s * period for s in range(height)]
+        accept = first - period
+        reaches = [reach_of(kind, row) for row in range(height)]
+        schedule.append((accept, "A", tag, 0, 0))
+        for source, event in enumerate(events):
+            # The right eye finishes a few cycles after the left one
+            schedule.append((event + FRAMER_LATENCY - 3, "L", tag, source, 0))
+            schedule.append((event + FRAMER_LATENCY, "R", tag, source, 0))
+        starts, words = datapath.frame(events, reaches, period)
+        for row in range(height):
+            schedule.append((starts[row], "S", tag, row, reaches[row]))
+            ahead.append((accept, tag, row, reaches[row]))
+            rows.append((tag, row) + words[row])
+        frames.append({"events": events, "reaches": reaches, "period": period, "tag": tag})
+        first = events[-1] + period + args.blank
+        tag ^= 1
+    order = {"A": 0, "L": 1, "R": 2, "S": 3}
+    schedule.sort(key=lambda item: (item[0], order[item[1]]))
+    return schedule, ahead, rows, frames
+
+
+def targets(frame, width, disp):
+    """B(y) of every row of one frame, from the recursion of the specification."""
+    height = len(frame["reaches"])
+    events = frame["events"]
+    period = events[1] - events[0]
+    lag = 12 * period + 7 * width + 4 * disp + 1344
+    reach = [clamp(r, height) for r in frame["reaches"]]
+    event = [events[r] for r in reach]
+    result = []
+    for y in range(height):
+        last = min(y + AHEAD - 1, height - 1)
+        bound = event[last] + lag
+        for i in range(last - 1, y - 1, -1):
+            candidates = [event[i] + lag, bound - 2 * width]
+            if reach[i + 1] == reach[i] + 1:
+                candidates.append(bound - event[i + 1] + event[i] + LAG_STEP)
+            bound = min(candidates)
+        result.append(bound)
+    return result, lag, reach
+
+
+def check(args):
+    schedule, ahead, rows, frames = make_case(args)
+    width, disp = args.width, args.disp
+    leaves = {}
+    lags = {}
+    freezes = None
+    extra = []
+    with open(Path(args.out) / "rows.log") as log:
+        for line in log:
+            fields = line.split()
+            if fields[0] == "row":
+                frame, row, leave, lag = (int(f) for f in fields[1:5])
+                leaves[frame, row] = leave
+                lags[frame, row] = lag
+            elif fields[0] == "freezes":
+                freezes = int(fields[1])
+            else:
+                extra.append(" ".join(fields))
+    failures = []
+    height = args.height
+    if freezes is None:
+        failures.append("no freeze count in the log")
+    elif freezes != 0:
+        failures.append(f"pipeline frozen for {freezes} cycles with the output ready")
+    if len(leaves) != len(frames) * height:
+        failures.append(f"{len(leaves)} rows left, expected {len(frames) * height}")
+    previous_leave = None
+    late_rows = 0
+    worst_late = 0
+    summary = []
+    for index, frame in enumerate(frames):
+        target, lag_target, reach = targets(frame, width, disp)
+        limit = 16 * frame["period"]
+        frame_lags = []
+        # The 64-cycle promise holds for maps whose stalls are 61 rows apart or more
+        stalls = [y for y in range(1, height) if reach[y] == reach[y - 1]]
+        steady = all(later - earlier >= 61 for earlier, later in zip(stalls, stalls[1:]))
+        for y in range(height):
+            if (index, y) not in leaves:
+                break
+            leave = leaves[index, y]
+            deadline = target[y] if previous_leave is None else max(target[y], previous_leave + 2 * width)
+            first_word, step = rows[index * height + y][2:4]
+            data_end = first_word + step * (width - 1) + LATE_SLACK
+            lag = leave - frame["events"][reach[y]]
+            frame_lags.append(lag)
+            if lags[index, y] != lag:
+                failures.append(f"frame {index} row {y}: ROW_LAG {lags[index, y]}, expected {lag}")
+            if data_end <= deadline:
+                if leave != deadline:
+                    failures.append(f"frame {index} row {y}: left at {leave}, deadline {deadline}")
+            else:
+                late_rows += 1
+                worst_late = max(worst_late, data_end - deadline)
+                if leave < deadline or leave > data_end:
+                    failures.append(f"frame {index} row {y}: late row left at {leave}, "
+                                    f"deadline {deadline}, data in by {data_end}")
+            if lag > limit:
+                failures.append(f"frame {index} row {y}: lag {lag} over 16P = {limit}")
+            if (steady and y > 0 and reach[y] == reach[y - 1] + 1 and
+                    abs(lag - frame_lags[y - 1]) > LAG_STEP):
+                failures.append(f"frame {index} row {y}: lag changes by {lag - frame_lags[y - 1]}")
+            previous_leave = leave
+        if frame_lags:
+            steps = [abs(b - a) for y, (a, b) in enumerate(zip(frame_lags, frame_lags[1:]), 1)
+                     if reach[y] == reach[y - 1] + 1]
+            summary.append(f"frame {index}: P {frame['period']}, L {lag_target}, lag "
+                           f"{min(frame_lags)} to {max(frame_lags)}, limit {limit}, largest change "
+                           f"{max(steps, default=0)} where the reach advances by one"
+                           + ("" if steady else " (stalls closer than 61 rows, not checked)"))
+    for line in summary:
+        print("pace_golden: " + line)
+    print(f"pace_golden: {late_rows} rows with late data, worst by {worst_late} cycles")
+    print(f"pace_golden: freeze cycles {freezes}, " + ", ".join(extra))
+    for line in failures[:20]:
+        print("pace_golden: " + line)
+    if failures:
+        print(f"pace_golden: FAIL, {len(failures)} failures")
+        return 1
+    print("pace_golden: PASS")
+    return 0
+
+
+def generate(args):
+    schedule, ahead, rows, frames = make_case(args)
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    codes = {"A": 0, "L": 1, "R": 2, "S": 3}
+    with open(out / "schedule.txt", "w") as handle:
+        for cycle, kind, tag, row, reach in schedule:
+            handle.write(f"{cycle} {codes[kind]} {tag} {row} {reach}\n")
+        handle.write("-1 0 0 0 0\n")
+    with open(out / "ahead.txt", "w") as handle:
+        for cycle, tag, row, reach in ahead:
+            handle.write(f"{cycle} {tag} {row} {reach}\n")
+        handle.write("-1 0 0 0\n")
+    with open(out / "words.txt", "w") as handle:
+        for tag, row, first_word, step, reserve in rows:
+            handle.write(f"{tag} {row} {first_word} {step} {reserve}\n")
+        handle.write("-1 0 0 0 0\n")
+    last = rows[-1][2] + 4 * args.width + 40 * args.period
+    with open(out / "plusargs", "w") as handle:
+        handle.write(f"+rows={len(rows)} +end={last}\n")
+    print(f"pace_golden: {len(frames)} frames, maps {args.maps}, P {args.period}, "
+          f"blanking {args.blank}, refine by {args.mode}, rectifier {args.rect_cycles} cycles a pixel")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["generate", "check"])
+    parser.add_argument("--width", type=int, required=True)
+    parser.add_argument("--height", type=int, required=True)
+    parser.add_argument("--disp", type=int, required=True)
+    parser.add_argument("--period", type=int, required=True)
+    parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, stall")
+    parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
+    parser.add_argument("--mode", choices=["column", "row"], default="column")
+    parser.add_argument("--rect-cycles", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    if args.command == "generate":
+        generate(args)
+        return 0
+    return check(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
