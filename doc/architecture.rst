@@ -21,9 +21,10 @@ Units
 ============== ======================================================================= ==========================================
 Unit           Job                                                                     State it owns
 ============== ======================================================================= ==========================================
-gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, two-row output
-               output pacer, output stream, lag measurement, pipeline freeze           buffer, per eye a 512-beat input FIFO
-                                                                                       and one line for padding
+gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 128-row reach
+               lag targets, output pacer, output stream, lag measurement, pipeline     look-ahead, three-row output buffer,
+               freeze                                                                  per eye a 512-beat input FIFO and one
+                                                                                       line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
 gsn_rect       Source line cache, sampler, reach, clamp flags (two instances)          64-row cache in four banks
 gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
@@ -199,8 +200,14 @@ The sequencer starts rectified row y when both eyes hold source row
 ``min(max(r(y), 0), H - 1)``, the census has a free ring row and ``pipe_en`` is
 high. It starts pair p once rectified row ``min(2p + 4, H - 1)`` has started
 and the census is idle. For a pair whose row ``2p + 4`` lies past the frame
-it also waits for the virtual row event ``E(2p + 4)``, so the bottom pairs keep
-the normal cadence instead of running ahead of the pacer.
+it also waits for the event of source row ``Rc(2p) + 4``, virtual when that
+lies past the frame too, so the bottom pairs keep the normal cadence instead of
+running ahead of the pacer. With the identity map this is ``E(2p + 4)``. We
+count from the reach of row 2p rather than from the row number because a map
+that shrinks the image reaches the last source row well before its last row.
+In the schedule model of the pacing test, counting from the row number held
+the bottom pairs of a map with a reach of ``y - y // 60`` back by about 19
+rows, a lag of about 131,000 cycles at full size.
 
 A pair of rows takes about ``4 (W + 12) + 8`` enabled cycles, because the
 census fills its window four columns ahead of the first slot, and a source pair
@@ -217,6 +224,31 @@ of ``gsn_refine`` let the next frame's first rows enter while the last rows of
 the previous frame are finished, so back-to-back frames with no vertical
 blanking keep ``tready`` high.
 
+Lag targets and output buffer
+-----------------------------
+
+The pacer gets the target of each row from ``gsn_top_target``. The reach of
+every offered row goes, clamped, into a look-ahead buffer of 128 rows. Once
+source row ``Rc(y)`` is in, the engine walks rows ``min(y + 63, H - 1)`` down
+to y, one step every two cycles through a six-stage pipeline: reach, event or
+prediction, E, the two candidate terms, the sum through ``B(i+1)`` and the
+minimum. E of a source row that has arrived is read from the event ring, and E
+of a later one is the newest event plus a multiple of P, formed as two
+partial products. A walk takes at most about 140 cycles, against at least
+2W + 128 cycles per row, and finished targets wait in a four-entry queue. A
+frame cancel restarts the walk and drops the cancelled frame's rows, which sit
+at the tail of the buffer.
+
+The output buffer holds three rows (5,760 words at full size). Between the
+frame edges the data that is ready before its deadline needs at most 2.75 rows
+of it when refinement emits a column as soon as its vertical vote is done, and
+1.8 rows when it emits a whole row once row y + 8 is complete. At the bottom
+of a frame the last nine rows are ready together, and the rows that do not fit
+wait in the record ring of ``gsn_refine``. Its 16 rows never overflow with the
+output ready (the most seen is 12), so the pipeline does not freeze. These
+figures come from ``make pace_identity_p3968``, ``pace_identity_rows`` and the
+other runs of the pacing test, whose stub datapath follows the schedule above.
+
 Budget of the lag at full size, with P = 3968. Row y leaves once row y + 8,
 the A row of the pair that needs source row y + 12, is complete:
 
@@ -230,9 +262,15 @@ Left-right delay, 128 slots of 4 cycles       512
 Refine window and record ring hand-off        about 100
 Row y leaving, 2W                             3,840
 Total                                         about 59,850
-Paced lag, ``12P + 6W + 4D + 1024``            60,672
+Lag target L, ``12P + 7W + 4D + 1344``        62,912
 Limit, 16P                                    63,488
 ============================================= ==========
 
-The pacer holds each row for the difference, about 800 cycles, so small
-changes in the pipelines never show in the lag.
+The target leaves about 3,060 cycles between the data and its deadline. Rows
+ahead of an isolated reach stall leave up to 3,776 cycles early, so their
+first pixels go before the row is complete and must meet the words as they
+are voted. With column-wise refinement they do (``make pace_stall``). With
+whole-row refinement, as built today, the stub datapath of
+``make pace_stall_rows`` has 10 rows a frame, each the last row ahead of a
+stall, whose words come up to 46 cycles after the pacer wants them. Their lag
+then moves by up to 104 cycles between rows, against the promise of 64.

@@ -353,8 +353,8 @@ E(s) is the cycle in which source row s of a frame is complete on both eyes,
 taken at the ports: the later of the two cycles in which the beat that
 completes the row is accepted.
 For s past H - 1 the engine uses virtual row events,
-``E(s) = E(H-1) + (s - H + 1) * P``, where P is the frame's measured line period
-``E(H-1) - E(H-2)``.
+``E(s) = E(H-1) + (s - H + 1) * P``, where P is the frame's line period
+``E(1) - E(0)``.
 
 Output pacing
 ~~~~~~~~~~~~~
@@ -393,8 +393,10 @@ word is ready and ``m_axis_out_tready`` is high. A row whose data or output is
 late therefore leaves as soon as it can, and the rule continues from the cycle
 its last pixel actually left.
 
-The engine predicts E of source rows that have not arrived yet from P, which
-is exact when the line period is constant. The lag promise is made for a
+The engine computes the target of row y once source row ``Rc(y)`` has
+arrived. It predicts E of source rows that have not arrived yet as
+``E(a) + (s - a) * P``, with a the newest row of the frame that has arrived,
+which is exact when the line period is constant. The lag promise is made for a
 constant line period within a frame.
 
 The row lag of row y is the cycle its last pixel leaves minus ``E(Rc(y))``.
@@ -403,6 +405,72 @@ period every row's lag is L.
 
 Output backpressure holds the output and, once the engine's buffers are full,
 the whole pipeline, and finally the inputs. It never loses or reorders data.
+
+Map envelope
+~~~~~~~~~~~~
+
+The limit of 16 line periods is promised, with the output ready and a constant
+line period, for maps inside an envelope:
+
+- the first row reaches no more than 4 rows above the image and the last row
+  no more than 4 rows below it,
+- the reach advances on average by at least 2W/P rows per output row (0.968 at
+  full size with P = 3968), which allows a magnification of about 3%.
+
+The 64-cycle promise between rows whose reach advances by exactly one needs,
+in addition, reach stalls (two rows with the same reach) at least 61 rows
+apart, which is a magnification of about 1.6%. Steps of two rows are allowed
+anywhere. For example, a reach of ``y - y // 61`` keeps every lag within L and
+moves it by at most 64 cycles where the reach advances by one. With stalls
+exactly 60 rows apart the look-ahead of a row sees the next stall while the
+rows ahead still make up for the last one, and the lag moves by 128 cycles.
+
+The look-ahead spreads at most 63 times 64 cycles, about one row period,
+over the rows ahead of a stall. A group of rows that share the last source row
+needs more than that. With v = y + 4 the last five rows share source row
+H - 1, so at P = 3968 the last row leaves L + 7,424 = 70,336 cycles after its
+source row, against the limit of 63,488 (``make pace_up4``). The schedule
+model of that test has the limit hold for this map from a line period of about
+4,350 cycles.
+
+Frame seams
+~~~~~~~~~~~
+
+The schedule runs across frames, so the first rows of a frame can wait for
+the last pairs of the one before. The worst seam is a frame with the identity
+map followed by one at v = y - 4, whose rows 0 to 4 all wait for source row 0
+and then run back to back. The limit holds at the seam when the vertical
+blanking, from ``E(H-1) + P`` of the earlier frame to ``E(0)`` of the later
+one, is at least ``34,496 - 5P`` cycles at full size. At 60 frames per second
+and 1200 lines the blanking is ``8,000,000 - 1200P`` cycles:
+
+==================  ==============  =====================
+Line period P       Seam needs      60 fps leaves
+==================  ==============  =====================
+3,968               14,656          3,238,400
+5,000               9,496           2,000,000
+6,000               4,496           800,000
+6,600               1,496           80,000
+6,666               1,166           800
+==================  ==============  =====================
+
+So 60 frames per second cover the seam for every line period from 3,968 up to
+6,665 cycles. At 6,666 cycles they leave 366 cycles too few, and the first rows
+of a v = y - 4 frame after an identity frame can exceed the limit by up to 366
+cycles. The seam figures come from the schedule model of the pacing test
+(``dv/unit/top/pace_golden.py``), which assumes a rectifier of one pixel per
+cycle per eye. ``make pace_down4_seam`` and ``make pace_down4_seam_p6666`` run
+the pacer on the first and last rows of the table.
+
+Beyond the envelope
+~~~~~~~~~~~~~~~~~~~
+
+A map that magnifies more asks for source rows faster than the pairs can use
+them. Its lag then grows until the frame ends, and the next frame starts from
+the cycle the last row actually left. No data is lost, because the input is
+held rather than a source row overwritten while it is still needed. Frames
+sent back to back without vertical blanking stay bit-exact and keep ``tready``
+high while the output is ready, but without a lag promise.
 
 Algorithm
 ---------

@@ -40,8 +40,9 @@ review with the test that covers each finding is in
   confidence.
 - Horizontal cross-based voting and a 16-row record ring that hands rows over in
   raster order where the vertical vote will need them.
-- The output pacer, which gives every row the same lag, the output stream, lag
-  measurement, and map writes over AXI4 in 64-byte bursts.
+- The output pacer, which paces every row to a lag target found over a
+  64-row look-ahead of the reach, a three-row output buffer, the output
+  stream, lag measurement, and map writes over AXI4 in 64-byte bursts.
 - The APB4 register file with status, interrupts and counters.
 
 ## Build and test
@@ -69,9 +70,14 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Row lag, 1920 columns, line period 3968 cycles | at most 63,488 cycles (16 rows) | 60,672 cycles on every row | `make test ONLY=tb_full_width` |
-| Lag change between rows | at most 64 cycles | 0 cycles | `make test ONLY=tb_full_width` |
-| Lag with AXI read latency 400 | as above | 12P + 6W + 4D + 1024 on every row | `make test ONLY=tb_lag_latency400` |
+| Row lag, 1920 x 1200, identity map, line period 3968 cycles, pacer on a stub datapath | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make pace_identity_p3968` |
+| Row lag as above, line period 6600 cycles | at most 105,600 cycles | 94,496 cycles on every row | `make pace_identity_p6600` |
+| Row lag as above, reach `y - y // 61` (isolated stalls) | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
+| Row lag as above, v = y - 4 after an identity frame, 14,656 cycles of vertical blanking | at most 63,488 cycles | 48,128 to 63,488 cycles | `make pace_down4_seam` |
+| Row lag as above at P = 6666, 800 cycles of vertical blanking (60 frames per second) | at most 106,656 cycles | 91,662 to 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
+| Row lag as above, v = y + 4 | at most 63,488 cycles | 54,976 to 70,336 cycles (missed) | `make pace_up4` |
+| Lag change between rows whose reach advances by one | at most 64 cycles | 0 cycles (identity), 64 cycles (isolated stalls), 104 cycles (isolated stalls, whole-row refinement, missed) | `make pace_identity_p3968`, `pace_stall`, `pace_stall_rows` |
+| Lag with AXI read latency 400 | as above | not measured yet with the lag target rule | `make test ONLY=tb_lag_latency400` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY=tb_rate_max`, `tb_tall_rate_max` |
 | Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY=tb_no_blanking`, `tb_tall_no_blanking` |
 | Share within 1 disparity, fronto-parallel planes | at least 95% | 99.3% to 99.8% | `make test ONLY=tb_planes` |
@@ -100,6 +106,9 @@ with no target of its own.
 | RMS on the slanted plane and the share on occluding steps | Target missed | See Measured results. Measured without the vertical vote, which is not built |
 | Timing margin of the path-row SRAM read | Weakness | Synthesis meets 2083 ps with 6 ps to spare. The SRAM read runs through the wrapper's hold and bank muxes into the upper paths' first stage in one cycle |
 | Upward vertical shift (v = y - 4) breaks the lag limit | Open | With rows produced at one pixel every 2 cycles, the backlog from rows that wait for source row 0 clears at only 224 cycles a pair. Not shown yet, as it needs grid rectification |
+| Lag of v = y + 4 at short line periods | Open | The last five rows share source row H - 1, and the 64-row look-ahead spreads only about one row period ahead of them. The lag limit holds from a line period of about 4,350 cycles. Test `pace_up4` fails |
+| Frame seam at 60 frames per second and P = 6666 | Open | An identity frame followed by a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so a row exceeds the limit by 366 cycles. Test `pace_down4_seam_p6666` fails |
+| Isolated reach stalls with whole-row refinement | Open | The rows just ahead of a stall get their words up to 46 cycles late and their lag moves by 104 cycles. Column-wise refinement removes this. Test `pace_stall_rows` fails |
 | Proofs of the path-row SRAM order, run-length round trip and outstanding-read limit | Not built | The path-row SRAM order is checked in simulation only. The other two units are not built yet |
 | Mutant mix | Weakness | 20 of the 30 mutants are in control logic and 10 in data logic, not half and half |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
