@@ -240,14 +240,16 @@ frame cancel restarts the walk and drops the cancelled frame's rows, which sit
 at the tail of the buffer.
 
 The output buffer holds three rows (5,760 words at full size). Between the
-frame edges the data that is ready before its deadline needs at most 2.75 rows
-of it when refinement emits a column as soon as its vertical vote is done, and
-1.8 rows when it emits a whole row once row y + 8 is complete. At the bottom
+frame edges the data that is ready before its deadline fills at most 4,611
+words of it (2.4 rows) when refinement emits a column as soon as its vertical
+vote is done, and 2,477 words (1.3 rows) when it emits a whole row once row
+y + 8 is complete. At the bottom
 of a frame the last nine rows are ready together, and the rows that do not fit
 wait in the record ring of ``gsn_refine``. Its 16 rows never overflow with the
 output ready (the most seen is 12), so the pipeline does not freeze. These
-figures come from ``make pace_identity_p3968``, ``pace_identity_rows`` and the
-other runs of the pacing test, whose stub datapath follows the schedule above.
+figures come from ``make pace_identity_p3968`` and ``pace_identity_rows``, and
+the other runs of the pacing test show no freeze either. Their stub datapath
+follows the schedule above.
 
 Budget of the lag at full size, with P = 3968. Row y leaves once row y + 8,
 the A row of the pair that needs source row y + 12, is complete:

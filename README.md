@@ -77,7 +77,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag as above at P = 6666, 800 cycles of vertical blanking (60 frames per second) | at most 106,656 cycles | 91,662 to 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
 | Row lag as above, v = y + 4 | at most 63,488 cycles | 54,976 to 70,336 cycles (missed) | `make pace_up4` |
 | Lag change between rows whose reach advances by one | at most 64 cycles | 0 cycles (identity), 64 cycles (isolated stalls), 104 cycles (isolated stalls, whole-row refinement, missed) | `make pace_identity_p3968`, `pace_stall`, `pace_stall_rows` |
-| Lag with AXI read latency 400 | as above | not measured yet with the lag target rule | `make test ONLY=tb_lag_latency400` |
+| Lag with AXI read latency 400 | as above | 12P + 7W + 4D + 1344 on every row (7,232 cycles at 64 x 24, P = 448) | `make test ONLY=tb_lag_latency400` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY=tb_rate_max`, `tb_tall_rate_max` |
 | Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY=tb_no_blanking`, `tb_tall_no_blanking` |
 | Share within 1 disparity, fronto-parallel planes | at least 95% | 99.3% to 99.8% | `make test ONLY=tb_planes` |
