@@ -125,7 +125,7 @@ module gsn_top_pacer #(
   wire [TIME_W-1:0] target_time = target_data[2*TIME_W-1:TIME_W];
   wire [TIME_W-1:0] target_base = target_data[TIME_W-1:0];
 
-  assign queue_pop = rst_n & ~take_reg & ~sched_valid_reg & ~queue_empty & ~target_empty;
+  assign queue_pop  = rst_n & ~take_reg & ~sched_valid_reg & ~queue_empty & ~target_empty;
   assign target_pop = queue_pop;
 
   always @(posedge clk) begin

@@ -34,8 +34,8 @@ module gsn_top_target #(
     output [ `GSN_ROW_W-1:0] ring_rd_row,
     input  [`GSN_TIME_W-1:0] ring_rd_data,
 
-    input                                      target_pop,
-    output                                     target_empty,
+    input                                   target_pop,
+    output                                  target_empty,
     output [1+`GSN_ROW_W+2*`GSN_TIME_W-1:0] target_data
 );
 
@@ -164,7 +164,8 @@ module gsn_top_target #(
   wire result_full;
   wire [ROW_W-1:0] row_rows_done = row_tag_reg ? rows_done1 : rows_done0;
   wire [ROW_W-1:0] rows_to_end = LAST_ROW - entry_row;
-  wire walk_ready = ({{(ROW_W - ADDR_W - 1) {1'b0}}, count_reg} > span_reg) & (row_rows_done > row_reach_reg) &
+  wire [ROW_W-1:0] rows_held = {{(ROW_W - ADDR_W - 1) {1'b0}}, count_reg};
+  wire walk_ready = (rows_held > span_reg) & (row_rows_done > row_reach_reg) &
       (row_rows_done > {{(ROW_W - 1) {1'b0}}, 1'b1});
   wire issue = (walk_state_reg == WALK_STEP) & ~phase_reg;
   wire last_issue = issue & (step_reg == {ROW_W{1'b0}});
@@ -206,8 +207,8 @@ module gsn_top_target #(
       period_reg <= row_tag_reg ? period1 : period0;
     end
     if (walk_state_reg == WALK_LOAD) begin
-      lag_reg <= {period_reg[TIME_W-4:0], 3'b000} + {period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
-      step_reg <= span_reg;
+      lag_reg   <= {period_reg[TIME_W-4:0], 3'b000} + {period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
+      step_reg  <= span_reg;
       phase_reg <= 1'b0;
     end
     if (walk_state_reg == WALK_STEP) begin
@@ -252,7 +253,7 @@ module gsn_top_target #(
   wire advance_one = have_next_reg & (reach_next_reg == reach3_reg + 1'b1);
   wire [TIME_W-1:0] hold_term = event3_reg - event_next_reg + LAG_STEP;
 
-  assign ring_rd_en = stage_valid_reg[0] & arrived;
+  assign ring_rd_en  = stage_valid_reg[0] & arrived;
   assign ring_rd_tag = row_tag_reg;
   assign ring_rd_row = entry_reach;
 
@@ -277,12 +278,12 @@ module gsn_top_target #(
     // Row i against row i + 1, which the previous step left behind
     if (walk_state_reg == WALK_LOAD) have_next_reg <= 1'b0;
     if (stage_valid_reg[3]) begin
-      own_term_reg <= event3_reg + lag_reg;
-      step_term_reg <= advance_one ? time_min(hold_term, NO_ROW_TIME) : NO_ROW_TIME;
+      own_term_reg   <= event3_reg + lag_reg;
+      step_term_reg  <= advance_one ? time_min(hold_term, NO_ROW_TIME) : NO_ROW_TIME;
       first_term_reg <= ~have_next_reg;
       reach_next_reg <= reach3_reg;
       event_next_reg <= event3_reg;
-      have_next_reg <= 1'b1;
+      have_next_reg  <= 1'b1;
     end
     if (stage_valid_reg[4]) begin
       own5_reg <= own_term_reg;
