@@ -375,8 +375,11 @@ from n - 1 down to y::
                B(i+1) - E(Rc(i+1)) + E(Rc(i)) + 64)   the last term only where Rc(i+1) = Rc(i) + 1
     target(y) = B(y)
 
-So each row's lag is at most L, rows are at least 2W cycles apart, and where
-the reach advances by exactly one the lag changes by at most 64 cycles. Rows
+Within the look-ahead of one row, each row's lag is at most L, rows are at
+least 2W cycles apart, and where the reach advances by exactly one the lag
+changes by at most 64 cycles. The look-ahead moves on by one row per row, so
+these hold between the targets of consecutive rows only for the maps of the
+envelope below. Rows
 ahead of a stall (rows that share one reach) leave early by up to 64 cycles
 more per row, so that the last row of the stall still meets L.
 
