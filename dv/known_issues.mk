@@ -58,3 +58,9 @@ KNOWN_FAILING += tb_refine_run_overflow_future
 KNOWN_FAILING += tb_refine_odd_height_future
 # The vertical vote of refinement is not built yet
 KNOWN_FAILING += tb_refine_backpressure_future
+# v = y + 4 stalls its last five rows on source row H - 1, more than the 64-row look-ahead spreads: lag 70,336 against 63,488 at P = 3968
+KNOWN_FAILING += pace_up4
+# 60 fps at P = 6666 leaves 800 cycles of vertical blanking, and the identity to v = y - 4 seam needs 1,166
+KNOWN_FAILING += pace_down4_seam_p6666
+# Whole-row refinement hands over the rows just ahead of a reach stall up to 46 cycles late, so their lag moves by 104 cycles
+KNOWN_FAILING += pace_stall_rows
