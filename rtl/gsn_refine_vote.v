@@ -223,9 +223,7 @@ module gsn_refine_vote #(
   wire [JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
   assign hold = jobs_waiting >= JOB_LIMIT;
 
-  // Lines
-  // Line 2q + b holds row b of the pair in slot q. A job at slot pair p reads
-  // the eight slot pairs after p, oldest first, as positions 0 to 15.
+  // Line ports
   wire [        LINES-1:0] enc_tick;
   wire [        LINES-1:0] dec_tick;
   wire [        LINES-1:0] enc_overflow;
@@ -234,6 +232,51 @@ module gsn_refine_vote #(
   wire [        LINES-1:0] dec_overflow;
   wire [ LINES*LUMA_W-1:0] luma_rd_data;
   wire [        LINES-1:0] line_active;
+
+  // Stage 0: the job registered off the tick
+  // The lines a job decodes are found here, so the decoders and the luma
+  // reads start from registers.
+  wire [        LINES-1:0] line_decode_next;
+  reg                      s0_valid_reg;
+  reg  [        LINES-1:0] s0_decode_reg;
+  reg  [        COL_W-1:0] s0_col_reg;
+  reg  [        ROW_W-1:0] s0_top_reg;
+  reg  [       PAIR_W-1:0] s0_pair_reg;
+  reg                      s0_tag_reg;
+  reg  [              1:0] s0_job_reg;
+  reg  [       LUMA_W-1:0] s0_luma_reg        [0:1];
+  reg  [      VALUE_W-1:0] s0_value_reg       [0:1];
+  reg  [              1:0] s0_overflow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid_reg  <= 1'b0;
+      s0_decode_reg <= {LINES{1'b0}};
+    end else if (pipe_en) begin
+      s0_valid_reg  <= job_valid;
+      s0_decode_reg <= line_decode_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      s0_col_reg         <= job_col;
+      s0_top_reg         <= job_top;
+      s0_pair_reg        <= job_pair;
+      s0_tag_reg         <= job_tag;
+      s0_job_reg         <= job_slot;
+      s0_luma_reg[0]     <= delay_luma_reg[SKEW];
+      s0_luma_reg[1]     <= in_luma;
+      s0_value_reg[0]    <= delay_value_reg[SKEW];
+      s0_value_reg[1]    <= in_value;
+      s0_overflow_reg[0] <= |(enc_overflow & enc_tick &{PAIRS{2'b01}});
+      s0_overflow_reg[1] <= |(enc_overflow & enc_tick &{PAIRS{2'b10}});
+    end
+  end
+
+  // Lines
+  // Line 2q + b holds row b of the pair in slot q. A job at slot pair p reads
+  // the eight slot pairs after p, oldest first, as positions 0 to 15.
 
   generate
     for (g = 0; g < LINES; g = g + 1) begin : g_line
@@ -251,7 +294,8 @@ module gsn_refine_vote #(
 
       assign line_active[g] = relative != PAIRS - 1;
       assign enc_tick[g] = event_valid & (event_pair == SLOT) & ((STREAM == 0) | event_b);
-      assign dec_tick[g] = job_valid & line_active[g] & in_frame;
+      assign line_decode_next[g] = job_valid & line_active[g] & in_frame;
+      assign dec_tick[g] = s0_decode_reg[g];
 
       gsn_refine_rlc #(
           .IMG_WIDTH(IMG_WIDTH),
@@ -266,7 +310,7 @@ module gsn_refine_vote #(
           .enc_overflow      (enc_overflow[g]),
           .enc_overflow_start(enc_overflow_start[g]),
           .dec_tick          (dec_tick[g]),
-          .dec_col           (job_col),
+          .dec_col           (s0_col_reg),
           .dec_value         (dec_value[g*VALUE_W+:VALUE_W]),
           .dec_overflow      (dec_overflow[g])
       );
@@ -280,8 +324,8 @@ module gsn_refine_vote #(
           .wr_en  (enc_tick[g]),
           .wr_addr(event_col),
           .wr_data((STREAM == 0) ? delay_luma_reg[SKEW] : in_luma),
-          .rd_en  (dec_tick[g]),
-          .rd_addr(job_col),
+          .rd_en  (pipe_en & dec_tick[g]),
+          .rd_addr(s0_col_reg),
           .rd_data(luma_rd_data[g*LUMA_W+:LUMA_W])
       );
     end
@@ -324,23 +368,23 @@ module gsn_refine_vote #(
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
     end else if (pipe_en) begin
-      s1_valid_reg <= job_valid;
+      s1_valid_reg <= s0_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      s1_col_reg         <= job_col;
-      s1_top_reg         <= job_top;
-      s1_pair_reg        <= job_pair;
-      s1_tag_reg         <= job_tag;
-      s1_job_reg         <= job_slot;
-      s1_luma_reg[0]     <= delay_luma_reg[SKEW];
-      s1_luma_reg[1]     <= in_luma;
-      s1_value_reg[0]    <= delay_value_reg[SKEW];
-      s1_value_reg[1]    <= in_value;
-      s1_overflow_reg[0] <= |(enc_overflow & enc_tick &{PAIRS{2'b01}});
-      s1_overflow_reg[1] <= |(enc_overflow & enc_tick &{PAIRS{2'b10}});
+      s1_col_reg         <= s0_col_reg;
+      s1_top_reg         <= s0_top_reg;
+      s1_pair_reg        <= s0_pair_reg;
+      s1_tag_reg         <= s0_tag_reg;
+      s1_job_reg         <= s0_job_reg;
+      s1_luma_reg[0]     <= s0_luma_reg[0];
+      s1_luma_reg[1]     <= s0_luma_reg[1];
+      s1_value_reg[0]    <= s0_value_reg[0];
+      s1_value_reg[1]    <= s0_value_reg[1];
+      s1_overflow_reg[0] <= s0_overflow_reg[0];
+      s1_overflow_reg[1] <= s0_overflow_reg[1];
     end
   end
 
@@ -359,13 +403,30 @@ module gsn_refine_vote #(
       assign position_inside[g] = (depth >= REACH_ROWS) & (depth < HEIGHT + REACH_ROWS);
 
       if (g < POSITIONS - 2) begin : g_decoded
-        wire [  PAIR_W:0] sum = {1'b0, s1_pair_reg} + AHEAD;
+        wire [PAIR_W:0] sum = {1'b0, s1_pair_reg} + AHEAD;
         wire [PAIR_W-1:0] slot = (sum >= PAIRS) ? sum[PAIR_W-1:0] - PAIR_COUNT : sum[PAIR_W-1:0];
-        wire [  PAIR_W:0] line_index = {slot, 1'b0} + g % 2;
+        reg [LUMA_W-1:0] luma_pick;
+        reg [VALUE_W-1:0] value_pick;
+        reg overflow_pick;
+        integer q;
 
-        assign position_luma[g*LUMA_W+:LUMA_W] = luma_rd_data[line_index*LUMA_W+:LUMA_W];
-        assign position_value[g*VALUE_W+:VALUE_W] = dec_value[line_index*VALUE_W+:VALUE_W];
-        assign position_overflow[g] = dec_overflow[line_index];
+        // An and-or pick over the nine slot pairs, so no index runs past the lines
+        always @* begin
+          luma_pick = {LUMA_W{1'b0}};
+          value_pick = {VALUE_W{1'b0}};
+          overflow_pick = 1'b0;
+          for (q = 0; q < PAIRS; q = q + 1) begin
+            if (slot == q[PAIR_W-1:0]) begin
+              luma_pick = luma_rd_data[(2*q+g%2)*LUMA_W+:LUMA_W];
+              value_pick = dec_value[(2*q+g%2)*VALUE_W+:VALUE_W];
+              overflow_pick = dec_overflow[2*q+g%2];
+            end
+          end
+        end
+
+        assign position_luma[g*LUMA_W+:LUMA_W] = luma_pick;
+        assign position_value[g*VALUE_W+:VALUE_W] = value_pick;
+        assign position_overflow[g] = overflow_pick;
       end else begin : g_pair
         assign position_luma[g*LUMA_W+:LUMA_W] = s1_luma_reg[g-POSITIONS+2];
         assign position_value[g*VALUE_W+:VALUE_W] = s1_value_reg[g-POSITIONS+2];
