@@ -115,8 +115,9 @@ class Case:
                         axi_seed=1, timeout_cycles=0, check_lag=1, check_tready=1, map_base=0,
                         map_pitch=gsn_out.map_pitch(width))
         self.cfg.update(cfg)
-        self.options = gsn_model.ModelOptions(vertical_vote=future if vertical_vote is None
-                                              else vertical_vote)
+        self.options = gsn_model.ModelOptions()
+        if vertical_vote is not None:
+            self.options.vertical_vote = vertical_vote
         self.items = ([], [])
         self.stream_time = [0, 0]
         self.stream_beats = [0, 0]

@@ -11,7 +11,7 @@ from .gsn_regs import BY_ADDRESS, ERROR_BITS, SOF_WINDOW, RegisterFile, load_ban
 
 @dataclass
 class ModelOptions:
-    # The RTL has no vertical refine pass yet; False makes the final vote h.
+    # False makes the final vote the horizontal vote and counts no run overflow.
     vertical_vote: bool = True
     # A start of frame in the middle of a line: "pad" ends it as a short line, "drop" loses it.
     partial_line_on_sof: str = "pad"

@@ -82,13 +82,14 @@ class CaseFilesTest(unittest.TestCase):
         right_image = np.array(images[1]).reshape(24, 64)
         bank = default_bank(64, 24, 16, ENABLE=caselib.TODAY_ENABLE)
         result = gsn_model.process_frame(left_image, right_image, bank, 16,
-                                         options=gsn_model.ModelOptions(vertical_vote=False))
+                                         options=gsn_model.ModelOptions())
         expected = [word[0] for word in words[64 * 24:2 * 64 * 24]]
         self.assertEqual(result.words.ravel().tolist(), expected)
 
         with open(self.case_path(name, "expected_status.txt")) as source:
             status = {line.split()[1]: int(line.split()[2], 16) for line in source}
-        self.assertEqual(status["068"], 1)
+        # Random texture at 64 columns also overflows the run budget (bit 15).
+        self.assertEqual(status["068"], 1 | 1 << 15)
         self.assertEqual(status["074"], 3)
 
     def test_map(self):
