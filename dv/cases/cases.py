@@ -443,7 +443,9 @@ def irq(seed):
     case.read("IRQ_STATUS")
     for k in range(3):
         edits = (caselib.short_line(2, 50), None) if k == 2 else (None, None)
-        case.add_scene(random_scene(case, seed + k), edits=edits)
+        # A textured scene overflows the run budget at 64 columns and raises
+        # RUN_OVERFLOW in every frame, so the only error here is the short line.
+        case.add_scene(flat_scene(case, 0.3 + 0.2 * k), edits=edits)
     return case
 
 
