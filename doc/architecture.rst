@@ -295,8 +295,10 @@ figures come from ``make pace_identity_p3968`` and ``pace_identity_rows``, and
 the other runs of the pacing test show no freeze either. Their stub datapath
 follows the schedule above.
 
-Budget of the lag at full size, with P = 3968. Row y leaves once row y + 8,
-the A row of the pair that needs source row y + 12, is complete:
+Budget of the lag at full size, with P = 3968. Refinement votes each column
+of row y while row y + 8, the A row of the pair that needs source row y + 12,
+goes through, so the last word of row y is ready shortly after the last pixel
+of row y + 8:
 
 ============================================= ==========
 Contribution (row y even)                     Cycles
@@ -305,18 +307,16 @@ Wait for source row r(y) + 12                 47,616
 Row y + 8 through the census, 4W              7,680
 Census, aggregation and select pipelines      about 100
 Left-right delay, 128 slots of 4 cycles       512
-Refine window and record ring hand-off        about 100
-Row y leaving, 2W                             3,840
-Total                                         about 59,850
+Vertical vote of the last column              about 122
+Total                                         about 56,030
 Lag target L, ``12P + 7W + 4D + 1344``        62,912
 Limit, 16P                                    63,488
 ============================================= ==========
 
-The target leaves about 3,060 cycles between the data and its deadline. Rows
+The target leaves about 6,900 cycles between the data and its deadline. Rows
 ahead of an isolated reach stall leave up to 3,776 cycles early, so their
 first pixels go before the row is complete and must meet the words as they
-are voted. With column-wise refinement they do (``make pace_stall``). With
-whole-row refinement, as built today, the stub datapath of
-``make pace_stall_rows`` has 10 rows a frame, each the last row ahead of a
-stall, whose words come up to 46 cycles after the pacer wants them. Their lag
-then moves by up to 104 cycles between rows, against the promise of 64.
+are voted (``make pace_stall``). The stub datapath of ``make pace_stall_rows``
+still models the earlier whole-row refinement, in which 10 rows a frame, each
+the last row ahead of a stall, had words up to 46 cycles after the pacer
+wanted them.

@@ -101,3 +101,47 @@ P4   Under 70 line periods of output backpressure a   High     The write gate st
      rows still needed, and about 240 rows differ              the span of a rectified row not yet read
      from the model without an error
 ==== ================================================ ======== ================================================== ==========================================
+
+Review of the look-ahead pacing
+-------------------------------
+
+The lag target with a 64-row look-ahead, the grid fetch through three read
+clients and the previous-map prefetch were reviewed once more against the
+requirements, by working cases through the plan and by running the model's
+pacing rule alone over full-size maps (``make model-envelope``). Q4 and Q8 are
+fixed. The others stay open in the known-issues list of the README.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+Q1   Both eyes at v = y + 4: the last five rows share High     Open. The look-ahead must reach about 120 rows at  ``tb_lag_shift_down_future``,
+     reach H - 1, the 64-row look-ahead sees them too          P = 3968 (240 with the 64-cycle rule), or the      ``tb_lag_split_future`` (known issues),
+     late, and row 1199 leaves 70,336 cycles after             reach of the frame's last rows must be known       ``make model-envelope``
+     E(1199), over 16P = 63,488                                early from the last grid rows
+Q2   An identity frame followed, with under 3 lines   High     Open. Proposed: let a row that is behind leave at  Not covered. ``tb_seam_future`` runs the
+     of blanking, by a frame with v = y - 4 at the             one word a cycle, and a smaller ``PACE_CONST``      seam at 4 line periods of blanking
+     top: the 2W spacing from the earlier frame's
+     last row pushes rows 1 to 87 over the limit
+Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. Proposed: floor each target at the time its  Not covered
+     one grid band mid-frame: four stalls in 32 rows           data can be ready, and the faster catch-up of Q2
+     leave row 640 66,816 cycles after its reach,
+     even with an unlimited look-ahead
+Q4   Bottom pairs wait for the virtual event of their High     A pair past the frame now waits for source row      ``pace_down4_seam`` (unit test, full
+     row index, so with v = y - 4 rows 1188 to 1199            Rc(2p) + 4, the reach of its rows, not for row      size), ``tb_lag_shift_up_future``
+     leave at least 16P + 4W + 4D after their reach            2p + 4
+Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Open. At full size L = 62,912 fits. The layout     Not covered. The proof of the pacer runs
+     the layout size (L = 22,848 against 16P =                 and proof sizes need a constant derived from the    without the lag bound
+     22,528 at P = 1,408) and the proof size                   pipeline depth
+Q6   P is taken from one line pair, so a 49-cycle     Medium   Open. Proposed: the smallest of several line       Not covered
+     gap on line 1 gives P = 4,017 and L = 63,500,             periods, or a programmed line period, with L
+     over the limit on every row                               capped below 16P
+Q7   Rows that share a reach (the top rows of v = y - Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,
+     4) leave 2W apart, so their lags step by 3,840           where the reach advances by exactly one, which the  ``make model-envelope``
+                                                               specification states as the envelope
+Q8   The lag budget table still shows the old lag     Low      The architecture's budget now has the target rule  Document only
+     and a whole-row refine hand-off                           and column-by-column refinement
+Q9   The previous-map prefetch keeps 13 of 16 reads   Low      Open. The prefetch buffer is to be sized for the   Not covered. The temporal cases run at
+     busy at latency 400; a seam where the grids win           seam (about 52 bursts), or the grid fetch at        64 columns
+     48 bursts starves it unless it holds about 52             acceptance limited
+     bursts
+==== ================================================ ======== ================================================== ==========================================
