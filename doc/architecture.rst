@@ -27,7 +27,8 @@ gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
 gsn_rect       Source line cache, sampler, reach, clamp flags (two instances)          64-row cache in four banks
 gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
-gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows
+gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows, two
+               temporal bonus, previous-map prefetch                                   16-burst previous-map rings
 gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums             Path-row SRAM, skew buffer, left-path
                                                                                        state per row stream
 gsn_select     WTA, uniqueness, subpixel fit, right-view running minimum               Diagonal minima per row stream
@@ -180,10 +181,21 @@ Rectifier to DMA and to the pacer
 
 Previous map to cost
   ``gsn_cost`` is the previous-map client. It prefetches the rows of the
-  frames whose bank has ``TEMPORAL_EN`` in pair order, from ``frame_accept``,
-  into row-stream buffers that are written whether or not the pipeline is
-  frozen, and takes one word per pixel as its slots pass. A word that has not
-  arrived by then is an underrun.
+  frames whose bank has ``TEMPORAL_EN`` in pair order (burst j of row A, then
+  burst j of row B), from ``frame_accept``, into one ring of 16 bursts per row
+  stream. The rings are written whether or not the pipeline is frozen, and a
+  request goes out only with a ring slot and one of 16 places for bursts in
+  flight free. The slots take one word per pixel as they pass. A word that has
+  not arrived by then is an underrun, and the slots move on without it.
+
+  Each ring slot keeps the number of the burst it was reserved for, counted per
+  row stream, so a beat that arrives after its slot moved on is dropped and a
+  slot never answers for another burst. A burst the slots have already passed
+  is skipped instead of fetched. On ``frame_cancel`` the cancelled frame's
+  burst numbers go back to the next frame, and its bursts in flight are marked
+  to be dropped. With 256 pixels of read-ahead per row stream, a 400-cycle read
+  latency leaves about 600 cycles of margin at the fastest slot rate, and 16
+  bursts in flight carry 16 bursts per 400 cycles against the 12.5 needed.
 
 Registers
   ``gsn_regs`` gives ``go``, ``cfg_bank0``, ``cfg_bank1`` and the two

@@ -493,6 +493,32 @@ the candidate ``k = ((P.disp + 8) >> 4) - SEARCH_OFFSET`` gets
 word has not arrived when the pixel's costs are formed, no bonus is applied and
 ``PREV_UNDERRUNS`` counts.
 
+A frame with ``TEMPORAL_EN`` reads its previous map from its acceptance on, in
+the order its pixels need the words, and reads each word at most 256 pixels of
+the same row parity before its pixel is costed. A frame without ``TEMPORAL_EN``
+reads nothing. The engine reads whatever ``PREV_MAP_BASE`` holds, so for the
+first frame after GO software either writes a previous map there (a map of
+invalid disparities gives no bonus) or leaves ``TEMPORAL_EN`` clear.
+
+``PREV_MAP_BASE`` may equal ``MAP_BASE``. Each word is then read before the
+engine overwrites it, because a row's output words are written many rows after
+its costs are formed. The word read is the previous frame's only if that frame
+has already written it, which holds when consecutive frames start more than 16
+line periods plus the read-ahead above apart. Shorter frames sent back to back
+need two map buffers used in turn.
+
+A cancelled frame takes no words. Its reads still complete, their data is
+dropped, and the next accepted frame reads its own previous map from the start.
+
+Whether a word arrives in time depends on memory timing, so no model predicts
+an underrun near the boundary. A word is used if its read beat has reached the
+engine a few cycles before its pixel's costs are formed. A missing word gives
+no bonus and counts one underrun. Nothing waits for it, and when it arrives it
+is dropped, so later words keep their pixels. Tests therefore keep the read
+latency well inside the read-ahead, or hold the reads long enough that every
+word of the pixels concerned is late. With a read latency of 400 cycles at the
+fastest pixel rate, no word is late (``make test ONLY=cost_temporal_rate``).
+
 Aggregation
 ~~~~~~~~~~~
 

@@ -6,7 +6,8 @@ KNOWN_FAILING += tb_vertical_vote_future
 KNOWN_FAILING += tb_vertical_vote_planes_future
 # Grid fetch and interpolation are not built yet, so RECT_EN keeps the identity map
 KNOWN_FAILING += tb_rect_misaligned_future
-# The temporal bonus and the previous-map reads are not built yet
+# The cost unit fetches the previous map, but the read side of the DMA does not
+# answer its requests yet, so every word is late and no bonus is applied
 KNOWN_FAILING += tb_temporal_future
 # Needs grid rectification and the vertical vote, neither built yet
 KNOWN_FAILING += tb_full_width_future
