@@ -110,10 +110,19 @@ module gsn_cost_prefetch #(
   wire             row_end = (burst_reg == LAST_BURST);
   wire             step_b = phase_b_reg;
   wire [SEQ_W-1:0] step_seq = step_b ? next_b_reg : next_a_reg;
-  wire [SEQ_W-1:0] step_used = step_b ? used_b_reg : used_a_reg;
-  wire [SEQ_W-1:0] step_lead = step_seq - step_used;
-  wire             step_passed = step_lead[SEQ_W-1];
-  wire             step_room = !step_lead[SEQ_W-1] && (step_lead < ROOM);
+
+  // The cursor's next burst is judged one cycle ahead and acted on only if
+  // the cursor has not moved since, so it steps at most every second cycle.
+  // This keeps the subtract off the step. Slots that move on meanwhile only
+  // make room, and a burst they have just passed is fetched and not used.
+  wire [SEQ_W-1:0] lead_a = next_a_reg - used_a_reg;
+  wire [SEQ_W-1:0] lead_b = next_b_reg - used_b_reg;
+  wire             room_a = !lead_a[SEQ_W-1] && (lead_a < ROOM);
+  wire             room_b = !lead_b[SEQ_W-1] && (lead_b < ROOM);
+
+  reg              judged_reg;
+  reg              passed_reg;
+  reg              room_reg;
 
   // Request register and queue places
   reg              req_valid_reg;
@@ -128,9 +137,9 @@ module gsn_cost_prefetch #(
   wire             req_free = !req_valid_reg || prev_req_ready;
   wire             queue_room = (queue_count_reg + {{QUEUE_W{1'b0}}, req_valid_reg}) < QUEUE_LIMIT;
 
-  wire             step_enable = active_reg && !cancel_active;
-  wire             skip = step_enable && step_passed;
-  wire             reserve = step_enable && step_room && req_free && queue_room;
+  wire             step_enable = active_reg && judged_reg;
+  wire             skip = step_enable && passed_reg;
+  wire             reserve = step_enable && !passed_reg && room_reg && req_free && queue_room;
   wire             step = skip || reserve;
   wire             frame_end = (pair_reg == LAST_PAIR) && row_end && (step_b || !has_b);
 
@@ -144,6 +153,18 @@ module gsn_cost_prefetch #(
   integer         slot;
 
   // Frames and cursor
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      judged_reg <= 1'b0;
+      passed_reg <= 1'b0;
+      room_reg   <= 1'b0;
+    end else begin
+      judged_reg <= !(step || start || cancel_started);
+      passed_reg <= step_b ? lead_b[SEQ_W-1] : lead_a[SEQ_W-1];
+      room_reg   <= step_b ? room_b : room_a;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       accept_reg         <= 1'b0;
@@ -214,6 +235,8 @@ module gsn_cost_prefetch #(
   end
 
   // Request
+  // A burst reserved in the cycle of its frame's cancel still goes out, so the
+  // cancel stays off the cursor step, and its data is dropped.
   wire queue_push = req_done;
   wire queue_push_drop = req_drop_reg || (frame_cancel && (req_tag_reg == cancel_tag));
 
@@ -232,7 +255,7 @@ module gsn_cost_prefetch #(
         req_stream_reg <= step_b;
         req_seq_reg    <= step_seq;
         req_tag_reg    <= active_tag_reg;
-        req_drop_reg   <= 1'b0;
+        req_drop_reg   <= cancel_active;
       end else begin
         if (req_done) req_valid_reg <= 1'b0;
         if (frame_cancel && req_tag_reg == cancel_tag) req_drop_reg <= 1'b1;
@@ -276,6 +299,9 @@ module gsn_cost_prefetch #(
   wire [SLOT_W-1:0] land_slot = land_seq[SLOT_W-1:0];
   wire [  ID_W-1:0] land_id = land_stream ? slot_id_b[land_slot] : slot_id_a[land_slot];
   wire              land_pop = beat_valid_reg && (beat_index_reg == 2'd3);
+  // A burst that the slots passed and the cursor then skipped past can leave
+  // its ring slot free for a new reservation while its beats are still on the
+  // way, so a beat lands only if the slot still carries its burst number.
   wire              land = beat_valid_reg && !queue_drop[queue_head_reg]
       && (land_id == land_seq[SEQ_W-1:SLOT_W])
       && !(reserve && (step_b == land_stream) && (step_seq[SLOT_W-1:0] == land_slot));
