@@ -75,6 +75,14 @@ def scenario(name, width, height, disp, rng):
                        underruns=EXPECT_ANY),
             frame_spec(offset=2, bonus=30, threshold=255, latency=100, drain=1),
         ]
+    if name == "race":
+        # Slow beats behind a stalled row: the slots pass the stalled bursts
+        # and the cursor skips ahead, so it reserves ring slots whose old
+        # bursts are still on the way. Their beats must not land there.
+        return [frame_spec(offset=0, bonus=30, threshold=255, latency=100, stall_row=4,
+                           stall_rows=2, stall_extra=extra, freeze=0, gap=1, lead=3000,
+                           drain=1, underruns=EXPECT_ANY)
+                for extra in (2000, 2200, 2400, 2600, 2800)]
     if name == "rate":
         return [frame_spec(offset=0, bonus=10, threshold=8, latency=400, freeze=0, gap=1,
                            lead=2000, overlap=1) for _ in range(3)]
@@ -235,7 +243,6 @@ def request_order(args, frame):
 
 def check_log(args, frames):
     width, height, disp = args.width, args.height, args.disp
-    lanes = disp // 2
     errors = []
     seen = [dict() for _ in frames]
     flagged = [set() for _ in frames]
@@ -266,7 +273,7 @@ def check_log(args, frames):
     if not finished:
         errors.append("log has no END line")
 
-    summary = dict(pixels=0, bonus=0, saturated=0, first=0, last=0, underruns=0)
+    summary = dict(pixels=0, bonus=0, saturated=0, first=0, last=0, outside=0, underruns=0)
     for index, frame in enumerate(frames):
         spec = frame["spec"]
         plain, bonus = expected_costs(args, frame)
@@ -277,8 +284,17 @@ def check_log(args, frames):
             continue
         if spec["reset_pair"] < 0 and len(seen[index]) != width * height:
             errors.append(f"frame {index}: {len(seen[index])} of {width * height} pixels")
+        prev_disp = frame["prev"] & 0xFFFF
+        prev_luma = (frame["prev"] >> 24) & 0xFF
+        near = (prev_disp != INVALID_DISP) & (np.abs(prev_luma - frame["luma8"])
+                                              <= spec["threshold"])
+        prev_k = ((prev_disp + 8) >> 4) - spec["offset"]
         for (row, col), (slot_b, data, invalid) in seen[index].items():
             summary["pixels"] += 1
+            k = int(prev_k[row, col])
+            if spec["temporal"] and near[row, col] and not 0 <= k <= min(disp - 1,
+                                                                          col - spec["offset"]):
+                summary["outside"] += 1
             under = (row, col) in flagged[index]
             if under and not spec["temporal"]:
                 errors.append(f"frame {index} ({row}, {col}): underrun without TEMPORAL_EN")
@@ -346,15 +362,16 @@ def check_log(args, frames):
 
     if pulses is not None and pulses != summary["underruns"]:
         errors.append(f"{pulses} underrun pulses, {summary['underruns']} pixels flagged")
-    wanted = {key for key in ("bonus", "saturated", "first", "last")
+    wanted = {key for key in ("bonus", "saturated", "first", "last", "outside")
               if summary[key] == 0 and args.scenario == "mixed"}
     for key in sorted(wanted):
         errors.append(f"no pixel exercised the bonus case '{key}'")
 
     print("cost %s: %d pixels, %d with a bonus (%d saturated, %d at candidate 0, %d at %d), "
-          "%d underruns, %d requests" % (
+          "%d with a candidate outside the valid ones, %d underruns, %d requests" % (
               args.scenario, summary["pixels"], summary["bonus"], summary["saturated"],
-              summary["first"], summary["last"], disp - 1, summary["underruns"], len(requests)))
+              summary["first"], summary["last"], disp - 1, summary["outside"],
+              summary["underruns"], len(requests)))
     for error in errors[:30]:
         print("ERROR", error)
     if errors:

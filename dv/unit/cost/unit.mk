@@ -12,14 +12,15 @@ COST_SOURCES := \
 	dv/unit/cost/tb_gsn_cost.sv
 
 # Name, scenario, width, height, disparities, seed, percent of cycles with
-# a request taken
+# a request taken, percent of cycles without a beat
 COST_CASES := \
-	mixed:mixed:40:11:16:3:60 \
-	cancel:cancel:40:11:16:17:60 \
-	d128:mixed:160:6:128:5:60 \
-	rate:rate:256:8:128:7:75 \
-	underrun:underrun:64:24:16:11:60 \
-	reset:reset:48:12:8:13:60
+	mixed:mixed:40:11:16:3:60:20 \
+	cancel:cancel:40:11:16:17:60:20 \
+	d128:mixed:160:6:128:5:60:20 \
+	rate:rate:256:8:128:7:75:20 \
+	underrun:underrun:64:24:16:11:60:20 \
+	reset:reset:48:12:8:13:60:20 \
+	race:race:128:16:16:19:90:85
 
 define cost_case
 cost_temporal_$(1): $(COST_SOURCES) $(COST_GOLDEN) rtl/gsn_defs.vh
@@ -31,7 +32,7 @@ cost_temporal_$(1): $(COST_SOURCES) $(COST_GOLDEN) rtl/gsn_defs.vh
 		-GNUM_DISP=$(5) $(COST_SOURCES))
 	$(BUILD)/$$@/sim +verilator+seed+$(6) +verilator+rand+reset+2 \
 		+script=$(COST_BUILD)/$$@/frames.txt +pixels=$(COST_BUILD)/$$@/pixels.hex \
-		+memory=$(COST_BUILD)/$$@/memory.txt +log=$(COST_BUILD)/$$@/sim.log +ready=$(7) \
+		+memory=$(COST_BUILD)/$$@/memory.txt +log=$(COST_BUILD)/$$@/sim.log +ready=$(7) +beat_gaps=$(8) \
 		2>&1 | tee $(COST_BUILD)/$$@/run.log
 	$(COST_PYTHON) $(COST_GOLDEN) check --scenario $(2) --width $(3) --height $(4) \
 		--disp $(5) --seed $(6) --log $(COST_BUILD)/$$@/sim.log
@@ -40,7 +41,7 @@ cost_temporal_$(1): $(COST_SOURCES) $(COST_GOLDEN) rtl/gsn_defs.vh
 TESTS += cost_temporal_$(1)
 endef
 
-cost_add = $(eval $(call cost_case,$(word 1,$(1)),$(word 2,$(1)),$(word 3,$(1)),$(word 4,$(1)),$(word 5,$(1)),$(word 6,$(1)),$(word 7,$(1))))
+cost_add = $(eval $(call cost_case,$(word 1,$(1)),$(word 2,$(1)),$(word 3,$(1)),$(word 4,$(1)),$(word 5,$(1)),$(word 6,$(1)),$(word 7,$(1)),$(word 8,$(1))))
 
 $(foreach case,$(COST_CASES),$(call cost_add,$(subst :, ,$(case))))
 

@@ -32,6 +32,9 @@ review with the test that covers each finding is in
   a bilinear sampler that is already general (clamp and span flags).
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation and search offset.
+- The temporal bonus and the cost unit's previous-map prefetch, which reads 256
+  pixels ahead per row of a pair, drops late and cancelled words, and counts
+  underruns. Only its unit tests run it until the DMA answers reads.
 - Four-path semi-global aggregation (left, upper-left, upper, upper-right) on
   the two-row wavefront, with the skew buffer and the path-row SRAM, P1, the
   edge-adaptive P2, the bank-load clamps and a four-cycle recurrence loop.
@@ -95,7 +98,7 @@ with no target of its own.
 |---|---|---|
 | Grid rectification (grid fetch, interpolation, reach from the grids) | Not built | `RECT_EN` keeps the identity map. Tests `tb_rect_identity_future`, `tb_rect_misaligned_future`, `tb_rect_latency400_future` and `tb_rect_rresp_error_future` fail |
 | Vertical vote with run-length-coded row buffers and the run budget | Not built | The final vote is the horizontal vote. `RUN_OVERFLOWS` never counts. Tests `tb_vertical_vote_future` and `tb_vertical_vote_planes_future` fail |
-| Temporal bonus and previous-map reads | Not built | `TEMPORAL_EN` has no effect and the AXI master issues no reads. Test `tb_temporal_future` fails |
+| Previous-map reads on the AXI master | Not built | The cost unit asks for the previous map, but the DMA does not answer yet, so with `TEMPORAL_EN` every pixel counts an underrun and gets no bonus. Test `tb_temporal_future` fails |
 | Full feature set at full width | Not built | Test `tb_full_width_future` fails for the reasons above |
 | RMS on the slanted plane and the share on occluding steps | Target missed | See Measured results. Measured without the vertical vote, which is not built |
 | Timing margin of the path-row SRAM read | Weakness | Synthesis meets 2083 ps with 6 ps to spare. The SRAM read runs through the wrapper's hold and bank muxes into the upper paths' first stage in one cycle |
