@@ -109,7 +109,8 @@ The lag target with a 64-row look-ahead, the grid fetch through three read
 clients and the previous-map prefetch were reviewed once more against the
 requirements, by working cases through the plan and by running the model's
 pacing rule alone over full-size maps (``make model-envelope``). Q4 and Q8 are
-fixed. The others stay open in the known-issues list of the README.
+fixed, and Q7 is the envelope as the specification states it. The others stay
+open in the known-issues list of the README.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
