@@ -11,7 +11,7 @@ TEST_BUILDS += $(call tb_sim,quality)
 
 # Cases
 QUALITY_SCENES := plane slanted steps
-TB_CASES_quality := $(foreach scene,$(QUALITY_SCENES),quality_$(scene)_hvote quality_$(scene)_future \
+TB_CASES_quality := $(foreach scene,$(QUALITY_SCENES),quality_$(scene)_future \
   quality_$(scene)_misaligned_future)
 QUALITY_REFINE_small := refine_run_overflow_future refine_off_budget refine_backpressure_future
 QUALITY_REFINE_odd := refine_odd_height_future
@@ -22,7 +22,7 @@ $(foreach name,$(TB_CASES_quality),$(eval $(call tb_test,tb_$(name),$(TB_MAKE_CA
 $(foreach size,small odd,$(foreach name,$(QUALITY_REFINE_$(size)), \
   $(eval $(call tb_test,tb_$(name),$(TB_MAKE_CASE),$(name),$(size),yes))))
 
-.PHONY: quality-model quality-rtl quality-hvote
+.PHONY: quality-model quality-rtl
 
 # The model at 1920 x 1200 with D = 128, every scene aligned and misaligned.
 # A missed target fails the target, after the table is printed.
@@ -36,11 +36,6 @@ quality-model:
 quality-rtl:
 	-$(MAKE) --no-print-directory -k $(TB_CASES_quality:%=tb_%)
 	python3 dv/quality/score_cases.py $(TB_CASES_quality:%=$(BUILD)/tb_%/case)
-
-# The horizontal-vote cases alone, which today's RTL can pass
-quality-hvote:
-	-$(MAKE) --no-print-directory -k $(QUALITY_SCENES:%=tb_quality_%_hvote)
-	python3 dv/quality/score_cases.py $(QUALITY_SCENES:%=$(BUILD)/tb_quality_%_hvote/case)
 
 # The strip runner gives the words of the whole-frame model
 TESTS += quality-strips

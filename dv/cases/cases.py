@@ -503,7 +503,7 @@ def full_width(seed):
 @named("paths_all_future")
 def paths_all_future(seed):
     case = Case("paths_all_future", "All four aggregation paths (needs the three upper paths).",
-                future=True, vertical_vote=False)
+                future=True)
     today(case, ENABLE=FUTURE_ENABLE)
     case.add_scene(random_scene(case, seed))
     case.add_scene(steps_scene(case, seed + 1))
@@ -541,7 +541,7 @@ def grids(case, node_shift_rows):
 @named("rect_identity_future")
 def rect_identity_future(seed):
     case = Case("rect_identity_future", "RECT_EN with identity grids in memory (needs the rectifier).",
-                future=True, vertical_vote=False)
+                future=True)
     grids(case, 0.0)
     today(case, ENABLE=enable_word(path_en=0xF, rect=True), GRID_BASE_L=GRID_BASE_L,
           GRID_BASE_R=GRID_BASE_R)
@@ -554,7 +554,7 @@ def rect_identity_future(seed):
 @named("rect_misaligned_future")
 def rect_misaligned_future(seed):
     case = Case("rect_misaligned_future", "The right eye is 2.5 to 4 rows low; its grid corrects it "
-                "(needs the rectifier).", future=True, vertical_vote=False, check_lag=0)
+                "(needs the rectifier).", future=True, check_lag=0)
     shift = grids(case, np.array([2.5, 3.25, 4.0]))
     today(case, ENABLE=enable_word(path_en=0xF, rect=True), GRID_BASE_L=GRID_BASE_L,
           GRID_BASE_R=GRID_BASE_R)
@@ -569,7 +569,7 @@ def rect_misaligned_future(seed):
 def temporal_future(seed):
     case = Case("temporal_future", "Temporal bonus from the previous map, which is this map's own "
                 "buffer (needs the temporal bonus and the previous-map reads).", future=True,
-                vertical_vote=False, map_base=MAP_BASE)
+                map_base=MAP_BASE)
     for y in range(case.height):
         for x in range(case.width):
             case.memory[MAP_BASE + y * case.cfg["map_pitch"] + 4 * x] = 0x0000FFFF

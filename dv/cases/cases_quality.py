@@ -29,22 +29,16 @@ def start(case, **registers):
 
 
 # Quality scenes
-def quality_case(kind, misaligned, vertical_vote):
-    name = f"quality_{kind}" + ("_misaligned" if misaligned else "")
-    if vertical_vote:
-        name += "_future"
-        needs = "the vertical pass" + (" and the rectifier" if misaligned else "")
-    else:
-        name += "_hvote"
-        needs = None
+def quality_case(kind, misaligned):
+    name = f"quality_{kind}" + ("_misaligned" if misaligned else "") + "_future"
+    needs = "the vertical pass" + (" and the rectifier" if misaligned else "")
     description = (f"The {kind} scene of the quality requirements at 320 x 64"
                    + (", the right eye 1 to 4 rows low and its grid correcting it" if misaligned else "")
-                   + (", vertical vote" if vertical_vote else ", horizontal vote only")
-                   + (f" (needs {needs})." if needs else "."))
+                   + f", vertical vote (needs {needs}).")
 
     @named(name)
     def make(seed):
-        case = Case(name, description, future=vertical_vote, vertical_vote=vertical_vote,
+        case = Case(name, description, future=True,
                     check_lag=0 if misaligned else 1, **QUALITY_SIZE)
         scene, grids = requirement_scene(kind, case.width, case.height, case.num_disp, seed, misaligned)
         if misaligned:
@@ -60,9 +54,8 @@ def quality_case(kind, misaligned, vertical_vote):
 
 
 for _kind in REQUIREMENT_SCENES:
-    quality_case(_kind, False, False)
     for _misaligned in (False, True):
-        quality_case(_kind, _misaligned, True)
+        quality_case(_kind, _misaligned)
 
 
 # Refinement

@@ -251,7 +251,7 @@ def tall_no_blanking(seed, outdir):
 
 def rect_case(name, description, **cfg):
     """Identity grids in memory and RECT_EN: the output is the unrectified one."""
-    c = Case(name, description, future=True, vertical_vote=False, **cfg)
+    c = Case(name, description, future=True, **cfg)
     grids(c, 0.0)
     today(c, ENABLE=enable_word(path_en=0xF, rect=True), GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
     return c
@@ -284,7 +284,7 @@ GRID_BASE_SHIFT_R = 0x00203000
 
 
 def misaligned_case(name, description, **cfg):
-    c = Case(name, description, future=True, vertical_vote=False, **cfg)
+    c = Case(name, description, future=True, **cfg)
     c.shift = grids(c, MISALIGN)
     today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
     return c
@@ -356,7 +356,7 @@ def rect_zoom_roll_future(seed, outdir):
     c = Case("rect_zoom_roll_future", "5% magnification with a roll of 0.01 rows per column on 160-row "
              "frames that wrap the source cache: one word per input pair, flags and words as the model "
              "gives them, tready high. The lag is not checked, as the map is outside the envelope "
-             "(needs the rectifier).", future=True, vertical_vote=False, check_lag=0, **TALL)
+             "(needs the rectifier).", future=True, check_lag=0, **TALL)
     grid = map_grid(c, scale=1 / 1.05, roll=0.01)
     set_grids(c, grid, grid)
     for k in range(2):
@@ -400,7 +400,7 @@ def seam_future(seed, outdir):
     # The specification states no vertical blanking for the seam yet, so 4 line periods are used.
     c = Case("seam_future", "An identity frame, then a v = y - 4 frame after 4 line periods of vertical "
              "blanking, at full width with AXI read latency 400 (needs the rectifier).", future=True,
-             vertical_vote=False, axi_rd_latency=400, frame_blank=4 * 3968, **LAG)
+             axi_rd_latency=400, frame_blank=4 * 3968, **LAG)
     seam_case(c, seed)
     info = c.build(outdir)
     add_config(outdir, lag_register_slack=0, min_read_bursts=4 * grid_bursts(c), **LAG_AXI)
@@ -411,7 +411,7 @@ def seam_future(seed, outdir):
 def seam_no_blank_future(seed, outdir):
     c = Case("seam_no_blank_future", "An identity frame, then a v = y - 4 frame with no vertical "
              "blanking: bit-exact with tready high, lag not promised (needs the rectifier).", future=True,
-             vertical_vote=False, line_blank=128, frame_blank=0, check_lag=0)
+             line_blank=128, frame_blank=0, check_lag=0)
     seam_case(c, seed)
     return c.build(outdir)
 
@@ -461,7 +461,7 @@ def temporal_latency400_future(seed, outdir):
 def temporal_prev_late_future(seed, outdir):
     c = Case("temporal_prev_late_future", "The memory holds the previous-map reads of frame 0 until it has "
              "left: no bonus on frame 0 and all 1536 pixels count in PREV_UNDERRUNS; frame 1 gets its "
-             "bonus from frame 0's map (needs the previous-map reads).", future=True, vertical_vote=False,
+             "bonus from frame 0's map (needs the previous-map reads).", future=True,
              map_base=MAP_A, frame_blank=12000)
     fill_map(c, MAP_A, previous_words(c, seed))
     today(c, ENABLE=enable_word(path_en=0xF, temporal=True, map_en=True), MAP_BASE=MAP_A,
@@ -483,7 +483,7 @@ def temporal_prev_late_future(seed, outdir):
 def temporal_moving_future(seed, outdir):
     c = Case("temporal_moving_future", "A block moving 2 pixels a frame over a plane, three frames with "
              "the temporal bonus and the same three without (needs the previous-map reads).", future=True,
-             vertical_vote=False, map_base=MAP_A)
+             map_base=MAP_A)
     today(c, ENABLE=enable_word(path_en=0xF, temporal=True, map_en=True), MAP_BASE=MAP_A,
           PREV_MAP_BASE=MAP_A, **TEMPORAL)
     fill_map(c, MAP_A, np.full((c.height, c.width), 0xFFFF))
@@ -529,7 +529,7 @@ LAG_AXI = dict(axi_ar_ready_pct=50, axi_r_gap_pct=30)
 
 def lag_case(seed, outdir, name, description, left_rows, right_rows, line_blank=128, future=True,
              scale=1.0):
-    c = Case(name, description, future=future, vertical_vote=False, line_blank=line_blank,
+    c = Case(name, description, future=future, line_blank=line_blank,
              axi_rd_latency=400, **LAG)
     left = map_grid(c, scale=scale, offset=left_rows)
     right = map_grid(c, scale=scale, offset=right_rows)

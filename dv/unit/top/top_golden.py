@@ -20,6 +20,10 @@ REG_ENABLE = 0x014
 REG_INPUT_BITS = 0x018
 ENABLE_DEFAULT = 0xF3C
 MAP_EN = 0x40
+REFINE_EN = 0x10
+# Random frames overflow the vertical vote's run budget and would raise
+# RUN_OVERFLOW, which this test does not predict, so refinement is off.
+ENABLE_UNIT = ENABLE_DEFAULT & ~REFINE_EN
 
 ERR = {
     "L_SHORT_LINE": 0, "L_LONG_LINE": 1, "L_SHORT_FRAME": 2, "L_LONG_FRAME": 3,
@@ -174,7 +178,7 @@ def scenario(name, width, height, disp, rng):
     # frames must not pile up past two in flight unless a test wants that.
     period = max((height + 3) * line_period,
                  ((height + 12) * line_period + pace_delay) // 2 + 4 * line_period)
-    apb = [(20, REG_INPUT_BITS, bits), (22, REG_CTRL, 1)]
+    apb = [(20, REG_INPUT_BITS, bits), (21, REG_ENABLE, ENABLE_UNIT), (22, REG_CTRL, 1)]
     skipped = set()
     block = None
     go_changes = [(22, True)]
@@ -188,7 +192,7 @@ def scenario(name, width, height, disp, rng):
     if name in ("clean", "map"):
         pace_check = 1 if name == "clean" else 0
         if name == "map":
-            apb.insert(1, (21, REG_ENABLE, ENABLE_DEFAULT | MAP_EN))
+            apb[1] = (21, REG_ENABLE, ENABLE_UNIT | MAP_EN)
         for k in range(frames):
             send_frame(left, slot(k), frame_lines(rng, width, height, bits))
             send_frame(right, slot(k) + 3, frame_lines(rng, width, height, bits))
