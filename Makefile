@@ -207,8 +207,8 @@ synth-unit-%:
 # failed, undecided, stopped or crashed proof fails the target.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
-FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla
-FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover census:prove census:cover
+FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
+FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover census:prove census:cover agg:timing agg:cover
 
 formal:
 	@for tool in $(FORMAL_TOOLS); do \

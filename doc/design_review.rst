@@ -16,8 +16,14 @@ ID   Failing case                                     Severity Fix              
 ==== ================================================ ======== ================================================== ==========================================
 R1   A pixel split into two 64-lane halves leaves     High     Aggregation gathers both halves and runs its        ``agg_d128`` (unit test at 128
      the left-path recurrence three cycles                     recurrences 128 lanes wide, one pixel per slot,     disparities), timing of ``gsn_agg`` at full
-     (high half of x to low half of x + 1), which              rows alternating, so every loop has four cycles     size in ``make synth``
-     does not close at 480 MHz
+     (high half of x to low half of x + 1), which              rows alternating, so every loop has four cycles.    size in ``make synth`` and
+     does not close at 480 MHz                                 Row A fetches its path-row word one pixel ahead,    ``make synth-unit-gsn_agg``. The order of
+                                                               so the SRAM read has a cycle of its own             the path state (path-row words, skew-buffer
+                                                                                                                   entries) in simulation by
+                                                                                                                   ``gsn_formal_agg_checker.sv`` in every agg
+                                                                                                                   unit test and top-level test. Its proof
+                                                                                                                   is not closed (``formal/README.rst``), and
+                                                                                                                   ``make formal`` proves the result timing
 R2   With r(y) = floor(v) + 1 the bottom rows wait    High     Reach is the largest ``ceil(v)``, the start rule    ``tb_planes``, ``tb_random_texture`` (every
      for source row H, and a negative reach at the             clamps it to 0 and H - 1, the last source row       row leaves and frame done fires, identity
      top is undefined                                          satisfies any reach past the frame                  map). Shifted maps need grid rectification,
