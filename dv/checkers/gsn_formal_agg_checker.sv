@@ -26,7 +26,6 @@ module gsn_formal_agg_checker #(
     input logic                         word_load
 );
 
-  localparam int AddrW = $clog2(IMG_WIDTH);
   localparam int Depth = SKEW + 1;
   localparam int Ages = 5;
 
