@@ -208,7 +208,7 @@ synth-unit-%:
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
-FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover census:prove census:cover agg:timing agg:cover
+FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover census:prove census:cover agg:timing agg:skew agg:cover
 
 formal:
 	@for tool in $(FORMAL_TOOLS); do \
