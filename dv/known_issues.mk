@@ -1,67 +1,26 @@
 # Tests that fail for a known reason, one per line with that reason above it
 
-# Grid fetch and interpolation are not built yet, so RECT_EN keeps the identity map
-KNOWN_FAILING += tb_rect_misaligned_future
-# The cost unit fetches the previous map, but the read side of the DMA does not
-# answer its requests yet, so every word is late and no bonus is applied
-KNOWN_FAILING += tb_temporal_future
-# Full width with the vertical vote, which has not been run at full width yet
-KNOWN_FAILING += tb_full_width_future
-# Grid reads are not built yet, so the engine issues no AXI reads
+# 124 words of frame 0 row 0 on show confidence 0 where the model gives a confidence (223 at column 2). This fits rows taken as grid underruns: at 64 columns a line takes 448 cycles, less than the 400 cycles of read latency plus the fetch, which the case does not expect. Not confirmed yet
 KNOWN_FAILING += tb_rect_latency400_future
-# Grid reads are not built yet, so no read returns an error and the right eye comes out uncorrected
-KNOWN_FAILING += tb_rect_rresp_error_future
-# Grid reads are not built yet, and the case requires them
-KNOWN_FAILING += tb_rect_identity_future
-# The pacer is not built to the new rule yet: it gives every row 12P + 6W + 4D + 1024 cycles, 2,240 short of the target 12P + PACE_CONST at 1920 columns
-KNOWN_FAILING += tb_lag_identity
-# The pacer is not built to the new rule yet: it gives every row 12P + 6W + 4D + 1024 cycles, 2,240 short of the target 12P + PACE_CONST at 1920 columns
-KNOWN_FAILING += tb_lag_identity_slow
-# Grid rectification and the new pacer are not built yet, so the rows come out unshifted and off the lag target
+# The rectifier produces one pixel every 2 cycles, not the one a cycle that v = y - 4 needs to catch up, so the write gate holds the inputs (tready low from beat 123,396)
 KNOWN_FAILING += tb_lag_shift_up_future
-# Needs grid rectification and the new pacer, and the pacing rule itself gives row 71 a lag of 70,336 cycles, over 16 line periods (63,488): the 64-row look-ahead sees the five rows at reach H - 1 too late to spread them
+# Words bit-exact, but the pacing rule's 64-row look-ahead sees the five rows at reach H - 1 too late: lag 70,336 cycles against 63,488 (design review Q1)
 KNOWN_FAILING += tb_lag_shift_down_future
-# Needs grid rectification and the new pacer, and the pacing rule itself moves the lag by 128 cycles between rows whose reach advances by one, where the look-ahead first sees the three rows at reach H - 1
+# Words bit-exact and lag within 62,912, but the lag moves by 128 cycles between rows whose reach advances by one where the look-ahead first sees the rows at reach H - 1 (design review Q1)
 KNOWN_FAILING += tb_lag_split_future
-# Grid rectification and the new pacer are not built yet, so the magnified rows come out unscaled and off the lag target
+# The rectifier produces one pixel every 2 cycles, too slow to catch up after a reach stall, so the write gate holds the inputs (tready low from beat 123,396)
 KNOWN_FAILING += tb_lag_stall_future
-# Grid rectification and the new pacer are not built yet, so the second frame comes out unshifted
+# The rectifier produces one pixel every 2 cycles, too slow for the v = y - 4 frame after the seam, so the write gate holds the inputs (tready low from beat 261,636)
 KNOWN_FAILING += tb_seam_future
-# Grid rectification is not built yet, so the second frame comes out unshifted
-KNOWN_FAILING += tb_seam_no_blank_future
-# Grid rectification is not built yet, so the magnified and rolled rows come out unscaled
-KNOWN_FAILING += tb_rect_zoom_roll_future
-# Grid fetch is not built yet, so frame 0 is not flagged nor counted and frame 1 comes out unshifted
+# 420 words differ from frame 0 row 14 on, in a frame whose grid reads are all held back (for example row 14 column 18 invalid where the model gives 3.0). Not analysed yet
 KNOWN_FAILING += tb_rect_late_grid_future
-# Grid reads are not built yet, so frames 1 and 2 come out unshifted and the engine issues no read
+# The same differences as tb_rect_late_grid_future from frame 0 row 14 on, 1,225 words in all. Not analysed yet
 KNOWN_FAILING += tb_rect_reset_mid_read_future
-# The temporal bonus and the previous-map reads are not built yet, so the bonus words differ
+# 1,166 words differ from frame 0 row 0 on (for example disparity 0 where the model gives 2.0). With 400 cycles of latency and the grids first, previous-map words are likely late at 64 columns, which the case does not expect. Not analysed yet
 KNOWN_FAILING += tb_temporal_latency400_future
-# The temporal bonus and the previous-map reads are not built yet, so frame 1 lacks its bonus
-KNOWN_FAILING += tb_temporal_prev_late_future
-# The temporal bonus and the previous-map reads are not built yet, so frames 1 and 2 lack their bonus
-KNOWN_FAILING += tb_temporal_moving_future
-# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
-KNOWN_FAILING += tb_quality_plane_future
-# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
-KNOWN_FAILING += tb_quality_slanted_future
-# The quality scenes at 320 x 64 with the vertical vote, which is not built yet
-KNOWN_FAILING += tb_quality_steps_future
-# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
-KNOWN_FAILING += tb_quality_plane_misaligned_future
-# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
-KNOWN_FAILING += tb_quality_slanted_misaligned_future
-# Misaligned quality scenes need grid rectification and the vertical vote, neither built yet
-KNOWN_FAILING += tb_quality_steps_misaligned_future
-# The vertical vote and the run budget are not built yet, so RUN_OVERFLOWS never counts
-KNOWN_FAILING += tb_refine_run_overflow_future
-# The vertical vote of refinement is not built yet
-KNOWN_FAILING += tb_refine_odd_height_future
-# The vertical vote of refinement is not built yet
-KNOWN_FAILING += tb_refine_backpressure_future
 # v = y + 4 stalls its last five rows on source row H - 1, more than the 64-row look-ahead spreads: lag 70,336 against 63,488 at P = 3968
 KNOWN_FAILING += pace_up4
 # 60 fps at P = 6666 leaves 800 cycles of vertical blanking, and the identity to v = y - 4 seam needs 1,166
 KNOWN_FAILING += pace_down4_seam_p6666
-# Whole-row refinement hands over the rows just ahead of a reach stall up to 46 cycles late, so their lag moves by 104 cycles
+# The stub datapath of this test models whole-row refinement, which the engine no longer has. There the rows just ahead of a reach stall get their words up to 46 cycles late, and their lag moves by 104 cycles
 KNOWN_FAILING += pace_stall_rows

@@ -28,24 +28,29 @@ review with the test that covers each finding is in
 - Input framing with every error rule of the specification, start-of-frame
   pairing of the two eyes, frame acceptance with GO, frame tags and two active
   register banks loaded from a set committed by the GO write.
-- Rectification from a 64-row banked source cache: grid fetch from the frame's
-  acceptance into an eight-row buffer, exact interpolation of the grid, a reach
-  unit that runs up to 63 rows ahead and offers each row's reach to the pacer,
-  underrun rows, and a bilinear sampler with clamp and span flags. It is
-  tested at unit level against the reference model (`rect_grid_*`).
+- Rectification from a 64-row banked source cache: grid fetch over AXI4 from
+  the frame's acceptance into an eight-row buffer per eye, exact interpolation
+  of the grid, a reach unit that runs up to 63 rows ahead and offers each row's
+  reach to the pacer, underrun rows that fall back to the identity or the
+  newest grid row of the frame, and a bilinear sampler with clamp and span
+  flags. Rows are sampled at one pixel every 2 cycles.
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
-  cycles per pixel, left-edge invalidation and search offset.
+  cycles per pixel, left-edge invalidation, search offset and the temporal
+  bonus from a previous map that the cost unit prefetches itself.
 - Four-path semi-global aggregation (left, upper-left, upper, upper-right) on
   the two-row wavefront, with the skew buffer and the path-row SRAM, P1, the
   edge-adaptive P2, the bank-load clamps and a four-cycle recurrence loop.
 - Winner selection with lowest-disparity ties, uniqueness, the equiangular
   subpixel fit, the right-view running minimum, the left-right check and
   confidence.
-- Horizontal cross-based voting and a 16-row record ring that hands rows over in
-  raster order where the vertical vote will need them.
-- The output pacer, which paces every row to a lag target found over a
-  64-row look-ahead of the reach, a three-row output buffer, the output
-  stream, lag measurement, and map writes over AXI4 in 64-byte bursts.
+- Cross-based refinement with horizontal and vertical votes, run-length-coded
+  row buffers with a budget of W/8 runs a row and its overflow rule, and each
+  column handed to the output as soon as its vote is done.
+- The output pacer, which paces every row to the lag target `12P + PACE_CONST`
+  found over a 64-row look-ahead of the reach, a three-row output buffer, the
+  output stream and lag measurement.
+- The AXI4 master with map writes in 64-byte bursts and three read clients
+  (two grids and the previous map), grids first, at most 16 reads outstanding.
 - The APB4 register file with status, interrupts and counters.
 
 ## Build and test
@@ -62,6 +67,8 @@ with the step each one runs.
 | `make synth` | Full-size synthesis at the slow corner, 2083 ps |
 | `make mutants` | The mutant table of `dv/mutants` for the enabled units |
 | `make formal` | The formal proofs of `formal/` at 12 columns and 8 disparities |
+| `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, about four minutes |
+| `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
 | `make mutant-proofs` | The equivalence proofs of the two mutants that no test can kill, about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
