@@ -27,15 +27,14 @@ R1   A pixel split into two 64-lane halves leaves     High     Aggregation gathe
                                                                                                                    (``formal/README.rst``)
 R2   With r(y) = floor(v) + 1 the bottom rows wait    High     Reach is the largest ``ceil(v)``, the start rule    ``tb_planes``, ``tb_random_texture`` (every
      for source row H, and a negative reach at the             clamps it to 0 and H - 1, the last source row       row leaves and frame done fires, identity
-     top is undefined                                          satisfies any reach past the frame                  map). Shifted maps need grid rectification,
-                                                                                                                   which is not built yet
-                                                                                                                   (``tb_rect_misaligned_future``,
-                                                                                                                   ``tb_lag_shift_up_future``,
-                                                                                                                   ``tb_lag_shift_down_future``)
+     top is undefined                                          satisfies any reach past the frame                  map), ``tb_rect_misaligned_future`` and
+                                                                                                                   ``tb_lag_shift_down_future`` (shifted maps,
+                                                                                                                   every row leaves)
 R3   A reach that does not advance by one makes two   High     Superseded by the pacing rule with look-ahead       ``tb_lag_identity``, ``tb_lag_latency400``
-     rows due in the same cycle (2% zoom)                      (P2 below). Rows at least 2W apart, the variation   (identity map). Stall and zoom maps need
-                                                               promised only where the reach advances by one       grid rectification (``tb_lag_stall_future``,
-                                                                                                                   ``tb_rect_zoom_roll_future``)
+     rows due in the same cycle (2% zoom)                      (P2 below). Rows at least 2W apart, the variation   (identity map).
+                                                               promised only where the reach advances by one       ``tb_rect_zoom_roll_future`` (zoom map) and
+                                                                                                                   ``tb_lag_stall_future`` (stalls, a known
+                                                                                                                   issue until the rectifier catches up)
 R4   The bottom pairs run ahead of the pacer and      High     Bottom pairs start on the virtual row events, and   ``tb_back_to_back``, ``tb_no_blanking``,
      overwrite the two-row output buffer                       the output buffer holds refinement back when full   ``tb_tall_no_blanking`` (last rows of
                                                                                                                    back-to-back frames bit-exact)
@@ -64,9 +63,10 @@ C1   With a 5% magnification the rectifier falls      High     Rows that the cac
      already overwritten, unflagged                            the span, so samples are clamped and flagged. The   keeps up, so it checks words, flags and
                                                                write gate holds the input instead of overwriting   ``tready`` but not the fall-behind itself.
                                                                a row that is still needed (P4)                     The span floor is covered by ``rect_forced``
-C2   A map with v = y - 4 makes rows 0 to 4 wait for  High     The rectifier catches up at one pixel per cycle,    ``tb_lag_shift_up_future`` (1920 columns,
-     source row 0, and the backlog breaks the lag              the pacer looks 64 rows ahead, and rows ahead of    72 rows, needs grid rectification and the
-     limit for about 50 rows                                   the stall group leave early (P2)                    new pacer)
+C2   A map with v = y - 4 makes rows 0 to 4 wait for  High     The pacer looks 64 rows ahead and rows ahead of     ``tb_lag_shift_up_future`` (1920 columns,
+     source row 0, and the backlog breaks the lag              the stall group leave early (P2). Still open: the   72 rows), a known issue until the
+     limit for about 50 rows                                   rectifier must catch up at one pixel per cycle,     rectifier catches up
+                                                               and it still produces one every 2 cycles
 C3   A lost start of frame on one eye pairs images    High     A start of frame without its partner within 1024    ``tb_err_l_missing_tuser``,
      of different frames from then on                          cycles discards the frame on both eyes, raises      ``tb_err_r_missing_tuser``
                                                                ``SOF_UNPAIRED`` and realigns at the next pair
@@ -143,9 +143,9 @@ Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Open. At full siz
 Q6   P is taken from one line pair, so a 49-cycle     Medium   Open. Proposed: the smallest of several line       Not covered
      gap on line 1 gives P = 4,017 and L = 63,500,             periods, or a programmed line period, with L
      over the limit on every row                               capped below 16P
-Q7   Rows that share a reach (the top rows of v = y - Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,
-     4) leave 2W apart, so their lags step by 3,840           where the reach advances by exactly one, which the  ``make model-envelope``
-                                                               specification states as the envelope
+Q7   Rows that share a reach (the top rows of         Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,
+     v = y - 4) leave 2W apart, so their lags step             where the reach advances by exactly one, which the ``make model-envelope``
+     by 3,840                                                  specification states as the envelope
 Q8   The lag budget table still shows the old lag     Low      The architecture's budget now has the target rule  Document only
      and a whole-row refine hand-off                           and column-by-column refinement
 Q9   The previous-map prefetch keeps 13 of 16 reads   Low      Open. The prefetch buffer is to be sized for the   Not covered. The temporal cases run at

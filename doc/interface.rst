@@ -44,7 +44,7 @@ Port                              Dir   Width  Description
 ``s_axis_left_tready``            out   1
 ``s_axis_left_tuser``             in    1      Start of frame, on the first pixel
 ``s_axis_left_tlast``             in    1      End of line, on the last pixel of a line
-``s_axis_right_*``                            Same as the left input
+``s_axis_right_*``                             Same as the left input
 ``m_axis_out_tdata``              out   32     Output word
 ``m_axis_out_tvalid``             out   1
 ``m_axis_out_tready``             in    1
@@ -59,14 +59,17 @@ Port                              Dir   Width  Description
 ``m_axi_awcache``                 out   4      Always 4'b0011
 ``m_axi_awprot``                  out   3      Always 0
 ``m_axi_awqos``                   out   4      Always 0
-``m_axi_awvalid``, ``awready``    out/in 1
+``m_axi_awvalid``                 out   1
+``m_axi_awready``                 in    1
 ``m_axi_wdata``                   out   128
 ``m_axi_wstrb``                   out   16
 ``m_axi_wlast``                   out   1
-``m_axi_wvalid``, ``wready``      out/in 1
+``m_axi_wvalid``                  out   1
+``m_axi_wready``                  in    1
 ``m_axi_bid``                     in    4
 ``m_axi_bresp``                   in    2
-``m_axi_bvalid``, ``bready``      in/out 1
+``m_axi_bvalid``                  in    1
+``m_axi_bready``                  out   1
 ``m_axi_arid``                    out   4      1 left grid, 2 right grid, 3 previous map
 ``m_axi_araddr``                  out   32
 ``m_axi_arlen``                   out   8      Always 3
@@ -74,12 +77,14 @@ Port                              Dir   Width  Description
 ``m_axi_arburst``                 out   2      Always 1
 ``m_axi_arlock``, ``arcache``,    out          As on the write side
 ``arprot``, ``arqos``
-``m_axi_arvalid``, ``arready``    out/in 1
+``m_axi_arvalid``                 out   1
+``m_axi_arready``                 in    1
 ``m_axi_rid``                     in    4
 ``m_axi_rdata``                   in    128
 ``m_axi_rresp``                   in    2
 ``m_axi_rlast``                   in    1
-``m_axi_rvalid``, ``rready``      in/out 1
+``m_axi_rvalid``                  in    1
+``m_axi_rready``                  out   1
 ``s_apb_psel``                    in    1
 ``s_apb_penable``                 in    1
 ``s_apb_paddr``                   in    12     Byte address, bits 1:0 ignored
@@ -144,37 +149,37 @@ same map for software.
 
 Shadow registers (RW) hold the settings for the next committed set (see Frames).
 
-=========== ============================ ====== ======== ======================================
-Offset      Register                     Bits   Reset    Meaning
-=========== ============================ ====== ======== ======================================
+=========== ============================ ====== ========== ======================================
+Offset      Register                     Bits   Reset      Meaning
+=========== ============================ ====== ========== ======================================
 0x000       ``ID``                       31:0   0x47534E01 Read-only identifier
-0x004       ``SIZE``                     11:0   W        Read-only
+0x004       ``SIZE``                     11:0   W          Read-only
                                          27:16  H
-0x008       ``DISP``                     8:0    D        Read-only
-0x010       ``CTRL.GO``                  0      0        Run. A write with bit 0 set commits the shadow set
-0x014       ``ENABLE.RECT_EN``           0      0        Rectify through the grids, else identity
-            ``ENABLE.TEMPORAL_EN``       1      0        Temporal bonus
-            ``ENABLE.UNIQ_EN``           2      1        Uniqueness check
-            ``ENABLE.LRC_EN``            3      1        Left-right check
-            ``ENABLE.REFINE_EN``         4      1        Cross-based refinement
-            ``ENABLE.SUBPIX_EN``         5      1        Subpixel fit
-            ``ENABLE.MAP_EN``            6      0        Write the map over AXI4
-            ``ENABLE.PATH_EN``           11:8   0xF      Aggregation paths: left, upper-left, upper, upper-right
-0x018       ``INPUT_BITS``               3:0    8        Significant input bits
-0x020       ``GRID_BASE_L``              31:6   0        Left grid base (bits 5:0 read 0)
-0x024       ``GRID_BASE_R``              31:6   0        Right grid base
-0x028       ``MAP_BASE``                 31:6   0        Map base
-0x02C       ``PREV_MAP_BASE``            31:6   0        Previous map base
-0x030       ``P1``                       7:0    10       Small penalty
-0x034       ``P2``                       7:0    120      Large penalty
-0x038       ``EDGE_THRESHOLD``           11:0   256      Luma step that lowers P2
-0x03C       ``SEARCH_OFFSET``            11:0   0        Disparity of candidate 0
-0x040       ``UNIQUENESS``               7:0    16       Uniqueness ratio in 1/256
-0x044       ``LRC_TOLERANCE``            3:0    1        Left-right tolerance
-0x048       ``TEMPORAL_BONUS``           5:0    8        Cost lowered by this much
-0x04C       ``TEMPORAL_LUMA_THRESHOLD``  7:0    4        Largest luma8 change for the bonus
-0x050       ``ARM_THRESHOLD``            7:0    20       Largest luma8 step inside an arm
-=========== ============================ ====== ======== ======================================
+0x008       ``DISP``                     8:0    D          Read-only
+0x010       ``CTRL.GO``                  0      0          Run. A write with bit 0 set commits the shadow set
+0x014       ``ENABLE.RECT_EN``           0      0          Rectify through the grids, else identity
+            ``ENABLE.TEMPORAL_EN``       1      0          Temporal bonus
+            ``ENABLE.UNIQ_EN``           2      1          Uniqueness check
+            ``ENABLE.LRC_EN``            3      1          Left-right check
+            ``ENABLE.REFINE_EN``         4      1          Cross-based refinement
+            ``ENABLE.SUBPIX_EN``         5      1          Subpixel fit
+            ``ENABLE.MAP_EN``            6      0          Write the map over AXI4
+            ``ENABLE.PATH_EN``           11:8   0xF        Aggregation paths: left, upper-left, upper, upper-right
+0x018       ``INPUT_BITS``               3:0    8          Significant input bits
+0x020       ``GRID_BASE_L``              31:6   0          Left grid base (bits 5:0 read 0)
+0x024       ``GRID_BASE_R``              31:6   0          Right grid base
+0x028       ``MAP_BASE``                 31:6   0          Map base
+0x02C       ``PREV_MAP_BASE``            31:6   0          Previous map base
+0x030       ``P1``                       7:0    10         Small penalty
+0x034       ``P2``                       7:0    120        Large penalty
+0x038       ``EDGE_THRESHOLD``           11:0   256        Luma step that lowers P2
+0x03C       ``SEARCH_OFFSET``            11:0   0          Disparity of candidate 0
+0x040       ``UNIQUENESS``               7:0    16         Uniqueness ratio in 1/256
+0x044       ``LRC_TOLERANCE``            3:0    1          Left-right tolerance
+0x048       ``TEMPORAL_BONUS``           5:0    8          Cost lowered by this much
+0x04C       ``TEMPORAL_LUMA_THRESHOLD``  7:0    4          Largest luma8 change for the bonus
+0x050       ``ARM_THRESHOLD``            7:0    20         Largest luma8 step inside an arm
+=========== ============================ ====== ========== ======================================
 
 Status registers:
 
@@ -332,7 +337,7 @@ A W1C clear and a new event on the same bit              The bit stays set
 A counter read and the counter counting                  The read returns the value before the count
 A counter clear and the counter counting                 The counter becomes 0
 GO cleared in the cycle of a start of frame              The frame is accepted (GO is taken before the write)
-``PREV_MAP_BASE`` equal to ``MAP_BASE``                   Allowed. Every read of a word precedes its overwrite
+``PREV_MAP_BASE`` equal to ``MAP_BASE``                  Allowed. Every read of a word precedes its overwrite
                                                          by many rows
 ======================================================== ==================================================
 

@@ -80,49 +80,46 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Row lag, 1920 x 1200, identity map, line period 3968 cycles, pacer on a stub datapath | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make pace_identity_p3968` |
-| Row lag as above, line period 6600 cycles | at most 105,600 cycles | 94,496 cycles on every row | `make pace_identity_p6600` |
-| Row lag as above, reach `y - y // 61` (isolated stalls) | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
-| Row lag as above, v = y - 4 after an identity frame, 14,656 cycles of vertical blanking | at most 63,488 cycles | 48,128 to 63,488 cycles | `make pace_down4_seam` |
-| Row lag as above at P = 6666, 800 cycles of vertical blanking (60 frames per second) | at most 106,656 cycles | 91,662 to 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
-| Row lag as above, v = y + 4 | at most 63,488 cycles | 54,976 to 70,336 cycles (missed) | `make pace_up4` |
-| Lag change between rows whose reach advances by one | at most 64 cycles | 0 cycles (identity), 64 cycles (isolated stalls), 104 cycles (isolated stalls, whole-row refinement, missed) | `make pace_identity_p3968`, `pace_stall`, `pace_stall_rows` |
-| Lag with AXI read latency 400 | as above | 12P + 7W + 4D + 1344 on every row (7,232 cycles at 64 x 24, P = 448) | `make test ONLY=tb_lag_latency400` |
-| Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY=tb_rate_max`, `tb_tall_rate_max` |
-| Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY=tb_no_blanking`, `tb_tall_no_blanking` |
-| Share within 1 disparity, fronto-parallel planes | at least 95% | 99.3% to 99.8% | `make test ONLY=tb_planes` |
-| RMS error, fronto-parallel planes | | 0.157 to 0.175 pixel | `make test ONLY=tb_planes` |
-| Share within 1 disparity, slanted plane | at least 95% | 98.1% | `make test ONLY=tb_slanted` |
-| RMS error, slanted plane | at most 0.25 pixel | 0.311 pixel (missed) | `make test ONLY=tb_slanted` |
-| Share within 1 disparity, occluding steps | at least 95% | 90.9% to 91.3% (missed) | `make test ONLY=tb_steps` |
-| Timing, full size, slow corner | 2083 ps | met, +6 ps estimated after layout | `make synth` |
-| Cells and area, full size | | 523,929 cells, 675,116 um2 of which macros 596,144 | `make synth` |
-| Proofs: output pacer, map write path, DMA read side, census ring | | all pass by k-induction (k = 4) | `make formal` |
-| Mutants | 30 killed, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
+| Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
+| Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` on every row | `make test ONLY=tb_lag_identity_slow` |
+| Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
+| Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
+| Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 70,336 cycles on the last row (missed) | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
+| Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
+| Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | not measured, the inputs are held (missed, see Known issues) | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
+| Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
+| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub), 128 (v = y + 2 on one eye, missed) | `make test ONLY='tb_lag_identity tb_lag_split_future'`, `make pace_stall` |
+| Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
+| Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY='tb_no_blanking tb_tall_no_blanking'` |
+| Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
+| The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% | `make quality-model` |
+| RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel | `make quality-model` |
+| RTL at 320 x 64, D = 64, the six scenes above | bit-exact to the model | bit-exact, within 1: 95.5% to 99.9% | `make quality-rtl` |
+| Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
+| Timing, full size, slow corner | 2083 ps | met, +2 ps estimated after layout, on the engine before grid rectification, the vertical vote and the temporal bonus were merged. The complete engine has not been synthesized | `make synth` |
+| Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing and skew buffer | | all proven (k-induction or PDR). The path-row SRAM word order is undecided | `make formal` |
 
-The quality figures come from 64x24 frames with 16 disparities, all four
-paths and the horizontal vote only, since the vertical vote is not built yet.
-The full-width run also prints its quality, but its scene is random texture
-with no target of its own.
+The full-size quality figures come from the bit-exact model, because the RTL
+can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
+320 x 64 and sends exactly the model's words. [dv/quality/README.rst](dv/quality/README.rst)
+has the scenes, the scoring and the tables. The default register values meet
+every quality target, so they are unchanged.
 
 ## Known issues
 
 | Item | Kind | Reason |
 |---|---|---|
-| Grid rectification in the whole engine | Not built | The rectifier fetches its grid, but the read side of `gsn_dma` and the pacer's use of the look-ahead are not built yet, so with `RECT_EN` set no grid arrives and every row is an underrun. Tests `tb_rect_identity_future`, `tb_rect_misaligned_future`, `tb_rect_latency400_future` and `tb_rect_rresp_error_future` fail |
-| Rectifier catch-up rate | Not built | Rectified rows are still produced at one pixel every 2 enabled cycles, not one a cycle |
-| Vertical vote with run-length-coded row buffers and the run budget | Not built | The final vote is the horizontal vote. `RUN_OVERFLOWS` never counts. Tests `tb_vertical_vote_future` and `tb_vertical_vote_planes_future` fail |
-| Temporal bonus and previous-map reads | Not built | `TEMPORAL_EN` has no effect and the cost unit asks for no reads. Test `tb_temporal_future` fails |
-| Full feature set at full width | Not built | Test `tb_full_width_future` fails for the reasons above |
-| RMS on the slanted plane and the share on occluding steps | Target missed | See Measured results. Measured without the vertical vote, which is not built |
-| Timing margin of the path-row SRAM read | Weakness | Synthesis meets 2083 ps with 6 ps to spare. The SRAM read runs through the wrapper's hold and bank muxes into the upper paths' first stage in one cycle |
-| Upward vertical shift (v = y - 4) breaks the lag limit | Open | With rows produced at one pixel every 2 cycles, the backlog from rows that wait for source row 0 clears at only 224 cycles a pair. Not shown yet, as it needs grid rectification |
-| Lag of v = y + 4 at short line periods | Open | The last five rows share source row H - 1, and the 64-row look-ahead spreads only about one row period ahead of them. The lag limit holds from a line period of about 4,350 cycles. Test `pace_up4` fails |
-| Frame seam at 60 frames per second and P = 6666 | Open | An identity frame followed by a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so a row exceeds the limit by 366 cycles. Test `pace_down4_seam_p6666` fails |
-| Isolated reach stalls with whole-row refinement | Open | The rows just ahead of a stall get their words up to 46 cycles late and their lag moves by 104 cycles. Column-wise refinement removes this. Test `pace_stall_rows` fails |
-| Proofs of the path-row SRAM order, run-length round trip and outstanding-read limit | Not built | The path-row SRAM order is checked in simulation only. The other two units are not built yet |
-| Mutant mix | Weakness | 20 of the 30 mutants are in control logic and 10 in data logic, not half and half |
+| Rectifier catch-up rate | Not built | Rectified rows are produced at one pixel every 2 cycles, not one a cycle. After a reach stall (v = y - 4 at the top, a magnifying map, a seam into such a frame) the rectifier can't catch up, the write gate holds the inputs and `tready` drops. Tests `tb_lag_shift_up_future`, `tb_lag_stall_future` and `tb_seam_future` fail |
+| Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
+| Lag change where the look-ahead first sees rows at reach H - 1 | Target missed | 128 cycles between rows whose reach advances by one, with one eye at v = y + 2. Test `tb_lag_split_future` fails |
+| Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
+| Design review Q2, Q3, Q5, Q6, Q9 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
+| Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
+| Grid and previous-map reads at latency 400 at 64 columns | Data differs | Confidence 0 on grid frames and missing temporal bonus from the first row on. A line of 448 cycles is shorter than the read latency, so the first rows probably meet late reads that the cases don't expect. Not confirmed. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
+| Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
+| Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
+| Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
+| Timing of the complete engine | Not run | `make synth` was last run before grid rectification, the vertical vote and the temporal bonus were merged. The worst path then was in the row-event unit (+1.6 ps), and aggregation's slot select fans out to all four paths (+19 ps) |
+| Mutant M28 | Weakness | Its equivalence proof assumes both rectifiers answer the reach query in the same cycle. With grids each eye decides its rows alone, and the proof has not been rerun since the merge |
+| Mutant mix | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
-
-Grid rectification, the vertical vote and the temporal bonus are described in the specification already, and the reference model implements
-them, so their tests exist and are listed above.
