@@ -99,6 +99,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Timing, full size, slow corner | 2083 ps | met, +1 ps estimated after layout (before repair, with ideal clocks, the worst path is 2,101 ps short). Latest path: the pacer's row-lag subtraction | `make synth` |
 | Cells and area, full size | | 612,213 cells, 795,874 um2 of which macros 703,742 | `make synth` |
 | Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing and skew buffer | | all proven (k-induction or PDR). The path-row SRAM word order is undecided | `make formal` |
+| Mutants (deliberate test bugs) | 30 killed, at most two waived | 29 rows, since M31's line is gone: 24 killed, 3 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
