@@ -123,5 +123,5 @@ every quality target, so they are unchanged.
 | Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 1 ps of estimated slack, on the pacer's 32-bit row-lag subtraction, and only after repair: before it the worst path is 2,101 ps short. The worst paths have not been examined. Aggregation's slot select also fans out to all four paths (+19 ps in an earlier run) |
 | Mutant M28 | Weakness | Its equivalence proof assumes both rectifiers answer the reach query in the same cycle. With grids each eye decides its rows alone, and the proof has not been rerun since the merge |
-| Mutant mix | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half |
+| Mutant table | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half. M31 left the table when its line was rewritten, so 29 rows run, one short of the 30 asked for, until a new draw adds rows |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
