@@ -69,7 +69,7 @@ with the step each one runs.
 | `make formal` | The formal proofs of `formal/` at 12 columns and 8 disparities |
 | `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, about four minutes |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
-| `make mutant-proofs` | The equivalence proofs of the two mutants that no test can kill, about half an hour |
+| `make mutant-proofs` | The equivalence proofs of the three mutants that no test can kill, about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make test`, `make elab` and `make mutants`. Top-level tests take their stimulus
