@@ -118,6 +118,12 @@ TEST_DIR := $(BUILD)/tests
 TEST_TIMEOUT ?= 600
 SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(TESTS))
 
+# A test pre-builds TEST_NEEDS_<name> when its makefile sets it, and otherwise
+# the shared builds of its unit, which sit in $(BUILD)/<first word of its name>.
+test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))), \
+  $(filter $(BUILD)/$(firstword $(subst _, ,$(1)))/%,$(TEST_BUILDS)),$(TEST_NEEDS_$(1)))
+SELECTED_BUILDS := $(sort $(foreach name,$(SELECTED_TESTS),$(call test_needs,$(name))))
+
 # Shared builds go first, so that tests running side by side never build one
 # folder twice. The tests then take the shared builds as they are (-o), so a
 # shared build that failed fails its tests without being rebuilt by each.
@@ -125,7 +131,7 @@ test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
-	@$(if $(strip $(TEST_BUILDS)),$(MAKE) --no-print-directory -k $(TEST_BUILDS) > $(TEST_DIR)/builds.log 2>&1 || true)
+	@$(if $(strip $(SELECTED_BUILDS)),$(MAKE) --no-print-directory -k $(SELECTED_BUILDS) > $(TEST_DIR)/builds.log 2>&1 || true)
 	@$(MAKE) --no-print-directory $(SELECTED_TESTS:%=$(TEST_DIR)/%.status)
 	@$(test_summary)
 

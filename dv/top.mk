@@ -52,6 +52,7 @@ TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances and lag.
 define tb_test
 TESTS += $(1)
+TEST_NEEDS_$(1) := $(call tb_sim,$(4))
 $(1): $(call tb_sim,$(4))
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
@@ -73,6 +74,7 @@ $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,)
 # $(call tb_test_4state,TEST,GENERATOR,CASE)
 define tb_test_4state
 TESTS += $(1)
+TEST_NEEDS_$(1) :=
 $(1):
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
@@ -87,6 +89,7 @@ $(eval $(call tb_test_4state,tb_reset_mid_frame_4state,$(TB_OWN_CASES),reset_mid
 
 # Every case of the two generators has its test above.
 TESTS += tb_case_list
+TEST_NEEDS_tb_case_list :=
 tb_case_list:
 	mkdir -p $(BUILD)/$@
 	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt

@@ -55,6 +55,8 @@
 `define GSN_PACE_MARGIN 1344
 `define GSN_OUT_BUFFER_ROWS 3
 `define GSN_PACE_AHEAD 64
+// Look-ahead of the pacer at full width: min(GSN_PACE_AHEAD_MAX, width) rows
+`define GSN_PACE_AHEAD_MAX 320
 `define GSN_LAG_STEP 64
 `define GSN_SOF_WINDOW 1024
 `define GSN_GRID_STEP 32
