@@ -216,7 +216,7 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
 FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover dma:cover_read census:prove census:cover \
-  rlc:prove rlc:prove4 rlc:cover agg:timing agg:skew agg:cover
+  rlc:prove rlc:prove4 rlc:cover agg:timing agg:word agg:skew agg:cover
 
 formal:
 	@for tool in $(FORMAL_TOOLS); do \

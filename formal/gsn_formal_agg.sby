@@ -8,6 +8,7 @@ bmc
 [options]
 timing: mode prove
 word: mode prove
+word: depth 4
 skew: mode prove
 cover: mode cover
 cover: depth 52
@@ -17,7 +18,7 @@ bmc: depth 64
 
 [engines]
 timing: abc pdr
-word: abc pdr
+word: smtbmc yices
 skew: abc pdr
 cover: smtbmc bitwuzla
 bmc: abc bmc3

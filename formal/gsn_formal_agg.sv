@@ -427,6 +427,337 @@ module gsn_formal_agg #(
   wire [1:0] up = 2'b11;
   wire [ID_COL_W-1:0] back = {ID_COL_W{1'b1}};
 
+  // Invariants for the induction
+  // The word task runs k-induction, so the harness keeps ghost state that
+  // follows the generator and states every register of the word cone against
+  // it. a_lead_reg counts the A rows begun since the newest B row began (up
+  // to 2), b_pos_reg the advances since that B row began (up to 16), and the
+  // b_prev registers hold the B slot of the slot pair before. From these we
+  // know the last B pixel whose results are done, and so which words each
+  // row has written.
+`ifdef GSN_FORMAL_AGG_WORD
+  localparam [4:0] POS_FULL = 5'd16;
+  localparam [4:0] POS_ROW = IMG_WIDTH;
+  localparam SIDE_LAST = `GSN_LUMA8_W + 2;
+  localparam SIDE_FIRST = SIDE_LAST + 1;
+  localparam SIDE_COL = SIDE_FIRST + 1 + `GSN_TAG_W;
+
+  reg a_seen_reg;
+  reg [1:0] a_lead_reg;
+  reg [4:0] b_pos_reg;
+  reg [1:0] b_pair_reg;
+  reg b_old_seen_reg;
+  reg [1:0] b_old_pair_reg;
+  reg b_old_last_row_reg;
+  reg b_old_gap_reg;
+  reg [1:0] b_slot_pair_reg;
+  reg advanced_reg;
+  reg b_prev_valid_reg;
+  reg [GEN_COL_W-1:0] b_prev_col_reg;
+  reg [1:0] b_prev_pair_reg;
+  reg b_prev_last_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_seen_reg <= 1'b0;
+      a_lead_reg <= 2'd0;
+      b_pos_reg <= 5'd0;
+      b_old_seen_reg <= 1'b0;
+      advanced_reg <= 1'b0;
+      b_prev_valid_reg <= 1'b0;
+    end else begin
+      if (a_begin) a_seen_reg <= 1'b1;
+      if (b_begin) begin
+        a_lead_reg <= 2'd0;
+        b_pos_reg <= 5'd1;
+        b_pair_reg <= pair_a_reg;
+        b_old_seen_reg <= b_pos_reg != 5'd0;
+        b_old_pair_reg <= b_pair_reg;
+        b_old_last_row_reg <= b_last_row_reg;
+        b_old_gap_reg <= a_lead_reg == 2'd2;
+      end else begin
+        if (a_begin && a_lead_reg != 2'd2) a_lead_reg <= a_lead_reg + 1'b1;
+        if (advance && b_pos_reg != 5'd0 && b_pos_reg != POS_FULL) b_pos_reg <= b_pos_reg + 1'b1;
+      end
+      if (pair_step) begin
+        advanced_reg <= !stall;
+        b_slot_pair_reg <= b_begin ? pair_a_reg : b_pair_reg;
+        b_prev_valid_reg <= b_slot_valid_reg;
+        b_prev_col_reg <= b_slot_col_reg;
+        b_prev_pair_reg <= b_slot_pair_reg;
+        b_prev_last_row_reg <= b_slot_last_row_reg;
+      end
+    end
+  end
+
+  function [ID_W-1:0] pixel_id;
+    input [1:0] pair;
+    input [ID_COL_W-1:0] col;
+    input last_row;
+    begin
+      pixel_id = {1'b1, pair, col, col == LAST_COL, last_row};
+    end
+  endfunction
+
+  function same_id;
+    input [ID_W-1:0] held;
+    input [ID_W-1:0] wanted;
+    begin
+      same_id = held[ID_KNOWN] == wanted[ID_KNOWN] && (!held[ID_KNOWN] || held == wanted);
+    end
+  endfunction
+
+  // Phase and rows
+  wire [1:0] phase = phase_reg;
+  wire [3:0] row_ext = {1'b0, a_row_reg};
+  wire [3:0] row_after = row_ext + 4'd2;
+
+  // Done B pixels
+  // The B pixel of this slot pair is never done yet, and that of the pair
+  // before is done in phase 3. boundary marks a new B row whose column 0
+  // follows the last column of the row before in the next slot pair.
+  wire late = running_reg && phase != 2'd0;
+  wire prev_open = late && b_prev_valid_reg;
+  wire boundary = prev_open && b_slot_valid_reg && b_slot_col_reg == {GEN_COL_W{1'b0}};
+  wire [4:0] b_made = (b_pos_reg > POS_ROW) ? POS_ROW : b_pos_reg;
+  wire [4:0] b_done_cols = b_made - b_slot_valid_reg - (prev_open && !boundary);
+  wire [ID_COL_W-1:0] done_col = b_done_cols[ID_COL_W-1:0] - 1'b1;
+  wire [ID_COL_W-1:0] old_col = boundary ? LAST_COL - 1'b1 : LAST_COL;
+  wire [ID_W-1:0] writer_now = (b_done_cols != 5'd0) ? pixel_id(b_pair_reg, done_col, b_last_row_reg) :
+      b_old_seen_reg ? pixel_id(b_old_pair_reg, old_col, b_old_last_row_reg) : {ID_W{1'b0}};
+  wire [ID_W-1:0] b_slot_id = pixel_id(b_slot_pair_reg, b_slot_col_reg, b_slot_last_row_reg);
+  wire [ID_W-1:0] b_prev_id = pixel_id(b_prev_pair_reg, b_prev_col_reg, b_prev_last_row_reg);
+  wire [4:0] prev_pos = b_pos_reg - 1'b1 - advanced_reg;
+
+  // Writer of the newest words and its reader
+  // reader is 0 while the A row of the writer's own pair is the newest, 1
+  // once the A row after it has begun, and 2 after that.
+  wire [ADDR_W-1:0] watch = watch_addr;
+  wire writer_known = write_upper_reg[ID_KNOWN];
+  wire writer_last_row = write_upper_reg[0];
+  wire [1:0] writer_pair = write_upper_reg[2+ID_COL_W+:2];
+  wire [ID_COL_W-1:0] writer_col = write_upper_reg[2+:ID_COL_W];
+  wire [1:0] reader = (b_done_cols != 5'd0) ? a_lead_reg : b_old_gap_reg ? 2'd2 : 2'd1;
+  wire wrote = writer_known && (watch < writer_col ||
+      (watch == LAST_COL && writer_col == LAST_COL && !u_agg.tail_pending_reg));
+  wire [ID_COL_W-1:0] watch_before = watch - 1'b1;
+  wire a_passed = !a_run_reg || a_col_reg > watch_before;
+  wire reader_done = (watch == {ADDR_W{1'b0}}) ? (reader != 2'd0 || !a_run_reg) :
+      (reader == 2'd2 || (reader == 2'd1 && a_passed));
+  wire pending_old = watch != {ADDR_W{1'b0}} && reader == 2'd0 && a_row_reg != {GEN_ROW_W{1'b0}} && !a_passed;
+  wire pending_now = writer_known && (wrote ? !writer_last_row && !reader_done : pending_old);
+  wire [1:0] word_pair = wrote ? writer_pair : writer_pair - 1'b1;
+
+  function word_parts;
+    input [ID_W-1:0] upper_left;
+    input [ID_W-1:0] upper;
+    input [ID_W-1:0] upper_right;
+    input [1:0] pair;
+    input [ADDR_W-1:0] col;
+    begin
+      word_parts = same_pixel(upper, pixel_id(pair, col, 1'b0)) &&
+          (col == {ADDR_W{1'b0}} || same_pixel(upper_left, pixel_id(pair, col - 1'b1, 1'b0))) &&
+          (col == LAST_COL || same_pixel(upper_right, pixel_id(pair, col + 1'b1, 1'b0)));
+    end
+  endfunction
+
+  // Next A pixel to use the held word
+  wire a_slot_now = running_reg && phase == 2'd1 && age_valid_reg[1];
+  wire [1:0] next_pair = a_slot_now ? pair_a_reg : a_run_reg ? pair_a_reg : pair_a_reg + 1'b1;
+  wire [ID_COL_W-1:0] next_col = a_slot_now ? a_col_reg - 1'b1 : a_run_reg ? a_col_reg : {ID_COL_W{1'b0}};
+  wire [GEN_ROW_W-1:0] next_row = (a_slot_now || a_run_reg) ? a_row_reg : next_row_reg;
+
+  // Word fetched in this slot pair
+  wire [ID_COL_W-1:0] slot_col = a_col_reg - 1'b1;
+  wire [ADDR_W-1:0] fetched = (slot_col == LAST_COL) ? {ADDR_W{1'b0}} : slot_col + 1'b1;
+  wire [1:0] fetched_pair = (slot_col == LAST_COL) ? pair_a_reg : pair_a_reg - 1'b1;
+  wire load_open = running_reg && phase == 2'd1 && u_agg.fetch_reg;
+
+  integer stage;
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      // Phases and slot ages
+      if (!running_reg) begin
+        assert (age_strobe_reg == {AGES{1'b0}});
+        assert (!a_run_reg && !b_run_reg && !b_wait_reg && !b_slot_valid_reg);
+        assert (!a_seen_reg && b_pos_reg == 5'd0 && a_lead_reg == 2'd0 && !b_prev_valid_reg && !b_old_seen_reg);
+        assert (!u_agg.valid0_reg && !u_agg.valid2_reg && !u_agg.valid4_reg && !u_agg.fetch_reg);
+        assert (!u_agg.tail_pending_reg && !write_upper_reg[ID_KNOWN] && !result_b_reg[ID_KNOWN]);
+        assert (!pending_reg && !held_part_reg[1][ID_KNOWN] && !read_part_reg[1][ID_KNOWN]);
+      end else begin
+        assert (phase[0] ? age_strobe_reg[1] : age_strobe_reg[2]);
+      end
+      for (stage = 1; stage <= AGES; stage = stage + 1) begin
+        assert (u_agg.phase_reg[stage] == age_strobe_reg[stage]);
+        if (age_strobe_reg[stage]) assert (phase[0] == stage[0]);
+        if (age_strobe_reg[stage]) assert (age_b_reg[stage] == (phase - stage[1:0] == 2'd2));
+        if (stage > 2 && age_strobe_reg[stage]) assert (age_strobe_reg[stage-2]);
+      end
+
+      // Pipeline of gsn_agg against the slot ages
+      if (running_reg && phase[0]) begin
+        assert (u_agg.valid0_reg == age_valid_reg[1] && u_agg.slot_b0_reg == age_b_reg[1]);
+        if (age_valid_reg[1])
+          assert (u_agg.side0_reg[SIDE_COL+:ADDR_W] == age_pixel_reg[1][2+:ID_COL_W] &&
+              u_agg.side0_reg[SIDE_FIRST] == (age_pixel_reg[1][2+:ID_COL_W] == {ID_COL_W{1'b0}}) &&
+              u_agg.side0_reg[SIDE_LAST] == age_pixel_reg[1][ID_LAST]);
+        if (!age_strobe_reg[3]) assert (!u_agg.valid2_reg);
+        if (age_strobe_reg[3]) assert (u_agg.valid2_reg == age_valid_reg[3] && u_agg.slot_b2_reg == age_b_reg[3]);
+        if (age_strobe_reg[3] && age_valid_reg[3])
+          assert (u_agg.side2_reg[SIDE_COL+:ADDR_W] == age_pixel_reg[3][2+:ID_COL_W] &&
+              u_agg.side2_reg[SIDE_FIRST] == (age_pixel_reg[3][2+:ID_COL_W] == {ID_COL_W{1'b0}}) &&
+              u_agg.side2_reg[SIDE_LAST] == age_pixel_reg[3][ID_LAST]);
+        if (!age_strobe_reg[5]) assert (!u_agg.valid4_reg);
+        if (age_strobe_reg[5]) assert (u_agg.valid4_reg == age_valid_reg[5] && u_agg.slot_b4_reg == age_b_reg[5]);
+        if (age_strobe_reg[5] && age_valid_reg[5])
+          assert (u_agg.b_column == age_pixel_reg[5][2+:ID_COL_W] &&
+              u_agg.b_first == (age_pixel_reg[5][2+:ID_COL_W] == {ID_COL_W{1'b0}}) &&
+              u_agg.b_last == age_pixel_reg[5][ID_LAST]);
+      end
+      if (running_reg && !phase[0]) begin
+        assert (u_agg.valid0_reg == age_valid_reg[2] && u_agg.slot_b0_reg == age_b_reg[2]);
+        if (age_valid_reg[2])
+          assert (u_agg.side0_reg[SIDE_COL+:ADDR_W] == age_pixel_reg[2][2+:ID_COL_W] &&
+              u_agg.side0_reg[SIDE_FIRST] == (age_pixel_reg[2][2+:ID_COL_W] == {ID_COL_W{1'b0}}) &&
+              u_agg.side0_reg[SIDE_LAST] == age_pixel_reg[2][ID_LAST]);
+        if (!age_strobe_reg[4]) assert (!u_agg.valid2_reg && !u_agg.valid4_reg);
+        if (age_strobe_reg[4]) assert (u_agg.valid2_reg == age_valid_reg[4] && u_agg.slot_b2_reg == age_b_reg[4]);
+        if (age_strobe_reg[4] && age_valid_reg[4])
+          assert (u_agg.side2_reg[SIDE_COL+:ADDR_W] == age_pixel_reg[4][2+:ID_COL_W] &&
+              u_agg.side2_reg[SIDE_FIRST] == (age_pixel_reg[4][2+:ID_COL_W] == {ID_COL_W{1'b0}}) &&
+              u_agg.side2_reg[SIDE_LAST] == age_pixel_reg[4][ID_LAST]);
+      end
+
+      // Row A of this slot pair
+      if (a_slot_now) begin
+        assert (same_id(age_pixel_reg[1], pixel_id(pair_a_reg, a_col_reg - 1'b1, a_last_row_reg)));
+        assert (age_row_reg[1] == {{(ROW_W - GEN_ROW_W) {1'b0}}, a_row_reg});
+        assert (a_col_reg != 4'd0);
+      end
+
+      // B slots of this slot pair and the one before
+      if (running_reg && phase == 2'd3) begin
+        assert (age_valid_reg[1] == b_slot_valid_reg);
+        if (b_slot_valid_reg) assert (same_id(age_pixel_reg[1], b_slot_id));
+        assert (age_strobe_reg[5] ? age_valid_reg[5] == b_prev_valid_reg : !b_prev_valid_reg);
+        if (b_prev_valid_reg) assert (same_id(age_pixel_reg[5], b_prev_id));
+      end
+      if (running_reg && phase == 2'd0) begin
+        assert (age_valid_reg[2] == b_slot_valid_reg);
+        if (b_slot_valid_reg) assert (same_id(age_pixel_reg[2], b_slot_id));
+      end
+      if (running_reg && phase == 2'd1) begin
+        assert (age_strobe_reg[3] ? age_valid_reg[3] == b_prev_valid_reg : !b_prev_valid_reg);
+        if (b_prev_valid_reg) assert (same_id(age_pixel_reg[3], b_prev_id));
+      end
+      if (running_reg && phase == 2'd2) begin
+        assert (age_strobe_reg[4] ? age_valid_reg[4] == b_prev_valid_reg : !b_prev_valid_reg);
+        if (b_prev_valid_reg) assert (same_id(age_pixel_reg[4], b_prev_id));
+      end
+
+      // Generator
+      if (a_seen_reg) begin
+        assert (height_reg != 4'd0 && height_reg <= IMG_HEIGHT);
+        assert (row_ext < height_reg && !a_row_reg[0]);
+        assert (a_last_row_reg == (row_ext + 1'b1 == height_reg));
+        assert (next_row_reg == ((row_after < height_reg) ? row_after[GEN_ROW_W-1:0] : {GEN_ROW_W{1'b0}}));
+      end else begin
+        assert (!a_run_reg && next_row_reg == {GEN_ROW_W{1'b0}} && !b_wait_reg && b_pos_reg == 5'd0);
+      end
+      if (a_run_reg) assert (a_col_reg != 4'd0 && a_col_reg <= LAST_COL);
+      if (a_seen_reg && !a_run_reg) assert (a_col_reg == IMG_WIDTH);
+      if (b_wait_reg) begin
+        assert (a_run_reg && b_count_reg <= WAIT_B && a_col_reg + b_count_reg == SKEW);
+        assert (!a_last_row_reg && a_lead_reg != 2'd0);
+        assert (b_next_row_reg == a_row_reg + 1'b1 && b_next_last_row_reg == (row_after == height_reg));
+      end
+      assert (b_pos_reg <= POS_FULL && a_lead_reg != 2'd3);
+      if (b_pos_reg == 5'd0) assert (!b_run_reg && !b_slot_valid_reg && !b_prev_valid_reg && !b_old_seen_reg);
+      if (b_pos_reg != 5'd0) assert (b_run_reg == (b_pos_reg < POS_ROW));
+      if (b_run_reg) assert (b_col_reg == b_pos_reg[GEN_COL_W-1:0]);
+      if (a_seen_reg && a_lead_reg == 2'd0) assert (b_pos_reg != 5'd0);
+      if (b_pos_reg != 5'd0 && a_lead_reg == 2'd0) begin
+        if (a_run_reg) assert ({1'b0, a_col_reg} == b_pos_reg + SKEW);
+        if (!a_run_reg) assert (b_pos_reg >= IMG_WIDTH - SKEW);
+        assert (!a_last_row_reg && b_last_row_reg == (row_after == height_reg));
+        assert (pair_a_reg == b_pair_reg);
+        if (a_row_reg != {GEN_ROW_W{1'b0}}) assert (b_old_seen_reg && !b_old_gap_reg);
+        if (b_old_seen_reg && !b_old_gap_reg)
+          assert ((a_row_reg == {GEN_ROW_W{1'b0}}) == b_old_last_row_reg && b_old_pair_reg + 1'b1 == b_pair_reg);
+        if (!(b_pos_reg == 5'd1 && b_slot_valid_reg && (phase == 2'd1 || phase == 2'd2)))
+          assert (u_agg.b_last_row_reg == b_last_row_reg);
+      end
+      if (b_pos_reg != 5'd0 && a_lead_reg != 2'd0) begin
+        if (a_run_reg) assert (b_pos_reg >= {1'b0, a_col_reg} + 5'd4);
+        if (!a_run_reg) assert (b_pos_reg == POS_FULL);
+      end
+      if (b_pos_reg != 5'd0 && a_lead_reg == 2'd1) begin
+        assert (pair_a_reg == b_pair_reg + 1'b1);
+        assert ((a_row_reg == {GEN_ROW_W{1'b0}}) == b_last_row_reg);
+      end
+      if (b_pos_reg != 5'd0 && a_lead_reg == 2'd2) assert (b_pos_reg == POS_FULL);
+      if (a_seen_reg && !b_wait_reg && a_lead_reg != 2'd0) assert (a_last_row_reg);
+      if (a_seen_reg && a_row_reg != {GEN_ROW_W{1'b0}}) assert (a_lead_reg != 2'd2 && b_pos_reg != 5'd0);
+      if (b_pos_reg != 5'd0 && !(b_pos_reg == 5'd1 && b_slot_valid_reg && (phase == 2'd1 || phase == 2'd2)))
+        assert (pair_b_reg == b_pair_reg);
+      if (advanced_reg && b_pos_reg != 5'd0 && b_pos_reg <= POS_ROW) assert (b_slot_valid_reg);
+      if (b_slot_valid_reg) begin
+        assert (advanced_reg && b_pos_reg != 5'd0 && b_pos_reg <= POS_ROW);
+        assert ({1'b0, b_slot_col_reg} == b_pos_reg - 1'b1);
+        assert (b_slot_pair_reg == b_pair_reg && b_slot_last_row_reg == b_last_row_reg);
+      end
+      if (b_prev_valid_reg && b_slot_valid_reg && b_slot_col_reg == {GEN_COL_W{1'b0}}) begin
+        assert (b_old_seen_reg && !b_old_gap_reg && b_prev_col_reg == LAST_COL);
+        assert (b_prev_pair_reg == b_old_pair_reg && b_prev_last_row_reg == b_old_last_row_reg);
+      end
+      if (b_prev_valid_reg && !(b_slot_valid_reg && b_slot_col_reg == {GEN_COL_W{1'b0}})) begin
+        assert ({1'b0, b_prev_col_reg} == prev_pos && prev_pos < POS_ROW);
+        assert (b_prev_pair_reg == b_pair_reg && b_prev_last_row_reg == b_last_row_reg);
+      end
+
+      // Done B pixels and their results
+      assert (same_id(write_upper_reg, writer_now));
+      if (running_reg && phase == 2'd3 && b_prev_valid_reg) assert (same_id(result_b_reg, b_prev_id));
+      else assert (same_id(result_b_reg, write_upper_reg));
+      if (writer_known && writer_col != {ID_COL_W{1'b0}})
+        assert (same_id(write_upper_left_reg, pixel_id(writer_pair, writer_col - 1'b1, writer_last_row)));
+      if (u_agg.tail_pending_reg) begin
+        assert (running_reg && (phase == 2'd0 || phase == 2'd1) && u_agg.tail_addr_reg == LAST_COL);
+        assert (writer_known && writer_col == LAST_COL);
+        if (b_done_cols == 5'd0) assert (!b_old_gap_reg && b_pos_reg <= 5'd2);
+        if (b_done_cols != 5'd0) assert (b_pos_reg >= POS_ROW && b_pos_reg <= POS_ROW + 2'd2);
+      end
+      if (running_reg && phase == 2'd0)
+        assert (u_agg.tail_pending_reg == (b_prev_valid_reg && b_prev_col_reg == LAST_COL));
+      if (running_reg && phase == 2'd1 && u_agg.tail_pending_reg) assert (u_agg.fetch_reg);
+
+      // The watched word
+      assert (pending_reg == pending_now);
+      if (pending_reg)
+        assert (word_parts(word_part_reg[0], word_part_reg[1], word_part_reg[2], word_pair, watch));
+
+      // Fetched and held words
+      if (running_reg && (phase == 2'd3 || phase == 2'd0)) assert (!u_agg.fetch_reg);
+      if (running_reg && phase == 2'd1 && !age_valid_reg[1]) assert (!u_agg.fetch_reg);
+      if (a_slot_now)
+        assert (u_agg.fetch_reg == ((slot_col == LAST_COL) ? next_row_reg != {GEN_ROW_W{1'b0}} :
+            a_row_reg != {GEN_ROW_W{1'b0}}));
+      if (load_open) begin
+        assert (a_slot_now);
+        assert (read_part_reg[1][ID_KNOWN] == (fetched == watch));
+        if (fetched == watch)
+          assert (word_parts(read_part_reg[0], read_part_reg[1], read_part_reg[2], fetched_pair, watch));
+      end else begin
+        for (stage = 0; stage < 3; stage = stage + 1) assert (same_id(read_part_reg[stage], held_part_reg[stage]));
+      end
+      if (next_row != {GEN_ROW_W{1'b0}} && next_col == watch)
+        assert (word_parts(held_part_reg[0], held_part_reg[1], held_part_reg[2], next_pair - 1'b1, watch));
+    end
+  end
+`endif
+
+
   // Properties
   // The sby tasks prove the result timing, word and skew-buffer groups
   // apart, so that each proof keeps only the state its group needs.
