@@ -22,8 +22,8 @@ R1   A pixel split into two 64-lane halves leaves     High     Aggregation gathe
                                                                                                                    entries) in simulation by
                                                                                                                    ``gsn_formal_agg_checker.sv`` in every agg
                                                                                                                    unit test and top-level test. The
-                                                                                                                   skew-buffer order is proven in ``make
-                                                                                                                   formal``, the word order is not closed yet
+                                                                                                                   skew-buffer order and the word order are
+                                                                                                                   proven in ``make formal``
                                                                                                                    (``formal/README.rst``)
 R2   With r(y) = floor(v) + 1 the bottom rows wait    High     Reach is the largest ``ceil(v)``, the start rule    ``tb_planes``, ``tb_random_texture`` (every
      for source row H, and a negative reach at the             clamps it to 0 and H - 1, the last source row       row leaves and frame done fires, identity
