@@ -10,6 +10,7 @@ timing: mode prove
 word: mode prove
 word: depth 4
 skew: mode prove
+skew: depth 4
 cover: mode cover
 cover: depth 52
 cover: vcd off
@@ -19,7 +20,7 @@ bmc: depth 64
 [engines]
 timing: abc pdr
 word: smtbmc yices
-skew: abc pdr
+skew: smtbmc yices
 cover: smtbmc bitwuzla
 bmc: abc bmc3
 

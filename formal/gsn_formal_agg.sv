@@ -428,14 +428,21 @@ module gsn_formal_agg #(
   wire [ID_COL_W-1:0] back = {ID_COL_W{1'b1}};
 
   // Invariants for the induction
-  // The word task runs k-induction, so the harness keeps ghost state that
-  // follows the generator and states every register of the word cone against
-  // it. a_lead_reg counts the A rows begun since the newest B row began (up
-  // to 2), b_pos_reg the advances since that B row began (up to 16), and the
-  // b_prev registers hold the B slot of the slot pair before. From these we
-  // know the last B pixel whose results are done, and so which words each
-  // row has written.
+  // The word and skew tasks run k-induction, so the harness keeps ghost state
+  // that follows its slot generator and states every register in the cone of
+  // their properties against it. a_lead_reg counts the A rows begun since the
+  // newest B row began (up to 2), b_pos_reg the advances since that B row
+  // began (up to 16), and the b_prev registers hold the B slot of the slot
+  // pair before. From these we know the last B pixel whose results are done,
+  // and so which words each row has written.
 `ifdef GSN_FORMAL_AGG_WORD
+`define GSN_FORMAL_AGG_INDUCTION
+`endif
+`ifdef GSN_FORMAL_AGG_SKEW
+`define GSN_FORMAL_AGG_INDUCTION
+`endif
+
+`ifdef GSN_FORMAL_AGG_INDUCTION
   localparam [4:0] POS_FULL = 5'd16;
   localparam [4:0] POS_ROW = IMG_WIDTH;
   localparam SIDE_LAST = `GSN_LUMA8_W + 2;
@@ -583,8 +590,6 @@ module gsn_formal_agg #(
         assert (!a_run_reg && !b_run_reg && !b_wait_reg && !b_slot_valid_reg);
         assert (!a_seen_reg && b_pos_reg == 5'd0 && a_lead_reg == 2'd0 && !b_prev_valid_reg && !b_old_seen_reg);
         assert (!u_agg.valid0_reg && !u_agg.valid2_reg && !u_agg.valid4_reg && !u_agg.fetch_reg);
-        assert (!u_agg.tail_pending_reg && !write_upper_reg[ID_KNOWN] && !result_b_reg[ID_KNOWN]);
-        assert (!pending_reg && !held_part_reg[1][ID_KNOWN] && !read_part_reg[1][ID_KNOWN]);
       end else begin
         assert (phase[0] ? age_strobe_reg[1] : age_strobe_reg[2]);
       end
@@ -715,6 +720,17 @@ module gsn_formal_agg #(
         assert ({1'b0, b_prev_col_reg} == prev_pos && prev_pos < POS_ROW);
         assert (b_prev_pair_reg == b_pair_reg && b_prev_last_row_reg == b_last_row_reg);
       end
+    end
+  end
+`endif
+
+`ifdef GSN_FORMAL_AGG_WORD
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      if (!running_reg) begin
+        assert (!u_agg.tail_pending_reg && !write_upper_reg[ID_KNOWN] && !result_b_reg[ID_KNOWN]);
+        assert (!pending_reg && !held_part_reg[1][ID_KNOWN] && !read_part_reg[1][ID_KNOWN]);
+      end
 
       // Done B pixels and their results
       assert (same_id(write_upper_reg, writer_now));
@@ -757,6 +773,89 @@ module gsn_formal_agg #(
   end
 `endif
 
+  // Skew-buffer invariants
+  // a_shifts_reg counts the shifts since the newest A row began and
+  // b_shifts_reg those since the A row of the newest B row began. Row A's
+  // pixel at column c enters the buffer in shift c + 2 of its row, so it sits
+  // at tap b_shifts_reg - c - 1. Once row A has ended, result_a_reg keeps its
+  // last pixel and every B shift enters that pixel again, so only the tap of
+  // its first entry is stated.
+`ifdef GSN_FORMAL_AGG_SKEW
+  reg a_slot_valid_reg;
+  reg a_prev_seen_reg;
+  reg [4:0] a_shifts_reg;
+  reg [4:0] b_shifts_reg;
+
+  localparam [4:0] SHIFTS_FULL = 5'd31;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_slot_valid_reg <= 1'b0;
+      a_prev_seen_reg <= 1'b0;
+    end else begin
+      if (pair_step) a_slot_valid_reg <= a_valid;
+      if (a_begin) a_prev_seen_reg <= a_seen_reg;
+      if (a_begin) a_shifts_reg <= 5'd0;
+      else if (u_agg.skew_shift && a_shifts_reg != SHIFTS_FULL) a_shifts_reg <= a_shifts_reg + 1'b1;
+      if (b_begin) b_shifts_reg <= a_shifts_reg;
+      else if (u_agg.skew_shift && b_shifts_reg != SHIFTS_FULL) b_shifts_reg <= b_shifts_reg + 1'b1;
+    end
+  end
+
+  wire shift_open = running_reg && (phase == 2'd1 || phase == 2'd2) && (a_slot_valid_reg || b_slot_valid_reg);
+  wire [4:0] a_span = a_run_reg ? {1'b0, a_col_reg} : (a_lead_reg == 2'd0) ? b_made + SKEW : IMG_WIDTH;
+  wire [ID_COL_W-1:0] a_latest_col = a_col_reg - 1'b1;
+  wire [ID_W-1:0] a_latest = pixel_id(pair_a_reg, a_latest_col, 1'b0);
+  wire [ID_W-1:0] a_before = (a_latest_col != {ID_COL_W{1'b0}}) ? pixel_id(pair_a_reg, a_latest_col - 1'b1, 1'b0) :
+      a_prev_seen_reg ? pixel_id(pair_a_reg - 1'b1, LAST_COL, 1'b0) : {ID_W{1'b0}};
+  wire [ID_W-1:0] a_done = a_slot_valid_reg ? a_before : a_latest;
+  wire [4:0] watch_wide = {1'b0, watch_addr};
+  wire [4:0] a_mark = a_shifts_reg - watch_wide - 1'b1;
+  wire [4:0] b_mark = b_shifts_reg - watch_wide - 1'b1;
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      if (!running_reg) assert (!a_slot_valid_reg && !a_prev_seen_reg && mark_reg == {DEPTH{1'b0}});
+      if (!a_seen_reg) assert (!a_prev_seen_reg && !a_slot_valid_reg);
+      if (a_slot_valid_reg) assert (a_seen_reg && advanced_reg && (a_run_reg || a_col_reg == IMG_WIDTH));
+      if (advanced_reg && a_run_reg) assert (a_slot_valid_reg);
+      if (b_pos_reg != 5'd0 && a_lead_reg != 2'd0) assert (a_prev_seen_reg);
+      if (b_pos_reg != 5'd0 && a_lead_reg == 2'd0)
+        assert (a_slot_valid_reg == (advanced_reg && {1'b0, a_col_reg} == b_pos_reg + SKEW));
+
+      // Row A slot by phase
+      if (running_reg && phase == 2'd3) assert (age_strobe_reg[3]);
+      if (running_reg && phase == 2'd0) assert (age_strobe_reg[4]);
+      if (running_reg && phase == 2'd1) assert (age_valid_reg[1] == a_slot_valid_reg);
+      if (running_reg && phase == 2'd2) assert (age_valid_reg[2] == a_slot_valid_reg);
+      if (running_reg && phase == 2'd3) assert (age_valid_reg[3] == a_slot_valid_reg);
+      if (running_reg && phase == 2'd0) assert (age_valid_reg[4] == a_slot_valid_reg);
+      if (running_reg && phase == 2'd2 && a_slot_valid_reg) assert (same_pixel(age_pixel_reg[2], a_latest));
+      if (running_reg && phase == 2'd3 && a_slot_valid_reg) assert (same_pixel(age_pixel_reg[3], a_latest));
+      if (running_reg && phase == 2'd0 && a_slot_valid_reg) assert (same_pixel(age_pixel_reg[4], a_latest));
+
+      // Last done A pixel
+      if (a_seen_reg && a_done[ID_KNOWN]) assert (same_pixel(result_a_reg, a_done));
+      if (!a_seen_reg || !a_done[ID_KNOWN]) assert (!result_a_reg[ID_KNOWN]);
+
+      // Shift counts
+      if (a_seen_reg) assert (a_shifts_reg == a_span - shift_open);
+      if (b_pos_reg != 5'd0 && b_pos_reg <= POS_ROW) assert (b_shifts_reg == b_pos_reg + SKEW - shift_open);
+      if (b_pos_reg != 5'd0 && a_lead_reg == 2'd0) assert (b_shifts_reg == a_shifts_reg);
+      if (b_pos_reg != 5'd0 && a_lead_reg == 2'd1) assert (b_shifts_reg >= a_shifts_reg + IMG_WIDTH);
+
+      // Marks
+      if (a_seen_reg && a_shifts_reg >= watch_wide + 2'd2) begin
+        assert (same_pixel(marked_reg, pixel_id(pair_a_reg, watch_addr, 1'b0)));
+        if (a_mark <= DEPTH) assert (mark_reg[a_mark]);
+      end
+      if (b_pos_reg != 5'd0 && a_lead_reg == 2'd1 && b_shifts_reg >= watch_wide + 2'd2 && b_mark <= DEPTH) begin
+        assert (mark_reg[b_mark]);
+        if (a_shifts_reg < watch_wide + 2'd2) assert (same_pixel(marked_reg, pixel_id(b_pair_reg, watch_addr, 1'b0)));
+      end
+    end
+  end
+`endif
 
   // Properties
   // The sby tasks prove the result timing, word and skew-buffer groups
