@@ -433,8 +433,10 @@ module gsn_formal_agg #(
   // their properties against it. a_lead_reg counts the A rows begun since the
   // newest B row began (up to 2), b_pos_reg the advances since that B row
   // began (up to 16), and the b_prev registers hold the B slot of the slot
-  // pair before. From these we know the last B pixel whose results are done,
-  // and so which words each row has written.
+  // pair before. The b_old registers keep the B row before the newest, and
+  // b_old_gap_reg is set when an A row without a B row came between the two.
+  // From these we know the last B pixel whose results are done, and so which
+  // words each row has written.
 `ifdef GSN_FORMAL_AGG_WORD
 `define GSN_FORMAL_AGG_INDUCTION
 `endif
@@ -520,7 +522,7 @@ module gsn_formal_agg #(
   wire [3:0] row_after = row_ext + 4'd2;
 
   // Done B pixels
-  // The B pixel of this slot pair is never done yet, and that of the pair
+  // The B pixel of this slot pair is not done yet, and that of the pair
   // before is done in phase 3. boundary marks a new B row whose column 0
   // follows the last column of the row before in the next slot pair.
   wire late = running_reg && phase != 2'd0;
