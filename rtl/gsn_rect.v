@@ -2,11 +2,12 @@
 
 // Rectifier of one eye. Source rows from the framer go into a 64-row line
 // cache, numbered across frames so that the cache slot of a row is its number
-// modulo 64. The grid unit fetches the eye's grid and works out the reach of
-// every row ahead of the sequencer. On row_start we walk the row's source
-// coordinates through the bilinear sampler, one pixel every two enabled
-// cycles, and the write side stalls only when its next row would evict a row
-// that an unread row needs.
+// modulo 64, and kept in two copies so that the sampler can read a 2x2
+// neighbourhood every cycle. The grid unit fetches the eye's grid and works
+// out the reach of every row ahead of the sequencer. On row_start we walk the
+// row's source coordinates through the bilinear sampler, one pixel every
+// enabled cycle, and the write side stalls only when its next row would evict
+// a row that an unread row needs.
 module gsn_rect #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -111,13 +112,13 @@ module gsn_rect #(
   end
 
   wire [ROW_NUM_W-1:0] write_row;
-  wire [3:0] read_en;
+  wire [7:0] read_en;
   wire [4*ADDR_W-1:0] read_addr;
-  wire [3:0] bank_en;
-  wire [3:0] bank_we;
-  wire [4*ADDR_W-1:0] bank_addr;
-  wire [4*WORD_W-1:0] bank_wdata;
-  wire [4*WORD_W-1:0] bank_rdata;
+  wire [7:0] bank_en;
+  wire [7:0] bank_we;
+  wire [8*ADDR_W-1:0] bank_addr;
+  wire [8*WORD_W-1:0] bank_wdata;
+  wire [8*WORD_W-1:0] bank_rdata;
 
   gsn_rect_writer #(
       .IMG_WIDTH(IMG_WIDTH),
@@ -137,11 +138,11 @@ module gsn_rect #(
       .bank_wdata(bank_wdata)
   );
 
-  // Line cache banks, {row parity, column parity}
+  // Line cache banks, {copy, row parity, column parity}
   // The enables are gated with the reset because the writer's pending words
   // hold random values until the first reset edge.
   generate
-    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
+    for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
       gsn_ram_sp #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(WORD_W)

@@ -1,6 +1,6 @@
 `include "gsn_defs.vh"
 
-// Source coordinates of a rectified row, one sample every two enabled cycles.
+// Source coordinates of a rectified row, one sample every enabled cycle.
 // With a grid we first interpolate each node column vertically for the row,
 // exactly, and then step along the row by the difference of two neighbouring
 // columns, which gives the bilinear products of the specification without a
@@ -64,7 +64,8 @@ module gsn_rect_coord #(
 
   // Node columns
   // One node column every four enabled cycles: top read, bottom read,
-  // products, sum. Two finished columns wait in a queue for the walk.
+  // products, sum. Two finished columns wait in a queue for the walk, which
+  // needs one every 32 enabled cycles.
   reg [1:0] node_step_reg;
   reg [NODE_W-1:0] node_index_reg;
   reg [1:0] node_lane_reg;
@@ -143,7 +144,6 @@ module gsn_rect_coord #(
   // Column walk
   // A grid row waits for its first two node columns before its first pixel.
   reg active_reg;
-  reg phase_reg;
   reg primed_reg;
   reg [COL_W-1:0] col_reg;
   reg signed [COORD_W-1:0] step_u_acc_reg;
@@ -155,7 +155,7 @@ module gsn_rect_coord #(
   reg prime_half_reg;
 
   wire ready = identity_reg | primed_reg;
-  wire issue = active_reg & !phase_reg & ready;
+  wire issue = active_reg & ready;
   wire issue_last = issue & (col_reg == LAST_COL);
   wire cell_end = issue & !identity_reg & (col_reg[4:0] == 5'd31) & !issue_last;
   wire prime_pop = active_reg & !identity_reg & !primed_reg & (queue_count_reg != 2'd0);
@@ -167,14 +167,12 @@ module gsn_rect_coord #(
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg     <= 1'b0;
-      phase_reg      <= 1'b0;
       primed_reg     <= 1'b0;
       prime_half_reg <= 1'b0;
       col_reg        <= {COL_W{1'b0}};
     end else if (pipe_en) begin
       if (start) begin
         active_reg     <= 1'b1;
-        phase_reg      <= 1'b0;
         primed_reg     <= 1'b0;
         prime_half_reg <= 1'b0;
         col_reg        <= {COL_W{1'b0}};
@@ -183,13 +181,10 @@ module gsn_rect_coord #(
           prime_half_reg <= 1'b1;
           primed_reg     <= prime_half_reg;
         end
-        if (ready) begin
-          phase_reg <= !phase_reg;
-        end
         if (issue_last) begin
           active_reg <= 1'b0;
         end
-        if (ready && phase_reg) begin
+        if (issue) begin
           col_reg <= col_reg + {{(COL_W - 1) {1'b0}}, 1'b1};
         end
       end

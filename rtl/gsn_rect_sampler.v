@@ -3,10 +3,10 @@
 // Bilinear sampler of the source line cache. A sample arrives as a source
 // coordinate (U, V) in 1/16384 pixel, is limited to the image and to the
 // usable rows of the cache, and reads its 2x2 neighbourhood as one word from
-// each of the four banks. We interpolate horizontally and then vertically
-// with exact products and round once, at the output. Samples must come at
-// most one every two enabled cycles, which leaves every bank a free cycle for
-// the writer and keeps the read data of a bank until it is captured.
+// each of the four banks of one cache copy. Samples take the two copies in
+// turn, so a sample can come every enabled cycle and every bank still has a
+// free cycle in two for the writer. We interpolate horizontally and then
+// vertically with exact products and round once, at the output.
 module gsn_rect_sampler #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -24,9 +24,9 @@ module gsn_rect_sampler #(
     input  wire [           `GSN_COL_W-1:0] s_col,
     input  wire                             s_tag,
     input  wire                             s_last,
-    output wire [                      3:0] rd_en,
+    output wire [                      7:0] rd_en,
     output wire [4*$clog2(8*IMG_WIDTH)-1:0] rd_addr,
-    input  wire [        8*`GSN_LUMA_W-1:0] rd_data,
+    input  wire [       16*`GSN_LUMA_W-1:0] rd_data,
     output wire                             rd_last,
     output wire                             m_valid,
     output wire [          `GSN_LUMA_W-1:0] m_luma,
@@ -262,8 +262,9 @@ module gsn_rect_sampler #(
     end
   end
 
-  // Bank addresses
+  // Bank addresses and cache copy
   reg e_valid_reg;
+  reg e_copy_reg;
   reg [ADDR_W-1:0] e_addr_reg[0:3];
   reg [1:0] e_high_reg;
   reg [3:0] e_en_reg;
@@ -280,8 +281,12 @@ module gsn_rect_sampler #(
   always @(posedge clk) begin
     if (!rst_n) begin
       e_valid_reg <= 1'b0;
+      e_copy_reg  <= 1'b0;
     end else if (pipe_en) begin
       e_valid_reg <= d_valid_reg;
+      if (e_valid_reg) begin
+        e_copy_reg <= !e_copy_reg;
+      end
     end
   end
 
@@ -294,7 +299,8 @@ module gsn_rect_sampler #(
         end
       end
 
-      assign rd_en[bank] = pipe_en & e_valid_reg & e_en_reg[bank];
+      assign rd_en[bank] = pipe_en & e_valid_reg & e_en_reg[bank] & !e_copy_reg;
+      assign rd_en[bank+4] = pipe_en & e_valid_reg & e_en_reg[bank] & e_copy_reg;
       assign rd_addr[bank*ADDR_W+:ADDR_W] = e_addr_reg[bank];
     end
   endgenerate
@@ -319,6 +325,7 @@ module gsn_rect_sampler #(
 
   // Bank read in flight
   reg f_valid_reg;
+  reg f_copy_reg;
   reg [1:0] f_high_reg;
   reg [3:0] f_en_reg;
   reg f_row_parity_reg;
@@ -341,6 +348,7 @@ module gsn_rect_sampler #(
 
   always @(posedge clk) begin
     if (pipe_en) begin
+      f_copy_reg       <= e_copy_reg;
       f_high_reg       <= e_high_reg;
       f_en_reg         <= e_en_reg;
       f_row_parity_reg <= e_row_parity_reg;
@@ -356,8 +364,8 @@ module gsn_rect_sampler #(
   end
 
   // Read data capture
-  // The banks hold their read data until the next read, which comes two
-  // enabled cycles later at the earliest, so frozen cycles lose nothing.
+  // A copy holds its read data until its next read, which comes two enabled
+  // cycles later at the earliest, so frozen cycles lose nothing.
   reg g_valid_reg;
   reg [WORD_W-1:0] g_data_reg[0:3];
   reg [1:0] g_high_reg;
@@ -384,7 +392,8 @@ module gsn_rect_sampler #(
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_capture
       always @(posedge clk) begin
         if (pipe_en) begin
-          g_data_reg[bank] <= rd_data[bank*WORD_W+:WORD_W];
+          g_data_reg[bank] <= f_copy_reg ? rd_data[(bank+4)*WORD_W+:WORD_W]
+                                         : rd_data[bank*WORD_W+:WORD_W];
         end
       end
     end

@@ -2,8 +2,9 @@
 
 // Source pixel packing and bank port sharing for the line cache. Pixels of
 // one column parity are paired into a two-pixel word (columns 4k and 4k+2, or
-// 4k+1 and 4k+3) and written whole. Reads from the sampler always win the
-// bank, and a waiting word takes the next cycle its bank is not read.
+// 4k+1 and 4k+3) and written whole to both copies of the cache. Reads from
+// the sampler always win the bank, and a waiting word takes the next cycle
+// its bank in that copy is not read.
 module gsn_rect_writer #(
     parameter IMG_WIDTH = `GSN_IMG_WIDTH,
     parameter ROW_NUM_W = 16
@@ -14,12 +15,12 @@ module gsn_rect_writer #(
     input  wire [          `GSN_LUMA_W-1:0] wr_luma,
     input  wire [           `GSN_COL_W-1:0] wr_col,
     output wire [            ROW_NUM_W-1:0] wr_row,
-    input  wire [                      3:0] rd_en,
+    input  wire [                      7:0] rd_en,
     input  wire [4*$clog2(8*IMG_WIDTH)-1:0] rd_addr,
-    output wire [                      3:0] bank_en,
-    output wire [                      3:0] bank_we,
-    output wire [4*$clog2(8*IMG_WIDTH)-1:0] bank_addr,
-    output wire [        8*`GSN_LUMA_W-1:0] bank_wdata
+    output wire [                      7:0] bank_en,
+    output wire [                      7:0] bank_we,
+    output wire [8*$clog2(8*IMG_WIDTH)-1:0] bank_addr,
+    output wire [       16*`GSN_LUMA_W-1:0] bank_wdata
 );
 
   localparam LUMA_W = `GSN_LUMA_W;
@@ -35,6 +36,7 @@ module gsn_rect_writer #(
 
   genvar parity;
   genvar bank;
+  genvar copy;
 
   // Row numbering
   // Rows are counted across frames, so the cache slot of a row is its number
@@ -62,11 +64,11 @@ module gsn_rect_writer #(
   wire [ADDR_W-1:0] word_addr = base_reg + {{(ADDR_W - U_INT_W + 2) {1'b0}}, wr_col[U_INT_W-1:2]};
 
   reg [LUMA_W-1:0] low_reg[0:1];
-  reg [1:0] pend_valid_reg;
+  reg [3:0] pend_valid_reg;
   reg [1:0] pend_row_parity_reg;
   reg [ADDR_W-1:0] pend_addr_reg[0:1];
   reg [WORD_W-1:0] pend_data_reg[0:1];
-  wire [1:0] pend_done;
+  wire [3:0] pend_done;
 
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_word
@@ -85,38 +87,43 @@ module gsn_rect_writer #(
         end
       end
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          pend_valid_reg[parity] <= 1'b0;
-        end else if (fill) begin
-          pend_valid_reg[parity] <= 1'b1;
-        end else if (pend_done[parity]) begin
-          pend_valid_reg[parity] <= 1'b0;
+      for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            pend_valid_reg[2*copy+parity] <= 1'b0;
+          end else if (fill) begin
+            pend_valid_reg[2*copy+parity] <= 1'b1;
+          end else if (pend_done[2*copy+parity]) begin
+            pend_valid_reg[2*copy+parity] <= 1'b0;
+          end
         end
       end
     end
   endgenerate
 
-  // Bank ports
+  // Bank ports, {copy, row parity, column parity}
   // A bank is read at most every second cycle and a column parity completes
-  // a word at most every fourth, so one waiting word per parity is enough.
-  wire [3:0] grant;
+  // a word at most every fourth, so one waiting word per parity and copy is
+  // enough, and its address and data stay put until both copies have it.
+  wire [7:0] grant;
 
   generate
-    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-      localparam [1:0] INDEX = bank;
+    for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
+      localparam [2:0] INDEX = bank;
       localparam SIDE = INDEX[0];
-      wire request = pend_valid_reg[SIDE] & (pend_row_parity_reg[SIDE] == INDEX[1]);
+      localparam COPY = INDEX[2];
+      localparam PORT = bank % 4;
+      wire request = pend_valid_reg[2*COPY+SIDE] & (pend_row_parity_reg[SIDE] == INDEX[1]);
 
       assign grant[bank] = request & !rd_en[bank];
       assign bank_en[bank] = rd_en[bank] | grant[bank];
       assign bank_we[bank] = grant[bank];
-      assign bank_addr[bank*ADDR_W+:ADDR_W] = rd_en[bank] ? rd_addr[bank*ADDR_W+:ADDR_W]
+      assign bank_addr[bank*ADDR_W+:ADDR_W] = rd_en[bank] ? rd_addr[PORT*ADDR_W+:ADDR_W]
                                                           : pend_addr_reg[SIDE];
       assign bank_wdata[bank*WORD_W+:WORD_W] = pend_data_reg[SIDE];
     end
   endgenerate
 
-  assign pend_done = {grant[3] | grant[1], grant[2] | grant[0]};
+  assign pend_done = {grant[7] | grant[5], grant[6] | grant[4], grant[3] | grant[1], grant[2] | grant[0]};
 
 endmodule

@@ -40,9 +40,9 @@ module gsn_rect_checker #(
     input logic        [        11:0] ahead_row,
     input logic                       ahead_tag,
     input logic signed [        12:0] ahead_reach,
-    input logic        [         3:0] bank_en,
-    input logic        [         3:0] bank_we,
-    input logic        [4*ADDR_W-1:0] bank_addr
+    input logic        [         7:0] bank_en,
+    input logic        [         7:0] bank_we,
+    input logic        [8*ADDR_W-1:0] bank_addr
 );
 
   localparam int DEPTH = 8 * IMG_WIDTH;
@@ -59,9 +59,9 @@ module gsn_rect_checker #(
   int queue_row[2][QUEUE];
   int queue_bank[2][QUEUE];
   int queue_addr[2][QUEUE];
-  int queue_head[2];
+  int queue_head[2][2];
   int queue_tail[2];
-  int holds[4][DEPTH];
+  int holds[8][DEPTH];
 
   wire take = s_src_valid && s_src_ready;
 
@@ -78,23 +78,31 @@ module gsn_rect_checker #(
   int gap;
 
   // Word writes and reads against the map
-  logic [3:0] write_ok;
-  logic [3:0] read_ok;
-  int read_row[4];
+  // Banks are {copy, row parity, column parity}. Each copy takes the words of
+  // a column parity in source order.
+  logic [7:0] write_ok;
+  logic [7:0] read_ok;
+  int read_row[8];
 
   always_comb begin
-    for (int bank = 0; bank < 4; bank++) begin
+    for (int bank = 0; bank < 8; bank++) begin
       int addr;
       int row;
+      int copy;
+      int parity;
+      int head;
+      copy = bank / 4;
+      parity = bank % 2;
+      head = queue_head[copy][parity];
       addr = int'(bank_addr[bank*ADDR_W+:ADDR_W]);
       row = (addr < DEPTH) ? holds[bank][addr] : -1;
       read_row[bank] = row;
       write_ok[bank] = 1'b1;
       read_ok[bank] = 1'b1;
       if (bank_en[bank] && bank_we[bank]) begin
-        write_ok[bank] = (queue_head[bank%2] != queue_tail[bank%2])
-            && (queue_bank[bank%2][queue_head[bank%2]%QUEUE] == bank)
-            && (queue_addr[bank%2][queue_head[bank%2]%QUEUE] == addr);
+        write_ok[bank] = (head != queue_tail[parity])
+            && (queue_bank[parity][head%QUEUE] == bank % 4)
+            && (queue_addr[parity][head%QUEUE] == addr);
       end
       if (bank_en[bank] && !bank_we[bank]) begin
         read_ok[bank] = row_busy && row >= row_floor && row <= row_top;
@@ -124,7 +132,7 @@ module gsn_rect_checker #(
     if (!rst_n) begin
       source_rows <= 0;
       source_col  <= 0;
-      queue_head  <= '{0, 0};
+      queue_head  <= '{'{0, 0}, '{0, 0}};
       queue_tail  <= '{0, 0};
       started     <= 1'b0;
       frame_base  <= 0;
@@ -136,7 +144,7 @@ module gsn_rect_checker #(
       last_floor  <= 0;
       pixels      <= 0;
       gap         <= 0;
-      for (int bank = 0; bank < 4; bank++) begin
+      for (int bank = 0; bank < 8; bank++) begin
         for (int addr = 0; addr < DEPTH; addr++) holds[bank][addr] <= -1;
       end
     end else begin
@@ -158,11 +166,15 @@ module gsn_rect_checker #(
         end
       end
 
-      for (int bank = 0; bank < 4; bank++) begin
+      for (int bank = 0; bank < 8; bank++) begin
         if (bank_en[bank] && bank_we[bank]) begin
-          holds[bank][queue_addr[bank%2][queue_head[bank%2]%QUEUE]] <=
-              queue_row[bank%2][queue_head[bank%2]%QUEUE];
-          queue_head[bank%2] <= queue_head[bank%2] + 1;
+          int copy;
+          int parity;
+          copy = bank / 4;
+          parity = bank % 2;
+          holds[bank][queue_addr[parity][queue_head[copy][parity]%QUEUE]] <=
+              queue_row[parity][queue_head[copy][parity]%QUEUE];
+          queue_head[copy][parity] <= queue_head[copy][parity] + 1;
         end
       end
 
@@ -221,13 +233,17 @@ module gsn_rect_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) &read_ok)
   else
     $error(
-        "gsn_rect %m: bank read of a word outside rows %0d..%0d (%0d %0d %0d %0d)",
+        "gsn_rect %m: bank read of a word outside rows %0d..%0d (%0d %0d %0d %0d %0d %0d %0d %0d)",
         row_floor,
         row_top,
         read_row[0],
         read_row[1],
         read_row[2],
-        read_row[3]
+        read_row[3],
+        read_row[4],
+        read_row[5],
+        read_row[6],
+        read_row[7]
     );
 
   // Row commands
@@ -255,15 +271,10 @@ module gsn_rect_checker #(
                                   && int'(m_rect_row) == last_index && m_rect_tag == last_tag)
   else $error("gsn_rect %m: pixel (%0d, %0d) out of order", m_rect_col, m_rect_row);
 
-  a_pixel_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && m_rect_valid && pixels > 0 |-> gap == 1)
-  else $error("gsn_rect %m: pixel %0d came %0d enabled cycles after the last", pixels, gap + 1);
-
   a_pixel_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && !m_rect_valid && pixels > 0 && pixels < IMG_WIDTH |-> gap == 0)
-  else $error("gsn_rect %m: pixel %0d late", pixels);
+      pipe_en && pixels > 0 && pixels < IMG_WIDTH |-> m_rect_valid)
+  else $error("gsn_rect %m: pixel %0d late by %0d enabled cycles", pixels, gap + 1);
 
   a_row_width :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(row_busy) |-> pixels == IMG_WIDTH)

@@ -117,8 +117,13 @@ def check(args):
         for line in handle:
             if line.strip():
                 index, mask = (int(field) for field in line.split())
-                # A sample reads its banks in one cycle, so a second entry is a fault
-                reads[index] = -1 if index in reads else mask
+                # A sample reads its banks in one cycle from one copy, copy 0
+                # for even samples, so a second entry or a mixed mask is a fault
+                low, high = mask & 0xF, mask >> 4
+                if index in reads or (low and high) or bool(high) != bool(index % 2):
+                    reads[index] = -1
+                else:
+                    reads[index] = low | high
 
     failures = []
     failed = set()

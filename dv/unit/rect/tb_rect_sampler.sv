@@ -7,6 +7,7 @@ module tb_rect_sampler;
   parameter int IMG_HEIGHT = 40;
   parameter int SAMPLES = 20000;
   parameter int FREEZE_PERCENT = 30;
+  parameter int GAP_PERCENT = 20;
 
   localparam int COORD_W = 27;
   localparam int WORD_W = 24;
@@ -37,9 +38,9 @@ module tb_rect_sampler;
   logic [`GSN_ROW_W-1:0] s_row = '0;
   logic [`GSN_COL_W-1:0] s_col = '0;
   logic s_last = 1'b0;
-  logic [3:0] rd_en;
+  logic [7:0] rd_en;
   logic [4*ADDR_W-1:0] rd_addr;
-  logic [4*WORD_W-1:0] rd_data;
+  logic [8*WORD_W-1:0] rd_data;
   logic rd_last;
   logic m_valid;
   logic [11:0] m_luma;
@@ -50,7 +51,7 @@ module tb_rect_sampler;
   logic m_last;
 
   logic fill = 1'b1;
-  logic [3:0] fill_en = '0;
+  logic [7:0] fill_en = '0;
   logic [ADDR_W-1:0] fill_addr = '0;
   logic [WORD_W-1:0] fill_word = '0;
 
@@ -84,7 +85,7 @@ module tb_rect_sampler;
       .m_last     (m_last)
   );
 
-  for (genvar bank = 0; bank < 4; bank++) begin : g_bank
+  for (genvar bank = 0; bank < 8; bank++) begin : g_bank
     gsn_ram_sp #(
         .DEPTH(DEPTH),
         .WIDTH(WORD_W)
@@ -92,14 +93,14 @@ module tb_rect_sampler;
         .clk  (clk),
         .en   (fill ? fill_en[bank] : rd_en[bank]),
         .we   (fill),
-        .addr (fill ? fill_addr : rd_addr[bank*ADDR_W+:ADDR_W]),
+        .addr (fill ? fill_addr : rd_addr[(bank%4)*ADDR_W+:ADDR_W]),
         .wdata(fill_word),
         .rdata(rd_data[bank*WORD_W+:WORD_W])
     );
   end
 
-  // Cache layout: slot q, column c in bank {q[0], c[0]}, word q/2 * W/4 + c/4,
-  // upper half when c[1] is set.
+  // Cache layout: slot q, column c in bank {copy, q[0], c[0]}, word
+  // q/2 * W/4 + c/4, upper half when c[1] is set. Both copies are filled.
   task automatic load_cache();
     for (int slot = 0; slot < 64; slot++) begin
       for (int col = 0; col < IMG_WIDTH; col += 4) begin
@@ -107,6 +108,7 @@ module tb_rect_sampler;
           @(negedge clk);
           fill_en = '0;
           fill_en[(slot%2)*2+parity] = 1'b1;
+          fill_en[4+(slot%2)*2+parity] = 1'b1;
           fill_addr = ADDR_W'((slot / 2) * QUARTER_W + col / 4);
           fill_word = {
             cache_pixels[slot*IMG_WIDTH+col+parity+2], cache_pixels[slot*IMG_WIDTH+col+parity]
@@ -124,7 +126,6 @@ module tb_rect_sampler;
   int received = 0;
   int enabled_cycles = 0;
   int reads = 0;
-  bit phase = 1'b0;
   int results;
   int read_log;
 
@@ -146,8 +147,7 @@ module tb_rect_sampler;
           end
           received <= received + 1;
         end
-        phase <= !phase;
-        if (!phase && issued < SAMPLES) begin
+        if (issued < SAMPLES && $urandom_range(99) >= GAP_PERCENT) begin
           s_valid     <= 1'b1;
           s_v         <= vectors[issued][COORD_W-1:0];
           s_u         <= vectors[issued][32+:COORD_W];
@@ -164,8 +164,8 @@ module tb_rect_sampler;
     end
   end
 
-  // Reads come one per bank every second enabled cycle at most
-  logic [3:0] last_read = '0;
+  // A bank of one copy is read every second enabled cycle at most
+  logic [7:0] last_read = '0;
   always @(posedge clk) begin
     if (pipe_en) begin
       if ((rd_en & last_read) != 0) begin
