@@ -39,7 +39,7 @@ module gsn_formal_census #(
   // Rectifier rows
   // A row starts once the previous one has fully arrived and the ring had a
   // free row in the cycle before, as the sequencer starts them. Its pixels
-  // come in column order, never in two enabled cycles in a row.
+  // come in column order, at most one every enabled cycle.
   wire row_free;
   wire census_idle;
   reg row_free_reg;
@@ -53,7 +53,7 @@ module gsn_formal_census #(
   reg [4:0] rows_seen_reg;
 
   wire row_go = row_request && !row_active_reg && row_free_reg && pipe_en;
-  wire s_rect_valid = pixel_valid && row_active_reg && !pushed_reg;
+  wire s_rect_valid = pixel_valid && row_active_reg;
   wire push = pipe_en && s_rect_valid;
 
   always @(posedge clk) begin
@@ -268,7 +268,6 @@ module gsn_formal_census #(
         if (watch_hit[row]) assert (watch_valid_reg && watch_seq_reg == intended_seq[row]);
       end
       if (capture) assert (u_census.u_ring.bank_data[watch_bank] == expect_data_reg);
-      assert (u_census.u_ring.count_reg <= 2'd2);
     end
   end
 
@@ -321,14 +320,12 @@ module gsn_formal_census #(
   wire [SEQ_W+COL_W-1:0] last2 = previous_pixel(last1);
   wire [SEQ_W+COL_W-1:0] reset_written = {{SEQ_W{1'b1}}, {COL_W{1'b0}}};
   wire [SEQ_W+COL_W-1:0] head = {u_census.u_ring.head_seq_reg, {(COL_W - ADDR_W) {1'b0}}, u_census.u_ring.head_col_reg};
-  wire [SEQ_W+COL_W-1:0] tail = {u_census.u_ring.tail_seq_reg, {(COL_W - ADDR_W) {1'b0}}, u_census.u_ring.tail_col_reg};
   wire [SEQ_W+COL_W-1:0] written = {u_census.u_ring.written_seq, {(COL_W - ADDR_W) {1'b0}}, u_census.u_ring.written_col};
-  wire [1:0] queued = u_census.u_ring.count_reg;
+  wire pending = u_census.u_ring.pending_reg;
   wire [SEQ_W+COL_W-1:0] watch_pixel = {watch_seq_reg, {(COL_W - ADDR_W) {1'b0}}, watch_col};
   wire last_done = (col_reg == {COL_W{1'b0}}) || (watch_col < col_reg[ADDR_W-1:0]);
   wire [SEQ_W-1:0] watch_age = seq_reg - watch_seq_reg;
-  wire watch_in_head = watch_valid_reg && queued != 2'd0 && head == watch_pixel;
-  wire watch_in_tail = watch_valid_reg && queued == 2'd2 && tail == watch_pixel;
+  wire watch_in_head = watch_valid_reg && pending && head == watch_pixel;
   wire [ADDR_W-1:0] addr_now = clamp_col(u_census.step_reg);
   wire [ADDR_W-1:0] addr_before = clamp_col(u_census.step_reg - 1'b1);
   wire [SEQ_W-1:0] newest_started = started_seq_reg - 1'b1;
@@ -358,10 +355,12 @@ module gsn_formal_census #(
   generate
     for (bank = 0; bank < 16; bank = bank + 1) begin : g_bank
       always @(*) begin
-        if (started_reg && rst_n && watch_bank == bank && watch_valid_reg && !watch_in_head && !watch_in_tail)
+        if (started_reg && rst_n && watch_bank == bank && watch_valid_reg && !watch_in_head)
           assert (u_census.u_ring.g_bank[bank].u_ram.g_array.mem[watch_col] == watch_data_reg);
         if (started_reg && rst_n && watch_bank == bank && (expect_left_reg || expect_right_reg))
-          assert (u_census.u_ring.g_bank[bank].u_ram.g_array.rdata_reg == expect_data_reg);
+          assert (u_census.u_ring.g_bank[bank].u_ram.g_array.rd_data_reg == expect_data_reg);
+        if (started_reg && rst_n && u_census.u_ring.g_bank[bank].u_ram.wr_en && u_census.u_ring.g_bank[bank].u_ram.rd_en)
+          assert (u_census.u_ring.g_bank[bank].u_ram.wr_addr != u_census.u_ring.g_bank[bank].u_ram.rd_addr);
       end
     end
   endgenerate
@@ -376,17 +375,12 @@ module gsn_formal_census #(
       assert (rect_row_reg <= LAST_ROW);
       assert (pushed_few_reg != 2'd0 || (seq_reg == {SEQ_W{1'b1}} && col_reg == {COL_W{1'b0}}));
 
-      // Write queue and written position
-      assert (queued <= {1'b0, pushed_few_reg});
-      if (queued == 2'd1) assert (head == last0);
-      if (queued == 2'd2) assert (tail == last0 && head == last1);
-      if (queued == 2'd0) assert (written == ((pushed_few_reg >= 2'd1) ? last0 : reset_written));
-      if (queued == 2'd1) assert (written == ((pushed_few_reg >= 2'd2) ? last1 : reset_written));
-      if (queued == 2'd2) assert (written == ((pushed_few_reg >= 2'd3) ? last2 : reset_written));
+      // Pending write and written position
+      assert (pending == pushed_reg);
+      if (pending) assert (pushed_few_reg != 2'd0 && head == last0);
+      if (!pending) assert (written == ((pushed_few_reg >= 2'd1) ? last0 : reset_written));
+      if (pending) assert (written == ((pushed_few_reg >= 2'd2) ? last1 : reset_written));
       if (watch_in_head) assert (u_census.u_ring.head_data_reg == watch_data_reg);
-      if (watch_in_tail) assert (u_census.u_ring.tail_data_reg == watch_data_reg);
-      if (queued == 2'd2) assert (pushed_reg && u_census.phase_reg == 2'd2);
-      if (queued != 2'd0 && u_census.phase_reg == 2'd0) assert (pushed_reg);
 
       // Watched location
       if (watch_valid_reg) assert (watch_seq_reg[3:0] == watch_bank);

@@ -3,10 +3,11 @@
 
 // Pair p walks rows A = 2p and B = 2p+1 through a 9x7 window, B eight columns
 // behind A, and emits A in the first slot of each slot pair and B in the
-// second. A free-running phase keeps the slots going between pairs and splits
-// each slot pair into the left read, the right read and two write phases of
-// the ring. A step whose column the rectifiers have not written yet is held
-// back, and its slot pair goes out as bubbles. Ring rows are counted rather
+// second. A free-running phase keeps the slots going between pairs and gives
+// each slot pair a left read and a right read of the ring, while the ring
+// takes a rectified pixel in any enabled cycle. A step whose column the
+// rectifiers have not written yet is held back, and its slot pair goes out as
+// bubbles. Ring rows are counted rather
 // than looked up by row number, so every frame must deliver exactly H rows in
 // order, starting at row 0 after reset.
 module gsn_census #(
@@ -175,7 +176,6 @@ module gsn_census #(
       .s_rect_luma_r (s_rect_luma_r),
       .s_rect_clamp_l(s_rect_clamp_l),
       .s_rect_col    (s_rect_col),
-      .write_open    (phase_reg[1]),
       .read_left     (step),
       .read_right    (fetch_reg && phase_reg == PH_RIGHT),
       .read_addr     (phase_reg[0] ? addr_right_reg : addr_left_reg),

@@ -1,11 +1,12 @@
 // Ring of rectified rows for the census, both eyes in one word per column
 `include "gsn_defs.vh"
 
-// Every ring row is one single-port bank holding the left luma, the left clamp
-// flag and the right luma of a column. Writes from the rectifiers wait in a
-// two-entry queue for the write phases of the slot pair, and the reads of the
-// two eyes use the other two phases. Rows are numbered by a 6-bit sequence
-// that runs on across frames, and the bank of a row is its sequence modulo 16.
+// Every ring row is one RAM with a read and a write port, holding the left
+// luma, the left clamp flag and the right luma of a column. A rectified pixel
+// is written in the enabled cycle after it arrives, so the rectifiers can
+// deliver one every enabled cycle, and the reads of the two eyes take the
+// read ports of the window rows. Rows are numbered by a 6-bit sequence that
+// runs on across frames, and the bank of a row is its sequence modulo 16.
 module gsn_census_ring #(
     parameter IMG_WIDTH = `GSN_IMG_WIDTH
 ) (
@@ -17,7 +18,6 @@ module gsn_census_ring #(
     input  wire [      `GSN_LUMA_W-1:0] s_rect_luma_r,
     input  wire                         s_rect_clamp_l,
     input  wire [       `GSN_COL_W-1:0] s_rect_col,
-    input  wire                         write_open,
     input  wire                         read_left,
     input  wire                         read_right,
     input  wire [$clog2(IMG_WIDTH)-1:0] read_addr,
@@ -55,44 +55,27 @@ module gsn_census_ring #(
     end
   end
 
-  // Write queue
-  reg  [ SEQ_W-1:0] head_seq_reg;
-  reg  [ADDR_W-1:0] head_col_reg;
-  reg  [DATA_W-1:0] head_data_reg;
-  reg  [ SEQ_W-1:0] tail_seq_reg;
-  reg  [ADDR_W-1:0] tail_col_reg;
-  reg  [DATA_W-1:0] tail_data_reg;
-  reg  [       1:0] count_reg;
+  // Pending write
+  reg              pending_reg;
+  reg [ SEQ_W-1:0] head_seq_reg;
+  reg [ADDR_W-1:0] head_col_reg;
+  reg [DATA_W-1:0] head_data_reg;
 
-  wire [DATA_W-1:0] pixel_data = {s_rect_luma_r, s_rect_clamp_l, s_rect_luma_l};
-  wire [ADDR_W-1:0] pixel_col = s_rect_col[ADDR_W-1:0];
-  wire              write_now = pipe_en && write_open && (count_reg != 2'd0);
-  wire              head_from_pixel = (count_reg == 2'd0) || (count_reg == 2'd1 && write_now);
+  wire write_now = pipe_en && pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= 2'd0;
-    end else if (push && !write_now) begin
-      count_reg <= count_reg + 2'd1;
-    end else if (!push && write_now) begin
-      count_reg <= count_reg - 2'd1;
+      pending_reg <= 1'b0;
+    end else if (pipe_en) begin
+      pending_reg <= s_rect_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (push && head_from_pixel) begin
+    if (push) begin
       head_seq_reg  <= pixel_seq;
-      head_col_reg  <= pixel_col;
-      head_data_reg <= pixel_data;
-    end else if (write_now) begin
-      head_seq_reg  <= tail_seq_reg;
-      head_col_reg  <= tail_col_reg;
-      head_data_reg <= tail_data_reg;
-    end
-    if (push && !head_from_pixel) begin
-      tail_seq_reg  <= pixel_seq;
-      tail_col_reg  <= pixel_col;
-      tail_data_reg <= pixel_data;
+      head_col_reg  <= s_rect_col[ADDR_W-1:0];
+      head_data_reg <= {s_rect_luma_r, s_rect_clamp_l, s_rect_luma_l};
     end
   end
 
@@ -108,33 +91,44 @@ module gsn_census_ring #(
   end
 
   // Banks
+  // Only the window rows are read. The one row that can be written at the
+  // same time is the newest, and the census reads a column of it only once
+  // written_col has passed it, so a read never meets a write of its address.
   wire              reading = pipe_en && (read_left || read_right);
-  wire [ADDR_W-1:0] bank_addr = (read_left || read_right) ? read_addr : head_col_reg;
-  wire [DATA_W-1:0] bank_data                                                        [0:BANKS-1];
+  wire [DATA_W-1:0] bank_data[0:BANKS-1];
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [SLOT_W-1:0] BANK_SLOT = bank;
       wire bank_write = write_now && (head_seq_reg[SLOT_W-1:0] == BANK_SLOT);
+      reg  in_window;
+      integer window_row;
 
-      gsn_ram_sp #(
+      always @* begin
+        in_window = 1'b0;
+        for (window_row = 0; window_row < WIN_ROWS; window_row = window_row + 1) begin
+          in_window = in_window | (read_slots[window_row*SLOT_W+:SLOT_W] == BANK_SLOT);
+        end
+      end
+
+      gsn_ram_1r1w #(
           .DEPTH(IMG_WIDTH),
           .WIDTH(DATA_W)
       ) u_ram (
-          .clk  (clk),
-          .en   (reading || bank_write),
-          .we   (bank_write),
-          .addr (bank_addr),
-          .wdata(head_data_reg),
-          .rdata(bank_data[bank])
+          .clk    (clk),
+          .wr_en  (bank_write),
+          .wr_addr(head_col_reg),
+          .wr_data(head_data_reg),
+          .rd_en  (reading && in_window),
+          .rd_addr(read_addr),
+          .rd_data(bank_data[bank])
       );
     end
   endgenerate
 
   // Column capture
-  // The read data is taken in the enabled cycle right after the read, before
-  // a write phase can touch the bank.
+  // The read data is taken in the enabled cycle right after the read.
   reg     left_read_reg;
   reg     right_read_reg;
   integer row;

@@ -31,7 +31,6 @@ module gsn_census_checker #(
     input logic [61:0] m_right_sig,
     input logic        m_right_valid,
     input logic [ 3:0] m_edge,
-    input logic        queue_overflow,
     input logic        ring_write,
     input logic [ 5:0] ring_write_seq,
     input logic [ 5:0] ring_low_seq
@@ -62,7 +61,6 @@ module gsn_census_checker #(
   logic  last_strobe;
   logic  strobe_seen;
   logic  last_slot_b;
-  logic  rect_last;
 
   assign now = '{
           slot_b: m_slot_b,
@@ -88,11 +86,9 @@ module gsn_census_checker #(
       last_strobe <= 1'b0;
       strobe_seen <= 1'b0;
       last_slot_b <= 1'b0;
-      rect_last   <= 1'b0;
     end else if (pipe_en) begin
       started     <= 1'b1;
       last_strobe <= m_strobe;
-      rect_last   <= s_rect_valid;
       if (m_strobe) begin
         strobe_seen <= 1'b1;
         last_slot_b <= m_slot_b;
@@ -218,10 +214,6 @@ module gsn_census_checker #(
       |-> s_rect_tag == (rect_tag ^ (s_rect_row == 12'd0 && s_rect_col == 12'd0)))
   else $error("gsn_census %m: rectified tag does not change exactly at a new frame");
 
-  a_rect_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && rect_last |-> !s_rect_valid)
-  else $error("gsn_census %m: rectified pixels in two enabled cycles in a row");
-
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> idle)
   else $error("gsn_census %m: pair start while busy");
@@ -232,10 +224,6 @@ module gsn_census_checker #(
   else $error("gsn_census %m: pair %0d outside the frame", pair_index);
 
   // Ring
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
-  else $error("gsn_census %m: write queue overflow");
-
   a_ring_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_write |-> 6'(ring_write_seq - ring_low_seq) < 6'd16)
@@ -272,7 +260,6 @@ bind gsn_census gsn_census_checker #(
     .m_right_sig   (m_right_sig),
     .m_right_valid (m_right_valid),
     .m_edge        (m_edge),
-    .queue_overflow(u_ring.count_reg == 2'd2 && pipe_en && s_rect_valid && !u_ring.write_now),
     .ring_write    (u_ring.write_now),
     .ring_write_seq(u_ring.head_seq_reg),
     .ring_low_seq  (low_reg)

@@ -19,7 +19,6 @@ module gsn_formal_census_checker #(
     input logic        read_right,
     input logic [$clog2(IMG_WIDTH)-1:0] read_addr,
     input logic [31:0] read_slots,
-    input logic [ 1:0] count_reg,
     input logic        left_read_reg,
     input logic        right_read_reg,
     input logic [95:0] column_left,
@@ -129,10 +128,6 @@ module gsn_formal_census_checker #(
                 intended[row], read_addr, location_seq[slot][read_addr]);
   end
 
-  a_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 2'd2)
-  else $error("%m: ring write queue holds %0d pixels", count_reg);
-
   a_left_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && left_read_reg |=> column_left == $past(expected_left) && column_clamp == $past(expected_clamp))
@@ -166,7 +161,6 @@ bind gsn_census gsn_formal_census_checker #(
     .read_right       (u_ring.read_right),
     .read_addr        (u_ring.read_addr),
     .read_slots       (u_ring.read_slots),
-    .count_reg        (u_ring.count_reg),
     .left_read_reg    (u_ring.left_read_reg),
     .right_read_reg   (u_ring.right_read_reg),
     .column_left      (column_left),

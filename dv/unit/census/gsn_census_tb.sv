@@ -235,7 +235,8 @@ module gsn_census_tb #(
   // The starter takes a row once the census has a free ring row and hands it
   // to the emitter, and may take the next one as soon as the emitter has
   // begun the last, before its first pixel has reached the census. Rows leave
-  // at one pixel every two enabled cycles and run on into the next frame.
+  // at up to one pixel every enabled cycle, with a random pause after about
+  // one pixel in five, and run on into the next frame.
   int started_frame[$];
   int started_row[$];
 
@@ -265,19 +266,25 @@ module gsn_census_tb #(
       frame = started_frame.pop_front();
       row   = started_row.pop_front();
       repeat ($urandom_range(24, 1)) enabled_edge();
+      // Pixels are driven at the falling edge, where pipe_en already shows
+      // whether the next rising edge takes them.
       for (int col = 0; col < IMG_WIDTH; col++) begin
         word = pixel_mem[(frame*IMG_HEIGHT+row)*IMG_WIDTH+col];
-        s_rect_valid   <= 1'b1;
-        s_rect_luma_l  <= word[11:0];
-        s_rect_clamp_l <= word[12];
-        s_rect_luma_r  <= word[24:13];
-        s_rect_row     <= 12'(row);
-        s_rect_col     <= 12'(col);
-        s_rect_tag     <= 1'(frame % 2);
-        enabled_edge();
-        s_rect_valid <= 1'b0;
-        enabled_edge();
+        do begin
+          @(negedge clk);
+          s_rect_valid = 1'b0;
+          if ($urandom_range(4, 0) == 0) repeat ($urandom_range(2, 1)) @(negedge clk);
+        end while (!pipe_en);
+        s_rect_valid   = 1'b1;
+        s_rect_luma_l  = word[11:0];
+        s_rect_clamp_l = word[12];
+        s_rect_luma_r  = word[24:13];
+        s_rect_row     = 12'(row);
+        s_rect_col     = 12'(col);
+        s_rect_tag     = 1'(frame % 2);
       end
+      @(negedge clk);
+      s_rect_valid = 1'b0;
     end
   end
 
