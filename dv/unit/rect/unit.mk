@@ -193,3 +193,23 @@ $(eval $(call rect_grid_run,rect_grid_small,12,8,20,46,jitter,0,+source_mode=1 +
   +lat_max=300))
 $(eval $(call rect_grid_run,rect_grid_small_late,12,8,20,47,jitter,1,+source_mode=1 +lat_min=100 \
   +lat_max=400 +beat_rate=30))
+
+# Rate of both rectifiers into the census, identity map, every row waiting
+RECT_RATE_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
+  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_census.v rtl/gsn_census_ring.v \
+  rtl/gsn_census_window.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
+  dv/checkers/gsn_rect_checker.sv dv/checkers/gsn_census_checker.sv $(RECT_RAM_CHECKERS) \
+  $(RECT_DIR)/tb_rect_rate.sv
+TEST_BUILDS += $(RECT_BUILD)/rate/sim
+TESTS += rect_rate
+
+$(RECT_BUILD)/rate/sim: $(RECT_RATE_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$(call verilator_build,rect/rate,tb_rect_rate,$(call rect_sources,$(RECT_RATE_FILES))) \
+	  > $(RECT_BUILD)/rate.build.log 2>&1 || { tail -n 30 $(RECT_BUILD)/rate.build.log; exit 1; }
+
+rect_rate: $(RECT_BUILD)/rate/sim
+	rm -rf $(BUILD)/$@
+	mkdir -p $(BUILD)/$@
+	$(RECT_BUILD)/rate/sim $(VERILATOR_RUN_FLAGS) 2>&1 | tee $(BUILD)/$@/run.log
+	grep -q "^PASS tb_rect_rate" $(BUILD)/$@/run.log
