@@ -56,12 +56,12 @@ module gsn_census_ring #(
   end
 
   // Pending write
-  reg              pending_reg;
-  reg [ SEQ_W-1:0] head_seq_reg;
-  reg [ADDR_W-1:0] head_col_reg;
-  reg [DATA_W-1:0] head_data_reg;
+  reg               pending_reg;
+  reg  [ SEQ_W-1:0] head_seq_reg;
+  reg  [ADDR_W-1:0] head_col_reg;
+  reg  [DATA_W-1:0] head_data_reg;
 
-  wire write_now = pipe_en && pending_reg;
+  wire              write_now = pipe_en && pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,14 +95,14 @@ module gsn_census_ring #(
   // same time is the newest, and the census reads a column of it only once
   // written_col has passed it, so a read never meets a write of its address.
   wire              reading = pipe_en && (read_left || read_right);
-  wire [DATA_W-1:0] bank_data[0:BANKS-1];
+  wire [DATA_W-1:0] bank_data                                      [0:BANKS-1];
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [SLOT_W-1:0] BANK_SLOT = bank;
       wire bank_write = write_now && (head_seq_reg[SLOT_W-1:0] == BANK_SLOT);
-      reg  in_window;
+      reg in_window;
       integer window_row;
 
       always @* begin

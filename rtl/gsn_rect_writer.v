@@ -124,6 +124,8 @@ module gsn_rect_writer #(
     end
   endgenerate
 
-  assign pend_done = {grant[7] | grant[5], grant[6] | grant[4], grant[3] | grant[1], grant[2] | grant[0]};
+  assign pend_done = {
+    grant[7] | grant[5], grant[6] | grant[4], grant[3] | grant[1], grant[2] | grant[0]
+  };
 
 endmodule
