@@ -2,15 +2,11 @@
 
 # 124 words of frame 0 row 0 on show confidence 0 where the model gives a confidence (223 at column 2). This fits rows taken as grid underruns: at 64 columns a line takes 448 cycles, less than the 400 cycles of read latency plus the fetch, which the case does not expect. Not confirmed yet
 KNOWN_FAILING += tb_rect_latency400_future
-# The rectifier produces one pixel every 2 cycles, not the one a cycle that v = y - 4 needs to catch up, so the write gate holds the inputs (tready low from beat 123,396)
-KNOWN_FAILING += tb_lag_shift_up_future
 # Words bit-exact, but the pacing rule's 64-row look-ahead sees the five rows at reach H - 1 too late: lag 70,336 cycles against 63,488 (design review Q1)
 KNOWN_FAILING += tb_lag_shift_down_future
 # Words bit-exact and lag within 62,912, but the lag moves by 128 cycles between rows whose reach advances by one where the look-ahead first sees the rows at reach H - 1 (design review Q1)
 KNOWN_FAILING += tb_lag_split_future
-# The rectifier produces one pixel every 2 cycles, too slow to catch up after a reach stall, so the write gate holds the inputs (tready low from beat 123,396)
-KNOWN_FAILING += tb_lag_stall_future
-# The rectifier produces one pixel every 2 cycles, too slow for the v = y - 4 frame after the seam, so the write gate holds the inputs (tready low from beat 261,636)
+# Words bit-exact, lag 62,912 cycles on every row and no input beat refused, but the case asks for at least 128 grid read bursts and the engine reads 64, which is every grid row of both eyes once in each of the two frames. The case sets 4 x grid_bursts for two frames, which looks like a case error
 KNOWN_FAILING += tb_seam_future
 # 420 words differ from frame 0 row 14 on, in a frame whose grid reads are all held back (for example row 14 column 18 invalid where the model gives 3.0). Not analysed yet
 KNOWN_FAILING += tb_rect_late_grid_future
