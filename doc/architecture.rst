@@ -2,7 +2,9 @@ Gossan-SGM architecture
 =======================
 
 The engine is a chain of line-buffered units that each move one pixel every
-two cycles. There is one clock domain and no frame buffer. Its latency is a
+two cycles, except the rectifiers, which sample one pixel every cycle so that
+they can catch up after a reach stall. There is one clock domain and no frame
+buffer. Its latency is a
 fixed number of source rows, and ``gsn_top`` paces the output so that the lag
 is the same for every row (see the interface specification, Row schedule and
 lag).
@@ -26,9 +28,11 @@ gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,
                freeze                                                                  per eye a 512-beat input FIFO and one
                                                                                        line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
-gsn_rect       Source line cache, grid fetch, grid interpolation, sampler, reach unit  64-row cache in four banks, eight grid
-               with look-ahead, clamp flags (two instances)                            rows in two copies, 64-row reach ring
-gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
+gsn_rect       Source line cache, grid fetch, grid interpolation, sampler at one pixel 64-row cache in two copies of four
+               a cycle, reach unit with look-ahead, clamp flags (two instances)        banks, eight grid rows in two copies,
+                                                                                       64-row reach ring
+gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags, ring       16-row luma ring per eye, one read and
+               writes at one pixel a cycle                                             one write port per row
 gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows, two
                temporal bonus, previous-map prefetch                                   16-burst previous-map rings
 gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums             Path-row SRAM, skew buffer, left-path
@@ -111,7 +115,7 @@ Sequencer to rectifiers
   ``peer_reach``. Its write gate and span floor use the larger reach once both
   eyes answer, and its own reach before that, which is the safe side. Both
   rectifiers get the same commands and produce their rows in lockstep, one
-  pixel every two enabled cycles: ``rect_valid``, ``rect_luma[11:0]``,
+  pixel every enabled cycle: ``rect_valid``, ``rect_luma[11:0]``,
   ``rect_clamp``, ``rect_row``, ``rect_col``, ``rect_tag``.
 
 Sequencer to census
@@ -200,6 +204,31 @@ Rectifier to DMA and to the pacer
   ``gsn_top`` takes the larger of the two eyes' offers for the pacer. Only the
   newest frame can be cancelled, and whoever holds look-ahead rows of it drops
   them. With ``RECT_EN`` clear nothing is fetched and the offer of row y is y.
+
+Line cache and sampler (``gsn_rect``)
+  The cache holds 64 source rows in four single-port banks, one per row parity
+  and column parity, with two pixels of one column parity in a word (columns
+  4k and 4k + 2, or 4k + 1 and 4k + 3). A sample reads its 2x2 neighbourhood
+  as one word from each bank, and a term of zero weight reads nothing. To
+  sample every cycle we keep two copies of the four banks, and samples take
+  the copies in turn, so a bank is read at most every second enabled cycle.
+  The writer packs each word once and writes it into each copy in the next
+  cycle that the copy's bank is not read, which is at most one cycle later.
+  The input needs a word per column parity only every fourth cycle, so the
+  write side never holds the input for a bank port. A row starts only once
+  the previous one has left the sampler, so a row of W pixels takes W + 23
+  cycles with the identity map (``make test ONLY=rect_rate``). With a grid
+  the coordinate walk first needs its two node columns, about ten cycles
+  more by its schedule (not measured).
+
+Census ring (``gsn_census_ring``)
+  Each of the 16 ring rows is a RAM with one read and one write port, holding
+  both eyes' luma of a column. A rectified pixel is written in the enabled
+  cycle after it arrives, so the ring takes one pixel a cycle. The left and
+  right reads of a slot pair enable only the eight window rows. The newest
+  row is the only one that can be written while it is read, and the census
+  reads a column of it only after that column is written, so a read never
+  meets a write of the same address.
 
 Inside the rectifier (``gsn_rect_grid``)
   Grid rows are numbered across frames and held in an eight-row buffer, two

@@ -33,8 +33,8 @@ R2   With r(y) = floor(v) + 1 the bottom rows wait    High     Reach is the larg
 R3   A reach that does not advance by one makes two   High     Superseded by the pacing rule with look-ahead       ``tb_lag_identity``, ``tb_lag_latency400``
      rows due in the same cycle (2% zoom)                      (P2 below). Rows at least 2W apart, the variation   (identity map).
                                                                promised only where the reach advances by one       ``tb_rect_zoom_roll_future`` (zoom map) and
-                                                                                                                   ``tb_lag_stall_future`` (stalls, a known
-                                                                                                                   issue until the rectifier catches up)
+                                                                                                                   ``tb_lag_stall_future`` (stalls, lag 62,912
+                                                                                                                   at most, change 64 at most)
 R4   The bottom pairs run ahead of the pacer and      High     Bottom pairs start on the virtual row events, and   ``tb_back_to_back``, ``tb_no_blanking``,
      overwrite the two-row output buffer                       the output buffer holds refinement back when full   ``tb_tall_no_blanking`` (last rows of
                                                                                                                    back-to-back frames bit-exact)
@@ -64,9 +64,8 @@ C1   With a 5% magnification the rectifier falls      High     Rows that the cac
                                                                write gate holds the input instead of overwriting   ``tready`` but not the fall-behind itself.
                                                                a row that is still needed (P4)                     The span floor is covered by ``rect_forced``
 C2   A map with v = y - 4 makes rows 0 to 4 wait for  High     The pacer looks 64 rows ahead and rows ahead of     ``tb_lag_shift_up_future`` (1920 columns,
-     source row 0, and the backlog breaks the lag              the stall group leave early (P2). Still open: the   72 rows), a known issue until the
-     limit for about 50 rows                                   rectifier must catch up at one pixel per cycle,     rectifier catches up
-                                                               and it still produces one every 2 cycles
+     source row 0, and the backlog breaks the lag              the stall group leave early (P2). The rectifiers    72 rows): lag 62,912 on every row, no input
+     limit for about 50 rows                                   catch up at one pixel per cycle per eye             beat refused
 C3   A lost start of frame on one eye pairs images    High     A start of frame without its partner within 1024    ``tb_err_l_missing_tuser``,
      of different frames from then on                          cycles discards the frame on both eyes, raises      ``tb_err_r_missing_tuser``
                                                                ``SOF_UNPAIRED`` and realigns at the next pair

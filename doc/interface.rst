@@ -521,6 +521,11 @@ in that order. Then ``u0 = U // 16384``, ``fu = U % 16384``, likewise ``v0`` and
 
 where a term with zero weight reads no pixel.
 
+While rows are waiting and the census has room, both rectifiers sample in
+lockstep at one pixel per cycle per eye, twice the rate of the pairs, so that
+they catch up after the rows of a reach stall. The cache takes one source
+pixel per eye every 2 cycles at the same time.
+
 The cache never overwrites a source row inside the span of a row that has not
 been read. When the rectifier falls behind, for example under output
 backpressure or with a map whose reach runs ahead of its rows, the input is
