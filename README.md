@@ -33,7 +33,8 @@ review with the test that covers each finding is in
   of the grid, a reach unit that runs up to 63 rows ahead and offers each row's
   reach to the pacer, underrun rows that fall back to the identity or the
   newest grid row of the frame, and a bilinear sampler with clamp and span
-  flags. Rows are sampled at one pixel every 2 cycles.
+  flags. The cache is kept in two copies, so both eyes sample one pixel a
+  cycle in lockstep and catch up after a reach stall.
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation, search offset and the temporal
   bonus from a previous map that the cost unit prefetches itself.
@@ -86,9 +87,11 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 70,336 cycles on the last row (missed) | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
 | Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
-| Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | not measured, the inputs are held (missed, see Known issues) | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
+| Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
+| Row lag, identity frame then v = y - 4 after 4 line periods of blanking, 1920 columns | at most 63,488 cycles | 62,912 cycles on every row, no input beat refused (the test fails on its grid read count, see Known issues) | `make test ONLY=tb_seam_future` |
+| Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel per cycle within a row on both eyes, 23 idle cycles between rows (identity map, 64 columns) | `make test ONLY=rect_rate` |
 | Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
-| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub), 128 (v = y + 2 on one eye, missed) | `make test ONLY='tb_lag_identity tb_lag_split_future'`, `make pace_stall` |
+| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub, and about 1% magnification), 128 (v = y + 2 on one eye, missed) | `make test ONLY='tb_lag_identity tb_lag_stall_future tb_lag_split_future'`, `make pace_stall` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
 | Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY='tb_no_blanking tb_tall_no_blanking'` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
@@ -111,7 +114,9 @@ every quality target, so they are unchanged.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Rectifier catch-up rate | Not built | Rectified rows are produced at one pixel every 2 cycles, not one a cycle. After a reach stall (v = y - 4 at the top, a magnifying map, a seam into such a frame) the rectifier can't catch up, the write gate holds the inputs and `tready` drops. Tests `tb_lag_shift_up_future`, `tb_lag_stall_future` and `tb_seam_future` fail |
+| Rectifier rows back to back | Weakness | A row starts only after the previous one has left the sampler, so 23 cycles pass between rows with the identity map (about ten more with a grid, not measured). The sustained rate is W / (W + 23) pixels a cycle, 0.988 at 1920 columns, against the one a cycle asked for while rows wait |
+| Frame seam case read count | Test fails | `tb_seam_future` meets the lag and keeps `tready` high, but asks for 128 grid read bursts where every grid row of both eyes once in each of its two frames is 64. The case's count looks wrong |
+| Area of the faster cache | Not measured | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. Synthesis has not been rerun |
 | Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
 | Lag change where the look-ahead first sees rows at reach H - 1 | Target missed | 128 cycles between rows whose reach advances by one, with one eye at v = y + 2. Test `tb_lag_split_future` fails |
 | Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
