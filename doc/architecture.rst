@@ -218,8 +218,9 @@ Line cache and sampler (``gsn_rect``)
   write side never holds the input for a bank port. A row starts only once
   the previous one has left the sampler, so a row of W pixels takes W + 23
   cycles with the identity map (``make test ONLY=rect_rate``). With a grid
-  the coordinate walk first needs its two node columns, about ten cycles
-  more by its schedule (not measured).
+  the coordinate walk first needs its two node columns, and the first pixel
+  comes 27 enabled cycles after the row start instead of 18 (``make test
+  ONLY='rect_grid_identity rect_identity'``), so rows are W + 32 cycles apart.
 
 Census ring (``gsn_census_ring``)
   Each of the 16 ring rows is a RAM with one read and one write port, holding

@@ -114,7 +114,7 @@ every quality target, so they are unchanged.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Rectifier rows back to back | Weakness | A row starts only after the previous one has left the sampler, so 23 cycles pass between rows with the identity map (about ten more with a grid, not measured). The sustained rate is W / (W + 23) pixels a cycle, 0.988 at 1920 columns, against the one a cycle asked for while rows wait |
+| Rectifier rows back to back | Weakness | A row starts only after the previous one has left the sampler, so 23 cycles pass between rows with the identity map and 32 with a grid, whose first pixel comes 9 cycles later. The sustained rate is W / (W + 32) pixels a cycle at worst, 0.984 at 1920 columns, against the one a cycle asked for while rows wait |
 | Frame seam case read count | Test fails | `tb_seam_future` meets the lag and keeps `tready` high, but asks for 128 grid read bursts where every grid row of both eyes once in each of its two frames is 64. The case's count looks wrong |
 | Area of the faster cache | Not measured | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. Synthesis has not been rerun |
 | Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
