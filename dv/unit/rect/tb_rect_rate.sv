@@ -245,6 +245,13 @@ module tb_rect_rate;
   int pixels_out = 0;
   int luma_errors = 0;
 
+  // Index of the pixel given in the cycle before, or -1
+  int last_pixel_reg = -1;
+
+  always @(posedge clk) begin
+    last_pixel_reg <= rect_valid[0] ? pixels_out : -1;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rect_valid[0] != rect_valid[1]
@@ -271,13 +278,6 @@ module tb_rect_rate;
         pixels_out <= pixels_out + 1;
       end
     end
-  end
-
-  // Index of the pixel given in the cycle before, or -1
-  int last_pixel_reg = -1;
-
-  always @(posedge clk) begin
-    last_pixel_reg <= rect_valid[0] ? pixels_out : -1;
   end
 
   initial begin

@@ -213,3 +213,10 @@ rect_rate: $(RECT_BUILD)/rate/sim
 	mkdir -p $(BUILD)/$@
 	$(RECT_BUILD)/rate/sim $(VERILATOR_RUN_FLAGS) 2>&1 | tee $(BUILD)/$@/run.log
 	grep -q "^PASS tb_rect_rate" $(BUILD)/$@/run.log
+
+TESTS += rect_rate_4state
+
+rect_rate_4state: $(RECT_RATE_FILES)
+	rm -rf $(BUILD)/$@
+	$(call sim_run,$@,tb_rect_rate,$(call rect_sources,$(RECT_RATE_FILES)),)
+	grep -q "^PASS tb_rect_rate" $(BUILD)/$@/run.log
