@@ -16,7 +16,7 @@ KNOWN_FAILING += tb_seam_future
 KNOWN_FAILING += tb_rect_late_grid_future
 # The same differences as tb_rect_late_grid_future from frame 0 row 14 on, 1,225 words in all. Not analysed yet
 KNOWN_FAILING += tb_rect_reset_mid_read_future
-# 1,166 words differ from frame 0 row 0 on (for example disparity 0 where the model gives 2.0). With 400 cycles of latency and the grids first, previous-map words are likely late at 64 columns, which the case does not expect. Not analysed yet
+# Row 0 of every frame is a grid underrun on both eyes, as the specification allows: at 64 columns source row 0 is complete about 128 cycles after the acceptance, long before a grid read of latency 400 returns, and the case expects no underrun. With row 0 of each frame given to the model as an identity row, all 4,608 words and 1,536 map words match and PREV_UNDERRUNS reads 0 as expected. Two differences remain in that run: GRID_UNDERRUNS reads 6 (one per eye and row) where the model counts 3, and row 0 leaves 7,698 to 7,701 cycles after E(0), over 16P = 7,296, because its reach drops to 0 below rows that reach about 5
 KNOWN_FAILING += tb_temporal_latency400_future
 # v = y + 4 stalls its last five rows on source row H - 1, more than the 64-row look-ahead spreads: lag 70,336 against 63,488 at P = 3968
 KNOWN_FAILING += pace_up4
