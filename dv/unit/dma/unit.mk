@@ -1,9 +1,9 @@
 # gsn_dma: map write path, and the read side with map writes alongside
 
-DMA_RTL := -Irtl rtl/gsn_dma.v rtl/gsn_dma_read.v
-DMA_SOURCES := $(DMA_RTL) dv/unit/dma/tb_gsn_dma.sv
-DMA_READ_SOURCES := +incdir+rtl rtl/gsn_dma.v rtl/gsn_dma_read.v dv/checkers/gsn_axi_checker.sv \
-  dv/checkers/gsn_formal_dma_checker.sv dv/unit/dma/tb_gsn_dma_read.sv
+DMA_HARNESS := dv/checkers/gsn_axi_checker.sv dv/checkers/gsn_formal_dma_checker.sv \
+  dv/unit/dma/gsn_dma_harness.sv
+DMA_SOURCES := +incdir+rtl rtl/gsn_dma.v rtl/gsn_dma_read.v $(DMA_HARNESS) dv/unit/dma/tb_gsn_dma.sv
+DMA_READ_SOURCES := +incdir+rtl rtl/gsn_dma.v rtl/gsn_dma_read.v $(DMA_HARNESS) dv/unit/dma/tb_gsn_dma_read.sv
 
 TESTS += dma_write dma_read dma_read_4state
 
