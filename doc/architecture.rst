@@ -173,9 +173,10 @@ Read clients to DMA
   and the bursts of one client return in the order they were asked for. An
   RRESP other than OKAY is reported by the DMA alone. A read in flight cannot be withdrawn, so a client
   that no longer wants the data of a cancelled frame drops it itself. Grid
-  requests win over the previous map, the two grids take turns, at most
-  ``GSN_AXI_MAX_READS`` (16) bursts are outstanding, and map writes never wait
-  for reads. None of this is frozen by ``pipe_en``.
+  requests win over the previous map until the grids hold
+  ``GSN_AXI_GRID_READS`` (3) bursts while the previous map asks, the two
+  grids take turns, at most ``GSN_AXI_MAX_READS`` (16) bursts are
+  outstanding, and map writes never wait for reads. None of this is frozen by ``pipe_en``.
 
   A request is taken in a cycle where ``rd_req_valid`` and ``rd_req_ready`` are
   both high. ``rd_req_ready`` is a function of the requests of that cycle, so a
@@ -239,8 +240,22 @@ Previous map to cost
   is skipped instead of fetched. On ``frame_cancel`` the cancelled frame's
   burst numbers go back to the next frame, and its bursts in flight are marked
   to be dropped. With 256 pixels of read-ahead per row stream, a 400-cycle read
-  latency leaves about 600 cycles of margin at the fastest slot rate, and 16
-  bursts in flight carry 16 bursts per 400 cycles against the 12.5 needed.
+  latency leaves about 600 cycles of margin at the fastest slot rate. The two
+  row streams use a burst every 32 cycles, so at that latency the prefetch
+  needs 12.5 bursts in flight.
+
+  At a frame seam the next frame's grids ask for many rows at once (96 bursts
+  for 12 grid rows per eye at full width) while the last pairs of the frame
+  before still take words. With grids strictly first they took every free
+  read for up to 2,836 cycles per seam in the seam test below, and 5,243 of
+  92,160 words were late. The DMA therefore lets the grids hold at most three reads
+  while the previous map asks, which leaves it 13. ``make test
+  ONLY='dma_seam dma_seam_backpressure'`` runs three such seams at 1920
+  columns and latency 400 with no word late and at least 504 cycles between a
+  word's beat and its pixel, and the grids' first two rows of both eyes come
+  back within 2,063 cycles, well before source row 0 is complete (3,840). With
+  13 reads the margin is gone at a read latency of about 416 cycles at the
+  fastest slot rate (the same test at latency 450 loses words at the seams).
 
 Registers
   ``gsn_regs`` gives ``go``, ``cfg_bank0``, ``cfg_bank1`` and the two

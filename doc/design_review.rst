@@ -115,8 +115,8 @@ Review of the look-ahead pacing
 The lag target with a 64-row look-ahead, the grid fetch through three read
 clients and the previous-map prefetch were reviewed once more against the
 requirements, by working cases through the plan and by running the model's
-pacing rule alone over full-size maps (``make model-envelope``). Q4 and Q8 are
-fixed, and Q7 is the envelope as the specification states it. The others stay
+pacing rule alone over full-size maps (``make model-envelope``). Q4, Q8 and Q9
+are fixed, and Q7 is the envelope as the specification states it. The others stay
 open in the known-issues list of the README.
 
 ==== ================================================ ======== ================================================== ==========================================
@@ -148,8 +148,11 @@ Q7   Rows that share a reach (the top rows of         Medium   By design. The 64
      by 3,840                                                  specification states as the envelope
 Q8   The lag budget table still shows the old lag     Low      The architecture's budget now has the target rule  Document only
      and a whole-row refine hand-off                           and column-by-column refinement
-Q9   The previous-map prefetch keeps 13 of 16 reads   Low      Open. The prefetch buffer is to be sized for the   Not covered. The temporal cases run at
-     busy at latency 400; a seam where the grids win           seam (about 52 bursts), or the grid fetch at        64 columns
-     48 bursts starves it unless it holds about 52             acceptance limited
-     bursts
+Q9   The previous-map prefetch keeps 13 of 16 reads   Low      The grids may hold at most three reads while a     ``dma_seam``, ``dma_seam_backpressure``
+     busy at latency 400; a seam where the grids win           previous-map read waits (``GSN_AXI_GRID_READS``),  (1920 columns, latency 400, 96 grid
+     48 bursts starves it unless it holds about 52             which leaves the prefetch the 13 it needs. The     bursts at each of three seams: no word
+     bursts                                                    ring stays at 16 bursts per row stream, and the    late, at least 504 cycles of margin).
+                                                               grids' first two rows still come back within       Without the limit 5,243 of 92,160 words
+                                                               about 2,060 cycles of the acceptance               were late in the same run
+                                                                                                                  (``tb_gsn_dma_seam.sv``)
 ==== ================================================ ======== ================================================== ==========================================

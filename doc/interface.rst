@@ -611,7 +611,9 @@ no bonus and counts one underrun. Nothing waits for it, and when it arrives it
 is dropped, so later words keep their pixels. Tests therefore keep the read
 latency well inside the read-ahead, or hold the reads long enough that every
 word of the pixels concerned is late. With a read latency of 400 cycles at the
-fastest pixel rate, no word is late (``make test ONLY=cost_temporal_rate``).
+fastest pixel rate, no word is late (``make test ONLY=cost_temporal_rate``),
+also across frame seams where both grids fetch the next frame's first rows at
+the same time (``make test ONLY=dma_seam``).
 
 Aggregation
 ~~~~~~~~~~~
@@ -731,12 +733,20 @@ At most 16 reads are outstanding, counted from the AR handshake to the last R
 beat, and ``m_axi_rready`` is high in every cycle out of reset. R beats of
 different IDs may interleave. The order of reads on AR follows two rules:
 
-* a grid read waiting for the address channel is always issued before a
-  previous-map read;
+* a grid read waiting for the address channel is issued before a
+  previous-map read, except while three or more grid reads are outstanding
+  and a previous-map read waits, in which case the previous-map read goes
+  first. For this rule a read is outstanding from the first cycle it is on
+  AR up to and including the cycle of its last R beat;
 * when both grids wait, the grid that was not issued most recently goes first,
   and the left grid goes first after reset.
 
-For example, with both grids and the previous map asking continuously, the
-ARIDs after reset are 1, 2, 1, 2, ... and ID 3 is issued only in a cycle where
-neither grid asks. An RRESP other than OKAY raises ``AXI_READ`` and the data is
+For example, with both grids and the previous map asking continuously and a
+read latency of 400 cycles, the ARIDs after reset are 1, 2, 1 and then 3 until
+16 reads are outstanding. From then on a grid read that completes is followed
+by the next grid read (2, 1, 2, ...) and a previous-map read by a previous-map
+read. The grids therefore never hold more than three reads while the previous
+map asks, which leaves the previous map the 13 reads it needs at the fastest
+pixel rate, and a frame's grid fetch can't starve the previous-map reads of
+the frame before it. An RRESP other than OKAY raises ``AXI_READ`` and the data is
 used as returned. A BRESP other than OKAY raises ``AXI_WRITE``.

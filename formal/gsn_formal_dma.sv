@@ -312,6 +312,7 @@ module gsn_formal_dma #(
   // returns next. The clients keep the bursts granted and not yet handed back.
   localparam OPEN_W = 6;
   localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
+  localparam [OPEN_W-1:0] GRID_READS = `GSN_AXI_GRID_READS;
   localparam GRID_L = `GSN_RD_GRID_L;
   localparam GRID_R = `GSN_RD_GRID_R;
   localparam PREV = `GSN_RD_PREV;
@@ -505,6 +506,12 @@ module gsn_formal_dma #(
 
   integer lane;
 
+  // Grid reads from the grant to the last R beat
+  wire pending_grid = ar_pending_reg &&
+      (ar_pending_id_reg == `GSN_AXI_ID_GRID_L || ar_pending_id_reg == `GSN_AXI_ID_GRID_R);
+  wire [OPEN_W-1:0] grid_held = mem_open_reg[1] + mem_open_reg[2] + {{(OPEN_W - 1) {1'b0}}, pending_grid};
+  wire grid_asks = rd_req_valid[GRID_L] || rd_req_valid[GRID_R];
+
   // Properties
   always @(*) begin
     if (running) begin
@@ -580,7 +587,8 @@ module gsn_formal_dma #(
       // Arbitration
       assert ((rd_req_ready & ~rd_req_valid) == 3'd0);
       assert ((rd_req_ready & (rd_req_ready - 1'b1)) == 3'd0);
-      if (rd_req_ready[PREV]) assert (!rd_req_valid[GRID_L] && !rd_req_valid[GRID_R]);
+      if (rd_req_ready[PREV] && grid_asks) assert (grid_held >= GRID_READS);
+      if (rd_req_valid[PREV] && grid_held >= GRID_READS) assert (!rd_req_ready[GRID_L] && !rd_req_ready[GRID_R]);
       if (rd_req_valid[GRID_L] && rd_req_valid[GRID_R] && last_left_reg) assert (!rd_req_ready[GRID_L]);
       if (rd_req_valid[GRID_L] && rd_req_valid[GRID_R] && !last_left_reg) assert (!rd_req_ready[GRID_R]);
       if (rd_req_valid != 3'd0 && (!m_axi_arvalid || m_axi_arready) && client_open_total < MAX_READS)
@@ -621,6 +629,7 @@ module gsn_formal_dma #(
       cover (client_open_total == MAX_READS && rd_req_valid != 3'd0);
       cover (rd_beat_valid[PREV] && rd_beat_index == 2'd3);
       cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && past_req_ready_reg[GRID_L]);
+      cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && rd_req_valid[GRID_R]);
 `endif
     end
   end
@@ -725,6 +734,7 @@ module gsn_formal_dma #(
       if (ar_pending_reg) assert (u_dma.u_read.araddr_reg == ar_pending_addr_reg);
       if (ar_pending_reg) assert (ar_pending_id_reg >= 4'd1 && ar_pending_id_reg <= 4'd3);
       assert (u_dma.u_read.right_turn_reg == last_left_reg);
+      assert (u_dma.u_read.grid_open_reg == grid_held);
       assert (mem_open_total + {5'd0, ar_pending_reg} <= MAX_READS);
       for (id = 1; id < 4; id = id + 1) begin
         assert (u_dma.u_read.beat_reg[id-1] == mem_beat_reg[id]);

@@ -150,6 +150,7 @@
 `define GSN_AXI_ID_PREV 4'd3
 `define GSN_AXI_BURST_BEATS 4
 `define GSN_AXI_MAX_READS 16
+`define GSN_AXI_GRID_READS 3
 
 // Read clients of gsn_dma, one bit each in the client vectors
 `define GSN_RD_CLIENTS 3

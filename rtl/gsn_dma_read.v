@@ -4,6 +4,9 @@
 // 16 bursts are open. Grid requests win over the previous map, and the two
 // grids take turns when both ask. R beats are registered once and handed to
 // the client named by RID, with the beat's place in that client's burst.
+// Once the grids hold GSN_AXI_GRID_READS bursts, a waiting previous-map
+// request goes first, so a frame's grid fetch cannot starve the prefetch of
+// the frame before it.
 
 `include "gsn_defs.vh"
 
@@ -35,6 +38,7 @@ module gsn_dma_read (
   localparam BEAT_W = `GSN_RD_BEAT_W;
   localparam OPEN_W = 5;
   localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
+  localparam [OPEN_W-1:0] GRID_READS = `GSN_AXI_GRID_READS;
   localparam [BEAT_W-1:0] LAST_BEAT = {BEAT_W{1'b1}};
   localparam GRID_L = `GSN_RD_GRID_L;
   localparam GRID_R = `GSN_RD_GRID_R;
@@ -46,16 +50,21 @@ module gsn_dma_read (
   reg [ID_W-1:0] arid_reg;
   reg [ADDR_W-1:0] araddr_reg;
   reg [OPEN_W-1:0] open_reg;
+  reg [OPEN_W-1:0] grid_open_reg;
   reg right_turn_reg;
 
   // Arbitration
   wire ar_free = !arvalid_reg || m_axi_arready;
   wire issue_ok = rst_n && ar_free && (open_reg != MAX_READS);
 
+  wire grid_yield = rd_req_valid[PREV] && (grid_open_reg >= GRID_READS);
+  wire ask_l = rd_req_valid[GRID_L] && !grid_yield;
+  wire ask_r = rd_req_valid[GRID_R] && !grid_yield;
+
   wire [CLIENTS-1:0] pick;
-  assign pick[GRID_L] = rd_req_valid[GRID_L] && (!rd_req_valid[GRID_R] || !right_turn_reg);
-  assign pick[GRID_R] = rd_req_valid[GRID_R] && (!rd_req_valid[GRID_L] || right_turn_reg);
-  assign pick[PREV] = rd_req_valid[PREV] && !rd_req_valid[GRID_L] && !rd_req_valid[GRID_R];
+  assign pick[GRID_L] = ask_l && (!ask_r || !right_turn_reg);
+  assign pick[GRID_R] = ask_r && (!ask_l || right_turn_reg);
+  assign pick[PREV] = rd_req_valid[PREV] && !ask_l && !ask_r;
 
   wire [CLIENTS-1:0] grant = pick & {CLIENTS{issue_ok}};
   wire grant_any = |grant;
@@ -122,10 +131,19 @@ module gsn_dma_read (
       beat_pick[GRID_R*BEAT_W+:BEAT_W] | beat_pick[PREV*BEAT_W+:BEAT_W];
 
   // Open bursts, counted from the grant to the last beat
+  wire grid_grant = grant[GRID_L] || grant[GRID_R];
+  wire grid_done = burst_done[GRID_L] || burst_done[GRID_R];
+
   always @(posedge clk) begin
-    if (!rst_n) open_reg <= {OPEN_W{1'b0}};
-    else open_reg <= open_reg + {{(OPEN_W - 1) {1'b0}}, grant_any} -
-        {{(OPEN_W - 1) {1'b0}}, |burst_done};
+    if (!rst_n) begin
+      open_reg      <= {OPEN_W{1'b0}};
+      grid_open_reg <= {OPEN_W{1'b0}};
+    end else begin
+      open_reg <= open_reg + {{(OPEN_W - 1) {1'b0}}, grant_any} -
+          {{(OPEN_W - 1) {1'b0}}, |burst_done};
+      grid_open_reg <= grid_open_reg + {{(OPEN_W - 1) {1'b0}}, grid_grant} -
+          {{(OPEN_W - 1) {1'b0}}, grid_done};
+    end
   end
 
   // Beat register

@@ -89,6 +89,15 @@ module gsn_axi_checker (
       end
     end
 
+  // Grid reads from the grant to the last R beat, as the arbiter counts them
+  logic [5:0] grid_held;
+  wire grid_last_beat = r_fire && (rid == `GSN_AXI_ID_GRID_L || rid == `GSN_AXI_ID_GRID_R) &&
+      id_beat[rid_index] == 2'd3;
+
+  always_ff @(posedge clk)
+    if (!rst_n) grid_held <= 6'd0;
+    else grid_held <= grid_held + 6'(rd_req_ready[GridL] || rd_req_ready[GridR]) - 6'(grid_last_beat);
+
   // Requests granted and bursts handed on, per client
   logic [5:0] client_open[3];
   logic [1:0] client_beat[3];
@@ -209,15 +218,20 @@ module gsn_axi_checker (
   assert property (@(posedge clk) rst_n |-> rready)
   else $error("%m: rready low out of reset");
 
-  // Read arbitration: one grant, grids first, the grids in turn
+  // Read arbitration: one grant, grids first up to their share, the grids in turn
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_req_ready) && (rd_req_ready & ~rd_req_valid) == 3'd0)
   else $error("%m: ready %b for requests %b", rd_req_ready, rd_req_valid);
 
   a_grid_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_ready[Prev] |-> !rd_req_valid[GridL] && !rd_req_valid[GridR])
-  else $error("%m: previous map granted while a grid asks");
+      rd_req_ready[Prev] && (rd_req_valid[GridL] || rd_req_valid[GridR]) |-> grid_held >= 6'(`GSN_AXI_GRID_READS))
+  else $error("%m: previous map granted while a grid asks and the grids hold %0d reads", grid_held);
+
+  a_grid_yield :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[Prev] && grid_held >= 6'(`GSN_AXI_GRID_READS) |-> !rd_req_ready[GridL] && !rd_req_ready[GridR])
+  else $error("%m: grid granted over the previous map while the grids hold %0d reads", grid_held);
 
   a_grid_turns :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,7 @@ module tb_gsn_dma_read #(
   localparam int Height = 3;
   localparam int Clients = `GSN_RD_CLIENTS;
   localparam int MaxReads = `GSN_AXI_MAX_READS;
+  localparam int GridReads = `GSN_AXI_GRID_READS;
   localparam int GridL = `GSN_RD_GRID_L;
   localparam int GridR = `GSN_RD_GRID_R;
   localparam int Prev = `GSN_RD_PREV;
@@ -63,6 +64,8 @@ module tb_gsn_dma_read #(
   int last_grid = GridR;
   bit kick[Clients] = '{0, 0, 0};
   int prev_grants = 0;
+  int yield_grants = 0;
+  int grid_held = 0;
   int both_grid_grants = 0;
   logic [3:0] ar_order[$];
 
@@ -79,12 +82,19 @@ module tb_gsn_dma_read #(
         rd_req_addr[client*32+:32] <= next_addr[client];
       end
       last_grid = GridR;
+      grid_held = 0;
     end else begin
       // Arbitration seen at the clients
       if ($countones(rd_req_ready) > 1) bench.fail($sformatf("ready %b to several clients", rd_req_ready));
       if ((rd_req_ready & ~rd_req_valid) != '0) bench.fail("ready without a request");
-      if (rd_req_ready[Prev] && (rd_req_valid[GridL] || rd_req_valid[GridR]))
-        bench.fail("previous map granted while a grid asks");
+      if (rd_req_ready[Prev] && (rd_req_valid[GridL] || rd_req_valid[GridR])) begin
+        yield_grants++;
+        if (grid_held < GridReads) bench.fail($sformatf("previous map granted while a grid asks and %0d grid reads are open", grid_held));
+      end
+      if (rd_req_valid[Prev] && grid_held >= GridReads && (rd_req_ready[GridL] || rd_req_ready[GridR]))
+        bench.fail($sformatf("grid granted while the previous map asks and %0d grid reads are open", grid_held));
+      grid_held += int'(rd_req_ready[GridL] || rd_req_ready[GridR]) -
+          int'(bench.rvalid && bench.rlast && (bench.rid == `GSN_AXI_ID_GRID_L || bench.rid == `GSN_AXI_ID_GRID_R));
       if (rd_req_valid[GridL] && rd_req_valid[GridR] && (rd_req_ready[GridL] || rd_req_ready[GridR])) begin
         both_grid_grants++;
         if (rd_req_ready[last_grid]) bench.fail("a grid took two turns in a row");
@@ -259,9 +269,11 @@ module tb_gsn_dma_read #(
     bench.ar_ready_pct = 100;
     wait_reads(20000);
 
-    // Arbitration order with every client asking at once
-    bench.latency_min = 1;
-    bench.latency_max = 4;
+    // Arbitration order with every client asking at once. No read completes
+    // during the run, so the grids take their share, the previous map takes
+    // all it asks for, and the grids take the rest in turn.
+    bench.latency_min = 400;
+    bench.latency_max = 400;
     repeat (60) @(posedge clk);
     bench.ar_ready_pct = 0;
     ar_order.delete();
@@ -278,11 +290,19 @@ module tb_gsn_dma_read #(
       $display("AR order with all clients asking: %s", order);
       if (ar_order.size() != 16) bench.fail("arbitration run lost a burst");
       else begin
-        for (int index = 1; index < 12; index++)
-        if (ar_order[index] == ar_order[index-1]) bench.fail("grids did not alternate");
-        for (int index = 0; index < 12; index++) if (ar_order[index] == `GSN_AXI_ID_PREV) bench.fail("previous map before a grid");
+        for (int index = 0; index < 16; index++) begin
+          bit prev_turn;
+          prev_turn = index >= GridReads && index < GridReads + 4;
+          if ((ar_order[index] == `GSN_AXI_ID_PREV) != prev_turn)
+            bench.fail($sformatf("AR %0d has ID %0d", index, ar_order[index]));
+          if (!prev_turn && index > 0 && ar_order[index] != `GSN_AXI_ID_PREV &&
+              ar_order[index] == ar_order[index == GridReads + 4 ? GridReads - 1 : index - 1])
+            bench.fail("grids did not alternate");
+        end
       end
     end
+    bench.latency_min = 1;
+    bench.latency_max = 4;
 
     // RRESP error on beat 2 of one burst: data passed on, one pulse
     bench.latency_min = 2;
@@ -317,8 +337,9 @@ module tb_gsn_dma_read #(
 
     for (int client = 0; client < Clients; client++)
       $display("client %0d: %0d bursts asked, %0d came back", client, requested[client], completed[client]);
-    $display("%0d grants with both grids asking, %0d grants of the previous map", both_grid_grants, prev_grants);
-    if (both_grid_grants == 0 || prev_grants == 0) bench.fail("arbitration cases not reached");
+    $display("%0d grants with both grids asking, %0d grants of the previous map, %0d of them while a grid asked",
+             both_grid_grants, prev_grants, yield_grants);
+    if (both_grid_grants == 0 || prev_grants == 0 || yield_grants == 0) bench.fail("arbitration cases not reached");
 
     bench.finish("tb_gsn_dma_read");
   end

@@ -50,7 +50,8 @@ review with the test that covers each finding is in
   found over a 64-row look-ahead of the reach, a three-row output buffer, the
   output stream and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
-  (two grids and the previous map), grids first, at most 16 reads outstanding.
+  (two grids and the previous map), grids first up to three reads while the
+  previous map waits, at most 16 reads outstanding.
 - The APB4 register file with status, interrupts and counters.
 
 ## Build and test
@@ -95,6 +96,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel | `make quality-model` |
 | RTL at 320 x 64, D = 64, the six scenes above | bit-exact to the model | bit-exact, within 1: 95.5% to 99.9% | `make quality-rtl` |
+| Previous-map words late across three frame seams, 1920 columns, read latency 400, 96 grid bursts per seam | none | none of 92,160, at least 504 cycles early | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
 | Timing, full size, slow corner | 2083 ps | met, +1 ps estimated after layout (before repair, with ideal clocks, the worst path is 2,101 ps short). Latest path: the pacer's row-lag subtraction | `make synth` |
 | Cells and area, full size | | 612,213 cells, 795,874 um2 of which macros 703,742 | `make synth` |
@@ -115,9 +117,9 @@ every quality target, so they are unchanged.
 | Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
 | Lag change where the look-ahead first sees rows at reach H - 1 | Target missed | 128 cycles between rows whose reach advances by one, with one eye at v = y + 2. Test `tb_lag_split_future` fails |
 | Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
-| Design review Q2, Q3, Q5, Q6, Q9 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
+| Design review Q2, Q3, Q5, Q6 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair. See [doc/design_review.rst](doc/design_review.rst) |
 | Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
-| Grid and previous-map reads at latency 400 at 64 columns | Data differs | Confidence 0 on grid frames and missing temporal bonus from the first row on. A line of 448 cycles is shorter than the read latency, so the first rows probably meet late reads that the cases don't expect. Not confirmed. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
+| Grid reads at latency 400 at 64 columns | Case expects too much | Row 0 of every frame is a grid underrun, because at 64 columns source row 0 is complete long before a read of latency 400 returns, and the cases expect none. For `tb_temporal_latency400_future` this is confirmed: with those rows given to the model every word matches and no previous-map word is late, and what remains is the count of `GRID_UNDERRUNS` (one per eye) and row 0's lag. `tb_rect_latency400_future` shows the same confidence 0 on row 0 but was not rerun. Both fail |
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
