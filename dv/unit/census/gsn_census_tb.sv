@@ -10,13 +10,11 @@ module gsn_census_tb #(
 
   localparam int PIXELS = IMG_WIDTH * IMG_HEIGHT;
   localparam int PAIRS = (IMG_HEIGHT + 1) / 2;
-  localparam int LANES = NUM_DISP / 2;
-  localparam int COST_BITS = LANES * `GSN_COST_W;
   localparam longint CYCLE_LIMIT = 400 * PIXELS * MAX_FRAMES + 100000;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
-  logic                    pipe_en = 1'b0;
+  logic                    pipe_en;
   logic [  `GSN_CFG_W-1:0] cfg_bank              [2];
 
   logic                    s_rect_valid = 1'b0;
@@ -47,24 +45,6 @@ module gsn_census_tb #(
   logic [  `GSN_SIG_W-1:0] census_right_sig;
   logic                    census_right_valid;
   logic [ `GSN_EDGE_W-1:0] census_edge;
-
-  logic                    cost_strobe;
-  logic                    cost_slot_b;
-  logic                    cost_valid;
-  logic [  `GSN_ROW_W-1:0] cost_row;
-  logic [  `GSN_COL_W-1:0] cost_col;
-  logic                    cost_tag;
-  logic                    cost_first;
-  logic                    cost_last;
-  logic                    cost_last_row;
-  logic [`GSN_LUMA8_W-1:0] cost_luma8;
-  logic                    cost_clamp;
-  logic [ `GSN_EDGE_W-1:0] cost_edge;
-  logic [   COST_BITS-1:0] cost_cost_data;
-  logic [       LANES-1:0] cost_cost_invalid;
-  logic                    cost_prev_underrun;
-  logic                    cost_prev_req_valid;
-  logic [31:0]             cost_prev_req_addr;
 
   always #5 clk = ~clk;
 
@@ -108,56 +88,42 @@ module gsn_census_tb #(
       .m_edge        (census_edge)
   );
 
-  gsn_cost #(
+  gsn_cost_harness #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
-      .NUM_DISP  (NUM_DISP)
-  ) u_cost (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pipe_en       (pipe_en),
-      .cfg_bank0     (cfg_bank[0]),
-      .cfg_bank1     (cfg_bank[1]),
-      .s_strobe      (census_strobe),
-      .s_slot_b      (census_slot_b),
-      .s_valid       (census_valid),
-      .s_row         (census_row),
-      .s_col         (census_col),
-      .s_tag         (census_tag),
-      .s_first       (census_first),
-      .s_last        (census_last),
-      .s_last_row    (census_last_row),
-      .s_luma8       (census_luma8),
-      .s_clamp       (census_clamp),
-      .s_left_sig    (census_left_sig),
-      .s_right_sig   (census_right_sig),
-      .s_right_valid (census_right_valid),
-      .s_edge        (census_edge),
+      .NUM_DISP  (NUM_DISP),
+      .MAX_FRAMES(MAX_FRAMES)
+  ) bench (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pipe_en        (pipe_en),
+      .cfg_bank0      (cfg_bank[0]),
+      .cfg_bank1      (cfg_bank[1]),
+      .s_strobe       (census_strobe),
+      .s_slot_b       (census_slot_b),
+      .s_valid        (census_valid),
+      .s_row          (census_row),
+      .s_col          (census_col),
+      .s_tag          (census_tag),
+      .s_first        (census_first),
+      .s_last         (census_last),
+      .s_last_row     (census_last_row),
+      .s_luma8        (census_luma8),
+      .s_clamp        (census_clamp),
+      .s_left_sig     (census_left_sig),
+      .s_right_sig    (census_right_sig),
+      .s_right_valid  (census_right_valid),
+      .s_edge         (census_edge),
       .frame_accept   (1'b0),
       .accept_tag     (1'b0),
       .frame_cancel   (1'b0),
       .cancel_tag     (1'b0),
-      .prev_req_valid (cost_prev_req_valid),
       .prev_req_ready (1'b0),
-      .prev_req_addr  (cost_prev_req_addr),
       .prev_beat_valid(1'b0),
       .prev_beat_data (128'd0),
       .prev_beat_index(2'd0),
-      .prev_underrun  (cost_prev_underrun),
-      .m_strobe      (cost_strobe),
-      .m_slot_b      (cost_slot_b),
-      .m_valid       (cost_valid),
-      .m_row         (cost_row),
-      .m_col         (cost_col),
-      .m_tag         (cost_tag),
-      .m_first       (cost_first),
-      .m_last        (cost_last),
-      .m_last_row    (cost_last_row),
-      .m_luma8       (cost_luma8),
-      .m_clamp       (cost_clamp),
-      .m_edge        (cost_edge),
-      .m_cost_data   (cost_cost_data),
-      .m_cost_invalid(cost_cost_invalid)
+      .prev_req_valid (),
+      .prev_req_addr  ()
   );
 
   // Stimulus
@@ -166,16 +132,11 @@ module gsn_census_tb #(
   logic   [          24:0] pixel_mem        [MAX_FRAMES*PIXELS];
   logic   [`GSN_CFG_W-1:0] cfg_mem          [       MAX_FRAMES];
   int                      frames;
-  int                      log_file;
-  int                      freeze_percent;
   int                      rows_started     [       MAX_FRAMES];
-  int                      cost_count       [       MAX_FRAMES];
   int                      census_count     [       MAX_FRAMES];
-  int                      frames_done;
   int                      ring_waits = 0;
   int                      column_waits = 0;
-  int                      frame_of_tag     [                2];
-  longint                  cycle = 0;
+  int                      freeze_percent;
   string                   pixels_path;
   string                   cfg_path;
   string                   log_path;
@@ -186,43 +147,19 @@ module gsn_census_tb #(
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "no +log file");
     if (!$value$plusargs("frames=%d", frames)) $fatal(1, "no +frames count");
     if (!$value$plusargs("freeze=%d", freeze_percent)) freeze_percent = 12;
+    bench.freeze_percent = freeze_percent;
     if (frames < 1 || frames > MAX_FRAMES) $fatal(1, "frame count %0d out of range", frames);
     $readmemh(pixels_path, pixel_mem);
     $readmemh(cfg_path, cfg_mem);
-    log_file = $fopen(log_path, "w");
-    if (log_file == 0) $fatal(1, "cannot open %s", log_path);
+    bench.log_file = $fopen(log_path, "w");
+    if (bench.log_file == 0) $fatal(1, "cannot open %s", log_path);
     foreach (rows_started[i]) rows_started[i] = 0;
-    foreach (cost_count[i]) cost_count[i] = 0;
     foreach (census_count[i]) census_count[i] = 0;
-    frames_done = 0;
-    frame_of_tag[0] = 0;
-    frame_of_tag[1] = 0;
     cfg_bank[0] = cfg_mem[0];
     cfg_bank[1] = cfg_mem[0];
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
   end
-
-  // Freezes
-  // pipe_en drops in bursts of one to six cycles.
-  int freeze_left = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (freeze_left > 0) begin
-      pipe_en     <= 1'b0;
-      freeze_left <= freeze_left - 1;
-    end else if ($urandom_range(99, 0) < 32'(freeze_percent) / 3) begin
-      pipe_en     <= 1'b0;
-      freeze_left <= $urandom_range(5, 0);
-    end else begin
-      pipe_en <= 1'b1;
-    end
-  end
-
-  task automatic enabled_edge();
-    do @(posedge clk); while (!pipe_en);
-  endtask
 
   // Frame pacing
   // The largest gap before a rectified row and the largest hold before a pair
@@ -243,14 +180,14 @@ module gsn_census_tb #(
     wait (rst_n);
     for (int frame = 0; frame < frames; frame++) begin
       for (int row = 0; row < IMG_HEIGHT; row++) begin
-        repeat ($urandom_range(row_gap[frame], 0)) enabled_edge();
-        enabled_edge();
+        repeat ($urandom_range(row_gap[frame], 0)) bench.enabled_edge();
+        bench.enabled_edge();
         if (!row_free) ring_waits++;
-        while (!row_free) enabled_edge();
+        while (!row_free) bench.enabled_edge();
         rows_started[frame] = row + 1;
         started_frame.push_back(frame);
         started_row.push_back(row);
-        while (started_row.size() != 0) enabled_edge();
+        while (started_row.size() != 0) bench.enabled_edge();
       end
     end
   end
@@ -261,10 +198,10 @@ module gsn_census_tb #(
     int row;
     wait (rst_n);
     forever begin
-      while (started_row.size() == 0) enabled_edge();
+      while (started_row.size() == 0) bench.enabled_edge();
       frame = started_frame.pop_front();
       row   = started_row.pop_front();
-      repeat ($urandom_range(24, 1)) enabled_edge();
+      repeat ($urandom_range(24, 1)) bench.enabled_edge();
       for (int col = 0; col < IMG_WIDTH; col++) begin
         word = pixel_mem[(frame*IMG_HEIGHT+row)*IMG_WIDTH+col];
         s_rect_valid   <= 1'b1;
@@ -274,9 +211,9 @@ module gsn_census_tb #(
         s_rect_row     <= 12'(row);
         s_rect_col     <= 12'(col);
         s_rect_tag     <= 1'(frame % 2);
-        enabled_edge();
+        bench.enabled_edge();
         s_rect_valid <= 1'b0;
-        enabled_edge();
+        bench.enabled_edge();
       end
     end
   end
@@ -290,13 +227,13 @@ module gsn_census_tb #(
     int need;
     wait (rst_n);
     for (int frame = 0; frame < frames; frame++) begin
-      wait (frames_done >= frame - 1);
+      wait (bench.frames_done >= frame - 1);
       @(posedge clk);
       cfg_bank[frame%2]     = cfg_mem[frame];
-      frame_of_tag[frame%2] = frame;
+      bench.frame_of_tag[frame%2] = frame;
       for (int pair = 0; pair < PAIRS; pair++) begin
         need = (2 * pair + 4 < IMG_HEIGHT - 1) ? 2 * pair + 4 : IMG_HEIGHT - 1;
-        do enabled_edge(); while (!(rows_started[frame] > need && idle));
+        do bench.enabled_edge(); while (!(rows_started[frame] > need && idle));
         repeat ($urandom_range(pair_hold[frame], 0)) @(posedge clk);
         pair_start <= 1'b1;
         pair_index <= 12'(pair);
@@ -308,47 +245,18 @@ module gsn_census_tb #(
     end
   end
 
-  // Monitors
-  logic                    pending_cost = 1'b0;
-  logic [   COST_BITS-1:0] held_cost;
-  logic [       LANES-1:0] held_invalid;
-  int                      held_frame;
-  logic [  `GSN_ROW_W-1:0] held_row;
-  logic [  `GSN_COL_W-1:0] held_col;
-  logic [             4:0] held_flags;
-  logic [`GSN_LUMA8_W-1:0] held_luma8;
-  logic [ `GSN_EDGE_W-1:0] held_edge;
-
+  // Census log
   always @(posedge clk) begin
     if (rst_n && pipe_en) begin
       if (u_census.state_reg == 3'd5 && u_census.phase_reg == 2'd0 && !u_census.avail_reg) begin
         column_waits++;
       end
       if (census_strobe && census_valid) begin
-        $fdisplay(log_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h %0d %0d",
-                  frame_of_tag[census_tag], census_row, census_col, census_slot_b, census_tag,
+        $fdisplay(bench.log_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h %0d %0d",
+                  bench.frame_of_tag[census_tag], census_row, census_col, census_slot_b, census_tag,
                   census_first, census_last, census_last_row, census_luma8, census_clamp,
                   census_left_sig, census_right_sig, census_right_valid, census_edge);
-        census_count[frame_of_tag[census_tag]]++;
-      end
-      if (cost_strobe) begin
-        pending_cost   <= cost_valid;
-        held_cost    <= cost_cost_data;
-        held_invalid <= cost_cost_invalid;
-        held_frame  <= frame_of_tag[cost_tag];
-        held_row    <= cost_row;
-        held_col    <= cost_col;
-        held_flags  <= {cost_slot_b, cost_first, cost_last, cost_last_row, cost_clamp};
-        held_luma8  <= cost_luma8;
-        held_edge   <= cost_edge;
-      end else if (pending_cost) begin
-        pending_cost <= 1'b0;
-        $fdisplay(log_file, "K %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h", held_frame,
-                  held_row, held_col, held_flags[4], held_flags[3], held_flags[2], held_flags[1],
-                  held_flags[0], held_luma8, held_edge, {cost_cost_data, held_cost}, {
-                  cost_cost_invalid, held_invalid});
-        cost_count[held_frame]++;
-        if (cost_count[held_frame] == PIXELS) frames_done++;
+        census_count[bench.frame_of_tag[census_tag]]++;
       end
     end
   end
@@ -356,23 +264,23 @@ module gsn_census_tb #(
   // End of test
   initial begin
     wait (rst_n);
-    while (frames_done < frames && cycle < CYCLE_LIMIT) @(posedge clk);
+    while (bench.frames_done < frames && bench.cycle < CYCLE_LIMIT) @(posedge clk);
     repeat (50) @(posedge clk);
-    if (frames_done < frames) begin
+    if (bench.frames_done < frames) begin
       for (int frame = 0; frame < frames; frame++) begin
         $display("frame %0d: %0d rows started, %0d census and %0d cost pixels", frame,
-                 rows_started[frame], census_count[frame], cost_count[frame]);
+                 rows_started[frame], census_count[frame], bench.cost_count[frame]);
       end
       $display("census idle %0d, row_free %0d", idle, row_free);
-      $fclose(log_file);
-      $fatal(1, "time-out after %0d cycles with %0d of %0d frames done", cycle, frames_done,
+      $fclose(bench.log_file);
+      $fatal(1, "time-out after %0d cycles with %0d of %0d frames done", bench.cycle, bench.frames_done,
              frames);
     end
-    $fdisplay(log_file, "END %0d", cycle);
-    $fclose(log_file);
+    $fdisplay(bench.log_file, "END %0d", bench.cycle);
+    $fclose(bench.log_file);
     $display(
         "gsn_census_tb: %0d frames in %0d cycles, %0d rows held for a ring row, %0d steps held for a column",
-        frames, cycle, ring_waits, column_waits);
+        frames, bench.cycle, ring_waits, column_waits);
     $finish;
   end
 

@@ -256,12 +256,13 @@ def check_log(args, frames):
                 continue
             if parts[0] == "K":
                 index, row, col, slot_b = (int(value) for value in parts[1:5])
-                data = int(parts[5], 16)
-                invalid = int(parts[6], 16)
+                sideband = tuple(int(value) for value in parts[5:11])
+                data = int(parts[11], 16)
+                invalid = int(parts[12], 16)
                 key = (row, col)
                 if key in seen[index]:
                     errors.append(f"frame {index} pixel {key} twice")
-                seen[index][key] = (slot_b, data, invalid)
+                seen[index][key] = (slot_b, data, invalid, sideband)
             elif parts[0] == "U":
                 index, row, col = (int(value) for value in parts[1:4])
                 flagged[index].add((row, col))
@@ -289,8 +290,14 @@ def check_log(args, frames):
         near = (prev_disp != INVALID_DISP) & (np.abs(prev_luma - frame["luma8"])
                                               <= spec["threshold"])
         prev_k = ((prev_disp + 8) >> 4) - spec["offset"]
-        for (row, col), (slot_b, data, invalid) in seen[index].items():
+        for (row, col), (slot_b, data, invalid, sideband) in seen[index].items():
             summary["pixels"] += 1
+            want_sideband = (int(col == 0), int(col == width - 1), int(row == height - 1),
+                             int(frame["clamp"][row, col]), int(frame["luma8"][row, col]),
+                             int(frame["edge"][row, col]))
+            if sideband != want_sideband:
+                errors.append(f"frame {index} ({row}, {col}): first, last, last row, clamp, luma8 "
+                              f"and edge {sideband}, expected {want_sideband}")
             k = int(prev_k[row, col])
             if spec["temporal"] and near[row, col] and not 0 <= k <= min(disp - 1,
                                                                           col - spec["offset"]):

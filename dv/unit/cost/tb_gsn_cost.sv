@@ -10,8 +10,6 @@ module tb_gsn_cost #(
 
   localparam int PIXELS = IMG_WIDTH * IMG_HEIGHT;
   localparam int PAIRS = (IMG_HEIGHT + 1) / 2;
-  localparam int LANES = NUM_DISP / 2;
-  localparam int COST_BITS = LANES * `GSN_COST_W;
   localparam int MAX_READS = `GSN_AXI_MAX_READS;
   localparam longint CYCLE_LIMIT = 4000000;
 
@@ -20,7 +18,7 @@ module tb_gsn_cost #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic pipe_en = 1'b0;
+  logic pipe_en;
   logic [`GSN_CFG_W-1:0] cfg_bank[2];
 
   logic s_strobe = 1'b0;
@@ -49,30 +47,15 @@ module tb_gsn_cost #(
   logic prev_beat_valid = 1'b0;
   logic [`GSN_AXI_DATA_W-1:0] prev_beat_data = '0;
   logic [`GSN_RD_BEAT_W-1:0] prev_beat_index = '0;
-  logic prev_underrun;
-
-  logic m_strobe;
-  logic m_slot_b;
-  logic m_valid;
-  logic [`GSN_ROW_W-1:0] m_row;
-  logic [`GSN_COL_W-1:0] m_col;
-  logic m_tag;
-  logic m_first;
-  logic m_last;
-  logic m_last_row;
-  logic [`GSN_LUMA8_W-1:0] m_luma8;
-  logic m_clamp;
-  logic [`GSN_EDGE_W-1:0] m_edge;
-  logic [COST_BITS-1:0] m_cost_data;
-  logic [LANES-1:0] m_cost_invalid;
 
   always #1 clk = ~clk;
 
-  gsn_cost #(
+  gsn_cost_harness #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
-      .NUM_DISP  (NUM_DISP)
-  ) dut (
+      .NUM_DISP  (NUM_DISP),
+      .MAX_FRAMES(MAX_FRAMES)
+  ) bench (
       .clk            (clk),
       .rst_n          (rst_n),
       .pipe_en        (pipe_en),
@@ -97,27 +80,12 @@ module tb_gsn_cost #(
       .accept_tag     (accept_tag),
       .frame_cancel   (frame_cancel),
       .cancel_tag     (cancel_tag),
-      .prev_req_valid (prev_req_valid),
       .prev_req_ready (prev_req_ready),
-      .prev_req_addr  (prev_req_addr),
       .prev_beat_valid(prev_beat_valid),
       .prev_beat_data (prev_beat_data),
       .prev_beat_index(prev_beat_index),
-      .prev_underrun  (prev_underrun),
-      .m_strobe       (m_strobe),
-      .m_slot_b       (m_slot_b),
-      .m_valid        (m_valid),
-      .m_row          (m_row),
-      .m_col          (m_col),
-      .m_tag          (m_tag),
-      .m_first        (m_first),
-      .m_last         (m_last),
-      .m_last_row     (m_last_row),
-      .m_luma8        (m_luma8),
-      .m_clamp        (m_clamp),
-      .m_edge         (m_edge),
-      .m_cost_data    (m_cost_data),
-      .m_cost_invalid (m_cost_invalid)
+      .prev_req_valid (prev_req_valid),
+      .prev_req_addr  (prev_req_addr)
   );
 
   // Frame script
@@ -146,11 +114,8 @@ module tb_gsn_cost #(
   logic [137:0] pixel_mem[MAX_FRAMES*PIXELS];
   logic [31:0] memory[longint];
   int frames = 0;
-  int log_file;
   int ready_percent;
   int beat_gap_percent;
-  int freeze_percent = 0;
-  longint cycle = 0;
 
   initial begin
     string path;
@@ -186,31 +151,12 @@ module tb_gsn_cost #(
     $fclose(file);
 
     if (!$value$plusargs("log=%s", path)) $fatal(1, "no +log file");
-    log_file = $fopen(path, "w");
-    if (log_file == 0) $fatal(1, "cannot open %s", path);
+    bench.log_file = $fopen(path, "w");
+    if (bench.log_file == 0) $fatal(1, "cannot open %s", path);
+    bench.log_underruns = 1'b1;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 60;
     if (!$value$plusargs("beat_gaps=%d", beat_gap_percent)) beat_gap_percent = 20;
   end
-
-  // Freezes
-  int freeze_left = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (freeze_left > 0) begin
-      pipe_en     <= 1'b0;
-      freeze_left <= freeze_left - 1;
-    end else if ($urandom_range(99, 0) < 32'(freeze_percent) / 3) begin
-      pipe_en     <= 1'b0;
-      freeze_left <= $urandom_range(5, 0);
-    end else begin
-      pipe_en <= 1'b1;
-    end
-  end
-
-  task automatic enabled_edge();
-    do @(posedge clk); while (!pipe_en);
-  endtask
 
   // Memory and read side of the DMA
   // Bursts return whole and in order, after the latency of the frame whose
@@ -261,10 +207,10 @@ module tb_gsn_cost #(
     end else begin
       if (prev_req_valid && prev_req_ready) begin
         burst.address = longint'(prev_req_addr);
-        burst.due = cycle + longint'(latency_of(burst.address));
+        burst.due = bench.cycle + longint'(latency_of(burst.address));
         bursts.push_back(burst);
         request_count <= request_count + 1;
-        $fdisplay(log_file, "R %0d %08h", cycle, prev_req_addr);
+        $fdisplay(bench.log_file, "R %0d %08h", bench.cycle, prev_req_addr);
       end
 
       if (grid_window > 0) grid_window <= grid_window - 1;
@@ -273,7 +219,7 @@ module tb_gsn_cost #(
           && $urandom_range(99, 0) < 32'(ready_percent);
 
       prev_beat_valid <= 1'b0;
-      if (bursts.size() != 0 && cycle >= bursts[0].due
+      if (bursts.size() != 0 && bench.cycle >= bursts[0].due
           && $urandom_range(99, 0) >= 32'(beat_gap_percent)) begin
         prev_beat_valid <= 1'b1;
         prev_beat_index <= 2'(beat);
@@ -299,9 +245,6 @@ module tb_gsn_cost #(
   logic   tag_of[MAX_FRAMES];
   bit     accepted[MAX_FRAMES];
   longint accept_cycle[MAX_FRAMES];
-  int     frame_of_tag[2] = '{0, 0};
-  int     cost_count[MAX_FRAMES];
-  int     underrun_pulses = 0;
   int     resets = 0;
   bit     aborted[MAX_FRAMES];
 
@@ -314,7 +257,7 @@ module tb_gsn_cost #(
     frame_accept <= 1'b0;
     cfg_bank[tag_of[index]] <= frame_list[index].cfg;
     accepted[index] = 1'b1;
-    accept_cycle[index] = cycle;
+    accept_cycle[index] = bench.cycle;
     if (frame_list[index].kind != Cancelled) next_tag = ~next_tag;
   endtask
 
@@ -357,14 +300,14 @@ module tb_gsn_cost #(
     s_luma8       <= word[12:5];
     s_edge        <= word[4:1];
     s_clamp       <= word[0];
-    enabled_edge();
+    bench.enabled_edge();
     s_strobe <= 1'b0;
-    enabled_edge();
+    bench.enabled_edge();
   endtask
 
   function automatic bit outputs_done(int upto);
     for (int index = 0; index < upto; index++) begin
-      if (frame_list[index].kind != Cancelled && !aborted[index] && cost_count[index] != PIXELS) begin
+      if (frame_list[index].kind != Cancelled && !aborted[index] && bench.cost_count[index] != PIXELS) begin
         return 1'b0;
       end
     end
@@ -382,7 +325,7 @@ module tb_gsn_cost #(
     next_tag = 1'b0;
     resets++;
     rst_n <= 1'b1;
-    enabled_edge();
+    bench.enabled_edge();
   endtask
 
   // Slots go on, empty, while the driver waits, as they do between frames.
@@ -408,7 +351,6 @@ module tb_gsn_cost #(
     int gap;
     cfg_bank[0] = '0;
     cfg_bank[1] = '0;
-    foreach (cost_count[i]) cost_count[i] = 0;
     foreach (accepted[i]) accepted[i] = 1'b0;
     foreach (requested[i]) requested[i] = 1'b0;
     foreach (aborted[i]) aborted[i] = 1'b0;
@@ -422,13 +364,13 @@ module tb_gsn_cost #(
         while (!accepted[index+1] && index + 1 < frames) idle_pair();
         continue;
       end
-      freeze_percent = frame_list[index].freeze;
-      while (cycle < accept_cycle[index] + longint'(frame_list[index].lead)) idle_pair();
+      bench.freeze_percent = frame_list[index].freeze;
+      while (bench.cycle < accept_cycle[index] + longint'(frame_list[index].lead)) idle_pair();
       if (frame_list[index].drain != 0) begin
         while (bursts.size() != 0) idle_pair();
         repeat (frame_list[index].lead / 4) idle_pair();
       end
-      frame_of_tag[tag_of[index]] = index;
+      bench.frame_of_tag[tag_of[index]] = index;
 
       for (int pair = 0; pair < PAIRS; pair++) begin
         if (pair == frame_list[index].reset_pair) begin
@@ -456,60 +398,24 @@ module tb_gsn_cost #(
       end
     end
 
-    while (!outputs_done(frames) && cycle < CYCLE_LIMIT) idle_pair();
+    while (!outputs_done(frames) && bench.cycle < CYCLE_LIMIT) idle_pair();
     repeat (12) idle_pair();
     if (!outputs_done(frames)) begin
       for (int index = 0; index < frames; index++) begin
-        $display("frame %0d: %0d cost pixels", index, cost_count[index]);
+        $display("frame %0d: %0d cost pixels", index, bench.cost_count[index]);
       end
-      $fatal(1, "time-out after %0d cycles", cycle);
+      $fatal(1, "time-out after %0d cycles", bench.cycle);
     end
-    $fdisplay(log_file, "END %0d %0d", cycle, underrun_pulses);
-    $fclose(log_file);
+    $fdisplay(bench.log_file, "END %0d %0d", bench.cycle, bench.underrun_pulses);
+    $fclose(bench.log_file);
     $display("tb_gsn_cost: %0d frames in %0d cycles, %0d requests, %0d underruns, %0d resets",
-             frames, cycle, request_count, underrun_pulses, resets);
+             frames, bench.cycle, request_count, bench.underrun_pulses, resets);
     $finish;
   end
 
   // Watchdog
   always @(posedge clk) begin
-    if (cycle > CYCLE_LIMIT) $fatal(1, "time-out after %0d cycles", cycle);
-  end
-
-  // Monitors
-  // The underrun pulse comes with the pixel's first output cycle, frozen or
-  // not, so it is sampled in every cycle.
-  logic pending_cost = 1'b0;
-  logic [COST_BITS-1:0] held_cost;
-  logic [LANES-1:0] held_invalid;
-  int held_frame;
-  logic [`GSN_ROW_W-1:0] held_row;
-  logic [`GSN_COL_W-1:0] held_col;
-  logic held_slot_b;
-
-  always @(posedge clk) begin
-    if (rst_n && prev_underrun) begin
-      underrun_pulses <= underrun_pulses + 1;
-      $fdisplay(log_file, "U %0d %0d %0d", frame_of_tag[m_tag], m_row, m_col);
-    end
-    if (!rst_n) begin
-      pending_cost <= 1'b0;
-    end else if (pipe_en) begin
-      if (m_strobe) begin
-        pending_cost <= m_valid;
-        held_cost    <= m_cost_data;
-        held_invalid <= m_cost_invalid;
-        held_frame   <= frame_of_tag[m_tag];
-        held_row     <= m_row;
-        held_col     <= m_col;
-        held_slot_b  <= m_slot_b;
-      end else if (pending_cost) begin
-        pending_cost <= 1'b0;
-        $fdisplay(log_file, "K %0d %0d %0d %0d %h %h", held_frame, held_row, held_col,
-                  held_slot_b, {m_cost_data, held_cost}, {m_cost_invalid, held_invalid});
-        cost_count[held_frame]++;
-      end
-    end
+    if (bench.cycle > CYCLE_LIMIT) $fatal(1, "time-out after %0d cycles", bench.cycle);
   end
 
 endmodule
