@@ -248,14 +248,15 @@ Previous map to cost
   for 12 grid rows per eye at full width) while the last pairs of the frame
   before still take words. With grids strictly first they took every free
   read for up to 2,836 cycles per seam in the seam test below, and 5,243 of
-  92,160 words were late. The DMA therefore lets the grids hold at most three reads
-  while the previous map asks, which leaves it 13. ``make test
+  92,160 words were late. The DMA therefore lets the grids hold at most three
+  reads while the previous map asks, which leaves it 13. ``make test
   ONLY='dma_seam dma_seam_backpressure'`` runs three such seams at 1920
   columns and latency 400 with no word late and at least 504 cycles between a
   word's beat and its pixel, and the grids' first two rows of both eyes come
-  back within 2,063 cycles, well before source row 0 is complete (3,840). With
-  13 reads the margin is gone at a read latency of about 416 cycles at the
-  fastest slot rate (the same test at latency 450 loses words at the seams).
+  back within 2,063 cycles, well before source row 0 is complete (3,840).
+  Note that 13 reads carry a read latency of at most 13 x 32 = 416 cycles at
+  the fastest slot rate, and the same test at latency 450 loses words at the
+  seams.
 
 Registers
   ``gsn_regs`` gives ``go``, ``cfg_bank0``, ``cfg_bank1`` and the two

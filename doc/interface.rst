@@ -745,8 +745,8 @@ For example, with both grids and the previous map asking continuously and a
 read latency of 400 cycles, the ARIDs after reset are 1, 2, 1 and then 3 until
 16 reads are outstanding. From then on a grid read that completes is followed
 by the next grid read (2, 1, 2, ...) and a previous-map read by a previous-map
-read. The grids therefore never hold more than three reads while the previous
-map asks, which leaves the previous map the 13 reads it needs at the fastest
-pixel rate, and a frame's grid fetch can't starve the previous-map reads of
-the frame before it. An RRESP other than OKAY raises ``AXI_READ`` and the data is
+read. The grids never get a fourth read while the previous map asks, which
+leaves the previous map 13 reads against the 12.5 it needs at the fastest
+pixel rate and a read latency of 400 cycles, so a frame's grid fetch can't
+starve the previous-map reads of the frame before it. An RRESP other than OKAY raises ``AXI_READ`` and the data is
 used as returned. A BRESP other than OKAY raises ``AXI_WRITE``.
