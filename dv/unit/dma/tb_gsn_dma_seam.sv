@@ -19,7 +19,7 @@ module tb_gsn_dma_seam #(
   localparam int Prev = `GSN_RD_PREV;
   localparam int GridCapacity = 15;
   localparam int TwoRowBursts = 2 * ((((Width + 31) / 32 + 1) * 4 + 63) / 64);
-  localparam logic [31:0] PrevBase[2] = '{32'h0100_0000, 32'h0200_0000};
+  localparam logic [31:0] PrevBase[4] = '{32'h0100_0000, 32'h0200_0000, 32'h0300_0000, 32'h0400_0000};
   localparam logic [31:0] GridBase[2] = '{32'h1000_0000, 32'h2000_0000};
   localparam logic [3:0] PrevId = `GSN_AXI_ID_PREV;
 
@@ -204,7 +204,7 @@ module tb_gsn_dma_seam #(
     take_tag <= 1'(frame % 2);
     take_col <= 4'(col);
     take_last <= col == Width - 1;
-    take_addr <= PrevBase[frame%2] + 32'(row * Pitch + 4 * col);
+    take_addr <= PrevBase[frame%4] + 32'(row * Pitch + 4 * col);
     @(posedge clk);
     take <= 1'b0;
     @(posedge clk);
@@ -213,10 +213,10 @@ module tb_gsn_dma_seam #(
   task automatic accept(input int frame);
     if (frame % 2 == 1) begin
       bench.cfg_bank1[`GSN_CFG_TEMPORAL_EN] = 1'b1;
-      bench.cfg_bank1[`GSN_CFG_PREV_MAP_BASE] = PrevBase[1];
+      bench.cfg_bank1[`GSN_CFG_PREV_MAP_BASE] = PrevBase[frame%4];
     end else begin
       bench.cfg_bank0[`GSN_CFG_TEMPORAL_EN] = 1'b1;
-      bench.cfg_bank0[`GSN_CFG_PREV_MAP_BASE] = PrevBase[0];
+      bench.cfg_bank0[`GSN_CFG_PREV_MAP_BASE] = PrevBase[frame%4];
     end
     frame_accept <= 1'b1;
     accept_tag <= 1'(frame % 2);
