@@ -1,6 +1,6 @@
 # Tests that fail for a known reason, one per line with that reason above it
 
-# 124 words of frame 0 row 0 on show confidence 0 where the model gives a confidence (223 at column 2). This fits rows taken as grid underruns: at 64 columns a line takes 448 cycles, less than the 400 cycles of read latency plus the fetch, which the case does not expect. Not confirmed yet
+# Row 0 of both frames is a grid underrun on both eyes, as the specification allows at 64 columns and read latency 400, and the case expects none. With row 0 of each frame given to the model as an identity row, all 3,072 words match. What remains is GRID_UNDERRUNS, which reads 4 (one per eye and row) where the model counts 2
 KNOWN_FAILING += tb_rect_latency400_future
 # The rectifier produces one pixel every 2 cycles, not the one a cycle that v = y - 4 needs to catch up, so the write gate holds the inputs (tready low from beat 123,396)
 KNOWN_FAILING += tb_lag_shift_up_future

@@ -119,7 +119,7 @@ every quality target, so they are unchanged.
 | Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
 | Design review Q2, Q3, Q5, Q6 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair. See [doc/design_review.rst](doc/design_review.rst) |
 | Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
-| Grid reads at latency 400 at 64 columns | Case expects too much | Row 0 of every frame is a grid underrun, because at 64 columns source row 0 is complete long before a read of latency 400 returns, and the cases expect none. For `tb_temporal_latency400_future` this is confirmed: with those rows given to the model every word matches and no previous-map word is late, and what remains is the count of `GRID_UNDERRUNS` (one per eye) and row 0's lag. `tb_rect_latency400_future` shows the same confidence 0 on row 0 but was not rerun. Both fail |
+| Grid reads at latency 400 at 64 columns | Case expects too much | Row 0 of every frame is a grid underrun, because at 64 columns source row 0 is complete long before a read of latency 400 returns, and the cases expect none. With those rows given to the model every word of both cases matches and no previous-map word is late. What remains is the count of `GRID_UNDERRUNS`, which the engine counts once per eye and the model once per row, and in `tb_temporal_latency400_future` the lag of row 0, whose reach drops below that of row 1. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
