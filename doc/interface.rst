@@ -359,21 +359,24 @@ taken at the ports: the later of the two cycles in which the beat that
 completes the row is accepted.
 For s past H - 1 the engine uses virtual row events,
 ``E(s) = E(H-1) + (s - H + 1) * P``, where P is the frame's line period
-``E(1) - E(0)``.
+(see Output pacing).
 
 Output pacing
 ~~~~~~~~~~~~~
 
 Every row is paced to the lag target ``L = 12P + PACE_CONST``, with
-``PACE_CONST = 7W + 4D + 1344`` and P the frame's line period, measured as
-``E(1) - E(0)``. The same P gives the virtual row events past the frame's last
-row. Write ``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with
-P = 3968, L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line
-periods (63,488 cycles).
+``PACE_CONST = 7W + 4D + 1344``. P is the frame's line period, taken as the
+smallest of its first line periods ``E(k) - E(k - 1)`` for k from 1 to
+``min(4, H - 1)``, so one late line does not raise L for the whole frame. The
+same P gives the virtual row events past the frame's last row. Write
+``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with P = 3968,
+L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line periods
+(63,488 cycles).
 
-The target of output row y is found over a look-ahead of ``PACE_AHEAD`` (64)
-rows. With ``n = min(y + 63, H - 1)``, set ``B(n) = E(Rc(n)) + L`` and, for i
-from n - 1 down to y::
+The target of output row y is found over a look-ahead of
+``A = min(PACE_AHEAD_MAX, W)`` rows, with ``PACE_AHEAD_MAX = 320``. With
+``n = min(y + A - 1, H - 1)``, set ``B(n) = E(Rc(n)) + L`` and, for i from
+n - 1 down to y::
 
     B(i) = min(E(Rc(i)) + L,
                B(i+1) - 2W,
@@ -402,7 +405,9 @@ late therefore leaves as soon as it can, and the rule continues from the cycle
 its last pixel actually left.
 
 The engine computes the target of row y once source row ``Rc(y)`` has
-arrived. It predicts E of source rows that have not arrived yet as
+arrived, the look-ahead has offered rows up to n, and the events that P is
+taken from, up to ``E(min(4, H - 1))``, are in. It waits for all three. It
+predicts E of source rows that have not arrived yet as
 ``E(a) + (s - a) * P``, with a the newest row of the frame that has arrived,
 which is exact when the line period is constant. The lag promise is made for a
 constant line period within a frame.
