@@ -21,7 +21,7 @@ Units
 ============== ======================================================================= ==========================================
 Unit           Job                                                                     State it owns
 ============== ======================================================================= ==========================================
-gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 128-row reach
+gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 1,024-row reach
                lag targets, output pacer, output stream, lag measurement, pipeline     look-ahead, three-row output buffer,
                freeze                                                                  per eye a 512-beat input FIFO and one
                                                                                        line for padding
@@ -284,16 +284,22 @@ Lag targets and output buffer
 -----------------------------
 
 The pacer gets the target of each row from ``gsn_top_target``. The reach of
-every offered row goes, clamped, into a look-ahead buffer of 128 rows. Once
-source row ``Rc(y)`` is in, the engine walks rows ``min(y + 63, H - 1)`` down
-to y, one step every two cycles through a six-stage pipeline: reach, event or
-prediction, E, the two candidate terms, the sum through ``B(i+1)`` and the
-minimum. E of a source row that has arrived is read from the event ring, and E
-of a later one is the newest event plus a multiple of P, formed as two
-partial products. A walk takes at most about 140 cycles, against at least
-2W + 128 cycles per row, and finished targets wait in a four-entry queue. A
-frame cancel restarts the walk and drops the cancelled frame's rows, which sit
-at the tail of the buffer.
+every offered row goes, clamped, into a look-ahead buffer of 1,024 rows at
+full size, the power of two above 2A + 16. That holds a whole window of A rows
+together with the offers that come in while it is walked. Once source row
+``Rc(y)`` and the rows up to ``min(y + A - 1, H - 1)`` are in, the engine walks
+the window down to y, one row a cycle, through a six-stage pipeline: reach and
+ring read, ring word or prediction, E, the gap to the row below, the step term
+and the offset. We carry B(i) as its offset from ``E(Rc(i)) + L``, which is
+never positive, so the loop of the recursion is one add and a clamp at zero.
+For example, a row whose reach advances by one over a line period of 3968
+has a gap of 3968, a step term of ``min(3968 - 2W, 64) = 64``, and takes the
+offset of the row below plus 64, or zero. E of a source row that has arrived
+is read from the event ring, and E of a later one is the newest event plus a
+multiple of P, formed as two partial products. A walk takes at most A + 13
+cycles (333 at full size), against at least 2W + 128 cycles per row, and
+finished targets wait in a four-entry queue. A frame cancel restarts the walk
+and drops the cancelled frame's rows, which sit at the tail of the buffer.
 
 The output buffer holds three rows (5,760 words at full size). Between the
 frame edges the data that is ready before its deadline fills at most 4,611

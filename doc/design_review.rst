@@ -122,10 +122,12 @@ open in the known-issues list of the README.
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-Q1   Both eyes at v = y + 4: the last five rows share High     Open. The look-ahead must reach about 120 rows at  ``tb_lag_shift_down_future``,
-     reach H - 1, the 64-row look-ahead sees them too          P = 3968 (240 with the 64-cycle rule), or the      ``tb_lag_split_future`` (known issues),
-     late, and row 1199 leaves 70,336 cycles after             reach of the frame's last rows must be known       ``make model-envelope``
-     E(1199), over 16P = 63,488                                early from the last grid rows
+Q1   Both eyes at v = y + 4: the last five rows share High     The look-ahead is now min(320, W) rows and sees    ``pace_up4``, ``pace_split`` (known
+     reach H - 1, the 64-row look-ahead sees them too          the group in time. The lag is then bound by the    issues), ``tb_lag_shift_down_future``,
+     late, and row 1199 leaves 70,336 cycles after             data: rows 1183 to 1199 all need source row        ``tb_lag_split_future``
+     E(1199), over 16P = 63,488                                1199 and leave 2W apart, so row 1199 leaves
+                                                               69,958 cycles after it. Open, and met at
+                                                               P = 4,380 in the same test
 Q2   An identity frame followed, with under 3 lines   High     Open. Proposed: let a row that is behind leave at  Not covered. ``tb_seam_future`` runs the
      of blanking, by a frame with v = y - 4 at the             one word a cycle, and a smaller ``PACE_CONST``      seam at 4 line periods of blanking
      top: the 2W spacing from the earlier frame's

@@ -438,13 +438,20 @@ moves it by at most 64 cycles where the reach advances by one. With stalls
 exactly 60 rows apart the look-ahead of a row sees the next stall while the
 rows ahead still make up for the last one, and the lag moves by 128 cycles.
 
-The look-ahead spreads at most 63 times 64 cycles, about one row period,
-over the rows ahead of a stall. A group of rows that share the last source row
-needs more than that. With v = y + 4 the last five rows share source row
-H - 1, so at P = 3968 the last row leaves L + 7,424 = 70,336 cycles after its
-source row, against the limit of 63,488 (``make pace_up4``). The schedule
-model of that test has the limit hold for this map from a line period of about
-4,350 cycles.
+The look-ahead spreads up to ``(A - 1) * 64`` cycles (20,416 at full size)
+over the rows ahead of a stall, so a group of rows that share the last source
+row is seen in time. Such a group is then limited by its data instead. With
+v = y + 4 the last five rows share source row H - 1, and the 17 rows from
+H - 17 on all need it through the census window and the vertical vote. They
+leave 2W apart from the time the first of them is ready, so at P = 3968 the
+last row leaves 69,958 cycles after its source row, against the limit of
+63,488 (``make pace_up4``). The same test run at P = 4,380 has the last row
+leave 69,546 cycles after its source row, within 16P = 70,080. With the left eye at v = y - 2 and the right one at
+v = y + 2 the last three rows share source row H - 1 and every lag stays
+within L, but the rows just ahead of them are to leave up to 4W early, more
+than their data allows. Rows 1188 to 1193 are up to 228 cycles late, and the
+lag moves by up to 158 cycles where the reach advances by one
+(``make pace_split``).
 
 Frame seams
 ~~~~~~~~~~~

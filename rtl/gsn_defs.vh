@@ -54,8 +54,7 @@
 `define GSN_LOOK_ROWS 12
 `define GSN_PACE_MARGIN 1344
 `define GSN_OUT_BUFFER_ROWS 3
-`define GSN_PACE_AHEAD 64
-// Look-ahead of the pacer at full width: min(GSN_PACE_AHEAD_MAX, width) rows
+// The pacer looks ahead min(GSN_PACE_AHEAD_MAX, width) rows
 `define GSN_PACE_AHEAD_MAX 320
 `define GSN_LAG_STEP 64
 `define GSN_SOF_WINDOW 1024

@@ -1,11 +1,11 @@
 `include "gsn_defs.vh"
 
 // Lag target engine of the output pacer. The clamped reach of every offered
-// row waits in a look-ahead buffer, and once the source row of output row y is
-// in, we walk the window from min(y + 63, H - 1) back to y, one step every two
-// cycles, with E of rows not yet in predicted from the newest row event and
-// the line period. Each finished row leaves its target B(y) and E(Rc(y)) in a
-// small queue for the pacer.
+// row waits in a look-ahead buffer. Once the source row of output row y and
+// the rows up to min(y + A - 1, H - 1) are in, we walk that window back to y,
+// one row a cycle, with E of rows not yet in predicted from the newest row
+// event and the line period. Each finished row leaves its target B(y) and
+// E(Rc(y)) in a small queue for the pacer.
 module gsn_top_target #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -42,8 +42,10 @@ module gsn_top_target #(
   localparam ROW_W = `GSN_ROW_W;
   localparam TIME_W = `GSN_TIME_W;
   localparam REACH_W = ROW_W + 1;
-  localparam AHEAD = `GSN_PACE_AHEAD;
-  localparam DEPTH = 2 * AHEAD;
+  localparam AHEAD = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
+
+  // Room for a whole window and for the offers that come in while it is walked
+  localparam DEPTH = 1 << $clog2(2 * AHEAD + 16);
   localparam ADDR_W = $clog2(DEPTH);
   localparam ENTRY_W = 1 + 2 * ROW_W;
   localparam RESULT_W = 1 + ROW_W + 2 * TIME_W;
@@ -53,22 +55,11 @@ module gsn_top_target #(
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam signed [REACH_W-1:0] LAST_REACH = IMG_HEIGHT - 1;
   localparam [ROW_W-1:0] LAST_STEP = AHEAD - 1;
+  localparam [ROW_W-1:0] PERIOD_ROWS = 1;
   localparam [ADDR_W:0] FULL_COUNT = DEPTH;
   localparam [TIME_W-1:0] PACE_CONST = 7 * IMG_WIDTH + 4 * NUM_DISP + `GSN_PACE_MARGIN;
   localparam [TIME_W-1:0] ROW_TIME = 2 * IMG_WIDTH;
-  localparam [TIME_W-1:0] NO_ROW_TIME = -ROW_TIME;
   localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
-
-  // Earlier of two times a little apart, by the sign of the difference
-  function [TIME_W-1:0] time_min;
-    input [TIME_W-1:0] first;
-    input [TIME_W-1:0] second;
-    reg [TIME_W-1:0] difference;
-    begin
-      difference = first - second;
-      time_min   = difference[TIME_W-1] ? first : second;
-    end
-  endfunction
 
   // Look-ahead buffer
   reg [ADDR_W-1:0] wr_addr_reg;
@@ -145,11 +136,12 @@ module gsn_top_target #(
   localparam WALK_LOAD = 3'd3;
   localparam WALK_STEP = 3'd4;
   localparam WALK_DRAIN = 3'd5;
+  localparam WALK_SUM = 3'd6;
+  localparam WALK_DONE = 3'd7;
 
   localparam STAGES = 6;
 
   reg [2:0] walk_state_reg;
-  reg phase_reg;
   reg [ROW_W-1:0] step_reg;
   reg [ROW_W-1:0] span_reg;
   reg row_tag_reg;
@@ -166,10 +158,10 @@ module gsn_top_target #(
   wire [ROW_W-1:0] rows_to_end = LAST_ROW - entry_row;
   wire [ROW_W-1:0] rows_held = {{(ROW_W - ADDR_W - 1) {1'b0}}, count_reg};
   wire walk_ready = (rows_held > span_reg) & (row_rows_done > row_reach_reg) &
-      (row_rows_done > {{(ROW_W - 1) {1'b0}}, 1'b1});
-  wire issue = (walk_state_reg == WALK_STEP) & ~phase_reg;
+      (row_rows_done > PERIOD_ROWS);
+  wire issue = (walk_state_reg == WALK_STEP);
   wire last_issue = issue & (step_reg == {ROW_W{1'b0}});
-  wire walk_done = (walk_state_reg == WALK_DRAIN) & (stage_valid_reg == {STAGES{1'b0}});
+  wire walk_done = (walk_state_reg == WALK_DONE);
 
   assign entry_read = rst_n & ((walk_state_reg == WALK_IDLE && count_reg != {(ADDR_W + 1) {1'b0}} &&
       !result_full) || issue);
@@ -187,7 +179,8 @@ module gsn_top_target #(
         WALK_WAIT: if (walk_ready) walk_state_reg <= WALK_LOAD;
         WALK_LOAD: walk_state_reg <= WALK_STEP;
         WALK_STEP: if (last_issue) walk_state_reg <= WALK_DRAIN;
-        WALK_DRAIN: if (walk_done) walk_state_reg <= WALK_IDLE;
+        WALK_DRAIN: if (stage_valid_reg == {STAGES{1'b0}}) walk_state_reg <= WALK_SUM;
+        WALK_SUM: walk_state_reg <= WALK_DONE;
         default: walk_state_reg <= WALK_IDLE;
       endcase
     end
@@ -207,20 +200,18 @@ module gsn_top_target #(
       period_reg <= row_tag_reg ? period1 : period0;
     end
     if (walk_state_reg == WALK_LOAD) begin
-      lag_reg   <= {period_reg[TIME_W-4:0], 3'b000} + {period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
-      step_reg  <= span_reg;
-      phase_reg <= 1'b0;
+      lag_reg  <= {period_reg[TIME_W-4:0], 3'b000} + {period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
+      step_reg <= span_reg;
     end
-    if (walk_state_reg == WALK_STEP) begin
-      phase_reg <= ~phase_reg;
-      if (issue) step_reg <= step_reg - 1'b1;
-    end
+    if (issue) step_reg <= step_reg - 1'b1;
   end
 
   // Step pipeline
-  // Stage 1 has the reach of row i, stage 2 its event or the two partial
-  // products of the prediction, stage 3 E(Rc(i)), stage 4 the two candidate
-  // terms, stage 5 the sum through B(i+1) and stage 6 B(i).
+  // We carry B(i) as its offset from E(Rc(i)) + L, which is never positive.
+  // Then each step is one add and a clamp at zero, which fits one cycle.
+  // Stage 1 has the reach of row i and reads the ring, stage 2 the ring word
+  // or the two partial products of the prediction, stage 3 E(Rc(i)), stage 4
+  // the gap to row i + 1, stage 5 the step term and stage 6 the offset.
   always @(posedge clk) begin
     if (!rst_n || frame_cancel) stage_valid_reg <= {STAGES{1'b0}};
     else stage_valid_reg <= {stage_valid_reg[STAGES-2:0], issue};
@@ -231,6 +222,7 @@ module gsn_top_target #(
   reg [ROW_W-1:0] ahead1_reg;
   reg [ROW_W-1:0] reach2_reg;
   reg arrived2_reg;
+  reg [TIME_W-1:0] ring2_reg;
   reg [TIME_W-1:0] low_product_reg;
   reg [TIME_W-HALF_W-1:0] high_product_reg;
   reg [ROW_W-1:0] reach3_reg;
@@ -238,20 +230,20 @@ module gsn_top_target #(
   reg [ROW_W-1:0] reach_next_reg;
   reg [TIME_W-1:0] event_next_reg;
   reg have_next_reg;
-  reg [TIME_W-1:0] own_term_reg;
-  reg [TIME_W-1:0] step_term_reg;
-  reg first_term_reg;
-  reg [TIME_W-1:0] own5_reg;
-  reg [TIME_W-1:0] chained_reg;
+  reg [TIME_W-1:0] spaced4_reg;
+  reg advance4_reg;
+  reg first4_reg;
+  reg [TIME_W-1:0] own_reg;
+  reg [TIME_W-1:0] term5_reg;
   reg first5_reg;
+  reg [TIME_W-1:0] offset_reg;
   reg [TIME_W-1:0] target_reg;
 
   wire arrived = (entry_reach <= newest_row_reg);
   wire [TIME_W-1:0] predicted = newest_time_reg + low_product_reg +
       {high_product_reg, {HALF_W{1'b0}}};
-  wire [TIME_W-1:0] event3 = arrived2_reg ? ring_rd_data : predicted;
-  wire advance_one = have_next_reg & (reach_next_reg == reach3_reg + 1'b1);
-  wire [TIME_W-1:0] hold_term = event3_reg - event_next_reg + LAG_STEP;
+  wire capped = advance4_reg & ($signed(spaced4_reg) > $signed(LAG_STEP));
+  wire [TIME_W-1:0] offset_sum = offset_reg + term5_reg;
 
   assign ring_rd_en  = stage_valid_reg[0] & arrived;
   assign ring_rd_tag = row_tag_reg;
@@ -266,33 +258,35 @@ module gsn_top_target #(
     if (stage_valid_reg[1]) begin
       reach2_reg <= reach1_reg;
       arrived2_reg <= arrived1_reg;
+      ring2_reg <= ring_rd_data;
       low_product_reg <= {{(TIME_W - HALF_W) {1'b0}}, ahead1_reg[HALF_W-1:0]} * period_reg;
       high_product_reg <= {{(TIME_W - 2 * HALF_W) {1'b0}}, ahead1_reg[ROW_W-1:HALF_W]} *
           period_reg[TIME_W-HALF_W-1:0];
     end
     if (stage_valid_reg[2]) begin
       reach3_reg <= reach2_reg;
-      event3_reg <= event3;
+      event3_reg <= arrived2_reg ? ring2_reg : predicted;
     end
 
     // Row i against row i + 1, which the previous step left behind
     if (walk_state_reg == WALK_LOAD) have_next_reg <= 1'b0;
     if (stage_valid_reg[3]) begin
-      own_term_reg   <= event3_reg + lag_reg;
-      step_term_reg  <= advance_one ? time_min(hold_term, NO_ROW_TIME) : NO_ROW_TIME;
-      first_term_reg <= ~have_next_reg;
+      spaced4_reg    <= event_next_reg - event3_reg - ROW_TIME;
+      advance4_reg   <= have_next_reg & (reach_next_reg == reach3_reg + 1'b1);
+      first4_reg     <= ~have_next_reg;
+      own_reg        <= event3_reg + lag_reg;
       reach_next_reg <= reach3_reg;
       event_next_reg <= event3_reg;
       have_next_reg  <= 1'b1;
     end
     if (stage_valid_reg[4]) begin
-      own5_reg <= own_term_reg;
-      chained_reg <= target_reg + step_term_reg;
-      first5_reg <= first_term_reg;
+      term5_reg  <= capped ? LAG_STEP : spaced4_reg;
+      first5_reg <= first4_reg;
     end
     if (stage_valid_reg[5]) begin
-      target_reg <= first5_reg ? own5_reg : time_min(own5_reg, chained_reg);
+      offset_reg <= (first5_reg || !offset_sum[TIME_W-1]) ? {TIME_W{1'b0}} : offset_sum;
     end
+    if (walk_state_reg == WALK_SUM) target_reg <= own_reg + offset_reg;
   end
 
   // Results in row order

@@ -355,7 +355,8 @@ endmodule
 
 // Row event lookups and look-ahead buffer of the target engine
 module gsn_top_target_checker #(
-    parameter IMG_HEIGHT = 8
+    parameter IMG_HEIGHT = 8,
+    parameter AHEAD_DEPTH = 32
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -364,8 +365,8 @@ module gsn_top_target_checker #(
     input logic [11:0] ring_rd_row,
     input logic [11:0] rows_done0,
     input logic [11:0] rows_done1,
-    input logic [ 7:0] count_reg,
-    input logic [ 7:0] newest_count_reg,
+    input logic [15:0] count_reg,
+    input logic [15:0] newest_count_reg,
     input logic        s_ahead_valid,
     input logic        s_ahead_ready
 );
@@ -384,7 +385,7 @@ module gsn_top_target_checker #(
 
   a_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_reg <= 8'(2 * `GSN_PACE_AHEAD) && newest_count_reg <= count_reg)
+      count_reg <= 16'(AHEAD_DEPTH) && newest_count_reg <= count_reg)
   else $error("gsn_top_target: look-ahead buffer holds %0d rows, %0d of the newest frame",
               count_reg, newest_count_reg);
 
@@ -472,7 +473,8 @@ bind gsn_top_pacer gsn_top_pacer_checker #(
 );
 
 bind gsn_top_target gsn_top_target_checker #(
-    .IMG_HEIGHT(IMG_HEIGHT)
+    .IMG_HEIGHT (IMG_HEIGHT),
+    .AHEAD_DEPTH(DEPTH)
 ) u_target_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -481,8 +483,8 @@ bind gsn_top_target gsn_top_target_checker #(
     .ring_rd_row     (ring_rd_row),
     .rows_done0      (rows_done0),
     .rows_done1      (rows_done1),
-    .count_reg       (8'(count_reg)),
-    .newest_count_reg(8'(newest_count_reg)),
+    .count_reg       (16'(count_reg)),
+    .newest_count_reg(16'(newest_count_reg)),
     .s_ahead_valid   (s_ahead_valid),
     .s_ahead_ready   (s_ahead_ready)
 );

@@ -13,7 +13,7 @@ import sys
 from pathlib import Path
 
 LAG_STEP = 64
-AHEAD = 64
+AHEAD_MAX = 320
 FRAMER_LATENCY = 4      # a row pulse comes this long after its last beat at the ports
 SEQ_LATENCY = 8         # row event to the start of a rectified row
 PIPE_LATENCY = 712      # census, aggregation, select, left-right delay and refine
@@ -28,6 +28,9 @@ def reach_of(kind, row):
         return row - 4
     if kind == "up4":
         return row + 4
+    if kind == "split":
+        # Left eye at v = y - 2, right eye at v = y + 2, and the reach is the later one
+        return max(row - 2, row + 2)
     if kind == "stall":
         return row - row // 61
     raise SystemExit(f"unknown map {kind}")
@@ -136,8 +139,9 @@ def targets(frame, width, disp):
     reach = [clamp(r, height) for r in frame["reaches"]]
     event = [events[r] for r in reach]
     result = []
+    ahead = min(AHEAD_MAX, width)
     for y in range(height):
-        last = min(y + AHEAD - 1, height - 1)
+        last = min(y + ahead - 1, height - 1)
         bound = event[last] + lag
         for i in range(last - 1, y - 1, -1):
             candidates = [event[i] + lag, bound - 2 * width]
@@ -182,8 +186,10 @@ def check(args):
         target, lag_target, reach = targets(frame, width, disp)
         limit = 16 * frame["period"]
         frame_lags = []
-        # The 64-cycle promise holds for maps whose stalls are 61 rows apart or more
-        stalls = [y for y in range(1, height) if reach[y] == reach[y - 1]]
+        # The 64-cycle promise holds for maps whose stalls are 61 rows apart or
+        # more. The rows that share the last source row are left out here, so
+        # that we see whether the look-ahead covers them.
+        stalls = [y for y in range(1, height) if reach[y] == reach[y - 1] and reach[y] != height - 1]
         steady = all(later - earlier >= 61 for earlier, later in zip(stalls, stalls[1:]))
         for y in range(height):
             if (index, y) not in leaves:
@@ -262,7 +268,7 @@ def main():
     parser.add_argument("--height", type=int, required=True)
     parser.add_argument("--disp", type=int, required=True)
     parser.add_argument("--period", type=int, required=True)
-    parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, stall")
+    parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, split, stall")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
     parser.add_argument("--mode", choices=["column", "row"], default="column")
     parser.add_argument("--rect-cycles", type=int, default=1)

@@ -86,6 +86,7 @@ PACE_RUNS := \
   down4_seam:3968:identity,down4:14656:column:1 \
   down4_seam_p6666:6666:identity,down4:800:column:1 \
   up4:3968:up4,up4:0:column:1 \
+  split:3968:split,split:0:column:1 \
   stall:3968:stall,stall:0:column:1 \
   stall_p6600:6600:stall,stall:0:column:1 \
   stall_rows:3968:stall,stall:0:row:1

@@ -47,7 +47,7 @@ review with the test that covers each finding is in
   row buffers with a budget of W/8 runs a row and its overflow rule, and each
   column handed to the output as soon as its vote is done.
 - The output pacer, which paces every row to the lag target `12P + PACE_CONST`
-  found over a 64-row look-ahead of the reach, a three-row output buffer, the
+  found over a look-ahead of min(320, W) rows of the reach, a three-row output buffer, the
   output stream and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
   (two grids and the previous map), grids first, at most 16 reads outstanding.
@@ -84,11 +84,11 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
-| Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 70,336 cycles on the last row (missed) | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
-| Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
+| Row lag, both eyes at v = y + 4, 1920 x 1200, stub datapath | at most 63,488 cycles | 69,958 cycles on the last row (missed) | `make pace_up4` |
+| Row lag, left v = y - 2 and right v = y + 2, 1920 x 1200, stub datapath | at most 63,488 cycles | at most 62,912 cycles | `make pace_split` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | not measured, the inputs are held (missed, see Known issues) | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
 | Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
-| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub), 128 (v = y + 2 on one eye, missed) | `make test ONLY='tb_lag_identity tb_lag_split_future'`, `make pace_stall` |
+| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub), 158 (v = y + 2 on one eye, stub, missed) | `make test ONLY=tb_lag_identity`, `make pace_stall`, `make pace_split` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
 | Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY='tb_no_blanking tb_tall_no_blanking'` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
@@ -112,8 +112,8 @@ every quality target, so they are unchanged.
 | Item | Kind | Reason |
 |---|---|---|
 | Rectifier catch-up rate | Not built | Rectified rows are produced at one pixel every 2 cycles, not one a cycle. After a reach stall (v = y - 4 at the top, a magnifying map, a seam into such a frame) the rectifier can't catch up, the write gate holds the inputs and `tready` drops. Tests `tb_lag_shift_up_future`, `tb_lag_stall_future` and `tb_seam_future` fail |
-| Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
-| Lag change where the look-ahead first sees rows at reach H - 1 | Target missed | 128 cycles between rows whose reach advances by one, with one eye at v = y + 2. Test `tb_lag_split_future` fails |
+| Lag of v = y + 4 | Target missed | The last 17 rows all need source row H - 1 and leave 2W apart once the first is ready, so the look-ahead of min(320, W) rows no longer helps (design review Q1). Lag 69,958 cycles against 63,488 at P = 3968 in the pacing test. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
+| Lag change ahead of the rows at reach H - 1 | Target missed | With one eye at v = y + 2 the rows ahead of the last three are to leave up to 4W early, more than their data allows, and the lag moves by 158 cycles between rows whose reach advances by one in the pacing test. Tests `tb_lag_split_future` and `pace_split` fail |
 | Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
 | Design review Q2, Q3, Q5, Q6, Q9 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
 | Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
