@@ -115,8 +115,8 @@ Review of the look-ahead pacing
 The lag target with a 64-row look-ahead, the grid fetch through three read
 clients and the previous-map prefetch were reviewed once more against the
 requirements, by working cases through the plan and by running the model's
-pacing rule alone over full-size maps (``make model-envelope``). Q4 and Q8 are
-fixed, and Q7 is the envelope as the specification states it. The others stay
+pacing rule alone over full-size maps (``make model-envelope``). Q4, Q6 and Q8
+are fixed, and Q7 is the envelope as the specification states it. The others stay
 open in the known-issues list of the README.
 
 ==== ================================================ ======== ================================================== ==========================================
@@ -142,9 +142,10 @@ Q4   Bottom pairs wait for the virtual event of their High     A pair past the f
 Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Open. At full size L = 62,912 fits. The layout     Not covered. The proof of the pacer runs
      the layout size (L = 22,848 against 16P =                 and proof sizes need a constant derived from the    without the lag bound
      22,528 at P = 1,408) and the proof size                   pipeline depth
-Q6   P is taken from one line pair, so a 49-cycle     Medium   Open. Proposed: the smallest of several line       Not covered
-     gap on line 1 gives P = 4,017 and L = 63,500,             periods, or a programmed line period, with L
-     over the limit on every row                               capped below 16P
+Q6   P is taken from one line pair, so a 49-cycle     Medium   Fixed. P is the smallest of the line periods       ``pace_identity_gap49`` (unit test, full
+     gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 62,912 on every row
+     over the limit on every row                               ``min(4, H - 1)``, and targets wait for those
+                                                               events
 Q7   Rows that share a reach (the top rows of         Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,
      v = y - 4) leave 2W apart, so their lags step             where the reach advances by exactly one, which the ``make model-envelope``
      by 3,840                                                  specification states as the envelope

@@ -3,8 +3,9 @@
 // Source row events E(s) by frame tag. Each eye counts the rows it has
 // delivered per tag, and a row is complete once both counts have passed it.
 // The cycle of that event is kept in a ring per tag. The newest event, the
-// last event and the line period E(1) - E(0) of a frame are kept in registers
-// for the predicted and virtual rows.
+// last event and the line period of a frame, the smallest E(k) - E(k - 1) for
+// k = 1 to min(4, H - 1), are kept in registers for the predicted and virtual
+// rows.
 module gsn_top_events #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
@@ -41,6 +42,7 @@ module gsn_top_events #(
   localparam RING_ROWS = (IMG_HEIGHT > 128) ? 128 : (1 << $clog2(IMG_HEIGHT));
   localparam RING_W = $clog2(RING_ROWS);
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
+  localparam [ROW_W-1:0] PERIOD_ROWS = (IMG_HEIGHT > 4) ? 4 : IMG_HEIGHT - 1;
 
   // A row is stamped with the cycle its last beat was taken at the ports,
   // which is this many cycles before the framer hands it over when its FIFO
@@ -96,6 +98,8 @@ module gsn_top_events #(
           left_rows_reg[tag] : right_rows_reg[tag];
       wire both_last = (both_rows_reg[tag] == LAST_ROW);
       wire both_second = (both_rows_reg[tag] == {{(ROW_W - 1) {1'b0}}, 1'b1});
+      wire both_early = (both_rows_reg[tag] != {ROW_W{1'b0}}) & (both_rows_reg[tag] <= PERIOD_ROWS);
+      wire [TIME_W-1:0] line_gap = stamp_late_reg - prev_event_reg[tag];
 
       assign event_now[tag] = ~clear_here & (both != both_rows_reg[tag]);
 
@@ -116,7 +120,7 @@ module gsn_top_events #(
       always @(posedge clk) begin
         if (event_now[tag]) begin
           prev_event_reg[tag] <= stamp_late_reg;
-          if (both_second) period_reg[tag] <= stamp_late_reg - prev_event_reg[tag];
+          if (both_second || (both_early && line_gap < period_reg[tag])) period_reg[tag] <= line_gap;
           if (both_last) last_event_reg[tag] <= stamp_late_reg;
         end
       end

@@ -109,7 +109,7 @@ def make_case(args):
     tag = 0
     for index, kind in enumerate(maps):
         period = args.period
-        events = [first + s * period for s in range(height)]
+        events = [first + s * period + (args.gap if s > 0 else 0) for s in range(height)]
         accept = first - period
         reaches = [reach_of(kind, row) for row in range(height)]
         schedule.append((accept, "A", tag, 0, 0))
@@ -117,7 +117,7 @@ def make_case(args):
             # The right eye finishes a few cycles after the left one
             schedule.append((event + FRAMER_LATENCY - 3, "L", tag, source, 0))
             schedule.append((event + FRAMER_LATENCY, "R", tag, source, 0))
-        starts, words = datapath.frame(events, reaches, period)
+        starts, words = datapath.frame(events, reaches, line_period(events))
         for row in range(height):
             schedule.append((starts[row], "S", tag, row, reaches[row]))
             ahead.append((accept, tag, row, reaches[row]))
@@ -130,11 +130,16 @@ def make_case(args):
     return schedule, ahead, rows, frames
 
 
+def line_period(events):
+    """P of a frame, the smallest of its first line periods."""
+    return min(events[k] - events[k - 1] for k in range(1, min(4, len(events) - 1) + 1))
+
+
 def targets(frame, width, disp):
     """B(y) of every row of one frame, from the recursion of the specification."""
     height = len(frame["reaches"])
     events = frame["events"]
-    period = events[1] - events[0]
+    period = line_period(events)
     lag = 12 * period + 7 * width + 4 * disp + 1344
     reach = [clamp(r, height) for r in frame["reaches"]]
     event = [events[r] for r in reach]
@@ -258,7 +263,8 @@ def generate(args):
     with open(out / "plusargs", "w") as handle:
         handle.write(f"+rows={len(rows)} +end={last}\n")
     print(f"pace_golden: {len(frames)} frames, maps {args.maps}, P {args.period}, "
-          f"blanking {args.blank}, refine by {args.mode}, rectifier {args.rect_cycles} cycles a pixel")
+          f"blanking {args.blank}, gap before line 1 {args.gap}, refine by {args.mode}, "
+          f"rectifier {args.rect_cycles} cycles a pixel")
 
 
 def main():
@@ -270,6 +276,7 @@ def main():
     parser.add_argument("--period", type=int, required=True)
     parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, split, stall")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
+    parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
     parser.add_argument("--mode", choices=["column", "row"], default="column")
     parser.add_argument("--rect-cycles", type=int, default=1)
     parser.add_argument("--out", required=True)

@@ -115,7 +115,7 @@ every quality target, so they are unchanged.
 | Lag of v = y + 4 | Target missed | The last 17 rows all need source row H - 1 and leave 2W apart once the first is ready, so the look-ahead of min(320, W) rows no longer helps (design review Q1). Lag 69,958 cycles against 63,488 at P = 3968 in the pacing test. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
 | Lag change ahead of the rows at reach H - 1 | Target missed | With one eye at v = y + 2 the rows ahead of the last three are to leave up to 4W early, more than their data allows, and the lag moves by 158 cycles between rows whose reach advances by one in the pacing test. Tests `tb_lag_split_future` and `pace_split` fail |
 | Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
-| Design review Q2, Q3, Q5, Q6, Q9 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
+| Design review Q2, Q3, Q5, Q9 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
 | Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
 | Grid and previous-map reads at latency 400 at 64 columns | Data differs | Confidence 0 on grid frames and missing temporal bonus from the first row on. A line of 448 cycles is shorter than the read latency, so the first rows probably meet late reads that the cases don't expect. Not confirmed. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
