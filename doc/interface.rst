@@ -365,13 +365,19 @@ Output pacing
 ~~~~~~~~~~~~~
 
 Every row is paced to the lag target ``L = 12P + PACE_CONST``, with
-``PACE_CONST = 7W + 4D + 1344``. P is the frame's line period, taken as the
+``PACE_CONST = 6W + 4D + 1344``. P is the frame's line period, taken as the
 smallest of its first line periods ``E(k) - E(k - 1)`` for k from 1 to
 ``min(4, H - 1)``, so one late line does not raise L for the whole frame. The
 same P gives the virtual row events past the frame's last row. Write
 ``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with P = 3968,
-L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line periods
+L = 47,616 + 13,376 = 60,992 cycles, against the limit of 16 line periods
 (63,488 cycles).
+
+The last word of row y is ready about ``4W + 4D + 240`` cycles after source
+row ``Rc(y) + 12`` is in, and the rows ahead of an isolated stall leave up to
+``2W - 64`` cycles early. PACE_CONST covers both with about 1,100 cycles to
+spare. We keep it no larger, because every cycle of it is a cycle more of
+vertical blanking at a seam (see Frame seams).
 
 The target of output row y is found over a look-ahead of
 ``A = min(PACE_AHEAD_MAX, W)`` rows, with ``PACE_AHEAD_MAX = 320``. With
@@ -459,25 +465,26 @@ Frame seams
 The schedule runs across frames, so the first rows of a frame can wait for
 the last pairs of the one before. The worst seam is a frame with the identity
 map followed by one at v = y - 4, whose rows 0 to 4 all wait for source row 0
-and then run back to back. The limit holds at the seam when the vertical
-blanking, from ``E(H-1) + P`` of the earlier frame to ``E(0)`` of the later
-one, is at least ``34,496 - 5P`` cycles at full size. At 60 frames per second
-and 1200 lines the blanking is ``8,000,000 - 1200P`` cycles:
+and then run back to back. The last row of the earlier frame leaves at
+``E(H-1) + L``, and row 4 of the later one leaves at least 10W after it. The
+limit holds at the seam when the vertical blanking, from ``E(H-1) + P`` of the
+earlier frame to ``E(0)`` of the later one, is at least
+``PACE_CONST + 10W - 5P``, which is ``32,576 - 5P`` cycles at full size. At 60
+frames per second and 1200 lines the blanking is ``8,000,000 - 1200P``
+cycles:
 
 ==================  ==============  =====================
 Line period P       Seam needs      60 fps leaves
 ==================  ==============  =====================
-3,968               14,656          3,238,400
-5,000               9,496           2,000,000
-6,000               4,496           800,000
-6,600               1,496           80,000
-6,666               1,166           800
+3,968               12,736          3,238,400
+5,000               7,576           2,000,000
+6,000               2,576           800,000
+6,600               0               80,000
+6,666               0               800
 ==================  ==============  =====================
 
-So 60 frames per second cover the seam for every line period from 3,968 up to
-6,665 cycles. At 6,666 cycles they leave 366 cycles too few, and the first rows
-of a v = y - 4 frame after an identity frame can exceed the limit by up to 366
-cycles. The seam figures come from the schedule model of the pacing test
+So 60 frames per second cover the seam for every line period from 3,968 to
+6,666 cycles. The seam figures come from the schedule model of the pacing test
 (``dv/unit/top/pace_golden.py``), which assumes a rectifier of one pixel per
 cycle per eye. ``make pace_down4_seam`` and ``make pace_down4_seam_p6666`` run
 the pacer on the first and last rows of the table.
