@@ -115,9 +115,9 @@ Review of the look-ahead pacing
 The lag target with a 64-row look-ahead, the grid fetch through three read
 clients and the previous-map prefetch were reviewed once more against the
 requirements, by working cases through the plan and by running the model's
-pacing rule alone over full-size maps (``make model-envelope``). Q4, Q6 and Q8
-are fixed, and Q7 is the envelope as the specification states it. The others stay
-open in the known-issues list of the README.
+pacing rule alone over full-size maps (``make model-envelope``). Q2, Q4, Q6
+and Q8 are fixed, and Q7 is the envelope as the specification states it. The
+others stay open in the known-issues list of the README.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
@@ -128,10 +128,10 @@ Q1   Both eyes at v = y + 4: the last five rows share High     The look-ahead is
      E(1199), over 16P = 63,488                                1199 and leave 2W apart, so row 1199 leaves
                                                                69,958 cycles after it. Open, and met at
                                                                P = 4,380 in the same test
-Q2   An identity frame followed, with under 3 lines   High     Open. Proposed: let a row that is behind leave at  Not covered. ``tb_seam_future`` runs the
-     of blanking, by a frame with v = y - 4 at the             one word a cycle, and a smaller ``PACE_CONST``      seam at 4 line periods of blanking
-     top: the 2W spacing from the earlier frame's
-     last row pushes rows 1 to 87 over the limit
+Q2   An identity frame followed, with under 3 lines   High     Fixed for 60 frames per second. With               ``pace_down4_seam_p6666`` (800 cycles,
+     of blanking, by a frame with v = y - 4 at the             ``PACE_CONST = 6W + 4D + 1344`` the seam needs     lag at most 105,102 against 106,656),
+     top: the 2W spacing from the earlier frame's              ``32,576 - 5P`` cycles of blanking, none at        ``pace_down4_seam`` (12,736 cycles)
+     last row pushes rows 1 to 87 over the limit               P = 6,666. Shorter blanking still misses
 Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. Proposed: floor each target at the time its  Not covered
      one grid band mid-frame: four stalls in 32 rows           data can be ready, and the faster catch-up of Q2
      leave row 640 66,816 cycles after its reach,
@@ -139,11 +139,12 @@ Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. Proposed: f
 Q4   Bottom pairs wait for the virtual event of their High     A pair past the frame now waits for source row      ``pace_down4_seam`` (unit test, full
      row index, so with v = y - 4 rows 1188 to 1199            Rc(2p) + 4, the reach of its rows, not for row      size), ``tb_lag_shift_up_future``
      leave at least 16P + 4W + 4D after their reach            2p + 4
-Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Open. At full size L = 62,912 fits. The layout     Not covered. The proof of the pacer runs
-     the layout size (L = 22,848 against 16P =                 and proof sizes need a constant derived from the    without the lag bound
-     22,528 at P = 1,408) and the proof size                   pipeline depth
+Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Partly fixed. With 6W the layout size has          Not covered. The proof of the pacer runs
+     the layout size (L = 22,848 against 16P =                 L = 22,208 against 22,528. The proof size still    without the lag bound
+     22,528 at P = 1,408) and the proof size                   has L = 3,272 against 2,432, and needs the 1344
+                                                               cut to 504 or less
 Q6   P is taken from one line pair, so a 49-cycle     Medium   Fixed. P is the smallest of the line periods       ``pace_identity_gap49`` (unit test, full
-     gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 62,912 on every row
+     gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 60,992 on every row
      over the limit on every row                               ``min(4, H - 1)``, and targets wait for those
                                                                events
 Q7   Rows that share a reach (the top rows of         Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,

@@ -20,9 +20,7 @@ KNOWN_FAILING += tb_rect_reset_mid_read_future
 KNOWN_FAILING += tb_temporal_latency400_future
 # v = y + 4: rows 1183 to 1199 all need source row H - 1 and leave 2W apart once the first is ready, so row 1199 leaves 69,958 cycles after E(1199) against 63,488 at P = 3968. The look-ahead sees the group in time, the data does not allow more
 KNOWN_FAILING += pace_up4
-# Left v = y - 2, right v = y + 2: every lag is within L, but the rows ahead of the last three are to leave up to 4W early, more than their data allows. Rows 1188 to 1193 are up to 228 cycles late and the lag moves by 158 cycles where the reach advances by one
+# Left v = y - 2, right v = y + 2: every lag is within 16P (at most 62,614), but the rows ahead of the last three are to leave up to 4W early, more than their data allows. Rows 1156 to 1190 are up to 454 cycles late and the lag moves by 320 cycles where the reach advances by one
 KNOWN_FAILING += pace_split
-# 60 fps at P = 6666 leaves 800 cycles of vertical blanking, and the identity to v = y - 4 seam needs 1,166
-KNOWN_FAILING += pace_down4_seam_p6666
 # The stub datapath of this test models whole-row refinement, which the engine no longer has. There the rows just ahead of a reach stall get their words up to 46 cycles late, and their lag moves by 104 cycles
 KNOWN_FAILING += pace_stall_rows

@@ -169,11 +169,15 @@ def decide(left, right, go_at, skipped, errors):
     return accepted
 
 
+def pace_const(width, disp):
+    return 6 * width + 4 * disp + 1344
+
+
 def scenario(name, width, height, disp, rng):
     bits = 10
     left, right = Eye(), Eye()
     line_period = 2 * width + LINE_GAP
-    pace_delay = 7 * width + 4 * disp + 1344
+    pace_delay = pace_const(width, disp)
     # A frame is done about 12 lines and PACE_CONST after its last row, and
     # frames must not pile up past two in flight unless a test wants that.
     period = max((height + 3) * line_period,
@@ -305,11 +309,10 @@ def main():
     error_bits = 0
     for name in result["errors"]:
         error_bits |= 1 << ERR[name]
-    pace_const = 7 * args.width + 4 * args.disp + 1344
     block = result["block"] or (0, 0)
     with open(out / "plusargs", "w") as plus:
         plus.write(f"+frames={len(result['frames'])} +errors={error_bits} "
-                   f"+pace_check={result['pace_check']} +lag={12 * result['period'] + pace_const} "
+                   f"+pace_check={result['pace_check']} +lag={12 * result['period'] + pace_const(args.width, args.disp)} "
                    f"+block_from={block[0]} +block_to={block[1]} +end={result['end']} "
                    f"+map={result['map']}\n")
     print(f"{args.scenario}: {len(result['frames'])} frames, errors 0x{error_bits:04x}")

@@ -82,13 +82,13 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 |---|---|---|---|
 | Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` on every row | `make test ONLY=tb_lag_identity_slow` |
-| Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
-| Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
+| Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 60,992 cycles on every row | `make pace_identity_p3968` |
+| Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 57,152 to 60,992 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y + 4, 1920 x 1200, stub datapath | at most 63,488 cycles | 69,958 cycles on the last row (missed) | `make pace_up4` |
-| Row lag, left v = y - 2 and right v = y + 2, 1920 x 1200, stub datapath | at most 63,488 cycles | at most 62,912 cycles | `make pace_split` |
+| Row lag, left v = y - 2 and right v = y + 2, 1920 x 1200, stub datapath | at most 63,488 cycles | at most 62,614 cycles | `make pace_split` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | not measured, the inputs are held (missed, see Known issues) | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
-| Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
-| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub), 158 (v = y + 2 on one eye, stub, missed) | `make test ONLY=tb_lag_identity`, `make pace_stall`, `make pace_split` |
+| Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | at most 105,102 cycles | `make pace_down4_seam_p6666` |
+| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub), 320 (v = y + 2 on one eye, stub, missed) | `make test ONLY=tb_lag_identity`, `make pace_stall`, `make pace_split` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
 | Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY='tb_no_blanking tb_tall_no_blanking'` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
@@ -113,9 +113,8 @@ every quality target, so they are unchanged.
 |---|---|---|
 | Rectifier catch-up rate | Not built | Rectified rows are produced at one pixel every 2 cycles, not one a cycle. After a reach stall (v = y - 4 at the top, a magnifying map, a seam into such a frame) the rectifier can't catch up, the write gate holds the inputs and `tready` drops. Tests `tb_lag_shift_up_future`, `tb_lag_stall_future` and `tb_seam_future` fail |
 | Lag of v = y + 4 | Target missed | The last 17 rows all need source row H - 1 and leave 2W apart once the first is ready, so the look-ahead of min(320, W) rows no longer helps (design review Q1). Lag 69,958 cycles against 63,488 at P = 3968 in the pacing test. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
-| Lag change ahead of the rows at reach H - 1 | Target missed | With one eye at v = y + 2 the rows ahead of the last three are to leave up to 4W early, more than their data allows, and the lag moves by 158 cycles between rows whose reach advances by one in the pacing test. Tests `tb_lag_split_future` and `pace_split` fail |
-| Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
-| Design review Q2, Q3, Q5, Q9 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
+| Lag change ahead of the rows at reach H - 1 | Target missed | With one eye at v = y + 2 the rows ahead of the last three are to leave up to 4W early, more than their data allows, and the lag moves by 320 cycles between rows whose reach advances by one in the pacing test. Tests `tb_lag_split_future` and `pace_split` fail |
+| Design review Q3, Q5, Q9 | Open | Mid-frame reach plateaus, `PACE_CONST` above 16P at the proof size, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
 | Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
 | Grid and previous-map reads at latency 400 at 64 columns | Data differs | Confidence 0 on grid frames and missing temporal bonus from the first row on. A line of 448 cycles is shorter than the read latency, so the first rows probably meet late reads that the cases don't expect. Not confirmed. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
