@@ -302,16 +302,14 @@ finished targets wait in a four-entry queue. A frame cancel restarts the walk
 and drops the cancelled frame's rows, which sit at the tail of the buffer.
 
 The output buffer holds three rows (5,760 words at full size). Between the
-frame edges the data that is ready before its deadline fills at most 4,611
-words of it (2.4 rows) when refinement emits a column as soon as its vertical
-vote is done, and 2,477 words (1.3 rows) when it emits a whole row once row
-y + 8 is complete. At the bottom
-of a frame the last nine rows are ready together, and the rows that do not fit
-wait in the record ring of ``gsn_refine``. Its 16 rows never overflow with the
-output ready (the most seen is 12), so the pipeline does not freeze. These
-figures come from ``make pace_identity_p3968`` and ``pace_identity_rows``, and
-the other runs of the pacing test show no freeze either. Their stub datapath
-follows the schedule above.
+frame edges the data that is ready before its deadline fills at most 3,715
+words of it (1.9 rows), because refinement emits a column as soon as its
+vertical vote is done. At the bottom of a frame the last nine rows are ready
+together, and the rows that do not fit wait in the record ring of
+``gsn_refine``. Its 16 rows never overflow with the output ready (the most
+seen is 12), so the pipeline does not freeze. These figures come from
+``make pace_identity_p3968``, and the other runs of the pacing test show no
+freeze either. Their stub datapath follows the schedule above.
 
 Budget of the lag at full size, with P = 3968. Refinement votes each column
 of row y while row y + 8, the A row of the pair that needs source row y + 12,
@@ -334,7 +332,4 @@ Limit, 16P                                    63,488
 The target leaves about 4,960 cycles between the data and its deadline. Rows
 ahead of an isolated reach stall leave up to 3,776 cycles early, so their
 first pixels go before the row is complete and must meet the words as they
-are voted (``make pace_stall``). The stub datapath of ``make pace_stall_rows``
-still models the earlier whole-row refinement, in which 10 rows a frame, each
-the last row ahead of a stall, had words up to 46 cycles after the pacer
-wanted them.
+are voted (``make pace_stall``).

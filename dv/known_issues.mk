@@ -22,5 +22,3 @@ KNOWN_FAILING += tb_temporal_latency400_future
 KNOWN_FAILING += pace_up4
 # Left v = y - 2, right v = y + 2: every lag is within 16P (at most 62,614), but the rows ahead of the last three are to leave up to 4W early, more than their data allows. Rows 1156 to 1190 are up to 454 cycles late and the lag moves by 320 cycles where the reach advances by one
 KNOWN_FAILING += pace_split
-# The stub datapath of this test models whole-row refinement, which the engine no longer has. There the rows just ahead of a reach stall get their words up to 46 cycles late, and their lag moves by 104 cycles
-KNOWN_FAILING += pace_stall_rows

@@ -47,11 +47,10 @@ class Datapath:
     source row Rc(2p) + 4 has passed) and take 4 (W + 12) + 8 cycles, and a
     word of row y is voted once row y + 8 has passed its column."""
 
-    def __init__(self, width, height, rect_cycles, mode):
+    def __init__(self, width, height, rect_cycles):
         self.width = width
         self.height = height
         self.rect_cycles = rect_cycles
-        self.mode = mode
         self.rect_free = 0
         self.pair_free = 0
 
@@ -85,22 +84,20 @@ class Datapath:
             return pairs[row // 2] + 16 + 4 * col + (32 if row % 2 else 0) + PIPE_LATENCY
 
         # First word, word spacing and the cycle the row takes a row of the
-        # record ring of gsn_refine
+        # record ring of gsn_refine. Rows y and y + 1 are voted column by
+        # column while the pair of row y + 8 goes by.
         words = []
         for row in range(height):
             need = min(row + 8, height - 1)
             reserve = column_time(row, 0) - REFINE_LATENCY
-            if self.mode == "column":
-                words.append((column_time(need, 0), 4, reserve))
-            else:
-                words.append((column_time(need, width - 1) + 4, 2, reserve))
+            words.append((column_time(need, 0), 4, reserve))
         return starts, words
 
 
 def make_case(args):
     width, height = args.width, args.height
     maps = args.maps.split(",")
-    datapath = Datapath(width, height, args.rect_cycles, args.mode)
+    datapath = Datapath(width, height, args.rect_cycles)
     schedule = []
     ahead = []
     rows = []
@@ -263,7 +260,7 @@ def generate(args):
     with open(out / "plusargs", "w") as handle:
         handle.write(f"+rows={len(rows)} +end={last}\n")
     print(f"pace_golden: {len(frames)} frames, maps {args.maps}, P {args.period}, "
-          f"blanking {args.blank}, gap before line 1 {args.gap}, refine by {args.mode}, "
+          f"blanking {args.blank}, gap before line 1 {args.gap}, "
           f"rectifier {args.rect_cycles} cycles a pixel")
 
 
@@ -277,7 +274,6 @@ def main():
     parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, split, stall")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
     parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
-    parser.add_argument("--mode", choices=["column", "row"], default="column")
     parser.add_argument("--rect-cycles", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()

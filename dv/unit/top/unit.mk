@@ -78,39 +78,40 @@ PACE_TB := dv/unit/top/tb_gsn_top_pace.sv
 PACE_SIZE := --width 1920 --height 1200 --disp 128
 
 # Runs: name, line period, maps of the frames, extra blanking between frames,
-# refine output (column or row), rectifier cycles a pixel, extra cycles
-# before line 1 of each frame
+# rectifier cycles a pixel, extra cycles before line 1 of each frame.
+# identity_rows and stall_rows repeat identity_p3968 and stall, since the stub
+# hands refined words on column by column as the engine does.
 PACE_RUNS := \
-  identity_p3968:3968:identity,identity:0:column:1:0 \
-  identity_p6600:6600:identity,identity:0:column:1:0 \
-  identity_rows:3968:identity,identity:0:row:1:0 \
-  identity_gap49:3968:identity,identity:0:column:1:49 \
-  down4_seam:3968:identity,down4:12736:column:1:0 \
-  down4_seam_p6666:6666:identity,down4:800:column:1:0 \
-  up4:3968:up4,up4:0:column:1:0 \
-  split:3968:split,split:0:column:1:0 \
-  stall:3968:stall,stall:0:column:1:0 \
-  stall_p6600:6600:stall,stall:0:column:1:0 \
-  stall_rows:3968:stall,stall:0:row:1:0
+  identity_p3968:3968:identity,identity:0:1:0 \
+  identity_p6600:6600:identity,identity:0:1:0 \
+  identity_rows:3968:identity,identity:0:1:0 \
+  identity_gap49:3968:identity,identity:0:1:49 \
+  down4_seam:3968:identity,down4:12736:1:0 \
+  down4_seam_p6666:6666:identity,down4:800:1:0 \
+  up4:3968:up4,up4:0:1:0 \
+  split:3968:split,split:0:1:0 \
+  stall:3968:stall,stall:0:1:0 \
+  stall_p6600:6600:stall,stall:0:1:0 \
+  stall_rows:3968:stall,stall:0:1:0
 
 TEST_BUILDS += $(BUILD)/pace/sim
 $(BUILD)/pace/sim: rtl/gsn.f $(wildcard rtl/*.v rtl/*.vh) $(CHECKERS) $(PACE_TB)
 	$(call verilator_build,pace,tb_gsn_top_pace,+define+GSN_IMG_WIDTH=1920 +define+GSN_IMG_HEIGHT=1200 \
 	  +define+GSN_NUM_DISP=128 -F rtl/gsn.f $(CHECKERS) $(PACE_TB))
 
-# $(call pace_run,NAME,PERIOD,MAPS,BLANK,MODE,RECT,GAP)
+# $(call pace_run,NAME,PERIOD,MAPS,BLANK,RECT,GAP)
 define pace_run
 TESTS += pace_$(1)
 pace_$(1): $(BUILD)/pace/sim
 	@mkdir -p $(BUILD)/pace/$(1)
-	python3 $(PACE_GOLDEN) generate $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) --mode $(5) \
-	  --rect-cycles $(6) --gap $(7) --out $(BUILD)/pace/$(1)
+	python3 $(PACE_GOLDEN) generate $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) \
+	  --rect-cycles $(5) --gap $(6) --out $(BUILD)/pace/$(1)
 	$(BUILD)/pace/sim $(VERILATOR_RUN_FLAGS) +dir=$(BUILD)/pace/$(1) $$$$(cat $(BUILD)/pace/$(1)/plusargs) \
 	  2>&1 | tee $(BUILD)/pace/$(1)/run.log
 	$$(call expect_line,$(BUILD)/pace/$(1)/run.log,tb_gsn_top_pace: PASS)
-	python3 $(PACE_GOLDEN) check $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) --mode $(5) \
-	  --rect-cycles $(6) --gap $(7) --out $(BUILD)/pace/$(1) | tee $(BUILD)/pace/$(1)/check.log
+	python3 $(PACE_GOLDEN) check $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) \
+	  --rect-cycles $(5) --gap $(6) --out $(BUILD)/pace/$(1) | tee $(BUILD)/pace/$(1)/check.log
 	$$(call expect_line,$(BUILD)/pace/$(1)/check.log,pace_golden: PASS)
 endef
 
-$(foreach run,$(PACE_RUNS),$(eval $(call pace_run,$(call top_unit_field,$(run),1),$(call top_unit_field,$(run),2),$(call top_unit_field,$(run),3),$(call top_unit_field,$(run),4),$(call top_unit_field,$(run),5),$(call top_unit_field,$(run),6),$(call top_unit_field,$(run),7))))
+$(foreach run,$(PACE_RUNS),$(eval $(call pace_run,$(call top_unit_field,$(run),1),$(call top_unit_field,$(run),2),$(call top_unit_field,$(run),3),$(call top_unit_field,$(run),4),$(call top_unit_field,$(run),5),$(call top_unit_field,$(run),6))))
