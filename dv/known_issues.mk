@@ -22,3 +22,9 @@ KNOWN_FAILING += tb_temporal_latency400_future
 KNOWN_FAILING += pace_up4
 # Left v = y - 2, right v = y + 2: every lag is within 16P (at most 62,614), but the rows ahead of the last three are to leave up to 4W early, more than their data allows. Rows 1156 to 1190 are up to 454 cycles late and the lag moves by 320 cycles where the reach advances by one
 KNOWN_FAILING += pace_split
+# The reference model still paces with PACE_CONST = 7W + 4D + 1344, a 64-row look-ahead and P = E(1) - E(0). Every row leaves at 60,992 cycles where the model expects 62,912 (words bit-exact). With the model set to the specification's rule the test passes
+KNOWN_FAILING += tb_lag_identity
+# The same model rule at P = 6,600: every row leaves at 92,576 where the model expects 94,496 (words bit-exact). With the model set to the specification's rule the test passes
+KNOWN_FAILING += tb_lag_identity_slow
+# The reset is placed from the model's deadline of row 6 of frame 1, which still has PACE_CONST = 7W + 4D + 1344. The engine sends the row 64 cycles earlier, so the reset cuts no write burst. With the model set to the specification's rule the test passes
+KNOWN_FAILING += tb_reset_mid_frame

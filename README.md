@@ -80,7 +80,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
+| Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 60,992 cycles on every row | `make test ONLY=tb_lag_identity` |
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 60,992 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 57,152 to 60,992 cycles | `make pace_stall` |
@@ -115,6 +115,7 @@ every quality target, so they are unchanged.
 | Lag of v = y + 4 | Target missed | The last 17 rows all need source row H - 1 and leave 2W apart once the first is ready, so the look-ahead of min(320, W) rows no longer helps (design review Q1). Lag 69,958 cycles against 63,488 at P = 3968 in the pacing test. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
 | Lag change ahead of the rows at reach H - 1 | Target missed | With one eye at v = y + 2 the rows ahead of the last three are to leave up to 4W early, more than their data allows, and the lag moves by 320 cycles between rows whose reach advances by one in the pacing test. Tests `tb_lag_split_future` and `pace_split` fail |
 | Design review Q3, Q5, Q9 | Open | Mid-frame reach plateaus, `PACE_CONST` above 16P at the proof size, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
+| Reference model pacing rule | Model behind the specification | The model still paces with `7W + 4D + 1344`, a 64-row look-ahead and P = E(1) - E(0), so the engine's lags (60,992 at P = 3968) differ from it by W. Tests `tb_lag_identity`, `tb_lag_identity_slow` and `tb_reset_mid_frame` fail until it follows, and pass with it set to the specification's rule |
 | Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
 | Grid and previous-map reads at latency 400 at 64 columns | Data differs | Confidence 0 on grid frames and missing temporal bonus from the first row on. A line of 448 cycles is shorter than the read latency, so the first rows probably meet late reads that the cases don't expect. Not confirmed. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
