@@ -452,12 +452,14 @@ H - 17 on all need it through the census window and the vertical vote. They
 leave 2W apart from the time the first of them is ready, so at P = 3968 the
 last row leaves 69,958 cycles after its source row, against the limit of
 63,488 (``make pace_up4``). The same test run at P = 4,380 has the last row
-leave 69,546 cycles after its source row, within 16P = 70,080. With the left eye at v = y - 2 and the right one at
-v = y + 2 the last three rows share source row H - 1 and every lag stays
-within 16P (at most 62,614 cycles), but the rows ahead of them are to leave up
-to 4W early, more than their data allows. Rows 1156 to 1190 are up to 454
-cycles late, and the lag moves by up to 320 cycles where the reach advances by
-one (``make pace_split``).
+leave 69,546 cycles after its source row, within 16P = 70,080.
+
+With the left eye at v = y - 2 and the right one at v = y + 2 the last three
+rows share source row H - 1 and every lag stays within 16P (at most 62,614
+cycles), but the rows ahead of them are to leave up to 4W early, more than
+their data allows. Rows 1156 to 1190 are up to 454 cycles late, and the lag
+moves by up to 320 cycles where the reach advances by one
+(``make pace_split``).
 
 Frame seams
 ~~~~~~~~~~~
