@@ -23,7 +23,7 @@ Units
 ============== ======================================================================= ==========================================
 Unit           Job                                                                     State it owns
 ============== ======================================================================= ==========================================
-gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 128-row reach
+gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 1,024-row reach
                lag targets, output pacer, output stream, lag measurement, pipeline     look-ahead, three-row output buffer,
                freeze                                                                  per eye a 512-beat input FIFO and one
                                                                                        line for padding
@@ -330,28 +330,32 @@ Lag targets and output buffer
 -----------------------------
 
 The pacer gets the target of each row from ``gsn_top_target``. The reach of
-every offered row goes, clamped, into a look-ahead buffer of 128 rows. Once
-source row ``Rc(y)`` is in, the engine walks rows ``min(y + 63, H - 1)`` down
-to y, one step every two cycles through a six-stage pipeline: reach, event or
-prediction, E, the two candidate terms, the sum through ``B(i+1)`` and the
-minimum. E of a source row that has arrived is read from the event ring, and E
-of a later one is the newest event plus a multiple of P, formed as two
-partial products. A walk takes at most about 140 cycles, against at least
-2W + 128 cycles per row, and finished targets wait in a four-entry queue. A
-frame cancel restarts the walk and drops the cancelled frame's rows, which sit
-at the tail of the buffer.
+every offered row goes, clamped, into a look-ahead buffer of 1,024 rows at
+full size, the power of two above 2A + 16. That holds a whole window of A rows
+together with the offers that come in while it is walked. Once source row
+``Rc(y)`` and the rows up to ``min(y + A - 1, H - 1)`` are in, the engine walks
+the window down to y, one row a cycle, through a six-stage pipeline: reach and
+ring read, ring word or prediction, E, the gap to the row below, the step term
+and the offset. We carry B(i) as its offset from ``E(Rc(i)) + L``, which is
+never positive, so the loop of the recursion is one add and a clamp at zero.
+For example, a row whose reach advances by one over a line period of 3968
+has a gap of 3968, a step term of ``min(3968 - 2W, 64) = 64``, and takes the
+offset of the row below plus 64, or zero. E of a source row that has arrived
+is read from the event ring, and E of a later one is the newest event plus a
+multiple of P, formed as two partial products. A walk takes at most A + 13
+cycles (333 at full size), against at least 2W + 128 cycles per row, and
+finished targets wait in a four-entry queue. A frame cancel restarts the walk
+and drops the cancelled frame's rows, which sit at the tail of the buffer.
 
 The output buffer holds three rows (5,760 words at full size). Between the
-frame edges the data that is ready before its deadline fills at most 4,611
-words of it (2.4 rows) when refinement emits a column as soon as its vertical
-vote is done, and 2,477 words (1.3 rows) when it emits a whole row once row
-y + 8 is complete. At the bottom
-of a frame the last nine rows are ready together, and the rows that do not fit
-wait in the record ring of ``gsn_refine``. Its 16 rows never overflow with the
-output ready (the most seen is 12), so the pipeline does not freeze. These
-figures come from ``make pace_identity_p3968`` and ``pace_identity_rows``, and
-the other runs of the pacing test show no freeze either. Their stub datapath
-follows the schedule above.
+frame edges the data that is ready before its deadline fills at most 3,715
+words of it (1.9 rows), because refinement emits a column as soon as its
+vertical vote is done. At the bottom of a frame the last nine rows are ready
+together, and the rows that do not fit wait in the record ring of
+``gsn_refine``. Its 16 rows never overflow with the output ready (the most
+seen is 12), so the pipeline does not freeze. These figures come from
+``make pace_identity_p3968``, and the other runs of the pacing test show no
+freeze either. Their stub datapath follows the schedule above.
 
 Budget of the lag at full size, with P = 3968. Refinement votes each column
 of row y while row y + 8, the A row of the pair that needs source row y + 12,
@@ -367,14 +371,11 @@ Census, aggregation and select pipelines      about 100
 Left-right delay, 128 slots of 4 cycles       512
 Vertical vote of the last column              about 122
 Total                                         about 56,030
-Lag target L, ``12P + 7W + 4D + 1344``        62,912
+Lag target L, ``12P + 6W + 4D + 1344``        60,992
 Limit, 16P                                    63,488
 ============================================= ==========
 
-The target leaves about 6,900 cycles between the data and its deadline. Rows
+The target leaves about 4,960 cycles between the data and its deadline. Rows
 ahead of an isolated reach stall leave up to 3,776 cycles early, so their
 first pixels go before the row is complete and must meet the words as they
-are voted (``make pace_stall``). The stub datapath of ``make pace_stall_rows``
-still models the earlier whole-row refinement, in which 10 rows a frame, each
-the last row ahead of a stall, had words up to 46 cycles after the pacer
-wanted them.
+are voted (``make pace_stall``).

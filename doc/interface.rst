@@ -359,21 +359,30 @@ taken at the ports: the later of the two cycles in which the beat that
 completes the row is accepted.
 For s past H - 1 the engine uses virtual row events,
 ``E(s) = E(H-1) + (s - H + 1) * P``, where P is the frame's line period
-``E(1) - E(0)``.
+(see Output pacing).
 
 Output pacing
 ~~~~~~~~~~~~~
 
 Every row is paced to the lag target ``L = 12P + PACE_CONST``, with
-``PACE_CONST = 7W + 4D + 1344`` and P the frame's line period, measured as
-``E(1) - E(0)``. The same P gives the virtual row events past the frame's last
-row. Write ``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with
-P = 3968, L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line
-periods (63,488 cycles).
+``PACE_CONST = 6W + 4D + 1344``. P is the frame's line period, taken as the
+smallest of its first line periods ``E(k) - E(k - 1)`` for k from 1 to
+``min(4, H - 1)``, so one late line does not raise L for the whole frame. The
+same P gives the virtual row events past the frame's last row. Write
+``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with P = 3968,
+L = 47,616 + 13,376 = 60,992 cycles, against the limit of 16 line periods
+(63,488 cycles).
 
-The target of output row y is found over a look-ahead of ``PACE_AHEAD`` (64)
-rows. With ``n = min(y + 63, H - 1)``, set ``B(n) = E(Rc(n)) + L`` and, for i
-from n - 1 down to y::
+The last word of row y is ready about ``4W + 4D + 240`` cycles after source
+row ``Rc(y) + 12`` is in, and the rows ahead of an isolated stall leave up to
+``2W - 64`` cycles early. PACE_CONST covers both with about 1,100 cycles to
+spare. We keep it no larger, because every cycle of it is a cycle more of
+vertical blanking at a seam (see Frame seams).
+
+The target of output row y is found over a look-ahead of
+``A = min(PACE_AHEAD_MAX, W)`` rows, with ``PACE_AHEAD_MAX = 320``. With
+``n = min(y + A - 1, H - 1)``, set ``B(n) = E(Rc(n)) + L`` and, for i from
+n - 1 down to y::
 
     B(i) = min(E(Rc(i)) + L,
                B(i+1) - 2W,
@@ -402,7 +411,9 @@ late therefore leaves as soon as it can, and the rule continues from the cycle
 its last pixel actually left.
 
 The engine computes the target of row y once source row ``Rc(y)`` has
-arrived. It predicts E of source rows that have not arrived yet as
+arrived, the look-ahead has offered rows up to n, and the events that P is
+taken from, up to ``E(min(4, H - 1))``, are in. It waits for all three. It
+predicts E of source rows that have not arrived yet as
 ``E(a) + (s - a) * P``, with a the newest row of the frame that has arrived,
 which is exact when the line period is constant. The lag promise is made for a
 constant line period within a frame.
@@ -433,13 +444,22 @@ moves it by at most 64 cycles where the reach advances by one. With stalls
 exactly 60 rows apart the look-ahead of a row sees the next stall while the
 rows ahead still make up for the last one, and the lag moves by 128 cycles.
 
-The look-ahead spreads at most 63 times 64 cycles, about one row period,
-over the rows ahead of a stall. A group of rows that share the last source row
-needs more than that. With v = y + 4 the last five rows share source row
-H - 1, so at P = 3968 the last row leaves L + 7,424 = 70,336 cycles after its
-source row, against the limit of 63,488 (``make pace_up4``). The schedule
-model of that test has the limit hold for this map from a line period of about
-4,350 cycles.
+The look-ahead spreads up to ``(A - 1) * 64`` cycles (20,416 at full size)
+over the rows ahead of a stall, so a group of rows that share the last source
+row is seen in time. Such a group is then limited by its data instead. With
+v = y + 4 the last five rows share source row H - 1, and the 17 rows from
+H - 17 on all need it through the census window and the vertical vote. They
+leave 2W apart from the time the first of them is ready, so at P = 3968 the
+last row leaves 69,958 cycles after its source row, against the limit of
+63,488 (``make pace_up4``). The same test run at P = 4,380 has the last row
+leave 69,546 cycles after its source row, within 16P = 70,080.
+
+With the left eye at v = y - 2 and the right one at v = y + 2 the last three
+rows share source row H - 1 and every lag stays within 16P (at most 62,614
+cycles), but the rows ahead of them are to leave up to 4W early, more than
+their data allows. Rows 1156 to 1190 are up to 454 cycles late, and the lag
+moves by up to 320 cycles where the reach advances by one
+(``make pace_split``).
 
 Frame seams
 ~~~~~~~~~~~
@@ -447,25 +467,26 @@ Frame seams
 The schedule runs across frames, so the first rows of a frame can wait for
 the last pairs of the one before. The worst seam is a frame with the identity
 map followed by one at v = y - 4, whose rows 0 to 4 all wait for source row 0
-and then run back to back. The limit holds at the seam when the vertical
-blanking, from ``E(H-1) + P`` of the earlier frame to ``E(0)`` of the later
-one, is at least ``34,496 - 5P`` cycles at full size. At 60 frames per second
-and 1200 lines the blanking is ``8,000,000 - 1200P`` cycles:
+and then run back to back. The last row of the earlier frame leaves at
+``E(H-1) + L``, and row 4 of the later one leaves at least 10W after it. The
+limit holds at the seam when the vertical blanking, from ``E(H-1) + P`` of the
+earlier frame to ``E(0)`` of the later one, is at least
+``PACE_CONST + 10W - 5P``, which is ``32,576 - 5P`` cycles at full size. At 60
+frames per second and 1200 lines the blanking is ``8,000,000 - 1200P``
+cycles:
 
 ==================  ==============  =====================
 Line period P       Seam needs      60 fps leaves
 ==================  ==============  =====================
-3,968               14,656          3,238,400
-5,000               9,496           2,000,000
-6,000               4,496           800,000
-6,600               1,496           80,000
-6,666               1,166           800
+3,968               12,736          3,238,400
+5,000               7,576           2,000,000
+6,000               2,576           800,000
+6,600               0               80,000
+6,666               0               800
 ==================  ==============  =====================
 
-So 60 frames per second cover the seam for every line period from 3,968 up to
-6,665 cycles. At 6,666 cycles they leave 366 cycles too few, and the first rows
-of a v = y - 4 frame after an identity frame can exceed the limit by up to 366
-cycles. The seam figures come from the schedule model of the pacing test
+So 60 frames per second cover the seam for every line period from 3,968 to
+6,666 cycles. The seam figures come from the schedule model of the pacing test
 (``dv/unit/top/pace_golden.py``), which assumes a rectifier of one pixel per
 cycle per eye. ``make pace_down4_seam`` and ``make pace_down4_seam_p6666`` run
 the pacer on the first and last rows of the table.

@@ -13,7 +13,7 @@ import sys
 from pathlib import Path
 
 LAG_STEP = 64
-AHEAD = 64
+AHEAD_MAX = 320
 FRAMER_LATENCY = 4      # a row pulse comes this long after its last beat at the ports
 SEQ_LATENCY = 8         # row event to the start of a rectified row
 PIPE_LATENCY = 712      # census, aggregation, select, left-right delay and refine
@@ -28,6 +28,9 @@ def reach_of(kind, row):
         return row - 4
     if kind == "up4":
         return row + 4
+    if kind == "split":
+        # Left eye at v = y - 2, right eye at v = y + 2, and the reach is the later one
+        return max(row - 2, row + 2)
     if kind == "stall":
         return row - row // 61
     raise SystemExit(f"unknown map {kind}")
@@ -44,11 +47,10 @@ class Datapath:
     source row Rc(2p) + 4 has passed) and take 4 (W + 12) + 8 cycles, and a
     word of row y is voted once row y + 8 has passed its column."""
 
-    def __init__(self, width, height, rect_cycles, mode):
+    def __init__(self, width, height, rect_cycles):
         self.width = width
         self.height = height
         self.rect_cycles = rect_cycles
-        self.mode = mode
         self.rect_free = 0
         self.pair_free = 0
 
@@ -82,22 +84,20 @@ class Datapath:
             return pairs[row // 2] + 16 + 4 * col + (32 if row % 2 else 0) + PIPE_LATENCY
 
         # First word, word spacing and the cycle the row takes a row of the
-        # record ring of gsn_refine
+        # record ring of gsn_refine. Rows y and y + 1 are voted column by
+        # column while the pair of row y + 8 goes by.
         words = []
         for row in range(height):
             need = min(row + 8, height - 1)
             reserve = column_time(row, 0) - REFINE_LATENCY
-            if self.mode == "column":
-                words.append((column_time(need, 0), 4, reserve))
-            else:
-                words.append((column_time(need, width - 1) + 4, 2, reserve))
+            words.append((column_time(need, 0), 4, reserve))
         return starts, words
 
 
 def make_case(args):
     width, height = args.width, args.height
     maps = args.maps.split(",")
-    datapath = Datapath(width, height, args.rect_cycles, args.mode)
+    datapath = Datapath(width, height, args.rect_cycles)
     schedule = []
     ahead = []
     rows = []
@@ -106,7 +106,7 @@ def make_case(args):
     tag = 0
     for index, kind in enumerate(maps):
         period = args.period
-        events = [first + s * period for s in range(height)]
+        events = [first + s * period + (args.gap if s > 0 else 0) for s in range(height)]
         accept = first - period
         reaches = [reach_of(kind, row) for row in range(height)]
         schedule.append((accept, "A", tag, 0, 0))
@@ -114,7 +114,7 @@ def make_case(args):
             # The right eye finishes a few cycles after the left one
             schedule.append((event + FRAMER_LATENCY - 3, "L", tag, source, 0))
             schedule.append((event + FRAMER_LATENCY, "R", tag, source, 0))
-        starts, words = datapath.frame(events, reaches, period)
+        starts, words = datapath.frame(events, reaches, line_period(events))
         for row in range(height):
             schedule.append((starts[row], "S", tag, row, reaches[row]))
             ahead.append((accept, tag, row, reaches[row]))
@@ -127,17 +127,23 @@ def make_case(args):
     return schedule, ahead, rows, frames
 
 
+def line_period(events):
+    """P of a frame, the smallest of its first line periods."""
+    return min(events[k] - events[k - 1] for k in range(1, min(4, len(events) - 1) + 1))
+
+
 def targets(frame, width, disp):
     """B(y) of every row of one frame, from the recursion of the specification."""
     height = len(frame["reaches"])
     events = frame["events"]
-    period = events[1] - events[0]
-    lag = 12 * period + 7 * width + 4 * disp + 1344
+    period = line_period(events)
+    lag = 12 * period + 6 * width + 4 * disp + 1344
     reach = [clamp(r, height) for r in frame["reaches"]]
     event = [events[r] for r in reach]
     result = []
+    ahead = min(AHEAD_MAX, width)
     for y in range(height):
-        last = min(y + AHEAD - 1, height - 1)
+        last = min(y + ahead - 1, height - 1)
         bound = event[last] + lag
         for i in range(last - 1, y - 1, -1):
             candidates = [event[i] + lag, bound - 2 * width]
@@ -182,8 +188,10 @@ def check(args):
         target, lag_target, reach = targets(frame, width, disp)
         limit = 16 * frame["period"]
         frame_lags = []
-        # The 64-cycle promise holds for maps whose stalls are 61 rows apart or more
-        stalls = [y for y in range(1, height) if reach[y] == reach[y - 1]]
+        # The 64-cycle promise holds for maps whose stalls are 61 rows apart or
+        # more. The rows that share the last source row are left out here, so
+        # that we see whether the look-ahead covers them.
+        stalls = [y for y in range(1, height) if reach[y] == reach[y - 1] and reach[y] != height - 1]
         steady = all(later - earlier >= 61 for earlier, later in zip(stalls, stalls[1:]))
         for y in range(height):
             if (index, y) not in leaves:
@@ -252,7 +260,8 @@ def generate(args):
     with open(out / "plusargs", "w") as handle:
         handle.write(f"+rows={len(rows)} +end={last}\n")
     print(f"pace_golden: {len(frames)} frames, maps {args.maps}, P {args.period}, "
-          f"blanking {args.blank}, refine by {args.mode}, rectifier {args.rect_cycles} cycles a pixel")
+          f"blanking {args.blank}, gap before line 1 {args.gap}, "
+          f"rectifier {args.rect_cycles} cycles a pixel")
 
 
 def main():
@@ -262,9 +271,9 @@ def main():
     parser.add_argument("--height", type=int, required=True)
     parser.add_argument("--disp", type=int, required=True)
     parser.add_argument("--period", type=int, required=True)
-    parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, stall")
+    parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, split, stall")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
-    parser.add_argument("--mode", choices=["column", "row"], default="column")
+    parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
     parser.add_argument("--rect-cycles", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
