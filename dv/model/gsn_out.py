@@ -62,7 +62,8 @@ def read_map(memory, base, width, height, fill=None):
     return words
 
 
-PACE_AHEAD = 64
+PACE_AHEAD = 320
+PERIOD_LINES = 4
 LAG_STEP = 64
 
 
@@ -71,8 +72,14 @@ def pace_const(width, num_disp):
 
 
 def line_period(row_complete):
-    """P of a frame, E(1) - E(0)."""
-    return int(row_complete[1] - row_complete[0])
+    """P of a frame, the shortest of its first line periods E(k) - E(k - 1)."""
+    events = np.asarray(row_complete, dtype=np.int64)
+    lines = min(PERIOD_LINES, len(events) - 1)
+    return int(np.diff(events[:lines + 1]).min())
+
+
+def look_ahead(width):
+    return min(PACE_AHEAD, width)
 
 
 def lag_target(period, width, num_disp):
@@ -90,9 +97,10 @@ def targets(row_complete, reach, width, num_disp):
     rc = clamped_reach(reach, height)
     anchor = events[rc]
     lag = lag_target(line_period(events), width, num_disp)
+    ahead = look_ahead(width)
     result = np.zeros(height, dtype=np.int64)
     for y in range(height):
-        n = min(y + PACE_AHEAD - 1, height - 1)
+        n = min(y + ahead - 1, height - 1)
         bound = int(anchor[n]) + lag
         for i in range(n - 1, y - 1, -1):
             latest = min(int(anchor[i]) + lag, bound - 2 * width)

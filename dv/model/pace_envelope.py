@@ -30,6 +30,13 @@ def stall_reach(every, first=30):
     return np.cumsum(step)
 
 
+def band_step_reach(band, offset):
+    """Reach of a grid at v = y down to node row band and v = y + offset from the next one on."""
+    grid = gsn_rect.identity_grid(WIDTH, HEIGHT)
+    grid[band + 1:, :, 1] += int(16 * offset)
+    return gsn_rect.eye_reach(grid, WIDTH, HEIGHT)
+
+
 def double_step_reach(rows):
     """Reach from y - 4 that steps by two at each of rows."""
     step = np.ones(HEIGHT, dtype=np.int64)
@@ -44,6 +51,8 @@ MAPS = {
     "v = y + 4": lambda: np.arange(HEIGHT) + 4,
     "left y - 2, right y + 2": lambda: np.arange(HEIGHT) + 2,
     "one stall in 60 rows": lambda: stall_reach(60),
+    "y - y // 61": lambda: np.arange(HEIGHT) - np.arange(HEIGHT) // 61,
+    "v = y to v = y - 4 over rows 608 to 640": lambda: band_step_reach(19, -4.0),
     "1% magnification": lambda: scaled_reach(1 / 1.01, 6.0),
     "3% magnification": lambda: scaled_reach(0.97, 18.0),
     "four double steps from y - 4": lambda: double_step_reach((200, 400, 600, 800)),

@@ -59,6 +59,21 @@ class PacingTest(unittest.TestCase):
         _, lag = gsn_out.deadlines(events, np.arange(21), self.WIDTH, self.DISP)
         self.assertEqual(set(lag.tolist()), {self.LAG})
 
+    def test_period_shortest_of_four(self):
+        # A 49-cycle gap in line 1 makes E(1) - E(0) 449, but P is the shortest of the
+        # first four periods (449, 400, 400, 400), so L stays 6656 on every row.
+        events = np.concatenate([[0], 49 + 400 * np.arange(1, 30)])
+        self.assertEqual(gsn_out.line_period(events), 400)
+        _, lag = gsn_out.deadlines(events, np.arange(30), self.WIDTH, self.DISP)
+        self.assertEqual(set(lag.tolist()), {self.LAG})
+
+    def test_period_lines_counted(self):
+        # Periods 450, 420, 410, 405 and then 300: the fifth is not looked at.
+        events = np.cumsum([0, 450, 420, 410, 405, 300, 300])
+        self.assertEqual(gsn_out.line_period(events), 405)
+        # Three rows have only two periods.
+        self.assertEqual(gsn_out.line_period(np.array([0, 430, 840])), 410)
+
     def test_shift_up_stall_group(self):
         # v = y - 4: rows 0 to 4 all wait for source row 0 and leave 2W apart.
         events, (deadline, lag) = self.pace(np.arange(20) - 4)
@@ -96,16 +111,30 @@ class PacingTest(unittest.TestCase):
         self.assertTrue((np.abs(np.diff(lag[:101])) <= 64).all())
         self.assertTrue((np.diff(deadline) >= 2 * width).all())
 
-    def test_look_ahead_ends(self):
-        # With 2W = 4480 the spread needs 70 rows, but row 38 is the first that sees the stall.
+    def test_look_ahead_spreads_long_stall(self):
+        # With 2W = 4480 the spread needs 70 rows, which the 320-row look-ahead covers:
+        # row 100 is 4480 early and each row above it 64 cycles less, back to L at row 30.
         width, disp, period = 2240, 16, 5000
         lag_full = gsn_out.lag_target(period, width, disp)
         reach = np.arange(120)
         reach[101:] -= 1
         _, lag = gsn_out.deadlines(period * np.arange(120), reach, width, disp)
-        self.assertEqual(int(lag[37]), lag_full)
-        self.assertEqual(int(lag[38]), lag_full - 4480 + 62 * 64)
-        self.assertEqual(int(lag[100]), lag_full - 4480)
+        self.assertEqual([int(lag[y]) for y in (30, 31, 37, 38, 100, 101)],
+                         [lag_full, lag_full - 64, lag_full - 448, lag_full - 512,
+                          lag_full - 4480, lag_full])
+        self.assertTrue((np.abs(np.diff(lag[:101])) <= 64).all())
+
+    def test_look_ahead_is_width_at_most(self):
+        # At W 64 the look-ahead is 64 rows. Rows 59 to 99 share reach 59, so row 59 is
+        # 40 * 2W = 5120 early with the whole group in view. Row 36 sees it all
+        # (L - 5120 + 23 * 64), row 35 only up to row 98 (L - 4992 + 24 * 64), and row 0
+        # sees up to row 63, which is back at L eight rows above row 59.
+        reach = np.minimum(np.arange(100), 59)
+        _, (_, lag) = self.pace(reach)
+        self.assertEqual(gsn_out.look_ahead(self.WIDTH), 64)
+        self.assertEqual(gsn_out.look_ahead(1920), 320)
+        self.assertEqual([int(lag[y]) for y in (0, 35, 36, 59, 99)],
+                         [self.LAG, self.LAG - 3456, self.LAG - 3648, self.LAG - 5120, self.LAG])
 
     def test_previous_frame(self):
         # The previous frame's last row left 500 cycles too late for row 0.
