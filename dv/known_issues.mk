@@ -1,7 +1,5 @@
 # Tests that fail for a known reason, one per line with that reason above it
 
-# 124 words of frame 0 row 0 on show confidence 0 where the model gives a confidence (223 at column 2). This fits rows taken as grid underruns: at 64 columns a line takes 448 cycles, less than the 400 cycles of read latency plus the fetch, which the case does not expect. Not confirmed yet
-KNOWN_FAILING += tb_rect_latency400_future
 # The rectifier produces one pixel every 2 cycles, not the one a cycle that v = y - 4 needs to catch up, so the write gate holds the inputs (tready low from beat 123,396)
 KNOWN_FAILING += tb_lag_shift_up_future
 # Words bit-exact, but the pacing rule's 64-row look-ahead sees the five rows at reach H - 1 too late: lag 70,336 cycles against 63,488 (design review Q1)
@@ -12,12 +10,10 @@ KNOWN_FAILING += tb_lag_split_future
 KNOWN_FAILING += tb_lag_stall_future
 # The rectifier produces one pixel every 2 cycles, too slow for the v = y - 4 frame after the seam, so the write gate holds the inputs (tready low from beat 261,636)
 KNOWN_FAILING += tb_seam_future
-# 420 words differ from frame 0 row 14 on, in a frame whose grid reads are all held back (for example row 14 column 18 invalid where the model gives 3.0). Not analysed yet
+# Frame 0's grid reads are held until it has left, so every row must be an underrun on the identity map. Rows 0 to 13 are, but rows 14 to 23 wait for the held reads and use the grid (372 words differ), every row of the frame leaves late (row 0 at lag 17,995 against 7,232) and GRID_UNDERRUNS reads 38 against 24
 KNOWN_FAILING += tb_rect_late_grid_future
-# The same differences as tb_rect_late_grid_future from frame 0 row 14 on, 1,225 words in all. Not analysed yet
+# Frame 0 as in tb_rect_late_grid_future (372 words differ in rows 14 to 23, row 0 at lag 18,188 against 7,232). Frames 1 and 2 after the reset are bit-exact
 KNOWN_FAILING += tb_rect_reset_mid_read_future
-# 1,166 words differ from frame 0 row 0 on (for example disparity 0 where the model gives 2.0). With 400 cycles of latency and the grids first, previous-map words are likely late at 64 columns, which the case does not expect. Not analysed yet
-KNOWN_FAILING += tb_temporal_latency400_future
 # v = y + 4 stalls its last five rows on source row H - 1, more than the 64-row look-ahead spreads: lag 70,336 against 63,488 at P = 3968
 KNOWN_FAILING += pace_up4
 # 60 fps at P = 6666 leaves 800 cycles of vertical blanking, and the identity to v = y - 4 seam needs 1,166

@@ -99,6 +99,20 @@ def move_reset(outdir, earlier):
         out.write("\n".join(lines))
 
 
+def hold_first_line(cycles):
+    """A pause after a frame's first beat, so reads started at its acceptance are in before row 0."""
+    def edit(items):
+        return [items[0], ("gap", cycles)] + list(items[1:])
+    return edit
+
+
+# Grid reads start at a frame's acceptance, which is its first beat. Held this long
+# after it, row 0 completes when every grid burst of a small frame is in, even at
+# read latency 400 under AR and R backpressure.
+GRID_WAIT = 4000
+GRID_WAIT_EDITS = (hold_first_line(GRID_WAIT), hold_first_line(GRID_WAIT))
+
+
 # cases
 @case("shadow_split")
 def shadow_split(seed, outdir):
@@ -270,7 +284,7 @@ def rect_latency400_future(seed, outdir):
                   "on AR and R; MAX_ROW_LAG must equal the measured lag (needs the grid reads).",
                   axi_rd_latency=400)
     for k in range(2):
-        c.add_scene(random_scene(c, seed + k))
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
     info = c.build(outdir)
     add_config(outdir, lag_register_slack=0, min_read_bursts=2 * grid_bursts(c), axi_ar_ready_pct=50,
                axi_r_gap_pct=30)
@@ -290,10 +304,10 @@ def misaligned_case(name, description, **cfg):
     return c
 
 
-def add_misaligned(c, seed):
+def add_misaligned(c, seed, edits=GRID_WAIT_EDITS):
     scene = builder(c, seed)
     scene.plane(4.0, slope_x=0.05).step(12, 20, 40, 4, 20)
-    c.add_scene(scene.build(right_shift=c.shift))
+    c.add_scene(scene.build(right_shift=c.shift), edits=edits)
 
 
 @case("rect_rresp_error_future")
@@ -314,8 +328,8 @@ def rect_late_grid_future(seed, outdir):
                         "left: its rows take the identity map, flagged, and count 24 underruns without a "
                         "stall; frame 1 is rectified as usual (needs the rectifier).", frame_blank=12000)
     c.options.grid_identity_rows = {0: tuple(range(c.height))}
-    for k in range(2):
-        add_misaligned(c, seed + k)
+    add_misaligned(c, seed, edits=(None, None))
+    add_misaligned(c, seed + 1)
     # Holding the reads until the frame's last row has left makes every row late for certain.
     frames = c.simulate().output_frames()
     hold = int(frames[0].deadline[-1]) + 200
