@@ -126,30 +126,35 @@ Q1   Both eyes at v = y + 4: the last five rows share High     Open. The look-ah
      reach H - 1, the 64-row look-ahead sees them too          P = 3968 (240 with the 64-cycle rule), or the      ``tb_lag_split_future`` (known issues),
      late, and row 1199 leaves 70,336 cycles after             reach of the frame's last rows must be known       ``make model-envelope``
      E(1199), over 16P = 63,488                                early from the last grid rows
-Q2   An identity frame followed, with under 3 lines   High     Open. Proposed: let a row that is behind leave at  Not covered. ``tb_seam_future`` runs the
-     of blanking, by a frame with v = y - 4 at the             one word a cycle, and a smaller ``PACE_CONST``      seam at 4 line periods of blanking
-     top: the 2W spacing from the earlier frame's
-     last row pushes rows 1 to 87 over the limit
-Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. Proposed: floor each target at the time its  Not covered
-     one grid band mid-frame: four stalls in 32 rows           data can be ready, and the faster catch-up of Q2
-     leave row 640 66,816 cycles after its reach,
-     even with an unlimited look-ahead
+Q2   An identity frame followed, with under 3 lines   High     Open. Proposed: let a row that is behind leave at  ``tb_seam_short_blank_future`` (one line
+     of blanking, by a frame with v = y - 4 at the             one word a cycle, and a smaller ``PACE_CONST``.    period of blanking, 1920 columns, each row
+     top: the 2W spacing from the earlier frame's              The specification promises the limit at this seam  at the lag of the pacing rule, no 16P
+     last row pushes rows 1 to 87 over the limit               only with at least 34,496 - 5P cycles of vertical  check). ``tb_seam_future`` runs the seam
+                                                               blanking                                           at 4 line periods
+Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. Proposed: floor each target at the time its  ``tb_lag_band_step_future`` (1920 x 128, a
+     one grid band mid-frame: four stalls in 32 rows           data can be ready, and the faster catch-up of Q2.  band from identity to v = y - 4 over rows
+     leave row 640 66,816 cycles after its reach,              The map is inside the envelope, as its reach       64 to 96, 16P checked)
+     even with an unlimited look-ahead                         advances by 0.9967 rows a row at 1200 rows (0.9685
+                                                               at 128), so the 16P limit is promised. The
+                                                               64-cycle rule is not, because its stalls are 8
+                                                               rows apart
 Q4   Bottom pairs wait for the virtual event of their High     A pair past the frame now waits for source row      ``pace_down4_seam`` (unit test, full
      row index, so with v = y - 4 rows 1188 to 1199            Rc(2p) + 4, the reach of its rows, not for row      size), ``tb_lag_shift_up_future``
      leave at least 16P + 4W + 4D after their reach            2p + 4
 Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Open. At full size L = 62,912 fits. The layout     Not covered. The proof of the pacer runs
      the layout size (L = 22,848 against 16P =                 and proof sizes need a constant derived from the    without the lag bound
      22,528 at P = 1,408) and the proof size                   pipeline depth
-Q6   P is taken from one line pair, so a 49-cycle     Medium   Open. Proposed: the smallest of several line       Not covered
-     gap on line 1 gives P = 4,017 and L = 63,500,             periods, or a programmed line period, with L
-     over the limit on every row                               capped below 16P
+Q6   P is taken from one line pair, so a 49-cycle gap Medium   Open in the engine. The pacing rule now takes P as ``tb_lag_line1_gap`` (1920 columns, 49
+     on line 1 gives P = 4,017 and L = 63,500, over            the shortest of the first min(4, H - 1) line       cycles before line 1, every row within 16
+     the limit on every row                                    periods                                            periods of 3,968)
 Q7   Rows that share a reach (the top rows of         Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,
      v = y - 4) leave 2W apart, so their lags step             where the reach advances by exactly one, which the ``make model-envelope``
      by 3,840                                                  specification states as the envelope
 Q8   The lag budget table still shows the old lag     Low      The architecture's budget now has the target rule  Document only
      and a whole-row refine hand-off                           and column-by-column refinement
-Q9   The previous-map prefetch keeps 13 of 16 reads   Low      Open. The prefetch buffer is to be sized for the   Not covered. The temporal cases run at
-     busy at latency 400; a seam where the grids win           seam (about 52 bursts), or the grid fetch at        64 columns
-     48 bursts starves it unless it holds about 52             acceptance limited
-     bursts
+Q9   The previous-map prefetch keeps 13 of 16 reads   Low      Open. The prefetch buffer is to be sized for the   ``tb_temporal_seam_future`` (two frames at
+     busy at latency 400; a seam where the grids win           seam (about 52 bursts), or the grid fetch at       1920 columns without vertical blanking,
+     48 bursts starves it unless it holds about 52             acceptance limited. The specification promises no  grids and previous map at latency 400,
+     bursts                                                    late word at read latency 400 and the fastest      ``PREV_UNDERRUNS`` 0)
+                                                               pixel rate, with no exception at a seam
 ==== ================================================ ======== ================================================== ==========================================

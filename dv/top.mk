@@ -12,7 +12,8 @@ TB_SIZE_short := 64 8 16
 TB_SIZE_tall := 32 160 8
 TB_SIZE_full := 1920 32 128
 TB_SIZE_lag := 1920 72 128
-TB_SIZES := small odd short tall full lag
+TB_SIZE_band := 1920 128 128
+TB_SIZES := small odd short tall full lag band
 
 tb_defines = -DGSN_IMG_WIDTH=$(word 1,$(TB_SIZE_$(1))) -DGSN_IMG_HEIGHT=$(word 2,$(TB_SIZE_$(1))) \
   -DGSN_NUM_DISP=$(word 3,$(TB_SIZE_$(1)))
@@ -46,7 +47,8 @@ TB_OWN_small := shadow_split map_bresp_error map_drop lag_latency400 burst_full_
 TB_OWN_odd := backpressure_odd
 TB_OWN_tall := tall_rate_max tall_no_blanking rect_zoom_roll_future out_hold_release
 TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_future lag_split_future \
-  lag_stall_future seam_future
+  lag_stall_future seam_future seam_short_blank_future lag_line1_gap temporal_seam_future
+TB_OWN_band := lag_band_step_future
 
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances and lag.

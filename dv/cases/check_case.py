@@ -174,6 +174,12 @@ class Checker:
         height = self.info["height"]
         frames = self.info["frames_out"]
         limit, small = lag_limit(self.info)
+        check_limit = self.config.get("check_lag_limit", 1)
+        check_step = self.config.get("check_lag_step", 1)
+        if not check_limit:
+            self.notes.append("lag limit not checked (check_lag_limit 0)")
+        if not check_step:
+            self.notes.append("lag changes between rows not checked (check_lag_step 0)")
         if small:
             self.notes.append(f"12P + PACE_CONST exceeds 16 line periods at this size; lag limit "
                               f"{limit} cycles")
@@ -192,7 +198,7 @@ class Checker:
                 if lag is None:
                     continue
                 worst = max(worst, lag)
-                if lag > limit:
+                if check_limit and lag > limit:
                     self.fail(f"frame {frame} row {row}: lag {lag} exceeds {limit}")
                 if abs(lag - expected[frame, row]) > LAG_STEP:
                     self.fail(f"frame {frame} row {row}: lag {lag}, paced lag {expected[frame, row]}")
@@ -202,7 +208,7 @@ class Checker:
                     continue
                 steps += 1
                 worst_step = max(worst_step, abs(lag - previous))
-                if abs(lag - previous) > LAG_STEP:
+                if check_step and abs(lag - previous) > LAG_STEP:
                     self.fail(f"frame {frame} row {row}: lag moves by {lag - previous} from the row above")
         self.notes.append(f"largest lag {worst} cycles (limit {limit}), largest change {worst_step} "
                           f"cycles over {steps} rows whose reach advances by one")

@@ -172,6 +172,8 @@ package gsn_tb_pkg;
       cfg["axi_seed"] = 1;
       cfg["timeout_cycles"] = 0;
       cfg["check_lag"] = 0;
+      cfg["check_lag_limit"] = 1;
+      cfg["check_lag_step"] = 1;
       cfg["check_tready"] = 0;
       cfg["map_base"] = 0;
       cfg["map_pitch"] = ((4 * width + 63) / 64) * 64;
@@ -597,7 +599,7 @@ package gsn_tb_pkg;
     endfunction
 
     // Lag of every output row, written to lag.txt and checked against the limits
-    function void report(string file, bit check);
+    function void report(string file, bit check, bit check_limit, bit check_step);
       int fd = $fopen(file, "w");
       longint worst = 0, worst_step = 0;
       int worst_frame = -1, worst_row = -1;
@@ -609,10 +611,14 @@ package gsn_tb_pkg;
         longint previous = -1;
         complete = frame.rows_left.size() == height && frame.rows_right.size() == height;
         if (complete) begin
+          // The limit takes the shortest line period, so one long line never loosens it.
           period = frame.row_event(1) - frame.row_event(0);
           constant = 1'b1;
-          for (int s = 1; s < height; s++)
-            if (frame.row_event(s) - frame.row_event(s - 1) != period) constant = 1'b0;
+          for (int s = 2; s < height; s++) begin
+            longint line = frame.row_event(s) - frame.row_event(s - 1);
+            if (line != period) constant = 1'b0;
+            if (line < period) period = line;
+          end
           nominal = 12 * period + 7 * width + 4 * num_disp + PACE_BASE;
           limit = 16 * period;
           // At small sizes the paced lag itself passes 16 line periods.
@@ -643,11 +649,11 @@ package gsn_tb_pkg;
           if (previous >= 0 && y > 0 && anchor == reach_row(k, y - 1) + 1) begin
             longint step = lag > previous ? lag - previous : previous - lag;
             if (step > worst_step) worst_step = step;
-            if (check && constant && step > LAG_STEP)
+            if (check && check_step && constant && step > LAG_STEP)
               gsn_log::error($sformatf("frame %0d row %0d: lag %0d moves by %0d from the row above", k, y, lag,
                                        lag - previous));
           end
-          if (check && complete && lag > limit)
+          if (check && check_limit && complete && lag > limit)
             gsn_log::error($sformatf("frame %0d row %0d: lag %0d cycles exceeds %0d", k, y, lag, limit));
           previous = lag;
         end
@@ -1597,7 +1603,8 @@ package gsn_tb_pkg;
                                                     memory.resets_mid_write != apb.resets))
         gsn_log::error($sformatf("%0d resets cut %0d output frames and %0d write bursts, each must cut one of each",
                                  apb.resets, board.cut_frames, memory.resets_mid_write));
-      tracker.report(run_case.path("lag.txt"), run_case.get("check_lag") != 0);
+      tracker.report(run_case.path("lag.txt"), run_case.get("check_lag") != 0, run_case.get("check_lag_limit") != 0,
+                     run_case.get("check_lag_step") != 0);
       gsn_log::note($sformatf("inputs: left %0d beats, %0d refused; right %0d beats, %0d refused; %0d APB accesses",
                               left.transfers, left.refusals, right.transfers, right.refusals, apb.accesses));
       if (gsn_log::errors == 0) $display("TB PASS %s", run_case.name);

@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "cases"))
 
 import numpy as np  # noqa: E402
 
-from caselib import Case  # noqa: E402
+from caselib import Case, join, lines_of  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
 from model import gsn_model, gsn_out, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
@@ -590,6 +590,87 @@ def lag_stall_future(seed, outdir):
     # A 1.25% magnification about the centre makes the reach repeat once, at row 37.
     return lag_case(seed, outdir, "lag_stall_future", "About 1% magnification: the reach stalls once "
                     "(needs the rectifier).", 0.0, 0.0, scale=1 / 1.0125)
+
+
+# Open findings of the look-ahead pacing review
+@case("seam_short_blank_future")
+def seam_short_blank_future(seed, outdir):
+    # The seam table asks for 14,656 cycles of vertical blanking at P = 3968, and the case
+    # gives one line period. No lag limit is promised there, so each row is held to the
+    # pacing rule alone.
+    c = Case("seam_short_blank_future", "An identity frame, then a v = y - 4 frame after one line period "
+             "of vertical blanking, at full width with AXI read latency 400: bit-exact, tready high and "
+             "every row at the lag of the pacing rule (needs the rectifier).", future=True,
+             axi_rd_latency=400, frame_blank=3968, **LAG)
+    seam_case(c, seed)
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, check_lag_limit=0, check_lag_step=0,
+               min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
+
+
+# 128 rows, so that the reach of a map that loses 4 rows still advances by 2W/P on average
+BAND = dict(width=1920, height=128, num_disp=128)
+
+
+@case("lag_band_step_future")
+def lag_band_step_future(seed, outdir):
+    # The reach goes from 0 to 123 over 127 rows, 0.9685 rows a row against 2W/P = 0.9677,
+    # so the map is inside the envelope and the 16P limit holds. Its four stalls are 8 rows
+    # apart, closer than the 61 rows the 64-cycle rule needs, so that rule is not checked.
+    c = Case("lag_band_step_future", "Both eyes at v = y down to row 64 and at v = y - 4 from row 96, "
+             "at full width with AXI read latency 400: bit-exact, tready high, every row at the lag of "
+             "the pacing rule and within 16 line periods (needs the rectifier).", future=True,
+             axi_rd_latency=400, **BAND)
+    grid = map_grid(c)
+    grid[3:, :, 1] -= 4 * 16
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, check_lag_step=0, min_read_bursts=grid_bursts(c), **LAG_AXI)
+    return info
+
+
+def delay_line(row, cycles):
+    """A pause before the first beat of one line, which lengthens that line period alone."""
+    def edit(items):
+        lines = lines_of(items)
+        return join(lines[:row]) + [("gap", cycles)] + join(lines[row:])
+    return edit
+
+
+@case("lag_line1_gap")
+def lag_line1_gap(seed, outdir):
+    c = Case("lag_line1_gap", "Identity grids at line period 3968 with 49 more cycles before line 1: "
+             "E(1) - E(0) is 4017 and every other line period 3968, and each row must still leave "
+             "within 16 periods of 3968.", axi_rd_latency=400, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed), edits=(delay_line(1, 49), delay_line(1, 49)))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, **LAG_AXI)
+    return info
+
+
+@case("temporal_seam_future")
+def temporal_seam_future(seed, outdir):
+    # Identity grids keep the reach free of stalls, so the seam asks nothing of the rectifier's
+    # catch-up and only the read clients are under test.
+    c = Case("temporal_seam_future", "Two frames at full width without vertical blanking, each with the "
+             "temporal bonus from the map as its own previous map and identity grids read at AXI read "
+             "latency 400: frame 1's grid fetch at its acceptance meets frame 0's last previous-map "
+             "reads, yet PREV_UNDERRUNS stays 0 and every word has the bonus (needs the grid and "
+             "previous-map reads).", future=True, map_base=MAP_A, axi_rd_latency=400, frame_blank=0,
+             check_lag=0, axi_seed=seed + 3, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, enable=enable_word(path_en=0xF, rect=True, temporal=True, map_en=True),
+              MAP_BASE=MAP_A, PREV_MAP_BASE=MAP_A, **TEMPORAL)
+    fill_map(c, MAP_A, previous_words(c, seed))
+    for k in range(2):
+        c.add_scene(random_scene(c, seed), edits=GRID_WAIT_EDITS)
+    info = c.build(outdir)
+    add_config(outdir, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
 
 
 def main():
