@@ -129,8 +129,9 @@ Q1   Both eyes at v = y + 4: the last five rows share High     Open. The look-ah
 Q2   An identity frame followed, with under 3 lines   High     Open. Proposed: let a row that is behind leave at  ``tb_seam_short_blank_future`` (one line
      of blanking, by a frame with v = y - 4 at the             one word a cycle, and a smaller ``PACE_CONST``.    period of blanking, 1920 columns, each row
      top: the 2W spacing from the earlier frame's              The specification promises the limit at this seam  at the lag of the pacing rule, no 16P
-     last row pushes rows 1 to 87 over the limit               only with at least 34,496 - 5P cycles of vertical  check). ``tb_seam_future`` runs the seam
-                                                               blanking                                           at 4 line periods
+     last row pushes rows 1 to 87 over the limit               only with at least ``PACE_CONST + 10W - 5P``       check). ``tb_seam_future`` runs the seam
+                                                               cycles of vertical blanking (12,736 at full size   at 4 line periods
+                                                               and P = 3,968)
 Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. Proposed: floor each target at the time its  ``tb_lag_band_step_future`` (1920 x 128, a
      one grid band mid-frame: four stalls in 32 rows           data can be ready, and the faster catch-up of Q2.  band from identity to v = y - 4 over rows
      leave row 640 66,816 cycles after its reach,              The map is inside the envelope, as its reach       64 to 96, 16P checked)

@@ -20,11 +20,11 @@ KNOWN_FAILING += pace_up4
 KNOWN_FAILING += pace_down4_seam_p6666
 # The stub datapath of this test models whole-row refinement, which the engine no longer has. There the rows just ahead of a reach stall get their words up to 46 cycles late, and their lag moves by 104 cycles
 KNOWN_FAILING += pace_stall_rows
-# Words bit-exact and tready high, but the pacer takes P from E(1) - E(0) = 4,017, so every row leaves at lag 63,500, over 16 x 3,968 = 63,488 and 588 cycles after the pacing rule's 62,912 (design review Q6)
+# Words bit-exact and tready high, but the pacer takes P from E(1) - E(0) = 4,017, so every row leaves at lag 63,500, over 16 x 3,968 = 63,488 and 2,508 cycles after the pacing rule's 60,992 (design review Q6)
 KNOWN_FAILING += tb_lag_line1_gap
-# Words bit-exact, but the rectifier's one pixel every 2 cycles falls behind over the band's four reach stalls and tready drops from beat 140,676 (12,163 beats held per eye). Row 0 also leaves at lag 62,912 where the 320-row look-ahead gives 53,440, and 86 rows are more than 64 cycles off the pacing rule (design review Q3)
+# Words bit-exact, but the rectifier's one pixel every 2 cycles falls behind over the band's four reach stalls and tready drops from beat 140,676 (12,163 beats held per eye). Row 0 also leaves at lag 62,912 where the pacing rule gives 51,520, and all 128 rows are more than 64 cycles off the rule. The largest lag is 62,912, within 63,488 (design review Q3)
 KNOWN_FAILING += tb_lag_band_step_future
-# Words bit-exact, but tready drops from beat 261,636 as in tb_seam_future (8,145 beats held per eye), and rows 68 to 71 of frame 1 leave up to 3,072 cycles off the pacing rule (design review Q2)
+# Words bit-exact, but tready drops from beat 261,636 as in tb_seam_future (8,145 beats held per eye), and all 144 rows leave more than 64 cycles off the pacing rule, those of frame 0 at 62,912 where the rule gives 60,992 (design review Q2)
 KNOWN_FAILING += tb_seam_short_blank_future
 # Frame 1's grid fetch at its acceptance starves frame 0's last previous-map reads: PREV_UNDERRUNS reads 511 against 0 and 315 words differ, in rows 66 to 71 of frame 0 (columns 1,248 to 1,518) and, through its map, of frame 1. tready stays high (design review Q9)
 KNOWN_FAILING += tb_temporal_seam_future
