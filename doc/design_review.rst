@@ -123,18 +123,22 @@ ID   Failing case                                     Severity Fix or reason    
 ==== ================================================ ======== ================================================== ==========================================
 Q1   Both eyes at v = y + 4: the last five rows share High     The look-ahead is now min(320, W) rows and sees    ``pace_up4``, ``pace_split`` (known
      reach H - 1, the 64-row look-ahead sees them too          the group in time. The lag is then bound by the    issues), ``tb_lag_shift_down_future``,
-     late, and row 1199 leaves 70,336 cycles after             data: rows 1183 to 1199 all need source row        ``tb_lag_split_future``
-     E(1199), over 16P = 63,488                                1199 and leave 2W apart, so row 1199 leaves
-                                                               69,958 cycles after it. Open, and met at
-                                                               P = 4,380 in the same test
+     late, and row 1199 leaves 70,336 cycles after             data: rows 1183 to 1199 all need source row        ``tb_lag_split_future``,
+     E(1199), over 16P = 63,488                                1199 and leave 2W apart, so row 1199 leaves        ``make model-envelope``
+                                                               69,958 cycles after it. Missed after two
+                                                               attempts, met at P = 4,380 in the same test
 Q2   An identity frame followed, with under 3 lines   High     Fixed for 60 frames per second. With               ``pace_down4_seam_p6666`` (800 cycles,
      of blanking, by a frame with v = y - 4 at the             ``PACE_CONST = 6W + 4D + 1344`` the seam needs     lag at most 105,102 against 106,656),
-     top: the 2W spacing from the earlier frame's              ``32,576 - 5P`` cycles of blanking, none at        ``pace_down4_seam`` (12,736 cycles)
-     last row pushes rows 1 to 87 over the limit               P = 6,666. Shorter blanking still misses
-Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. Proposed: floor each target at the time its  Not covered
-     one grid band mid-frame: four stalls in 32 rows           data can be ready, and the faster catch-up of Q2
-     leave row 640 66,816 cycles after its reach,
-     even with an unlimited look-ahead
+     top: the 2W spacing from the earlier frame's              ``32,576 - 5P`` cycles of blanking, none at        ``pace_down4_seam`` (12,736 cycles),
+     last row pushes rows 1 to 87 over the limit               P = 6,666. Shorter blanking at a shorter line      ``tb_seam_short_blank_future`` (one line
+                                                               period is beyond what the specification promises   period of blanking, 1920 columns, each row
+                                                                                                                  at the lag of the pacing rule, no 16P
+                                                                                                                  check)
+Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. The map is inside the envelope, as its       ``tb_lag_band_step_future`` (1920 x 128, a
+     one grid band mid-frame: four stalls in 32 rows           reach advances by 0.9967 rows a row at 1200 rows   band from identity to v = y - 4 over rows
+     leave row 640 66,816 cycles after its reach,              (0.9685 at 128), so the 16P limit is promised.     64 to 96, 16P checked)
+     even with an unlimited look-ahead                         The 64-cycle rule is not, because its stalls are
+                                                               8 rows apart
 Q4   Bottom pairs wait for the virtual event of their High     A pair past the frame now waits for source row      ``pace_down4_seam`` (unit test, full
      row index, so with v = y - 4 rows 1188 to 1199            Rc(2p) + 4, the reach of its rows, not for row      size), ``tb_lag_shift_up_future``
      leave at least 16P + 4W + 4D after their reach            2p + 4
@@ -143,9 +147,9 @@ Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Partly fixed. Wit
      22,528 at P = 1,408) and the proof size                   has L = 3,272 against 2,432, and needs the 1344
                                                                cut to 504 or less
 Q6   P is taken from one line pair, so a 49-cycle     Medium   Fixed. P is the smallest of the line periods       ``pace_identity_gap49`` (unit test, full
-     gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 60,992 on every row
-     over the limit on every row                               ``min(4, H - 1)``, and targets wait for those
-                                                               events
+     gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 60,992 on every row,
+     over the limit on every row                               ``min(4, H - 1)``, and targets wait for those      ``tb_lag_line1_gap`` (1920 columns, every
+                                                               events                                             row within 16 periods of 3,968)
 Q7   Rows that share a reach (the top rows of         Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,
      v = y - 4) leave 2W apart, so their lags step             where the reach advances by exactly one, which the ``make model-envelope``
      by 3,840                                                  specification states as the envelope
@@ -154,8 +158,9 @@ Q8   The lag budget table still shows the old lag     Low      The architecture'
 Q9   The previous-map prefetch keeps 13 of 16 reads   Low      The grids may hold at most three reads while a     ``dma_seam``, ``dma_seam_backpressure``
      busy at latency 400; a seam where the grids win           previous-map read waits (``GSN_AXI_GRID_READS``),  (1920 columns, latency 400, 96 grid
      48 bursts starves it unless it holds about 52             which leaves the prefetch the 13 it needs. The     bursts at each of three seams: no word
-     bursts                                                    ring stays at 16 bursts per row stream, and the    late, at least 504 cycles of margin).
-                                                               grids' first two rows still come back within       Without the limit 5,243 of 92,160 words
-                                                               about 2,060 cycles of the acceptance               were late in the same run
-                                                                                                                  (``tb_gsn_dma_seam.sv``)
+     bursts                                                    ring stays at 16 bursts per row stream, and the    late, at least 504 cycles of margin),
+                                                               grids' first two rows still come back within       ``tb_temporal_seam_future`` (two frames at
+                                                               about 2,060 cycles of the acceptance               1920 columns without vertical blanking,
+                                                                                                                  grids and previous map at latency 400,
+                                                                                                                  ``PREV_UNDERRUNS`` 0)
 ==== ================================================ ======== ================================================== ==========================================
