@@ -529,19 +529,23 @@ output ready and a map inside the span this never happens. The one exception
 is a row whose reach is lower than that of the row before it. Source rows
 that the cache overwrote before such a row started count as outside its span.
 
-Grid rows are fetched from the frame's acceptance, and each row's grid rows
-and reach are decided once, in row order, ahead of the row. Row y needs grid
-rows ``j = y // 32`` and ``j + 1``. When both have arrived the row uses them.
-Otherwise the row waits, and it becomes an underrun once the sequencer asks
-for its reach while the eye holds source row ``min(y, H - 1)`` of the frame,
-or while the eye's input is held because the cache is full up to the span of
-the row before it.
+Grid rows are fetched in order from the frame's acceptance. Each eye holds
+at most 16 grid rows (8 below 128 columns), counted from the first grid row
+of the row it started last, and fetches as far as that allows. Each row's grid rows and reach are decided once, in row order,
+ahead of the row. Row y needs grid rows ``j = y // 32`` and ``j + 1``. When
+both have arrived the row uses them. Otherwise the row waits, and it becomes
+an underrun once the eye holds source row ``min(y, H - 1)`` of the frame, or
+once the sequencer asks for its reach while the eye's input is held because
+the cache is full up to the span of the row before it. The first rule does
+not wait for the sequencer to ask, because the pacer may hold the output,
+and with it the sequencer, until it has the reach of that row.
 An underrun row uses the identity map, with reach y, if no grid row of its
 frame has arrived yet. Otherwise grid rows j and j + 1 are replaced by
 ``min(j, g)`` and ``min(j + 1, g)``, where g is the newest grid row of the
 frame that has arrived. A grid row from another frame is never used. Every
-pixel of an underrun row is flagged, and the row counts one grid-fetch
-underrun when it starts.
+pixel of an underrun row is flagged. ``GRID_UNDERRUNS`` counts once per eye
+on which the row is an underrun, when the row starts, so a row that is late
+on both eyes counts two.
 
 Which rows become underruns depends on the read latency and on when the
 source rows arrive, so it is not fixed by the inputs alone. Each eye decides

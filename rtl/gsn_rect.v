@@ -84,9 +84,10 @@ module gsn_rect #(
   localparam [ROW_W:0] LAST_ROW = IMG_HEIGHT[ROW_W:0] - 1'b1;
   localparam [ROW_NUM_W-1:0] FRAME_STEP = IMG_HEIGHT[ROW_NUM_W-1:0];
   localparam [2:0] QUERY_READY = 3'd4;
-  localparam SLOT_W = 3;
+  localparam AHEAD_ROWS = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
+  localparam SLOT_W = ($clog2(AHEAD_ROWS / 32 + 4) > 3) ? $clog2(AHEAD_ROWS / 32 + 4) : 3;
   localparam ROW_INFO_W = 2 * SLOT_W + 2;
-  localparam NODE_AW = $clog2((8 * (((IMG_WIDTH + 31) / 32 + 1 + 15) / 16)) * 4);
+  localparam NODE_AW = $clog2(((1 << SLOT_W) * (((IMG_WIDTH + 31) / 32 + 1 + 15) / 16)) * 4);
 
   genvar bank;
 
@@ -520,6 +521,7 @@ module gsn_rect #(
       .node_rd_en      (node_rd_en),
       .node_rd_addr    (node_rd_addr),
       .node_rd_data    (node_rd_data),
+      .source_rows     (write_row),
       .force_valid     (query_ready & (q4_held_reg | q4_blocked_reg)),
       .force_row       (q1_row_reg),
       .force_tag       (q1_tag_reg),

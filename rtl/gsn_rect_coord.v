@@ -20,7 +20,7 @@ module gsn_rect_coord #(
     input  wire [    SLOT_W-1:0] start_top_slot,
     input  wire [    SLOT_W-1:0] start_bottom_slot,
     output wire                  node_rd_en,
-    output wire [$clog2((8*(((IMG_WIDTH+31)/32+1+15)/16))*4)-1:0] node_rd_addr,
+    output wire [$clog2(((1<<SLOT_W)*(((IMG_WIDTH+31)/32+1+15)/16))*4)-1:0] node_rd_addr,
     input  wire [`GSN_AXI_DATA_W-1:0] node_rd_data,
     output wire                  m_valid,
     output wire [   COORD_W-1:0] m_u,

@@ -1,10 +1,11 @@
 `include "gsn_defs.vh"
 
 // Grid rows and reach of one eye. Frames queue here from their acceptance, and
-// we fetch their grid rows in order into an eight-row buffer, numbered across
-// frames, as far ahead as the buffer allows. The reach unit walks the rows of
-// each frame from those grid rows and writes one entry per row into a ring,
-// which offers the rows to the pacer and answers the sequencer's reach query.
+// we fetch their grid rows in order into a buffer of 2^SLOT_W rows, numbered
+// across frames, as far ahead as the buffer allows. The reach unit walks the
+// rows of each frame from those grid rows, four nodes per word pair, and
+// writes one entry per row into a RAM ring that offers the rows to the pacer
+// and answers the sequencer's reach query.
 module gsn_rect_grid #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -30,8 +31,9 @@ module gsn_rect_grid #(
     input  wire        [           `GSN_AXI_DATA_W-1:0] grid_beat_data,
     input  wire        [            `GSN_RD_BEAT_W-1:0] grid_beat_index,
     input  wire                                         node_rd_en,
-    input  wire        [$clog2((8*(((IMG_WIDTH+31)/32+1+15)/16))*4)-1:0] node_rd_addr,
+    input  wire        [$clog2(((1<<SLOT_W)*(((IMG_WIDTH+31)/32+1+15)/16))*4)-1:0] node_rd_addr,
     output wire        [           `GSN_AXI_DATA_W-1:0] node_rd_data,
+    input  wire        [                          15:0] source_rows,
     input  wire                                         force_valid,
     input  wire        [                `GSN_ROW_W-1:0] force_row,
     input  wire                                         force_tag,
@@ -65,16 +67,22 @@ module gsn_rect_grid #(
   localparam DEPTH = SLOTS * WORDS;
   localparam WORD_AW = $clog2(DEPTH);
   localparam BURST_W = (BURSTS > 1) ? $clog2(BURSTS) : 1;
-  localparam NODE_W = ($clog2(NODES + 1) > 3) ? $clog2(NODES + 1) : 3;
-  localparam RING = 64;
-  localparam RING_W = 6;
+  localparam AHEAD = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
+  localparam RING_W = $clog2(AHEAD + AHEAD / 2);
+  localparam RING = 1 << RING_W;
+  localparam WORDS_ROW = (NODES + 3) / 4;
+  localparam WORD_W = (WORDS_ROW > 1) ? $clog2(WORDS_ROW) : 1;
+  localparam SOURCE_W = 16;
   localparam OUTSTANDING = 16;
   localparam OUT_W = 4;
   localparam [ADDR_W-1:0] PITCH = 64 * BURSTS;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT[ROW_W-1:0] - 1'b1;
   localparam [ROW_W-1:0] LAST_GRID_ROW = GRID_ROWS[ROW_W-1:0] - 1'b1;
   localparam [BURST_W-1:0] LAST_BURST = BURSTS[BURST_W-1:0] - 1'b1;
-  localparam [NODE_W-1:0] LAST_NODE = NODES[NODE_W-1:0] - 1'b1;
+  localparam [WORD_W-1:0] LAST_WORD = WORDS_ROW[WORD_W-1:0] - 1'b1;
+  localparam [3:0] LAST_USED = (NODES % 4 == 1) ? 4'b0001 : (NODES % 4 == 2) ? 4'b0011
+                             : (NODES % 4 == 3) ? 4'b0111 : 4'b1111;
+  localparam [SOURCE_W-1:0] FRAME_ROWS = IMG_HEIGHT[SOURCE_W-1:0];
   localparam [G_W-1:0] SLOT_COUNT = SLOTS;
   localparam BASE_LSB = (EYE == 0) ? 89 : 121;
 
@@ -289,15 +297,18 @@ module gsn_rect_grid #(
   );
 
   // Reach unit
-  // A row waits for its two grid rows. If the sequencer already wants it and
-  // its identity source row is in, it goes ahead as an underrun with the
-  // newest grid row of its frame, or with the identity map if there is none.
+  // A row waits for its two grid rows. Once the eye holds its identity source
+  // row, or the sequencer wants it while the input is held, it goes ahead as
+  // an underrun with the newest grid row of its frame, or with the identity
+  // map if there is none.
   reg [ROW_W-1:0] reach_row_reg;
+  reg [SOURCE_W-1:0] reach_source_reg;
+  reg [SOURCE_W-1:0] source_rows_reg;
   reg walk_reg;
   reg walk_busy_reg;
   reg walk_phase_reg;
-  reg [NODE_W-1:0] walk_node_reg;
-  reg [SLOT_W-1:0] walk_top_reg;
+  reg [WORD_W-1:0] walk_word_reg;
+  reg [SLOT_W:0] walk_top_reg;
   reg [SLOT_W-1:0] walk_bottom_reg;
   reg walk_underrun_reg;
   reg [5:0] walk_weight_reg;
@@ -321,67 +332,102 @@ module gsn_rect_grid #(
   wire [G_W-1:0] sub_top = (band_top > newest_row) ? newest_row : band_top;
   wire [G_W-1:0] sub_bottom = (band_top + 1'b1 > newest_row) ? newest_row : band_top + 1'b1;
 
+  // Source rows are numbered across frames from reset, and every frame that
+  // reaches the rectifier brings exactly IMG_HEIGHT of them, so the source
+  // row of the next row to decide just counts up.
+  wire [SOURCE_W-1:0] source_lead = source_rows_reg - reach_source_reg - 1'b1;
+  wire source_held = !source_lead[SOURCE_W-1];
+  wire late = forced | source_held;
+
   wire walk_abort = cancel_match & reach_has & (reach_index == newest);
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the slot of a grid row is kept, its low bits.
+  // Only the low bits of a grid row number are kept, enough to tell a slot
+  // and, for the top row, how far the held rows may be freed.
   wire [G_W-1:0] walk_top = row_base + (grid_there ? band_top : sub_top);
   wire [G_W-1:0] walk_bottom = row_base + (grid_there ? band_top + 1'b1 : sub_bottom);
+
+  // An identity row needs no grid row, but later rows of its frame may still
+  // need any of the frame's, and the next frame its own.
+  wire later_fetching = (reach_index == frame_head_reg) & (frame_count_reg == 2'd2)
+                      & frame_fetching_reg[frame_other];
+  wire [G_W-1:0] identity_keep = frame_fetching_reg[reach_index] ? row_base
+                               : (later_fetching ? frame_grid_reg[frame_other] : fetch_grid_reg);
   /* verilator lint_on UNUSEDSIGNAL */
   wire decide = reach_has & !walk_busy_reg & ring_room & !frame_cancel;
-  wire decide_identity = decide & (!frame_rect_reg[reach_index] | (forced & !grid_there
+  wire decide_identity = decide & (!frame_rect_reg[reach_index] | (late & !grid_there
                                                                    & (have == 0)));
-  wire decide_walk = decide & frame_rect_reg[reach_index] & (grid_there | (forced & (have != 0)));
+  wire decide_walk = decide & frame_rect_reg[reach_index] & (grid_there | (late & (have != 0)));
 
-  // Node reads, top row then bottom row
-  wire walk_last_node = (walk_node_reg == LAST_NODE);
-  wire [SLOT_W-1:0] walk_slot = walk_phase_reg ? walk_bottom_reg : walk_top_reg;
+  // Word reads, top row then bottom row
+  wire walk_last_word = (walk_word_reg == LAST_WORD);
+  wire [SLOT_W-1:0] walk_slot = walk_phase_reg ? walk_bottom_reg : walk_top_reg[SLOT_W-1:0];
   assign reach_rd_en = walk_reg;
   assign reach_rd_addr = walk_slot * WORDS[WORD_AW-1:0]
-                       + {{(WORD_AW - NODE_W + 2) {1'b0}}, walk_node_reg[NODE_W-1:2]};
+                       + {{(WORD_AW - WORD_W) {1'b0}}, walk_word_reg};
 
-  // Vertical interpolation and ceiling, one node every two cycles
+  // Vertical interpolation and ceiling, four nodes every two cycles
   reg n1_valid_reg;
   reg n1_bottom_reg;
   reg n1_last_reg;
   reg n1_first_reg;
-  reg [1:0] n1_lane_reg;
-  reg signed [15:0] n2_top_reg;
-  reg signed [21:0] n3_top_reg;
-  reg signed [21:0] n3_bottom_reg;
   reg n3_valid_reg;
   reg n3_last_reg;
-  reg signed [21:0] n4_sum_reg;
+  reg n3_first_reg;
   reg n4_valid_reg;
   reg n4_last_reg;
-  reg signed [REACH_W-1:0] n5_ceil_reg;
+  reg n4_first_reg;
   reg n5_valid_reg;
   reg n5_last_reg;
   reg n5_first_reg;
+  reg [3:1] n5_used_reg;
+  reg signed [REACH_W-1:0] n6_max_reg;
+  reg n6_valid_reg;
+  reg n6_last_reg;
+  reg n6_first_reg;
   reg signed [REACH_W-1:0] walk_max_reg;
-  reg n4_first_reg;
-  reg n3_first_reg;
-
-  reg signed [15:0] node_v;
-
-  always @(*) begin
-    case (n1_lane_reg)
-      2'd0: node_v = reach_rd_data[31:16];
-      2'd1: node_v = reach_rd_data[63:48];
-      2'd2: node_v = reach_rd_data[95:80];
-      default: node_v = reach_rd_data[127:112];
-    endcase
-  end
 
   wire signed [6:0] weight_top = $signed({1'b0, 6'd32 - walk_weight_reg});
   wire signed [6:0] weight_bottom = $signed({1'b0, walk_weight_reg});
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The ceiling of a sum in 1/512 pixel drops the nine fraction bits.
-  wire signed [21:0] n4_rounded = n4_sum_reg + 22'sd511;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [REACH_W-1:0] n4_ceil = n4_rounded[21:9];
-  wire signed [REACH_W-1:0] walk_result = (n5_first_reg || n5_ceil_reg > walk_max_reg) ?
-      n5_ceil_reg : walk_max_reg;
-  wire walk_done = n5_valid_reg & n5_last_reg;
+  wire signed [REACH_W-1:0] lane_ceil[0:3];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
+      wire signed [15:0] node_v = reach_rd_data[32*lane+16+:16];
+      reg signed [15:0] top_reg;
+      reg signed [21:0] top_term_reg;
+      reg signed [21:0] bottom_term_reg;
+      reg signed [21:0] sum_reg;
+      reg signed [REACH_W-1:0] ceil_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The ceiling of a sum in 1/512 pixel drops the nine fraction bits.
+      wire signed [21:0] rounded = sum_reg + 22'sd511;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (n1_valid_reg && !n1_bottom_reg) begin
+          top_reg <= node_v;
+        end
+        top_term_reg <= top_reg * weight_top;
+        bottom_term_reg <= node_v * weight_bottom;
+        sum_reg <= top_term_reg + bottom_term_reg;
+        ceil_reg <= rounded[21:9];
+      end
+
+      assign lane_ceil[lane] = ceil_reg;
+    end
+  endgenerate
+
+  // Lanes past the last node of a row stand in for lane 0, so they never win
+  wire signed [REACH_W-1:0] ceil1 = n5_used_reg[1] ? lane_ceil[1] : lane_ceil[0];
+  wire signed [REACH_W-1:0] ceil2 = n5_used_reg[2] ? lane_ceil[2] : lane_ceil[0];
+  wire signed [REACH_W-1:0] ceil3 = n5_used_reg[3] ? lane_ceil[3] : lane_ceil[0];
+  wire signed [REACH_W-1:0] pair_low = (ceil1 > lane_ceil[0]) ? ceil1 : lane_ceil[0];
+  wire signed [REACH_W-1:0] pair_high = (ceil3 > ceil2) ? ceil3 : ceil2;
+  wire signed [REACH_W-1:0] word_max = (pair_high > pair_low) ? pair_high : pair_low;
+  wire signed [REACH_W-1:0] walk_result = (n6_first_reg || n6_max_reg > walk_max_reg) ?
+      n6_max_reg : walk_max_reg;
+  wire walk_done = n6_valid_reg & n6_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -389,89 +435,143 @@ module gsn_rect_grid #(
       n3_valid_reg <= 1'b0;
       n4_valid_reg <= 1'b0;
       n5_valid_reg <= 1'b0;
+      n6_valid_reg <= 1'b0;
     end else begin
       n1_valid_reg <= walk_reg & !walk_abort;
       n3_valid_reg <= n1_valid_reg & n1_bottom_reg & !walk_abort;
       n4_valid_reg <= n3_valid_reg & !walk_abort;
       n5_valid_reg <= n4_valid_reg & !walk_abort;
+      n6_valid_reg <= n5_valid_reg & !walk_abort;
     end
   end
 
   always @(posedge clk) begin
     n1_bottom_reg <= walk_phase_reg;
-    n1_last_reg <= walk_last_node;
-    n1_first_reg <= (walk_node_reg == {NODE_W{1'b0}});
-    n1_lane_reg <= walk_node_reg[1:0];
-    if (n1_valid_reg && !n1_bottom_reg) begin
-      n2_top_reg <= node_v;
-    end
-    n3_top_reg <= n2_top_reg * weight_top;
-    n3_bottom_reg <= node_v * weight_bottom;
+    n1_last_reg <= walk_last_word;
+    n1_first_reg <= (walk_word_reg == {WORD_W{1'b0}});
     n3_last_reg <= n1_last_reg;
     n3_first_reg <= n1_first_reg;
-    n4_sum_reg <= n3_top_reg + n3_bottom_reg;
     n4_last_reg <= n3_last_reg;
     n4_first_reg <= n3_first_reg;
-    n5_ceil_reg <= n4_ceil;
     n5_last_reg <= n4_last_reg;
     n5_first_reg <= n4_first_reg;
-    if (n5_valid_reg) begin
+    n5_used_reg <= n4_last_reg ? LAST_USED[3:1] : 3'b111;
+    n6_max_reg <= word_max;
+    n6_last_reg <= n5_last_reg;
+    n6_first_reg <= n5_first_reg;
+    if (n6_valid_reg) begin
       walk_max_reg <= walk_result;
     end
   end
 
   // Ring entries
-  reg [ROW_W-1:0] ring_row_reg[0:RING-1];
-  reg ring_tag_reg[0:RING-1];
-  reg signed [REACH_W-1:0] ring_reach_reg[0:RING-1];
-  reg ring_underrun_reg[0:RING-1];
-  reg ring_identity_reg[0:RING-1];
-  reg [SLOT_W-1:0] ring_top_reg[0:RING-1];
-  reg [SLOT_W-1:0] ring_bottom_reg[0:RING-1];
+  // Two RAM copies, one read at the head for the sequencer and one at the
+  // look-ahead pointer for the pacer. A read shows its entry one cycle later,
+  // so each side keeps a flag that its RAM output holds the entry its pointer
+  // names.
+  localparam ENTRY_W = ROW_W + 1 + REACH_W + 3 + 2 * SLOT_W;
 
   wire ring_write = (decide_identity | walk_done) & !walk_abort;
   wire [RING_W-1:0] tail_index = ring_tail_reg[RING_W-1:0];
-  wire [RING_W-1:0] head_index = ring_head_reg[RING_W-1:0];
-  wire [RING_W-1:0] ahead_index = ring_ahead_reg[RING_W-1:0];
+  wire signed [REACH_W-1:0] write_reach = decide_identity ? $signed({1'b0, reach_row_reg})
+                                                          : walk_result;
+  wire write_underrun = decide_identity ? frame_rect_reg[reach_index] : walk_underrun_reg;
+  wire [SLOT_W:0] write_keep = decide_identity ? identity_keep[SLOT_W:0] : walk_top_reg;
+  wire [ENTRY_W-1:0] write_entry = {write_reach, reach_row_reg, frame_tag_reg[reach_index],
+                                    write_underrun, decide_identity, write_keep,
+                                    walk_bottom_reg};
 
-  always @(posedge clk) begin
-    if (ring_write) begin
-      ring_row_reg[tail_index] <= reach_row_reg;
-      ring_tag_reg[tail_index] <= frame_tag_reg[reach_index];
-      ring_identity_reg[tail_index] <= decide_identity;
-      ring_top_reg[tail_index] <= walk_top_reg;
-      ring_bottom_reg[tail_index] <= walk_bottom_reg;
-      if (decide_identity) begin
-        ring_reach_reg[tail_index] <= $signed({1'b0, reach_row_reg});
-        ring_underrun_reg[tail_index] <= frame_rect_reg[reach_index];
-      end else begin
-        ring_reach_reg[tail_index] <= walk_result;
-        ring_underrun_reg[tail_index] <= walk_underrun_reg;
-      end
-    end
-  end
+  wire [ENTRY_W-1:0] head_entry;
+  wire [ENTRY_W-1:0] ahead_entry;
+  reg head_loaded_reg;
+  reg ahead_loaded_reg;
+
+  wire [ROW_W-1:0] head_entry_row = head_entry[2*SLOT_W+4+:ROW_W];
+  wire head_entry_tag = head_entry[2*SLOT_W+3];
+  wire head_entry_identity = head_entry[2*SLOT_W+1];
+  wire [SLOT_W:0] head_entry_keep = head_entry[SLOT_W+:SLOT_W+1];
+  wire [SLOT_W:0] free_step = head_entry_keep - free_grid_reg[SLOT_W:0];
+
+  // The reach sits in the top bits of an entry. Verilator 5.052 at -O3 prints
+  // a signed output cut from lower bits of a wider word with the bits above
+  // it still set, which the testbenches would log as a wrong reach.
+  wire signed [REACH_W-1:0] head_entry_reach = head_entry[ENTRY_W-1-:REACH_W];
+  wire signed [REACH_W-1:0] ahead_entry_reach = ahead_entry[ENTRY_W-1-:REACH_W];
 
   wire reach_row_last = (reach_row_reg == LAST_ROW);
   wire cancel_reached = cancel_match & frame_reaching_reg[newest];
-  wire head_ok = (ring_head_reg != ring_tail_reg);
-  wire pop = row_go & head_ok & (ring_row_reg[head_index] == row_index)
-           & (ring_tag_reg[head_index] == row_tag);
+  wire head_ok = head_loaded_reg & (ring_head_reg != ring_tail_reg);
+  wire pop = row_go & head_ok & (head_entry_row == row_index) & (head_entry_tag == row_tag);
   wire ahead_take = ahead_valid & ahead_ready;
   wire [RING_W:0] ahead_next = ring_ahead_reg + {{RING_W{1'b0}}, ahead_take};
   wire [RING_W:0] ahead_lead = ahead_next - ring_head_reg;
   wire [RING_W:0] cancel_lead = frame_ring_reg[newest] - ring_head_reg;
+  wire [RING_W:0] head_pointer = ring_head_reg + {{RING_W{1'b0}}, pop};
+  wire [RING_W:0] tail_pointer = cancel_reached ? frame_ring_reg[newest]
+                                                : ring_tail_reg + {{RING_W{1'b0}}, ring_write};
+  wire [SOURCE_W-1:0] abort_rows = {{(SOURCE_W - ROW_W) {1'b0}}, reach_row_reg};
+
+  // Rows the pacer has not taken by their start are passed over, and a
+  // cancel takes back what it offered of the newest frame.
+  reg [RING_W:0] ahead_pointer;
+
+  always @(*) begin
+    if (cancel_reached && ahead_lead > cancel_lead) begin
+      ahead_pointer = frame_ring_reg[newest];
+    end else if (pop && ahead_lead == {(RING_W + 1) {1'b0}}) begin
+      ahead_pointer = ring_head_reg + 1'b1;
+    end else begin
+      ahead_pointer = ahead_next;
+    end
+  end
+
+  // An entry is read once its write is a cycle old, which also keeps the
+  // read off the address being written. An entry read just as a cancel takes
+  // it back is never shown, because its pointer then equals the tail.
+  wire head_read = (head_pointer != ring_tail_reg);
+  wire ahead_read = (ahead_pointer != ring_tail_reg);
+
+  gsn_ram_1r1w #(
+      .DEPTH(RING),
+      .WIDTH(ENTRY_W)
+  ) u_head_ring (
+      .clk    (clk),
+      .wr_en  (ring_write & rst_n),
+      .wr_addr(tail_index),
+      .wr_data(write_entry),
+      .rd_en  (head_read & rst_n),
+      .rd_addr(head_pointer[RING_W-1:0]),
+      .rd_data(head_entry)
+  );
+
+  gsn_ram_1r1w #(
+      .DEPTH(RING),
+      .WIDTH(ENTRY_W)
+  ) u_ahead_ring (
+      .clk    (clk),
+      .wr_en  (ring_write & rst_n),
+      .wr_addr(tail_index),
+      .wr_data(write_entry),
+      .rd_en  (ahead_read & rst_n),
+      .rd_addr(ahead_pointer[RING_W-1:0]),
+      .rd_data(ahead_entry)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reach_row_reg     <= {ROW_W{1'b0}};
+      reach_source_reg  <= {SOURCE_W{1'b0}};
+      source_rows_reg   <= {SOURCE_W{1'b0}};
       walk_reg          <= 1'b0;
       walk_busy_reg     <= 1'b0;
       walk_phase_reg    <= 1'b0;
-      walk_node_reg     <= {NODE_W{1'b0}};
+      walk_word_reg     <= {WORD_W{1'b0}};
       walk_underrun_reg <= 1'b0;
       ring_head_reg     <= {(RING_W + 1) {1'b0}};
       ring_ahead_reg    <= {(RING_W + 1) {1'b0}};
       ring_tail_reg     <= {(RING_W + 1) {1'b0}};
+      head_loaded_reg   <= 1'b0;
+      ahead_loaded_reg  <= 1'b0;
       free_grid_reg     <= {G_W{1'b0}};
     end else begin
       if (walk_abort) begin
@@ -480,20 +580,20 @@ module gsn_rect_grid #(
         walk_busy_reg <= 1'b0;
       end else begin
         if (decide_walk) begin
-          walk_busy_reg     <= 1'b1;
+          walk_busy_reg <= 1'b1;
         end else if (walk_done) begin
           walk_busy_reg <= 1'b0;
         end
         if (decide_walk) begin
           walk_reg          <= 1'b1;
           walk_phase_reg    <= 1'b0;
-          walk_node_reg     <= {NODE_W{1'b0}};
+          walk_word_reg     <= {WORD_W{1'b0}};
           walk_underrun_reg <= !grid_there;
         end else if (walk_reg) begin
           walk_phase_reg <= !walk_phase_reg;
           if (walk_phase_reg) begin
-            walk_node_reg <= walk_node_reg + 1'b1;
-            if (walk_last_node) begin
+            walk_word_reg <= walk_word_reg + 1'b1;
+            if (walk_last_word) begin
               walk_reg <= 1'b0;
             end
           end
@@ -503,36 +603,34 @@ module gsn_rect_grid #(
         end
       end
 
-      if (cancel_reached) begin
-        ring_tail_reg <= frame_ring_reg[newest];
+      // A cancelled frame never brought source rows, so the count goes back
+      // to the cancelled frame's first row.
+      source_rows_reg <= source_rows;
+      if (walk_abort) begin
+        reach_source_reg <= reach_source_reg - abort_rows;
+      end else if (cancel_match && frame_reached_reg[newest]) begin
+        reach_source_reg <= reach_source_reg - FRAME_ROWS;
       end else if (ring_write) begin
-        ring_tail_reg <= ring_tail_reg + 1'b1;
+        reach_source_reg <= reach_source_reg + 1'b1;
       end
 
-      if (pop) begin
-        ring_head_reg <= ring_head_reg + 1'b1;
-      end
+      ring_tail_reg <= tail_pointer;
+      ring_head_reg <= head_pointer;
+      ring_ahead_reg <= ahead_pointer;
+      head_loaded_reg <= head_read;
+      ahead_loaded_reg <= ahead_read;
 
-      // Rows the pacer has not taken by their start are passed over, and a
-      // cancel takes back what it offered of the newest frame.
-      if (cancel_reached && ahead_lead > cancel_lead) begin
-        ring_ahead_reg <= frame_ring_reg[newest];
-      end else if (pop && ahead_lead == {(RING_W + 1) {1'b0}}) begin
-        ring_ahead_reg <= ring_head_reg + 1'b1;
-      end else begin
-        ring_ahead_reg <= ahead_next;
-      end
-
-      if (pop && !ring_identity_reg[head_index]) begin
-        free_grid_reg <= free_grid_reg + {{(G_W - SLOT_W) {1'b0}},
-                                          ring_top_reg[head_index] - free_grid_reg[SLOT_W-1:0]};
+      // Rows below the first grid row a started row keeps are free. Keep
+      // values never go back, so a step past the buffer size cannot occur.
+      if (pop && free_step <= SLOT_COUNT[SLOT_W:0]) begin
+        free_grid_reg <= free_grid_reg + {{(G_W - SLOT_W - 1) {1'b0}}, free_step};
       end
     end
   end
 
   always @(posedge clk) begin
     if (decide_walk) begin
-      walk_top_reg    <= walk_top[SLOT_W-1:0];
+      walk_top_reg    <= walk_top[SLOT_W:0];
       walk_bottom_reg <= walk_bottom[SLOT_W-1:0];
       walk_weight_reg <= {1'b0, reach_row_reg[4:0]};
     end
@@ -626,17 +724,17 @@ module gsn_rect_grid #(
 
 
   assign head_valid = head_ok;
-  assign head_row = ring_row_reg[head_index];
-  assign head_tag = ring_tag_reg[head_index];
-  assign head_reach = ring_reach_reg[head_index];
-  assign head_underrun = ring_underrun_reg[head_index];
-  assign head_identity = ring_identity_reg[head_index];
-  assign head_top_slot = ring_top_reg[head_index];
-  assign head_bottom_slot = ring_bottom_reg[head_index];
+  assign head_row = head_entry_row;
+  assign head_tag = head_entry_tag;
+  assign head_reach = head_entry_reach;
+  assign head_underrun = head_entry[2*SLOT_W+2];
+  assign head_identity = head_entry_identity;
+  assign head_top_slot = head_entry_keep[SLOT_W-1:0];
+  assign head_bottom_slot = head_entry[SLOT_W-1:0];
 
-  assign ahead_valid = (ring_ahead_reg != ring_tail_reg) & !frame_cancel;
-  assign ahead_row = ring_row_reg[ahead_index];
-  assign ahead_tag = ring_tag_reg[ahead_index];
-  assign ahead_reach = ring_reach_reg[ahead_index];
+  assign ahead_valid = ahead_loaded_reg & (ring_ahead_reg != ring_tail_reg) & !frame_cancel;
+  assign ahead_row = ahead_entry[2*SLOT_W+4+:ROW_W];
+  assign ahead_tag = ahead_entry[2*SLOT_W+3];
+  assign ahead_reach = ahead_entry_reach;
 
 endmodule

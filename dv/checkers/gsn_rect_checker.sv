@@ -34,7 +34,7 @@ module gsn_rect_checker #(
     input logic                       grid_beat_valid,
     input logic        [         1:0] grid_beat_index,
     input logic        [         4:0] grid_outstanding,
-    input logic        [         6:0] ring_used,
+    input logic        [        15:0] ring_used,
     input logic                       ahead_valid,
     input logic                       ahead_ready,
     input logic        [        11:0] ahead_row,
@@ -297,8 +297,12 @@ module gsn_rect_checker #(
   assign offer_key = int'({ahead_tag, ahead_row});
   assign start_key = int'({row_tag, row_index});
 
+  // The ring holds min(320, W) rows of look-ahead and half as many again
+  localparam int AHEAD = (IMG_WIDTH < 320) ? IMG_WIDTH : 320;
+  localparam int RING = 1 << $clog2(AHEAD + AHEAD / 2);
+
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 7'd64)
+  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 16'(RING))
   else $error("gsn_rect %m: %0d rows in the reach ring", ring_used);
 
   a_ahead_held :
@@ -357,7 +361,7 @@ bind gsn_rect gsn_rect_checker #(
     .grid_beat_valid(grid_beat_valid),
     .grid_beat_index(grid_beat_index),
     .grid_outstanding(u_grid.out_count_reg),
-    .ring_used   (u_grid.ring_used),
+    .ring_used   (16'(u_grid.ring_used)),
     .ahead_valid (ahead_valid),
     .ahead_ready (ahead_ready),
     .ahead_row   (ahead_row),

@@ -207,9 +207,11 @@ def check(args):
                 # the row may use: the identity map, or the newest of them.
                 j = row // 32
                 got = [arrival.get((frame, k)) for k in (j, j + 1)]
-                # A held input can make the row an underrun as soon as it is
-                # asked about, so the query is the earliest decision.
-                decided = query_cycle.get((frame, row), 0)
+                # The row becomes an underrun once its own source row is in,
+                # or once it is asked about while the input is held, so the
+                # earlier of the two is the earliest decision.
+                decided = min(query_cycle.get((frame, row), 0),
+                              source_done.get((frame, row), 1 << 62))
                 if all(c is not None and c + 2 * nx + 24 < decided for c in got):
                     failures.append(f"row {(frame, row)} underrun although its grid came in time")
                 arrived = [k for k in range(grid.shape[0])
