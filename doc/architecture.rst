@@ -26,8 +26,9 @@ gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,
                freeze                                                                  per eye a 512-beat input FIFO and one
                                                                                        line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
-gsn_rect       Source line cache, grid fetch, grid interpolation, sampler, reach unit  64-row cache in four banks, eight grid
-               with look-ahead, clamp flags (two instances)                            rows in two copies, 64-row reach ring
+gsn_rect       Source line cache, grid fetch, grid interpolation, sampler, reach unit  64-row cache in four banks, 16 grid
+               with look-ahead, clamp flags (two instances)                            rows in two copies, 512-row reach ring
+                                                                                       (8 and 128 below 128 columns)
 gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags             16-row luma ring per eye
 gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows, two
                temporal bonus, previous-map prefetch                                   16-burst previous-map rings
@@ -202,22 +203,54 @@ Rectifier to DMA and to the pacer
   them. With ``RECT_EN`` clear nothing is fetched and the offer of row y is y.
 
 Inside the rectifier (``gsn_rect_grid``)
-  Grid rows are numbered across frames and held in an eight-row buffer, two
-  copies of 128-bit beats, one read by the coordinate walk and one by the
-  reach unit. A row's slot is reserved when its first burst is asked for, and
-  at most 15 bursts are outstanding, so every beat has a place when it
-  arrives. A slot is freed when a started row no longer needs it. Each
-  outstanding burst remembers its frame tag, and a cancel marks the bursts of
-  the cancelled frame so that their beats are dropped, and rolls the fetch and
-  reach counters back to the frame's start.
+  Grid rows are numbered across frames and held in a buffer of 16 rows at
+  full width, two copies of 128-bit beats, one read by the coordinate walk
+  and one by the reach unit. Both sizes follow the pacer's look-ahead
+  ``A = min(320, W)``: the buffer has ``A // 32 + 4`` rows rounded up to a
+  power of two (at least 8), and the reach ring ``1.5 A`` rounded up
+  (512 rows at full width, 128 at 64 columns). A row's slot is reserved when
+  its first burst is asked for, and at most 15 bursts are outstanding, so
+  every beat has a place when it arrives. A slot is freed when a started row
+  no longer needs it, so the fetch runs up to 15 grid rows ahead of the
+  oldest row not started (7 with eight slots). Each outstanding burst
+  remembers its frame tag, and a cancel marks the bursts of the cancelled
+  frame so that their beats are dropped, and rolls the fetch and reach
+  counters back to the frame's start.
 
-  The reach unit reads the two grid rows of a row, one node every two
-  cycles, and writes the row's reach, its grid slots and its underrun and
-  identity bits into a 64-row ring. The ring offers rows to the pacer and
-  answers the sequencer from its head, so the unit runs up to 63 rows ahead of
-  the row being started (about four grid rows). A row that the pacer has not
-  taken by the time it starts is not offered any more. Today ``gsn_top`` does
-  not take the offers, and this keeps the ring moving.
+  The reach unit reads the two grid rows of a row one 128-bit word at a
+  time, top then bottom, so it takes four nodes every two cycles, 32 cycles
+  of reads per row at full width plus a seven-stage pipeline. It writes the
+  row's reach, its grid slots and its underrun and identity bits into the
+  reach ring, which sits in two RAM copies: one is read at the head for the
+  sequencer and one at the look-ahead pointer for the pacer. The grid buffer
+  limits the lead at full width to about 448 rows past the row being
+  started, and the ring limits it to 128 rows at 64 columns. A row that the
+  pacer has not taken by the time it starts is not offered any more.
+
+  We need that lead because the pacer waits for rows y to ``y + A - 1``
+  once source row ``Rc(y)`` is in. At 1920 x 1200 with a read latency of
+  400 and the request taken in half the cycles, the rows offered by then
+  reach the following distance past y:
+
+  ===================== ====================== ==========================================
+  Map                   Rows past y            Make target
+  ===================== ====================== ==========================================
+  identity              447 to 478             ``make test ONLY=rect_grid_ahead_identity``
+  v = y + 4             415 to 479             ``make test ONLY=rect_grid_ahead_down4``
+  v = y - 4             444 to 478             ``make test ONLY=rect_grid_ahead_up4``
+  ===================== ====================== ==========================================
+
+  The tests ask for at least ``A - 1 + 64`` (383) rows. Rows whose reach is
+  one of the first four source rows of a frame are exempt, because the unit
+  is still filling there. For them the rows must be offered within four
+  line periods of the source row, and took at most 11,192 cycles (identity)
+  and 11,344 cycles (v = y - 4).
+
+  A row whose grid rows are late becomes an underrun as soon as the eye
+  holds its source row, whether or not the sequencer has asked for it yet.
+  We do not wait for the question, because the pacer may be waiting for
+  that very row before it lets the output move, and the output must move
+  before the sequencer asks again.
 
   The coordinate walk interpolates two node columns vertically per 32 pixels
   and then adds their difference once per pixel, which gives U and V exactly

@@ -193,3 +193,33 @@ $(eval $(call rect_grid_run,rect_grid_small,12,8,20,46,jitter,0,+source_mode=1 +
   +lat_max=300))
 $(eval $(call rect_grid_run,rect_grid_small_late,12,8,20,47,jitter,1,+source_mode=1 +lat_min=100 \
   +lat_max=400 +beat_rate=30))
+
+# Look-ahead distance of the reach unit alone at full size
+RECT_AHEAD_FILES := rtl/gsn_defs.vh rtl/gsn_rect_grid.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_rowpick.v \
+  $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_grid.sv
+TEST_BUILDS += $(RECT_BUILD)/ahead_1920x1200/sim
+
+$(RECT_BUILD)/ahead_1920x1200/sim: $(RECT_AHEAD_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$(call verilator_build,rect/ahead_1920x1200,tb_rect_grid,-GIMG_WIDTH=1920 -GIMG_HEIGHT=1200 \
+	  $(call rect_sources,$(RECT_AHEAD_FILES))) > $(RECT_BUILD)/ahead_1920x1200.build.log 2>&1 \
+	  || { tail -n 30 $(RECT_BUILD)/ahead_1920x1200.build.log; exit 1; }
+
+# $(call rect_ahead_run,NAME,KIND)
+define rect_ahead_run
+TESTS += $(1)
+
+$(1): $(RECT_BUILD)/ahead_1920x1200/sim
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(RECT_PYTHON) $(RECT_DIR)/rect_reach_ahead.py generate --width 1920 --height 1200 --kind $(2) \
+	  --memory $(BUILD)/$(1)/memory.txt --grid $(BUILD)/$(1)/grid.npy
+	$(RECT_BUILD)/ahead_1920x1200/sim $(VERILATOR_RUN_FLAGS) +latency=400 +req_ready=50 \
+	  +memory=$(BUILD)/$(1)/memory.txt +events=$(BUILD)/$(1)/events.txt 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(RECT_PYTHON) $(RECT_DIR)/rect_reach_ahead.py check --width 1920 --height 1200 \
+	  --grid $(BUILD)/$(1)/grid.npy --events $(BUILD)/$(1)/events.txt
+endef
+
+$(eval $(call rect_ahead_run,rect_grid_ahead_identity,identity))
+$(eval $(call rect_ahead_run,rect_grid_ahead_down4,down4))
+$(eval $(call rect_ahead_run,rect_grid_ahead_up4,up4))
