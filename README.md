@@ -29,11 +29,12 @@ review with the test that covers each finding is in
   pairing of the two eyes, frame acceptance with GO, frame tags and two active
   register banks loaded from a set committed by the GO write.
 - Rectification from a 64-row banked source cache: grid fetch over AXI4 from
-  the frame's acceptance into an eight-row buffer per eye, exact interpolation
-  of the grid, a reach unit that runs up to 63 rows ahead and offers each row's
-  reach to the pacer, underrun rows that fall back to the identity or the
-  newest grid row of the frame, and a bilinear sampler with clamp and span
-  flags. Rows are sampled at one pixel every 2 cycles.
+  the frame's acceptance into a 16-row buffer per eye (8 below 128 columns),
+  exact interpolation of the grid, a reach unit that offers each row's reach
+  to the pacer from a 512-row ring, about 450 rows ahead of the source rows
+  at full width, underrun rows that fall back to the identity or the newest
+  grid row of the frame, and a bilinear sampler with clamp and span flags.
+  Rows are sampled at one pixel every 2 cycles.
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation, search offset and the temporal
   bonus from a previous map that the cost unit prefetches itself.
@@ -116,8 +117,9 @@ every quality target, so they are unchanged.
 | Lag change where the look-ahead first sees rows at reach H - 1 | Target missed | 128 cycles between rows whose reach advances by one, with one eye at v = y + 2. Test `tb_lag_split_future` fails |
 | Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
 | Design review Q2, Q3, Q5, Q6, Q9 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair, previous-map buffer at a seam. See [doc/design_review.rst](doc/design_review.rst) |
-| Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
-| Grid and previous-map reads at latency 400 at 64 columns | Data differs | Confidence 0 on grid frames and missing temporal bonus from the first row on. A line of 448 cycles is shorter than the read latency, so the first rows probably meet late reads that the cases don't expect. Not confirmed. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
+| Late grid rows | Case and lag | With every grid read of a frame held back, every word now matches the model. The case expects 24 underruns where the engine counts 48 (one per row and eye), and row 0 leaves with a lag of 10,499 cycles against 7,296, because a row whose grid is late has no reach for the pacer until its source row is in. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
+| Grid reads at latency 400 at 64 columns | Case | A frame is accepted with its first beat and its row 0 is in 128 cycles later, before its grid rows, so row 0 is an identity underrun by the Rectification rules, which the cases don't expect. Tests `tb_rect_latency400_future` and `tb_rect_reset_mid_read_future` fail |
+| Grid and previous-map reads at latency 400 at 64 columns | Case | 865 words differ from the first row on. Row 0 of every frame is a grid underrun as above (`GRID_UNDERRUNS` reads 6). Whether previous-map words are late as well has not been separated. Test `tb_temporal_latency400_future` fails |
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
