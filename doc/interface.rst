@@ -529,9 +529,10 @@ output ready and a map inside the span this never happens. The one exception
 is a row whose reach is lower than that of the row before it. Source rows
 that the cache overwrote before such a row started count as outside its span.
 
-Grid rows are fetched in order from the frame's acceptance. Each eye holds
-at most 16 grid rows (8 below 128 columns), counted from the first grid row
-of the row it started last, and fetches as far as that allows. Each row's grid rows and reach are decided once, in row order,
+Grid rows are fetched in order from the frame's acceptance, as far ahead as
+the grid buffer allows. Each eye holds at most 16 grid rows (8 below 128
+columns), and frees a grid row once no row from the one it started last on
+can need it. Each row's grid rows and reach are decided once, in row order,
 ahead of the row. Row y needs grid rows ``j = y // 32`` and ``j + 1``. When
 both have arrived the row uses them. Otherwise the row waits, and it becomes
 an underrun once the eye holds source row ``min(y, H - 1)`` of the frame, or
@@ -548,7 +549,11 @@ on which the row is an underrun, when the row starts, so a row that is late
 on both eyes counts two.
 
 Which rows become underruns depends on the read latency and on when the
-source rows arrive, so it is not fixed by the inputs alone. Each eye decides
+source rows arrive, so it is not fixed by the inputs alone. Note that a frame
+is accepted with its first beat, so row 0 is an underrun whenever grid rows 0
+and 1 take longer to arrive than source row 0. At 64 columns, for example,
+source row 0 is in after 128 cycles, and with a read latency of 400 row 0 of
+every frame is an underrun. Each eye decides
 on its own. A reference model that follows a run takes the list of underrun
 rows from it, and the model's ``grid_identity_rows`` covers the identity case
 when both eyes have the same list.
