@@ -218,9 +218,9 @@ Inside the rectifier (``gsn_rect_grid``)
   counters back to the frame's start.
 
   The reach unit reads the two grid rows of a row one 128-bit word at a
-  time, top then bottom, so it takes four nodes every two cycles, 32 cycles
-  of reads per row at full width plus a seven-stage pipeline. It writes the
-  row's reach, its grid slots and its underrun and identity bits into the
+  time, top then bottom, and ``gsn_rect_reach`` takes the four nodes of a
+  word pair every two cycles. A row costs 32 cycles of reads at full width
+  plus a seven-stage pipeline. The unit writes the row's reach, its grid slots and its underrun and identity bits into the
   reach ring, which sits in two RAM copies: one is read at the head for the
   sequencer and one at the look-ahead pointer for the pacer. The grid buffer
   limits the lead at full width to about 448 rows past the row being

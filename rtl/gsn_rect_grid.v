@@ -80,8 +80,6 @@ module gsn_rect_grid #(
   localparam [ROW_W-1:0] LAST_GRID_ROW = GRID_ROWS[ROW_W-1:0] - 1'b1;
   localparam [BURST_W-1:0] LAST_BURST = BURSTS[BURST_W-1:0] - 1'b1;
   localparam [WORD_W-1:0] LAST_WORD = WORDS_ROW[WORD_W-1:0] - 1'b1;
-  localparam [3:0] LAST_USED = (NODES % 4 == 1) ? 4'b0001 : (NODES % 4 == 2) ? 4'b0011
-                             : (NODES % 4 == 3) ? 4'b0111 : 4'b1111;
   localparam [SOURCE_W-1:0] FRAME_ROWS = IMG_HEIGHT[SOURCE_W-1:0];
   localparam [G_W-1:0] SLOT_COUNT = SLOTS;
   localparam BASE_LSB = (EYE == 0) ? 89 : 121;
@@ -265,10 +263,7 @@ module gsn_rect_grid #(
   // Grid buffer, one copy for the coordinates and one for the reach unit
   wire [WORD_AW-1:0] reach_rd_addr;
   wire reach_rd_en;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The reach reads only the v halves of the nodes.
   wire [DATA_W-1:0] reach_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   gsn_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -365,104 +360,26 @@ module gsn_rect_grid #(
   assign reach_rd_addr = walk_slot * WORDS[WORD_AW-1:0]
                        + {{(WORD_AW - WORD_W) {1'b0}}, walk_word_reg};
 
-  // Vertical interpolation and ceiling, four nodes every two cycles
-  reg n1_valid_reg;
-  reg n1_bottom_reg;
-  reg n1_last_reg;
-  reg n1_first_reg;
-  reg n3_valid_reg;
-  reg n3_last_reg;
-  reg n3_first_reg;
-  reg n4_valid_reg;
-  reg n4_last_reg;
-  reg n4_first_reg;
-  reg n5_valid_reg;
-  reg n5_last_reg;
-  reg n5_first_reg;
-  reg [3:1] n5_used_reg;
-  reg signed [REACH_W-1:0] n6_max_reg;
-  reg n6_valid_reg;
-  reg n6_last_reg;
-  reg n6_first_reg;
-  reg signed [REACH_W-1:0] walk_max_reg;
+  // Vertical interpolation, ceiling and row maximum
+  wire signed [REACH_W-1:0] walk_result;
+  wire walk_done;
 
-  wire signed [6:0] weight_top = $signed({1'b0, 6'd32 - walk_weight_reg});
-  wire signed [6:0] weight_bottom = $signed({1'b0, walk_weight_reg});
-  wire signed [REACH_W-1:0] lane_ceil[0:3];
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
-      wire signed [15:0] node_v = reach_rd_data[32*lane+16+:16];
-      reg signed [15:0] top_reg;
-      reg signed [21:0] top_term_reg;
-      reg signed [21:0] bottom_term_reg;
-      reg signed [21:0] sum_reg;
-      reg signed [REACH_W-1:0] ceil_reg;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The ceiling of a sum in 1/512 pixel drops the nine fraction bits.
-      wire signed [21:0] rounded = sum_reg + 22'sd511;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(posedge clk) begin
-        if (n1_valid_reg && !n1_bottom_reg) begin
-          top_reg <= node_v;
-        end
-        top_term_reg <= top_reg * weight_top;
-        bottom_term_reg <= node_v * weight_bottom;
-        sum_reg <= top_term_reg + bottom_term_reg;
-        ceil_reg <= rounded[21:9];
-      end
-
-      assign lane_ceil[lane] = ceil_reg;
-    end
-  endgenerate
-
-  // Lanes past the last node of a row stand in for lane 0, so they never win
-  wire signed [REACH_W-1:0] ceil1 = n5_used_reg[1] ? lane_ceil[1] : lane_ceil[0];
-  wire signed [REACH_W-1:0] ceil2 = n5_used_reg[2] ? lane_ceil[2] : lane_ceil[0];
-  wire signed [REACH_W-1:0] ceil3 = n5_used_reg[3] ? lane_ceil[3] : lane_ceil[0];
-  wire signed [REACH_W-1:0] pair_low = (ceil1 > lane_ceil[0]) ? ceil1 : lane_ceil[0];
-  wire signed [REACH_W-1:0] pair_high = (ceil3 > ceil2) ? ceil3 : ceil2;
-  wire signed [REACH_W-1:0] word_max = (pair_high > pair_low) ? pair_high : pair_low;
-  wire signed [REACH_W-1:0] walk_result = (n6_first_reg || n6_max_reg > walk_max_reg) ?
-      n6_max_reg : walk_max_reg;
-  wire walk_done = n6_valid_reg & n6_last_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      n1_valid_reg <= 1'b0;
-      n3_valid_reg <= 1'b0;
-      n4_valid_reg <= 1'b0;
-      n5_valid_reg <= 1'b0;
-      n6_valid_reg <= 1'b0;
-    end else begin
-      n1_valid_reg <= walk_reg & !walk_abort;
-      n3_valid_reg <= n1_valid_reg & n1_bottom_reg & !walk_abort;
-      n4_valid_reg <= n3_valid_reg & !walk_abort;
-      n5_valid_reg <= n4_valid_reg & !walk_abort;
-      n6_valid_reg <= n5_valid_reg & !walk_abort;
-    end
-  end
-
-  always @(posedge clk) begin
-    n1_bottom_reg <= walk_phase_reg;
-    n1_last_reg <= walk_last_word;
-    n1_first_reg <= (walk_word_reg == {WORD_W{1'b0}});
-    n3_last_reg <= n1_last_reg;
-    n3_first_reg <= n1_first_reg;
-    n4_last_reg <= n3_last_reg;
-    n4_first_reg <= n3_first_reg;
-    n5_last_reg <= n4_last_reg;
-    n5_first_reg <= n4_first_reg;
-    n5_used_reg <= n4_last_reg ? LAST_USED[3:1] : 3'b111;
-    n6_max_reg <= word_max;
-    n6_last_reg <= n5_last_reg;
-    n6_first_reg <= n5_first_reg;
-    if (n6_valid_reg) begin
-      walk_max_reg <= walk_result;
-    end
-  end
+  gsn_rect_reach #(
+      .NODES  (NODES),
+      .REACH_W(REACH_W),
+      .WORD_W (WORD_W)
+  ) u_reach (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rd_valid (walk_reg),
+      .rd_bottom(walk_phase_reg),
+      .rd_word  (walk_word_reg),
+      .abort    (walk_abort),
+      .weight   (walk_weight_reg),
+      .rd_data  (reach_rd_data),
+      .result   (walk_result),
+      .done     (walk_done)
+  );
 
   // Ring entries
   // Two RAM copies, one read at the head for the sequencer and one at the
@@ -620,9 +537,8 @@ module gsn_rect_grid #(
       head_loaded_reg <= head_read;
       ahead_loaded_reg <= ahead_read;
 
-      // Rows below the first grid row a started row keeps are free. Keep
-      // values never go back, so a step past the buffer size cannot occur.
-      if (pop && free_step <= SLOT_COUNT[SLOT_W:0]) begin
+      // Rows below the first grid row a started row keeps are free
+      if (pop) begin
         free_grid_reg <= free_grid_reg + {{(G_W - SLOT_W - 1) {1'b0}}, free_step};
       end
     end

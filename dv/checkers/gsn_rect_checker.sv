@@ -35,6 +35,8 @@ module gsn_rect_checker #(
     input logic        [         1:0] grid_beat_index,
     input logic        [         4:0] grid_outstanding,
     input logic        [        15:0] ring_used,
+    input logic                       grid_pop,
+    input logic        [        15:0] grid_free_step,
     input logic                       ahead_valid,
     input logic                       ahead_ready,
     input logic        [        11:0] ahead_row,
@@ -301,6 +303,14 @@ module gsn_rect_checker #(
   localparam int AHEAD = (IMG_WIDTH < 320) ? IMG_WIDTH : 320;
   localparam int RING = 1 << $clog2(AHEAD + AHEAD / 2);
 
+  // Keep values never go back along the ring, so a started row frees at
+  // most the whole grid buffer.
+  localparam int SLOTS = 1 << ((AHEAD / 32 + 4 > 8) ? $clog2(AHEAD / 32 + 4) : 3);
+
+  a_grid_free_step :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_pop |-> grid_free_step <= 16'(SLOTS))
+  else $error("gsn_rect %m: a started row frees %0d grid rows", grid_free_step);
+
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 16'(RING))
   else $error("gsn_rect %m: %0d rows in the reach ring", ring_used);
@@ -362,6 +372,8 @@ bind gsn_rect gsn_rect_checker #(
     .grid_beat_index(grid_beat_index),
     .grid_outstanding(u_grid.out_count_reg),
     .ring_used   (16'(u_grid.ring_used)),
+    .grid_pop    (u_grid.pop),
+    .grid_free_step(16'(u_grid.free_step)),
     .ahead_valid (ahead_valid),
     .ahead_ready (ahead_ready),
     .ahead_row   (ahead_row),

@@ -15,7 +15,7 @@ RECT_RAM_CHECKERS := dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_
 RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
   $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_sampler.sv
 RECT_UNIT_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
-  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
+  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
   $(RECT_DIR)/tb_rect.sv
 rect_sources = +incdir+rtl $(filter-out %.vh,$(1))
 
@@ -195,8 +195,8 @@ $(eval $(call rect_grid_run,rect_grid_small_late,12,8,20,47,jitter,1,+source_mod
   +lat_max=400 +beat_rate=30))
 
 # Look-ahead distance of the reach unit alone at full size
-RECT_AHEAD_FILES := rtl/gsn_defs.vh rtl/gsn_rect_grid.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_rowpick.v \
-  $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_grid.sv
+RECT_AHEAD_FILES := rtl/gsn_defs.vh rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v \
+  rtl/gsn_ram_rowpick.v $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_grid.sv
 TEST_BUILDS += $(RECT_BUILD)/ahead_1920x1200/sim
 
 $(RECT_BUILD)/ahead_1920x1200/sim: $(RECT_AHEAD_FILES)

@@ -1,0 +1,127 @@
+// Reach of one row from the v halves of its two grid rows, read a word at a time
+module gsn_rect_reach #(
+    parameter NODES   = 61,
+    parameter REACH_W = 13,
+    parameter WORD_W  = 4
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      rd_valid,
+    input  wire                      rd_bottom,
+    input  wire        [ WORD_W-1:0] rd_word,
+    input  wire                      abort,
+    input  wire        [        5:0] weight,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the v halves of the nodes are read.
+    input  wire        [      127:0] rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire signed [REACH_W-1:0] result,
+    output wire                      done
+);
+
+  localparam WORDS_ROW = (NODES + 3) / 4;
+  localparam [WORD_W-1:0] LAST_WORD = WORDS_ROW[WORD_W-1:0] - 1'b1;
+  localparam [3:1] LAST_USED = (NODES % 4 == 1) ? 3'b000 : (NODES % 4 == 2) ? 3'b001
+                             : (NODES % 4 == 3) ? 3'b011 : 3'b111;
+
+  // Stage flags
+  reg n1_valid_reg;
+  reg n1_bottom_reg;
+  reg n1_last_reg;
+  reg n1_first_reg;
+  reg n3_valid_reg;
+  reg n3_last_reg;
+  reg n3_first_reg;
+  reg n4_valid_reg;
+  reg n4_last_reg;
+  reg n4_first_reg;
+  reg n5_valid_reg;
+  reg n5_last_reg;
+  reg n5_first_reg;
+  reg [3:1] n5_used_reg;
+  reg signed [REACH_W-1:0] n6_max_reg;
+  reg n6_valid_reg;
+  reg n6_last_reg;
+  reg n6_first_reg;
+  reg signed [REACH_W-1:0] row_max_reg;
+
+  wire signed [6:0] weight_top = $signed({1'b0, 6'd32 - weight});
+  wire signed [6:0] weight_bottom = $signed({1'b0, weight});
+  wire signed [REACH_W-1:0] lane_ceil[0:3];
+
+  // Four lanes, one node each
+  genvar lane;
+  generate
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
+      wire signed [15:0] node_v = rd_data[32*lane+16+:16];
+      reg signed [15:0] top_reg;
+      reg signed [21:0] top_term_reg;
+      reg signed [21:0] bottom_term_reg;
+      reg signed [21:0] sum_reg;
+      reg signed [REACH_W-1:0] ceil_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The ceiling of a sum in 1/512 pixel drops the nine fraction bits.
+      wire signed [21:0] rounded = sum_reg + 22'sd511;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (n1_valid_reg && !n1_bottom_reg) begin
+          top_reg <= node_v;
+        end
+        top_term_reg <= top_reg * weight_top;
+        bottom_term_reg <= node_v * weight_bottom;
+        sum_reg <= top_term_reg + bottom_term_reg;
+        ceil_reg <= rounded[21:9];
+      end
+
+      assign lane_ceil[lane] = ceil_reg;
+    end
+  endgenerate
+
+  // Lanes past the last node of a row stand in for lane 0, so they never win
+  wire signed [REACH_W-1:0] ceil1 = n5_used_reg[1] ? lane_ceil[1] : lane_ceil[0];
+  wire signed [REACH_W-1:0] ceil2 = n5_used_reg[2] ? lane_ceil[2] : lane_ceil[0];
+  wire signed [REACH_W-1:0] ceil3 = n5_used_reg[3] ? lane_ceil[3] : lane_ceil[0];
+  wire signed [REACH_W-1:0] pair_low = (ceil1 > lane_ceil[0]) ? ceil1 : lane_ceil[0];
+  wire signed [REACH_W-1:0] pair_high = (ceil3 > ceil2) ? ceil3 : ceil2;
+  wire signed [REACH_W-1:0] word_max = (pair_high > pair_low) ? pair_high : pair_low;
+
+  assign result = (n6_first_reg || n6_max_reg > row_max_reg) ? n6_max_reg : row_max_reg;
+  assign done   = n6_valid_reg & n6_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      n1_valid_reg <= 1'b0;
+      n3_valid_reg <= 1'b0;
+      n4_valid_reg <= 1'b0;
+      n5_valid_reg <= 1'b0;
+      n6_valid_reg <= 1'b0;
+    end else begin
+      n1_valid_reg <= rd_valid & !abort;
+      n3_valid_reg <= n1_valid_reg & n1_bottom_reg & !abort;
+      n4_valid_reg <= n3_valid_reg & !abort;
+      n5_valid_reg <= n4_valid_reg & !abort;
+      n6_valid_reg <= n5_valid_reg & !abort;
+    end
+  end
+
+  always @(posedge clk) begin
+    n1_bottom_reg <= rd_bottom;
+    n1_last_reg <= (rd_word == LAST_WORD);
+    n1_first_reg <= (rd_word == {WORD_W{1'b0}});
+    n3_last_reg <= n1_last_reg;
+    n3_first_reg <= n1_first_reg;
+    n4_last_reg <= n3_last_reg;
+    n4_first_reg <= n3_first_reg;
+    n5_last_reg <= n4_last_reg;
+    n5_first_reg <= n4_first_reg;
+    n5_used_reg <= n4_last_reg ? LAST_USED : 3'b111;
+    n6_max_reg <= word_max;
+    n6_last_reg <= n5_last_reg;
+    n6_first_reg <= n5_first_reg;
+    if (n6_valid_reg) begin
+      row_max_reg <= result;
+    end
+  end
+
+endmodule
