@@ -31,9 +31,11 @@ review with the test that covers each finding is in
 - Rectification from a 64-row banked source cache: grid fetch over AXI4 from
   the frame's acceptance into a 16-row buffer per eye (8 below 128 columns),
   exact interpolation of the grid, a reach unit that offers each row's reach
-  to the pacer from a 512-row ring, about 450 rows ahead of the source rows
-  at full width, underrun rows that fall back to the identity or the newest
-  grid row of the frame, and a bilinear sampler with clamp and span flags.
+  to the pacer from a 512-row ring (415 to 479 rows past row y once source
+  row `Rc(y)` is in, at full size and read latency 400, measured by
+  `make test ONLY='rect_grid_ahead_identity rect_grid_ahead_down4 rect_grid_ahead_up4'`),
+  underrun rows that fall back to the identity or the newest grid row of the
+  frame, and a bilinear sampler with clamp and span flags.
   Rows are sampled at one pixel every 2 cycles.
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation, search offset and the temporal
