@@ -6,11 +6,11 @@ KNOWN_FAILING += tb_lag_shift_down_future
 KNOWN_FAILING += tb_lag_split_future
 # Words bit-exact, lag 62,912 cycles on every row and no input beat refused, but the case asks for at least 128 grid read bursts and the engine reads 64, which is every grid row of both eyes once in each of the two frames. The case sets 4 x grid_bursts for two frames, which looks like a case error
 KNOWN_FAILING += tb_seam_future
-# Frame 0's grid reads are held until it has left, so every row must be an underrun on the identity map. Rows 0 to 13 are, but rows 14 to 23 wait for the held reads and use the grid (372 words differ), every row of the frame leaves late (row 0 at lag 17,995 against 7,232) and GRID_UNDERRUNS reads 38 against 24
+# Every word now matches. GRID_UNDERRUNS reads 48, one per row and eye, where the case expects 24, one per row. Row 0 leaves with a lag of 10,499 cycles against 7,296, because the pacer waits for the reach of all 24 rows, and a row whose grid is late has no reach until its own source row is in
 KNOWN_FAILING += tb_rect_late_grid_future
-# Frame 0 as in tb_rect_late_grid_future (372 words differ in rows 14 to 23, row 0 at lag 18,188 against 7,232). Frames 1 and 2 after the reset are bit-exact
+# Frame 0 now matches but for the lag and the count of tb_rect_late_grid_future. Frames 1 and 2 run at read latency 400, so their row 0 is an identity underrun as in tb_rect_latency400_future, which the case does not expect (800 words differ from row 0 on, GRID_UNDERRUNS 4 against 0). Row 0 then starts with reach 0, so MAX_ROW_LAG reads 7,701 where the testbench measures 7,232 from the model's reach
 KNOWN_FAILING += tb_rect_reset_mid_read_future
-# v = y + 4: rows 1183 to 1199 all need source row H - 1 and leave 2W apart once the first is ready, so row 1199 leaves 69,958 cycles after E(1199) against 63,488 at P = 3968. The look-ahead sees the group in time, the data does not allow more
+# v = y + 4 stalls its last five rows on source row H - 1, more than the 64-row look-ahead spreads: lag 70,336 against 63,488 at P = 3968
 KNOWN_FAILING += pace_up4
 # Left v = y - 2, right v = y + 2: every lag is within 16P (at most 62,614), but the rows ahead of the last three are to leave up to 4W early, more than their data allows. Rows 1156 to 1190 are up to 454 cycles late and the lag moves by 320 cycles where the reach advances by one
 KNOWN_FAILING += pace_split
