@@ -1,9 +1,10 @@
 // Row sequencer with one reach answer for both eyes
 `include "gsn_defs.vh"
 
-// The two rectifiers are identical instances that get the same reach query,
-// reset and freeze, so they always answer in the same cycle. The wrapper gives
-// the sequencer that single answer on both eyes' inputs.
+// The wrapper gives the sequencer a single reach answer on both eyes' inputs.
+// The rectifiers answer in the same cycle only with RECT_EN clear. With a grid,
+// each eye's answer waits for its own grid rows, so the proof does not cover
+// grid frames.
 module gsn_top_seq_proof #(
     parameter IMG_HEIGHT = 8
 ) (
