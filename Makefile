@@ -217,6 +217,7 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
 FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover dma:cover_read census:prove census:cover \
   rlc:prove rlc:prove4 rlc:cover agg:timing agg:skew agg:cover
+FORMAL_RUNS += engine:ports engine:source engine:deadline engine:cover
 
 formal:
 	@for tool in $(FORMAL_TOOLS); do \

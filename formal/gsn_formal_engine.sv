@@ -1,0 +1,444 @@
+// Proof harness for the output of gsn_top against its inputs
+`include "gsn_defs.vh"
+
+// We drive gsn_top at its ports and check the frame marks of the output, that
+// no pixel leaves before its row is in on both eyes, and the deadline rule of
+// the pacer. The units from the rectifiers to refinement, the target engine
+// and the DMA are black boxes (see the script), and the assumptions below give
+// their outputs what their documented interfaces allow.
+module gsn_formal_engine #(
+    parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
+    parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
+    parameter NUM_DISP   = `GSN_NUM_DISP
+) (
+    input clk,
+    input rst_n,
+
+    input [`GSN_IN_W-1:0] left_tdata,
+    input                 left_tvalid,
+    input [`GSN_IN_W-1:0] right_tdata,
+    input                 right_tvalid,
+    input                 out_tready,
+
+    input                       axi_awready,
+    input                       axi_wready,
+    input [  `GSN_AXI_ID_W-1:0] axi_bid,
+    input [                1:0] axi_bresp,
+    input                       axi_bvalid,
+    input                       axi_arready,
+    input [  `GSN_AXI_ID_W-1:0] axi_rid,
+    input [`GSN_AXI_DATA_W-1:0] axi_rdata,
+    input [                1:0] axi_rresp,
+    input                       axi_rlast,
+    input                       axi_rvalid
+);
+
+  localparam ROW_W = `GSN_ROW_W;
+  localparam COL_W = `GSN_COL_W;
+  localparam TIME_W = `GSN_TIME_W;
+  localparam COUNT_W = 8;
+  localparam [COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
+  localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
+  localparam [TIME_W-1:0] FIRST_LEAD = 2 * (IMG_WIDTH - 1);
+
+  // Longest run of cycles in which a pixel is due and tvalid is low. Within
+  // a row it is the one idle cycle after every beat. The first pixel of a
+  // row can wait one more, for the pacer's registered time compare.
+  localparam WAIT_MAX = 1;
+  localparam FIRST_WAIT_MAX = 2;
+
+  function cycle_before;
+    input [TIME_W-1:0] now;
+    input [TIME_W-1:0] mark;
+    reg [TIME_W-1:0] difference;
+    begin
+      difference   = now - mark;
+      cycle_before = difference[TIME_W-1];
+    end
+  endfunction
+
+  // Register set
+  // The reset values with GO written once, in the first two cycles out of
+  // reset: RECT_EN, TEMPORAL_EN and MAP_EN clear, so no AXI traffic.
+  reg [1:0] apb_step_reg;
+  wire apb_select = (apb_step_reg != 2'd2);
+  wire apb_enable = (apb_step_reg == 2'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n) apb_step_reg <= 2'd0;
+    else if (apb_step_reg != 2'd2) apb_step_reg <= apb_step_reg + 2'd1;
+  end
+
+  // Input rasters
+  // Both eyes send whole frames of W x H beats, tuser on the first beat and
+  // tlast on every W-th.
+  reg [COL_W-1:0] left_col_reg;
+  reg [ROW_W-1:0] left_row_reg;
+  reg [COUNT_W-1:0] left_beats_reg;
+  reg [COUNT_W-1:0] left_rows_reg;
+  reg [COUNT_W-1:0] left_frames_reg;
+  reg [COL_W-1:0] right_col_reg;
+  reg [ROW_W-1:0] right_row_reg;
+  reg [COUNT_W-1:0] right_beats_reg;
+  reg [COUNT_W-1:0] right_rows_reg;
+  reg [COUNT_W-1:0] right_frames_reg;
+
+  wire left_tready;
+  wire right_tready;
+  wire left_tuser = (left_col_reg == {COL_W{1'b0}}) && (left_row_reg == {ROW_W{1'b0}});
+  wire left_tlast = (left_col_reg == LAST_COL);
+  wire right_tuser = (right_col_reg == {COL_W{1'b0}}) && (right_row_reg == {ROW_W{1'b0}});
+  wire right_tlast = (right_col_reg == LAST_COL);
+  wire left_beat = left_tvalid && left_tready;
+  wire right_beat = right_tvalid && right_tready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      left_col_reg <= {COL_W{1'b0}};
+      left_row_reg <= {ROW_W{1'b0}};
+      left_beats_reg <= {COUNT_W{1'b0}};
+      left_rows_reg <= {COUNT_W{1'b0}};
+      left_frames_reg <= {COUNT_W{1'b0}};
+      right_col_reg <= {COL_W{1'b0}};
+      right_row_reg <= {ROW_W{1'b0}};
+      right_beats_reg <= {COUNT_W{1'b0}};
+      right_rows_reg <= {COUNT_W{1'b0}};
+      right_frames_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (left_beat) begin
+        left_col_reg <= left_tlast ? {COL_W{1'b0}} : left_col_reg + 1'b1;
+        if (left_tlast) left_row_reg <= (left_row_reg == LAST_ROW) ? {ROW_W{1'b0}} : left_row_reg + 1'b1;
+        left_beats_reg <= left_beats_reg + 1'b1;
+        if (left_tlast) left_rows_reg <= left_rows_reg + 1'b1;
+        if (left_tuser) left_frames_reg <= left_frames_reg + 1'b1;
+      end
+      if (right_beat) begin
+        right_col_reg <= right_tlast ? {COL_W{1'b0}} : right_col_reg + 1'b1;
+        if (right_tlast)
+          right_row_reg <= (right_row_reg == LAST_ROW) ? {ROW_W{1'b0}} : right_row_reg + 1'b1;
+        right_beats_reg <= right_beats_reg + 1'b1;
+        if (right_tlast) right_rows_reg <= right_rows_reg + 1'b1;
+        if (right_tuser) right_frames_reg <= right_frames_reg + 1'b1;
+      end
+    end
+  end
+
+  wire m_axis_out_tvalid;
+  wire m_axis_out_tuser;
+  wire m_axis_out_tlast;
+  wire [`GSN_WORD_W-1:0] m_axis_out_tdata;
+
+  gsn_top #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .NUM_DISP  (NUM_DISP)
+  ) u_top (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axis_left_tdata  (left_tdata),
+      .s_axis_left_tvalid (left_tvalid),
+      .s_axis_left_tready (left_tready),
+      .s_axis_left_tuser  (left_tuser),
+      .s_axis_left_tlast  (left_tlast),
+      .s_axis_right_tdata (right_tdata),
+      .s_axis_right_tvalid(right_tvalid),
+      .s_axis_right_tready(right_tready),
+      .s_axis_right_tuser (right_tuser),
+      .s_axis_right_tlast (right_tlast),
+      .m_axis_out_tdata   (m_axis_out_tdata),
+      .m_axis_out_tvalid  (m_axis_out_tvalid),
+      .m_axis_out_tready  (out_tready),
+      .m_axis_out_tuser   (m_axis_out_tuser),
+      .m_axis_out_tlast   (m_axis_out_tlast),
+      .m_axi_awid         (),
+      .m_axi_awaddr       (),
+      .m_axi_awlen        (),
+      .m_axi_awsize       (),
+      .m_axi_awburst      (),
+      .m_axi_awlock       (),
+      .m_axi_awcache      (),
+      .m_axi_awprot       (),
+      .m_axi_awqos        (),
+      .m_axi_awvalid      (),
+      .m_axi_awready      (axi_awready),
+      .m_axi_wdata        (),
+      .m_axi_wstrb        (),
+      .m_axi_wlast        (),
+      .m_axi_wvalid       (),
+      .m_axi_wready       (axi_wready),
+      .m_axi_bid          (axi_bid),
+      .m_axi_bresp        (axi_bresp),
+      .m_axi_bvalid       (axi_bvalid),
+      .m_axi_bready       (),
+      .m_axi_arid         (),
+      .m_axi_araddr       (),
+      .m_axi_arlen        (),
+      .m_axi_arsize       (),
+      .m_axi_arburst      (),
+      .m_axi_arlock       (),
+      .m_axi_arcache      (),
+      .m_axi_arprot       (),
+      .m_axi_arqos        (),
+      .m_axi_arvalid      (),
+      .m_axi_arready      (axi_arready),
+      .m_axi_rid          (axi_rid),
+      .m_axi_rdata        (axi_rdata),
+      .m_axi_rresp        (axi_rresp),
+      .m_axi_rlast        (axi_rlast),
+      .m_axi_rvalid       (axi_rvalid),
+      .m_axi_rready       (),
+      .s_apb_psel         (apb_select),
+      .s_apb_penable      (apb_enable),
+      .s_apb_paddr        (`GSN_REG_CTRL),
+      .s_apb_pwrite       (1'b1),
+      .s_apb_pwdata       (32'd1),
+      .s_apb_pstrb        (4'hF),
+      .s_apb_pprot        (3'd0),
+      .s_apb_prdata       (),
+      .s_apb_pready       (),
+      .s_apb_pslverr      (),
+      .irq_done           (),
+      .irq_error          ()
+  );
+
+  // Output raster
+  wire out_beat = m_axis_out_tvalid && out_tready;
+
+  reg [COL_W-1:0] out_col_reg;
+  reg [ROW_W-1:0] out_row_reg;
+  reg [COUNT_W-1:0] out_beats_reg;
+  reg [COUNT_W-1:0] out_rows_reg;
+  reg [COUNT_W-1:0] out_frames_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_col_reg <= {COL_W{1'b0}};
+      out_row_reg <= {ROW_W{1'b0}};
+      out_beats_reg <= {COUNT_W{1'b0}};
+      out_rows_reg <= {COUNT_W{1'b0}};
+      out_frames_reg <= {COUNT_W{1'b0}};
+    end else if (out_beat) begin
+      out_beats_reg <= out_beats_reg + 1'b1;
+      out_col_reg <= (out_col_reg == LAST_COL) ? {COL_W{1'b0}} : out_col_reg + 1'b1;
+      if (out_col_reg == LAST_COL) begin
+        out_row_reg <= (out_row_reg == LAST_ROW) ? {ROW_W{1'b0}} : out_row_reg + 1'b1;
+        out_rows_reg <= out_rows_reg + 1'b1;
+        if (out_row_reg == LAST_ROW) out_frames_reg <= out_frames_reg + 1'b1;
+      end
+    end
+  end
+
+  // Frames done, three cycles late, so that a frame counts as out of flight
+  // only once the engine has seen its end
+  reg [COUNT_W-1:0] done_frames1_reg;
+  reg [COUNT_W-1:0] done_frames2_reg;
+  reg [COUNT_W-1:0] done_frames_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_frames1_reg <= {COUNT_W{1'b0}};
+      done_frames2_reg <= {COUNT_W{1'b0}};
+      done_frames_reg <= {COUNT_W{1'b0}};
+    end else begin
+      done_frames1_reg <= out_frames_reg;
+      done_frames2_reg <= done_frames1_reg;
+      done_frames_reg <= done_frames2_reg;
+    end
+  end
+
+  // Start in reset
+  reg started_reg = 1'b0;
+  reg past_rst_n_reg = 1'b0;
+  reg past_left_stall_reg;
+  reg past_right_stall_reg;
+  reg [`GSN_IN_W-1:0] past_left_tdata_reg;
+  reg [`GSN_IN_W-1:0] past_right_tdata_reg;
+  reg past_fill_stall_reg;
+  reg [`GSN_WORD_W-1:0] past_fill_word_reg;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+    past_rst_n_reg <= rst_n;
+    past_left_stall_reg <= left_tvalid && !left_tready;
+    past_right_stall_reg <= right_tvalid && !right_tready;
+    past_left_tdata_reg <= left_tdata;
+    past_right_tdata_reg <= right_tdata;
+    past_fill_stall_reg <= u_top.out_valid && !u_top.out_ready;
+    past_fill_word_reg <= u_top.out_word;
+  end
+
+  wire running = started_reg && past_rst_n_reg && rst_n;
+
+  // Sources
+  // Both eyes stay idle until GO is set, hold a stalled beat, and stay
+  // within one line of each other. A source starts a frame only while fewer
+  // than two are in flight, so that no frame is skipped.
+  always @(*) begin
+    if (!started_reg) assume (!rst_n);
+
+    if (rst_n && apb_step_reg != 2'd2) assume (!left_tvalid && !right_tvalid);
+    if (running && past_left_stall_reg) assume (left_tvalid && left_tdata == past_left_tdata_reg);
+    if (running && past_right_stall_reg) assume (right_tvalid && right_tdata == past_right_tdata_reg);
+    assume (left_beats_reg <= right_beats_reg + IMG_WIDTH);
+    assume (right_beats_reg <= left_beats_reg + IMG_WIDTH);
+    if (left_tvalid && left_tuser) assume (left_frames_reg < done_frames_reg + 2);
+    if (right_tvalid && right_tuser) assume (right_frames_reg < done_frames_reg + 2);
+  end
+
+  // Black-boxed units
+  // Rectifiers with RECT_EN clear: the reach of row y is y and no grid is
+  // fetched. Census answers, ready, busy, hold and the target entries are
+  // free. Refinement hands out words in order, holds a stalled word, and
+  // gives the words of a row only once the sequencer has started that row.
+  reg [COUNT_W-1:0] rows_started_reg;
+  reg [COUNT_W-1:0] fills_reg;
+  reg [COL_W-1:0] fill_col_reg;
+  reg [COUNT_W-1:0] fill_rows_reg;
+  wire fill = u_top.out_valid && u_top.out_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rows_started_reg <= {COUNT_W{1'b0}};
+      fills_reg <= {COUNT_W{1'b0}};
+      fill_col_reg <= {COL_W{1'b0}};
+      fill_rows_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (u_top.queue_push) rows_started_reg <= rows_started_reg + 1'b1;
+      if (fill) begin
+        fills_reg <= fills_reg + 1'b1;
+        fill_col_reg <= (fill_col_reg == LAST_COL) ? {COL_W{1'b0}} : fill_col_reg + 1'b1;
+        if (fill_col_reg == LAST_COL) fill_rows_reg <= fill_rows_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    assume (u_top.reach_left == {1'b0, u_top.reach_row});
+    assume (u_top.reach_right == {1'b0, u_top.reach_row});
+    assume (!u_top.grid_underrun_left && !u_top.grid_underrun_right);
+    assume (u_top.rd_req_valid == {`GSN_RD_CLIENTS{1'b0}});
+    assume (!u_top.prev_underrun);
+    assume (!u_top.run_overflow);
+    assume (!u_top.dma_frame_done && !u_top.dma_drop);
+    assume (!u_top.dma_write_error && !u_top.dma_read_error);
+
+    if (u_top.out_valid) assume (fill_rows_reg < rows_started_reg);
+    if (running && past_fill_stall_reg) assume (u_top.out_valid && u_top.out_word == past_fill_word_reg);
+  end
+
+  // Target of the next row
+  // The pacer takes an entry in the cycle after its pop. We keep its time
+  // until the first pixel of its row leaves. The time is free, but within
+  // 2^30 cycles of the current cycle while it is held, because the pacer
+  // compares times modulo 2^32.
+  reg take_reg;
+  reg target_held_reg;
+  reg [TIME_W-1:0] target_time_reg;
+  wire [TIME_W-1:0] entry_time = u_top.target_data[2*TIME_W-1:TIME_W];
+  wire row_first_beat = out_beat && (out_col_reg == {COL_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_reg <= 1'b0;
+      target_held_reg <= 1'b0;
+    end else begin
+      take_reg <= u_top.target_pop;
+      if (take_reg) target_held_reg <= 1'b1;
+      else if (row_first_beat) target_held_reg <= 1'b0;
+    end
+    if (take_reg) target_time_reg <= entry_time;
+  end
+
+  wire [TIME_W-1:0] entry_lead = entry_time - u_top.cycle;
+  wire [TIME_W-1:0] held_lead = target_time_reg - u_top.cycle;
+
+  always @(*) begin
+    if (take_reg) assume (entry_lead[TIME_W-1:TIME_W-2] == 2'b00 || entry_lead[TIME_W-1:TIME_W-2] == 2'b11);
+    if (target_held_reg)
+      assume (held_lead[TIME_W-1:TIME_W-2] == 2'b00 || held_lead[TIME_W-1:TIME_W-2] == 2'b11);
+  end
+
+  // A pixel is due when its word has entered the buffer, the one before it
+  // has left, and for the first pixel of a row, when the row's target is
+  // known and its first-pixel time has come.
+  wire word_waiting = (fills_reg != out_beats_reg);
+  wire first_due = target_held_reg && !cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD);
+  wire due = running && word_waiting && (out_col_reg != {COL_W{1'b0}} || first_due);
+
+  reg [2:0] wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !due || m_axis_out_tvalid) wait_reg <= 3'd0;
+    else if (wait_reg != 3'd7) wait_reg <= wait_reg + 3'd1;
+  end
+
+  reg past_out_beat_reg;
+  always @(posedge clk) past_out_beat_reg <= out_beat;
+
+  // Properties
+  // Each group has its own task. The frame marks and the source rows are
+  // bounded checks, and the source rows take the solver far longer per
+  // step. The deadline rule goes by induction.
+`ifdef GSN_FORMAL_SOURCE
+  always @(*) begin
+    if (running) begin
+      if (m_axis_out_tvalid) assert (left_rows_reg > out_rows_reg);
+      if (m_axis_out_tvalid) assert (right_rows_reg > out_rows_reg);
+    end
+  end
+`elsif GSN_FORMAL_DEADLINE
+  always @(*) begin
+    if (running) begin
+      if (row_first_beat) assert (target_held_reg);
+      if (row_first_beat) assert (!cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD));
+      if (take_reg) assert (!target_held_reg);
+      if (out_beat) assert (!past_out_beat_reg);
+      if (out_col_reg == {COL_W{1'b0}}) assert (wait_reg <= FIRST_WAIT_MAX);
+      else assert (wait_reg <= WAIT_MAX);
+    end
+  end
+
+  // Invariants for the induction
+  localparam [TIME_W-1:0] START_OFFSET = 2 * IMG_WIDTH;
+  localparam BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
+  wire [COUNT_W-1:0] held_words = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
+      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg};
+
+  always @(*) begin
+    if (running) begin
+      assert (take_reg == u_top.u_pacer.take_reg);
+      assert (target_held_reg == u_top.u_pacer.sched_valid_reg);
+      if (target_held_reg) assert (u_top.u_pacer.sched_start_reg == target_time_reg - START_OFFSET);
+      assert (out_col_reg == u_top.u_pacer.col_reg);
+      assert (out_col_reg <= LAST_COL);
+      assert (u_top.u_pacer.count_reg <= BUFFER_WORDS);
+      assert (fills_reg - out_beats_reg == held_words);
+      if (m_axis_out_tvalid) assert (u_top.u_pacer.loaded_reg);
+      if (u_top.u_pacer.start_ok_reg) assert (target_held_reg);
+      if (u_top.u_pacer.start_ok_reg)
+        assert (!cycle_before(u_top.cycle - 1'b1, target_time_reg - START_OFFSET));
+      if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}}) assert (target_held_reg);
+      if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}})
+        assert (!cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD));
+      if (m_axis_out_tvalid) assert (!past_out_beat_reg);
+    end
+  end
+`else
+  always @(*) begin
+    if (running) begin
+      if (m_axis_out_tvalid)
+        assert (m_axis_out_tuser == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
+      if (m_axis_out_tvalid) assert (m_axis_out_tlast == (out_col_reg == LAST_COL));
+    end
+  end
+`endif
+
+  // Reachability
+  always @(*) begin
+    if (running) begin
+      cover (out_beat && m_axis_out_tuser);
+      cover (m_axis_out_tvalid && !out_tready && m_axis_out_tuser);
+    end
+  end
+
+endmodule
