@@ -98,7 +98,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
 | Timing, full size, slow corner | 2083 ps | met, +1 ps estimated after layout (before repair, with ideal clocks, the worst path is 2,101 ps short). Latest path: the pacer's row-lag subtraction | `make synth` |
 | Cells and area, full size | | 612,213 cells, 795,874 um2 of which macros 703,742 | `make synth` |
-| Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing and skew buffer | | all proven (k-induction or PDR). The path-row SRAM word order is undecided | `make formal` |
+| Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing and skew buffer, engine ports | | all proven (k-induction or PDR), except the engine's frame marks (bounded, 50 steps) and source rows (bounded, 30 steps). The path-row SRAM word order is undecided | `make formal` |
 | Mutants (deliberate test bugs) | 30 killed, at most two waived | 29 rows, since M31's line is gone: 24 killed, 3 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
@@ -120,8 +120,8 @@ every quality target, so they are unchanged.
 | Grid and previous-map reads at latency 400 at 64 columns | Data differs | Confidence 0 on grid frames and missing temporal bonus from the first row on. A line of 448 cycles is shorter than the read latency, so the first rows probably meet late reads that the cases don't expect. Not confirmed. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
-| Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
+| Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). At the engine's ports the deadline rule is proven, but the frame marks only to 50 steps (all of output row 0) and the source rows to 30 (the first two output pixels). The units from the rectifiers to refinement are black boxes there, so one word per pixel through them is assumed. See [formal/README.rst](formal/README.rst) |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 1 ps of estimated slack, on the pacer's 32-bit row-lag subtraction, and only after repair: before it the worst path is 2,101 ps short. The worst paths have not been examined. Aggregation's slot select also fans out to all four paths (+19 ps in an earlier run) |
-| Mutant M28 | Weakness | Its equivalence proof assumes both rectifiers answer the reach query in the same cycle. With grids each eye decides its rows alone, and the proof has not been rerun since the merge |
+| Mutant M28 | Weakness | Its equivalence proof was rerun and passes, but it assumes both rectifiers answer the reach query in the same cycle, which holds only with `RECT_EN` clear. With grids each eye answers when its own grid rows are in, and with separate answers eqy finds the mutant different. No test holds one eye's grid back, so M28 survives for grid frames |
 | Mutant table | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half. M31 left the table when its line was rewritten, so 29 rows run, one short of the 30 asked for, until a new draw adds rows |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
