@@ -43,9 +43,11 @@ module gsn_formal_engine #(
 
   // Longest run of cycles in which a pixel is due and tvalid is low. Within
   // a row it is the one idle cycle after every beat. The first pixel of a
-  // row can wait one more, for the pacer's registered time compare.
+  // row can wait one more, for the pacer's registered time compare, but only
+  // when its target entry was taken after the first pixel's time minus two.
   localparam WAIT_MAX = 1;
   localparam FIRST_WAIT_MAX = 2;
+  localparam [TIME_W-1:0] START_OFFSET = 2 * IMG_WIDTH;
 
   function cycle_before;
     input [TIME_W-1:0] now;
@@ -333,6 +335,7 @@ module gsn_formal_engine #(
   // compares times modulo 2^32.
   reg take_reg;
   reg target_held_reg;
+  reg target_early_reg;
   reg [TIME_W-1:0] target_time_reg;
   wire [TIME_W-1:0] entry_time = u_top.target_data[2*TIME_W-1:TIME_W];
   wire row_first_beat = out_beat && (out_col_reg == {COL_W{1'b0}});
@@ -347,6 +350,7 @@ module gsn_formal_engine #(
       else if (row_first_beat) target_held_reg <= 1'b0;
     end
     if (take_reg) target_time_reg <= entry_time;
+    if (take_reg) target_early_reg <= cycle_before(u_top.cycle, entry_time - START_OFFSET);
   end
 
   wire [TIME_W-1:0] entry_lead = entry_time - u_top.cycle;
@@ -393,13 +397,12 @@ module gsn_formal_engine #(
       if (row_first_beat) assert (!cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD));
       if (take_reg) assert (!target_held_reg);
       if (out_beat) assert (!past_out_beat_reg);
-      if (out_col_reg == {COL_W{1'b0}}) assert (wait_reg <= FIRST_WAIT_MAX);
+      if (out_col_reg == {COL_W{1'b0}} && !target_early_reg) assert (wait_reg <= FIRST_WAIT_MAX);
       else assert (wait_reg <= WAIT_MAX);
     end
   end
 
   // Invariants for the induction
-  localparam [TIME_W-1:0] START_OFFSET = 2 * IMG_WIDTH;
   localparam BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
   wire [COUNT_W-1:0] held_words = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
       {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg};

@@ -43,9 +43,10 @@ module gsn_formal_engine_checker #(
   localparam logic [31:0] FirstLead = 32'(2 * (IMG_WIDTH - 1));
 
   // Longest run of cycles with a pixel due and tvalid low, one within a row
-  // and two for the first pixel, whose time compare is registered
+  // and two for the first pixel of a row whose target entry came late
   localparam int WaitMax = 1;
   localparam int FirstWaitMax = 2;
+  localparam logic [31:0] StartOffset = 32'(2 * IMG_WIDTH);
 
   function automatic logic cycle_before(input logic [31:0] now, input logic [31:0] mark);
     logic [31:0] difference;
@@ -138,6 +139,7 @@ module gsn_formal_engine_checker #(
   // Deadline rule
   logic        take;
   logic        target_held;
+  logic        target_early;
   logic [31:0] target_time;
 
   always_ff @(posedge clk) begin
@@ -150,6 +152,7 @@ module gsn_formal_engine_checker #(
       else if (beat && out_col == '0) target_held <= 1'b0;
     end
     if (take) target_time <= target_data[63:32];
+    if (take) target_early <= cycle_before(cycle, target_data[63:32] - StartOffset);
   end
 
   a_engine_target_once :
@@ -176,7 +179,7 @@ module gsn_formal_engine_checker #(
 
   a_engine_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wait_cycles <= (out_col == '0 ? FirstWaitMax : WaitMax))
+      wait_cycles <= (out_col == '0 && !target_early ? FirstWaitMax : WaitMax))
   else $error("%m: pixel (%0d, %0d) due for %0d cycles without tvalid", out_col, out_row, wait_cycles);
 
 endmodule
