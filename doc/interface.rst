@@ -416,7 +416,11 @@ taken from, up to ``E(min(4, H - 1))``, are in. It waits for all three. It
 predicts E of source rows that have not arrived yet as
 ``E(a) + (s - a) * P``, with a the newest row of the frame that has arrived,
 which is exact when the line period is constant. The lag promise is made for a
-constant line period within a frame.
+constant line period within a frame, the same for a frame and the one before
+it, and grid rows that arrive in time. A row whose grid rows are late is
+offered only once the eye holds its source row (see Rectification), so the
+rows before it may wait for their targets, and a frame with grid underruns has
+no lag promise.
 
 The row lag of row y is the cycle its last pixel leaves minus ``E(Rc(y))``.
 ``MAX_ROW_LAG`` holds the largest. With the identity map and a constant line

@@ -61,7 +61,8 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
         identity_rows = tuple(options.grid_identity_rows.get(tag, ()))
         left, right, flags, reach = gsn_rect.rectify_pair(
             left, right, grid_left, grid_right, identity_rows)
-        grid_underruns = len(identity_rows)
+        # identity rows are late on both eyes, and each eye counts its own
+        grid_underruns = 2 * len(identity_rows)
     else:
         flags = np.zeros((height, width), dtype=bool)
         reach = np.arange(height)

@@ -325,8 +325,8 @@ def rect_rresp_error_future(seed, outdir):
 @case("rect_late_grid_future")
 def rect_late_grid_future(seed, outdir):
     c = misaligned_case("rect_late_grid_future", "The memory holds every grid read until frame 0 has "
-                        "left: its rows take the identity map, flagged, and count 24 underruns without a "
-                        "stall; frame 1 is rectified as usual (needs the rectifier).", frame_blank=12000)
+                        "left: its rows take the identity map, flagged, and count 48 underruns (24 on each "
+                        "eye) without a stall; frame 1 is rectified as usual (needs the rectifier).", frame_blank=12000)
     c.options.grid_identity_rows = {0: tuple(range(c.height))}
     add_misaligned(c, seed, edits=(None, None))
     add_misaligned(c, seed + 1)
@@ -336,7 +336,10 @@ def rect_late_grid_future(seed, outdir):
     if hold > frames[1].accept_time - 1000:
         raise RuntimeError("frame 1 is accepted before the held grid reads return")
     info = c.build(outdir)
-    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c))
+    # Rows with late grid rows are offered to the pacer only once their source row is in, so
+    # the specification makes no lag promise for this frame.
+    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0)
     return info
 
 
@@ -361,7 +364,9 @@ def rect_reset_mid_read_future(seed, outdir):
     frames = c.simulate().output_frames()
     hold = int(frames[0].deadline[-1]) + 280
     info = c.build(outdir)
-    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=3 * grid_bursts(c))
+    # No lag promise for the frame with late grid rows, as in rect_late_grid_future
+    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=3 * grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0)
     return info
 
 
