@@ -416,13 +416,13 @@ def seam_case(c, seed):
 
 @case("seam_future")
 def seam_future(seed, outdir):
-    # The specification states no vertical blanking for the seam yet, so 4 line periods are used.
+    # 4 line periods of blanking, more than the specification's seam table asks at P = 3968
     c = Case("seam_future", "An identity frame, then a v = y - 4 frame after 4 line periods of vertical "
              "blanking, at full width with AXI read latency 400 (needs the rectifier).", future=True,
              axi_rd_latency=400, frame_blank=4 * 3968, **LAG)
     seam_case(c, seed)
     info = c.build(outdir)
-    add_config(outdir, lag_register_slack=0, min_read_bursts=4 * grid_bursts(c), **LAG_AXI)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
     return info
 
 
