@@ -404,11 +404,11 @@ Census, aggregation and select pipelines      about 100
 Left-right delay, 128 slots of 4 cycles       512
 Vertical vote of the last column              about 122
 Total                                         about 56,030
-Lag target L, ``12P + 6W + 4D + 1344``        60,992
+Lag target L, ``12P + 7W + 4D + 1344``        62,912
 Limit, 16P                                    63,488
 ============================================= ==========
 
-The target leaves about 4,960 cycles between the data and its deadline. Rows
+The target leaves about 6,880 cycles between the data and its deadline. Rows
 ahead of an isolated reach stall leave up to 3,776 cycles early, so their
 first pixels go before the row is complete and must meet the words as they
 are voted (``make pace_stall``).

@@ -126,14 +126,16 @@ Q1   Both eyes at v = y + 4: the last five rows share High     The look-ahead is
      late, and row 1199 leaves 70,336 cycles after             data: rows 1183 to 1199 all need source row        ``tb_lag_split_future``,
      E(1199), over 16P = 63,488                                1199 and leave 2W apart, so row 1199 leaves        ``make model-envelope``
                                                                69,958 cycles after it. Missed after two
-                                                               attempts, met at P = 4,380 in the same test
-Q2   An identity frame followed, with under 3 lines   High     Fixed for 60 frames per second. With               ``pace_down4_seam_p6666`` (800 cycles,
-     of blanking, by a frame with v = y - 4 at the             ``PACE_CONST = 6W + 4D + 1344`` the seam needs     lag at most 105,102 against 106,656),
-     top: the 2W spacing from the earlier frame's              ``32,576 - 5P`` cycles of blanking, none at        ``pace_down4_seam`` (12,736 cycles),
-     last row pushes rows 1 to 87 over the limit               P = 6,666. Shorter blanking at a shorter line      ``tb_seam_short_blank_future`` (one line
-                                                               period is beyond what the specification promises   period of blanking, 1920 columns, each row
-                                                                                                                  at the lag of the pacing rule, no 16P
-                                                                                                                  check)
+                                                               attempts
+Q2   An identity frame followed, with under 3 lines   High     Missed after two attempts. With                    ``pace_down4_seam_p6666`` (800 cycles,
+     of blanking, by a frame with v = y - 4 at the             ``PACE_CONST = 6W + 4D + 1344`` the seam at        known issue, 107,022 against 106,656),
+     top: the 2W spacing from the earlier frame's              P = 6,666 fits in 800 cycles, but the top rows of  ``pace_down4_seam`` (14,656 cycles),
+     last row pushes rows 1 to 87 over the limit               v = y - 4 then find their data late and move by    ``tb_seam_short_blank_future`` (one line
+                                                               128 cycles, so the constant stays 7W. The seam     period of blanking, 1920 columns, each row
+                                                               needs ``34,496 - 5P`` cycles, 1,166 at P = 6,666   at the lag of the pacing rule, no 16P
+                                                               against the 800 of 60 frames per second. Less      check)
+                                                               blanking is beyond what the specification
+                                                               promises
 Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. The map is inside the envelope, as its       ``tb_lag_band_step_future`` (1920 x 128, a
      one grid band mid-frame: four stalls in 32 rows           reach advances by 0.9967 rows a row at 1200 rows   band from identity to v = y - 4 over rows
      leave row 640 66,816 cycles after its reach,              (0.9685 at 128), so the 16P limit is promised.     64 to 96, 16P checked)
@@ -142,12 +144,12 @@ Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. The map is 
 Q4   Bottom pairs wait for the virtual event of their High     A pair past the frame now waits for source row      ``pace_down4_seam`` (unit test, full
      row index, so with v = y - 4 rows 1188 to 1199            Rc(2p) + 4, the reach of its rows, not for row      size), ``tb_lag_shift_up_future``
      leave at least 16P + 4W + 4D after their reach            2p + 4
-Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Partly fixed. With 6W the layout size has          Not covered. The proof of the pacer runs
-     the layout size (L = 22,848 against 16P =                 L = 22,208 against 22,528. The proof size still    without the lag bound
-     22,528 at P = 1,408) and the proof size                   has L = 3,272 against 2,432, and needs the 1344
-                                                               cut to 504 or less
+Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Open. A margin of about 176 to 504 cycles in place Not covered. The proof of the pacer runs
+     the layout size (L = 22,848 against 16P =                 of 1344 would fit all three sizes by the stub's    without the lag bound, the engine proof
+     22,528 at P = 1,408) and the proof size                   latencies, which were not measured at the small    proves the deadline rule only
+                                                               sizes
 Q6   P is taken from one line pair, so a 49-cycle     Medium   Fixed. P is the smallest of the line periods       ``pace_identity_gap49`` (unit test, full
-     gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 60,992 on every row,
+     gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 62,912 on every row,
      over the limit on every row                               ``min(4, H - 1)``, and targets wait for those      ``tb_lag_line1_gap`` (1920 columns, every
                                                                events                                             row within 16 periods of 3,968)
 Q7   Rows that share a reach (the top rows of         Medium   By design. The 64-cycle variation is promised only ``tb_lag_shift_up_future``,

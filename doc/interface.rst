@@ -365,19 +365,22 @@ Output pacing
 ~~~~~~~~~~~~~
 
 Every row is paced to the lag target ``L = 12P + PACE_CONST``, with
-``PACE_CONST = 6W + 4D + 1344``. P is the frame's line period, taken as the
+``PACE_CONST = 7W + 4D + 1344``. P is the frame's line period, taken as the
 smallest of its first line periods ``E(k) - E(k - 1)`` for k from 1 to
 ``min(4, H - 1)``, so one late line does not raise L for the whole frame. The
 same P gives the virtual row events past the frame's last row. Write
 ``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with P = 3968,
-L = 47,616 + 13,376 = 60,992 cycles, against the limit of 16 line periods
+L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line periods
 (63,488 cycles).
 
 The last word of row y is ready about ``4W + 4D + 240`` cycles after source
 row ``Rc(y) + 12`` is in, and the rows ahead of an isolated stall leave up to
-``2W - 64`` cycles early. PACE_CONST covers both with about 1,100 cycles to
-spare. We keep it no larger, because every cycle of it is a cycle more of
-vertical blanking at a seam (see Frame seams).
+``2W - 64`` cycles early. PACE_CONST covers both with about 3,000 cycles to
+spare. Every cycle of it is also a cycle more of vertical blanking at a seam
+(see Frame seams). A constant of 6W + 4D + 1344 meets the seam at the slowest
+line period, but then the top rows of a v = y - 4 frame find their data late
+and the lag moves by 128 cycles between them (``make test
+ONLY=tb_lag_shift_up_future``), so we keep 7W.
 
 The target of output row y is found over a look-ahead of
 ``A = min(PACE_AHEAD_MAX, W)`` rows, with ``PACE_AHEAD_MAX = 320``. With
@@ -455,15 +458,15 @@ v = y + 4 the last five rows share source row H - 1, and the 17 rows from
 H - 17 on all need it through the census window and the vertical vote. They
 leave 2W apart from the time the first of them is ready, so at P = 3968 the
 last row leaves 69,958 cycles after its source row, against the limit of
-63,488 (``make pace_up4``). The same test run at P = 4,380 has the last row
-leave 69,546 cycles after its source row, within 16P = 70,080.
+63,488 (``make pace_up4``). Rows that the look-ahead asks to leave earlier
+than their data allows leave when it is ready, two rows of a pair together,
+so their lags alternate by 128 cycles.
 
 With the left eye at v = y - 2 and the right one at v = y + 2 the last three
-rows share source row H - 1 and every lag stays within 16P (at most 62,614
-cycles), but the rows ahead of them are to leave up to 4W early, more than
-their data allows. Rows 1156 to 1190 are up to 454 cycles late, and the lag
-moves by up to 320 cycles where the reach advances by one
-(``make pace_split``).
+rows share source row H - 1 and every lag stays within L, but the rows
+ahead of them are to leave up to 4W early, more than their data allows. Four
+rows are up to 228 cycles late, and the lag moves by up to 158 cycles where
+the reach advances by one (``make pace_split``).
 
 Frame seams
 ~~~~~~~~~~~
@@ -475,22 +478,24 @@ and then run back to back. The last row of the earlier frame leaves at
 ``E(H-1) + L``, and row 4 of the later one leaves at least 10W after it. The
 limit holds at the seam when the vertical blanking, from ``E(H-1) + P`` of the
 earlier frame to ``E(0)`` of the later one, is at least
-``PACE_CONST + 10W - 5P``, which is ``32,576 - 5P`` cycles at full size. At 60
+``PACE_CONST + 10W - 5P``, which is ``34,496 - 5P`` cycles at full size. At 60
 frames per second and 1200 lines the blanking is ``8,000,000 - 1200P``
 cycles:
 
 ==================  ==============  =====================
 Line period P       Seam needs      60 fps leaves
 ==================  ==============  =====================
-3,968               12,736          3,238,400
-5,000               7,576           2,000,000
-6,000               2,576           800,000
-6,600               0               80,000
-6,666               0               800
+3,968               14,656          3,238,400
+5,000               9,496           2,000,000
+6,000               4,496           800,000
+6,600               1,496           80,000
+6,666               1,166           800
 ==================  ==============  =====================
 
 So 60 frames per second cover the seam for every line period from 3,968 to
-6,666 cycles. The seam figures come from the schedule model of the pacing test
+6,665 cycles. At 6,666 cycles they leave 366 cycles too few, and row 4 of a
+v = y - 4 frame after an identity frame leaves 107,022 cycles after its source
+row, 366 over 16P = 106,656. The seam figures come from the schedule model of the pacing test
 (``dv/unit/top/pace_golden.py``), which assumes a rectifier of one pixel per
 cycle per eye. ``make pace_down4_seam`` and ``make pace_down4_seam_p6666`` run
 the pacer on the first and last rows of the table.

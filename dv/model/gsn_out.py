@@ -68,7 +68,7 @@ LAG_STEP = 64
 
 
 def pace_const(width, num_disp):
-    return 6 * width + 4 * num_disp + 1344
+    return 7 * width + 4 * num_disp + 1344
 
 
 def line_period(row_complete):

@@ -619,7 +619,7 @@ package gsn_tb_pkg;
             if (line != period) constant = 1'b0;
             if (line < period) period = line;
           end
-          nominal = 12 * period + 6 * width + 4 * num_disp + PACE_BASE;
+          nominal = 12 * period + 7 * width + 4 * num_disp + PACE_BASE;
           limit = 16 * period;
           // At small sizes the paced lag itself passes 16 line periods.
           if (nominal > limit) limit = nominal + LAG_STEP;

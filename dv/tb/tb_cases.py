@@ -600,7 +600,7 @@ def lag_stall_future(seed, outdir):
 # Open findings of the look-ahead pacing review
 @case("seam_short_blank_future")
 def seam_short_blank_future(seed, outdir):
-    # The seam table asks for 12,736 cycles of vertical blanking at P = 3968, and the case
+    # The seam table asks for 14,656 cycles of vertical blanking at P = 3968, and the case
     # gives one line period. No lag limit is promised there, so each row is held to the
     # pacing rule alone.
     c = Case("seam_short_blank_future", "An identity frame, then a v = y - 4 frame after one line period "

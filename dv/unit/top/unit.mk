@@ -86,7 +86,7 @@ PACE_RUNS := \
   identity_p6600:6600:identity,identity:0:1:0 \
   identity_rows:3968:identity,identity:0:1:0 \
   identity_gap49:3968:identity,identity:0:1:49 \
-  down4_seam:3968:identity,down4:12736:1:0 \
+  down4_seam:3968:identity,down4:14656:1:0 \
   down4_seam_p6666:6666:identity,down4:800:1:0 \
   up4:3968:up4,up4:0:1:0 \
   split:3968:split,split:0:1:0 \
