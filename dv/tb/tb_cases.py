@@ -673,6 +673,114 @@ def temporal_seam_future(seed, outdir):
     return info
 
 
+
+# Review of the rate and look-ahead change
+def every_line_later(cycles, height):
+    """A pause before every line but the first, which lengthens the frame's line period."""
+    def edit(items):
+        lines = lines_of(items)
+        out = join(lines[:1])
+        for row in range(1, height):
+            out += [("gap", cycles)] + join(lines[row:row + 1])
+        return out
+    return edit
+
+
+def shifted_pair(c, seed, rows, frames=2):
+    grid = map_grid(c, offset=rows)
+    set_grids(c, grid, grid)
+    for k in range(frames):
+        c.add_scene(random_scene(c, seed + k))
+
+
+@case("seam_down4_no_blank")
+def seam_down4_no_blank(seed, outdir):
+    # The last five rows of frame 0 all reach source row H - 1, so the next frame's first
+    # rows land in cache rows still inside their span and the input may be held. Beyond
+    # the envelope nothing is promised about the lag, so only the words and tready count.
+    c = Case("seam_down4_no_blank", "Two frames at v = y + 4 on both eyes, line period 3968 and no "
+             "vertical blanking, at full width with AXI read latency 400: bit-exact and tready never "
+             "low.", axi_rd_latency=400, frame_blank=0, check_lag=0, **LAG)
+    shifted_pair(c, seed, 4.0)
+    info = c.build(outdir)
+    add_config(outdir, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
+
+
+@case("seam_down5_p6666")
+def seam_down5_p6666(seed, outdir):
+    # At 60 frames per second and P = 6666 the seam table leaves 800 cycles of vertical
+    # blanking, which frame_blank gives exactly. The last row reaches five rows below the
+    # image, outside the map envelope, so the 16P limit is not checked.
+    c = Case("seam_down5_p6666", "Two frames at v = y + 5 on both eyes, line period 6666 and 800 "
+             "cycles of vertical blanking, at full width with AXI read latency 400: bit-exact and "
+             "tready never low.", axi_rd_latency=400, line_blank=6666 - 2 * 1920, frame_blank=800,
+             check_lag=0, **LAG)
+    shifted_pair(c, seed, 5.0)
+    info = c.build(outdir)
+    add_config(outdir, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
+
+
+@case("rect_left_grid_late")
+def rect_left_grid_late(seed, outdir):
+    # Frame 0's left grid bursts return about 2,600 cycles after the right ones, still before
+    # source row 0 is complete, so no row is an underrun and the words do not depend on timing.
+    c = misaligned_case("rect_left_grid_late", "Misaligned grids with the left grid's reads of "
+                        "frame 0 held about 3000 cycles past its acceptance and the right grid's "
+                        "answered at latency 400: the eyes get their reach in different cycles, yet "
+                        "every word is bit-exact and GRID_UNDERRUNS stays 0.", axi_rd_latency=400)
+    hold = c.frame_start(0) + 3000
+    for k in range(2):
+        add_misaligned(c, seed + k)
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=0b0010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
+@case("lag_reach_step2")
+def lag_reach_step2(seed, outdir):
+    # Raising grid rows 2 and 3 by one row each makes the reach step by two at rows 33 and
+    # 65. The last row reaches 73, two rows below the image, so the map is in the envelope.
+    c = Case("lag_reach_step2", "Both eyes at v = y to row 32, then one row lower per grid row, so "
+             "the reach steps by two at rows 33 and 65, at full width, P = 3968 and AXI read latency "
+             "400: bit-exact, tready high, every row at the lag of the pacing rule and within 16 line "
+             "periods.", axi_rd_latency=400, **LAG)
+    grid = map_grid(c)
+    grid[2:, :, 1] += 16
+    grid[3:, :, 1] += 16
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=grid_bursts(c), **LAG_AXI)
+    return info
+
+
+@case("seam_period_change")
+def seam_period_change(seed, outdir):
+    # The specification makes its lag promise for one line period within a frame, and its
+    # seam table does not say which period the blanking is measured with when the two frames
+    # differ. We take frame 0's, from E(H-1) + 6666, and give the 12,736 cycles the table
+    # asks for at P = 3968. Nothing is promised for frame 1, so each row is held to the
+    # pacing rule alone, without the 16P limit or the 64-cycle step.
+    slow = 6666
+    fast = 3968
+    blank = 12736 + slow - fast
+    c = Case("seam_period_change", "Identity grids, frame 0 at line period 6666 and frame 1 at 3968 "
+             "after 12,736 cycles of vertical blanking counted from E(H-1) + 6666, at full width with "
+             "AXI read latency 400: bit-exact, tready high and every row at the lag of the pacing "
+             "rule.", axi_rd_latency=400, frame_blank=blank, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    slower = every_line_later(slow - fast, c.height)
+    c.add_scene(random_scene(c, seed), edits=(slower, slower))
+    c.add_scene(random_scene(c, seed + 1))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, check_lag_limit=0, check_lag_step=0,
+               min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name", nargs="?")
