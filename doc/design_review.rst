@@ -164,3 +164,61 @@ Q9   The previous-map prefetch keeps 13 of 16 reads   Low      The grids may hol
                                                                                                                   grids and previous map at latency 400,
                                                                                                                   ``PREV_UNDERRUNS`` 0)
 ==== ================================================ ======== ================================================== ==========================================
+
+Review of the rate and look-ahead change
+----------------------------------------
+
+The change to a look-ahead of min(320, W) rows, P from the first four line
+periods, a rectifier at one pixel a cycle and the grid fetch 11 to 12 bands
+ahead was reviewed by working cases through the rules with an independent
+schedule model. The table keeps each finding with its disposition. The
+results of the top-level tests are in the known-issues list where they fail.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+R1   A map that overshoots the bottom by O rows has   Medium   Beyond the envelope, whose last row reaches no     ``pace_up4``, ``make model-envelope``
+     O + 1 rows at reach H - 1, and the look-ahead             more than 4 rows below the image                   (O = 4)
+     needs about 61 O + 1 rows. At O = 6 the 64-cycle
+     rule breaks, and from O = 11 the last row misses
+     16P
+R2   The write gate holds a fixed 63-row span, so at  High     Open. The reach unit is to give each row's lowest  ``tb_seam_down4_no_blank`` (P = 3,968, no
+     a seam the next frame's first rows wait for the           source row too, and the gate is to hold a source   blanking), ``tb_seam_down5_p6666``
+     earlier frame's last rows at reach H - 1. The             row only while it is inside an unread row's true   (P = 6,666, 800 cycles of blanking), both
+     input is held about 5,500 cycles back to back at          span                                               1920 x 72 with v = y + 4 and y + 5, words
+     P = 3,968 with v = y + 4, and about 1,230 cycles                                                             and ``tready`` checked, no lag limit
+     at P = 6,666 with 800 cycles of blanking and
+     v = y + 5
+R3   L exceeds 16P at the proof size (3,272 against   High     As Q5                                              Not covered
+     2,432)
+R4   With lines 1 to 4 all 49 cycles long, P is       Medium   The lag promise is for a constant line period      ``pace_identity_gap49``,
+     over-estimated and L = 63,500 exceeds 16 real             within a frame. A single late line is covered.     ``tb_lag_line1_gap`` (one late line). Four
+     periods on every later row. H = 2 takes one               The minimum frame height is to be stated           late lines not covered
+     period and H = 1 none
+R5   The grid fetch at a frame's acceptance starves   Medium   Fixed as Q9: the grids hold at most three reads    ``dma_seam``, ``dma_seam_backpressure``,
+     the previous-map prefetch of the frame still              while a previous-map read waits                    ``tb_temporal_seam_future``
+     running
+R6   The reach unit's rate at the start of a frame    Medium   The reach is evaluated from the node columns,      The rate is not covered.
+     is not stated. 320 rows at 61 node columns take           which is exact because the horizontal              ``tb_rect_left_grid_late`` (64 x 24) holds
+     about 19,500 cycles against row 0 due about               interpolation is linear. The budget is for the     one eye's grids about 2,600 cycles past
+     47,500 cycles after acceptance                            grid unit to state                                 the other's at the start of a frame and
+                                                                                                                  checks words and counters
+R7   The second cache copy gets a pixel one or two    Medium   By reasoning: a row's first sample reads the       Not covered
+     cycles after the first, and a mirrored map reads          cache at least 18 cycles after the row starts,
+     a just-arrived row's last pixel first                     and a row counts as arrived only after its last
+                                                               beat
+R8   A line period that drops between frames (6,666   Medium   The seam figures are to be stated for one line     ``tb_seam_period_change`` (1920 x 72,
+     then 3,968) leaves the later frame's first rows           period in both frames                              identity grids, 12,736 cycles of blanking:
+     tens of thousands of cycles late at any                                                                      words, ``tready`` and each row against the
+     blanking of the seam table                                                                                   pacing rule, no 16P check)
+R9   A reach that steps by two about every 500 rows   Medium   Open, to be measured                               ``tb_lag_reach_step2`` (1920 x 72, steps
+     (v = 1.002 y) leaves the 12 rows before a step                                                               of two at rows 33 and 65, P = 3,968: each
+     one line period later than the target assumes                                                                row against the pacing rule and 16P)
+R10  Rule text a verifier needs: the eye of E(s),     Low      The specification defines E(s) as the later eye,   Not covered
+     rounding, virtual events, leave(-1), acceptance           the virtual events, leave(-1) as minus infinity,
+     and the grid pitch                                        acceptance and the grid pitch
+R11  Buffer depths and counter widths: 13 grid rows   Low      The architecture states the grid buffer and ring   Not covered
+     per eye plus a frame at a seam, a reach ring of           sizes. Time compares in the pacer are modular
+     about 384 entries, a lag field of 17 bits or
+     more, and modular time compares
+==== ================================================ ======== ================================================== ==========================================

@@ -24,3 +24,5 @@ KNOWN_FAILING += tb_seam_short_blank_future
 KNOWN_FAILING += tb_temporal_seam_future
 # Words bit-exact, no input beat refused and every lag within 63,488 (at most 62,573 on row 71), but rows 54 to 71 leave 1,581 to 2,041 cycles after the pacing rule's deadline, because the rows before the step of two at row 65 get their data up to a line period later than the target assumes. The lag moves by up to 1,621 cycles (row 54) where the reach advances by one (design review R9)
 KNOWN_FAILING += tb_lag_reach_step2
+# Words bit-exact (276,480 compared), but at the seam the write gate holds both inputs from beat 140,676 (frame 1, row 1), 4,626 refused cycles per eye, where the specification asks for tready high back to back while the output is ready. The review predicted about 5,500 cycles (design review R2)
+KNOWN_FAILING += tb_seam_down4_no_blank
