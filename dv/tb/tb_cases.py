@@ -738,6 +738,22 @@ def rect_left_grid_late(seed, outdir):
     return info
 
 
+@case("rect_right_grid_late")
+def rect_right_grid_late(seed, outdir):
+    # The right grid carries the larger reach (its eye is 2.5 to 4 rows low), so holding it
+    # is what tells a sequencer that waits for both answers from one that takes the first.
+    c = misaligned_case("rect_right_grid_late", "Misaligned grids with the right grid's reads of "
+                        "frame 0 held about 3000 cycles past its acceptance and the left grid's "
+                        "answered at latency 400: the eye with the larger reach answers last, yet "
+                        "every word is bit-exact and GRID_UNDERRUNS stays 0.", axi_rd_latency=400)
+    hold = c.frame_start(0) + 3000
+    for k in range(2):
+        add_misaligned(c, seed + k)
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=0b0100, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
 @case("lag_reach_step2")
 def lag_reach_step2(seed, outdir):
     # Raising grid rows 2 and 3 by one row each makes the reach step by two at rows 33 and
