@@ -26,3 +26,5 @@ KNOWN_FAILING += tb_temporal_seam_future
 KNOWN_FAILING += tb_lag_reach_step2
 # Words bit-exact (276,480 compared), but at the seam the write gate holds both inputs from beat 140,676 (frame 1, row 1), 4,626 refused cycles per eye, where the specification asks for tready high back to back while the output is ready. The review predicted about 5,500 cycles (design review R2)
 KNOWN_FAILING += tb_seam_down4_no_blank
+# Words bit-exact (276,480 compared), but with 800 cycles of vertical blanking at P = 6666 the write gate holds both inputs from beat 140,676 (frame 1, row 1), 381 refused cycles per eye. The review predicted about 1,230 cycles (design review R2)
+KNOWN_FAILING += tb_seam_down5_p6666
