@@ -199,10 +199,12 @@ R5   The grid fetch at a frame's acceptance starves   Medium   Fixed as Q9: the 
      the previous-map prefetch of the frame still              while a previous-map read waits                    ``tb_temporal_seam_future``
      running
 R6   The reach unit's rate at the start of a frame    Medium   The reach is evaluated from the node columns,      The rate is not covered.
-     is not stated. 320 rows at 61 node columns take           which is exact because the horizontal              ``tb_rect_left_grid_late`` (64 x 24) holds
-     about 19,500 cycles against row 0 due about               interpolation is linear. The budget is for the     one eye's grids about 2,600 cycles past
-     47,500 cycles after acceptance                            grid unit to state                                 the other's at the start of a frame and
-                                                                                                                  checks words and counters
+     is not stated. 320 rows at 61 node columns take           which is exact because the horizontal              ``tb_rect_left_grid_late``,
+     about 19,500 cycles against row 0 due about               interpolation is linear. The budget is for the     ``tb_rect_right_grid_late`` and
+     47,500 cycles after acceptance                            grid unit to state                                 ``tb_rect_seam_grid_late`` (64 x 24) hold
+                                                                                                                  one eye's grid reads about 2,600 cycles
+                                                                                                                  past the other's at the start of a frame
+                                                                                                                  and check words and counters
 R7   The second cache copy gets a pixel one or two    Medium   By reasoning: a row's first sample reads the       Not covered
      cycles after the first, and a mirrored map reads          cache at least 18 cycles after the row starts,
      a just-arrived row's last pixel first                     and a row counts as arrived only after its last

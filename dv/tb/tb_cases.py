@@ -754,6 +754,28 @@ def rect_right_grid_late(seed, outdir):
     return info
 
 
+@case("rect_seam_grid_late")
+def rect_seam_grid_late(seed, outdir):
+    # Frame 0 runs unrectified, so the only grid reads are frame 1's, issued at its acceptance
+    # while frame 0's last rows still run. The right grid is held 3000 cycles past that, short
+    # of frame 1's source row 0 after the pause, so no row is an underrun.
+    c = Case("rect_seam_grid_late", "Frame 0 unrectified, then frame 1 with misaligned grids whose "
+             "right grid reads are held about 3000 cycles past its acceptance while the left ones "
+             "answer at latency 400: the eyes get frame 1's reach in different cycles, yet every word "
+             "is bit-exact and GRID_UNDERRUNS stays 0.", future=True, axi_rd_latency=400)
+    c.shift = grids(c, MISALIGN)
+    today(c, ENABLE=enable_word(path_en=0xF), GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.write("ENABLE", RECT_ENABLE)
+    c.go()
+    c.add_scene(random_scene(c, seed))
+    hold = c.frame_start(1) + 3000
+    add_misaligned(c, seed + 1)
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=0b0100, axi_rd_hold_until=hold, min_read_bursts=grid_bursts(c))
+    return info
+
+
 @case("lag_reach_step2")
 def lag_reach_step2(seed, outdir):
     # Raising grid rows 2 and 3 by one row each makes the reach step by two at rows 33 and
