@@ -211,9 +211,9 @@ R7   The second cache copy gets a pixel one or two    Medium   By reasoning: a r
      cycles after the first, and a mirrored map reads          cache at least 18 cycles after the row starts,
      a just-arrived row's last pixel first                     and a row counts as arrived only after its last
                                                                beat
-R8   A line period that drops between frames (6,666   Medium   The seam figures are to be stated for one line     ``tb_seam_period_change`` (1920 x 72,
-     then 3,968) leaves the later frame's first rows           period in both frames                              identity grids, 12,736 cycles of blanking:
-     tens of thousands of cycles late at any                                                                      words, ``tready`` and each row against the
+R8   A line period that drops between frames (6,666   Medium   The specification now makes the lag promise only   ``tb_seam_period_change`` (1920 x 72,
+     then 3,968) leaves the later frame's first rows           for a frame whose line period is that of the one   identity grids, 14,656 cycles of blanking:
+     tens of thousands of cycles late at any                   before it                                          words, ``tready`` and each row against the
      blanking of the seam table                                                                                   pacing rule, no 16P check)
 R9   A reach that steps by two about every 500 rows   Medium   Open, to be measured                               ``tb_lag_reach_step2`` (1920 x 72, steps
      (v = 1.002 y) leaves the 12 rows before a step                                                               of two at rows 33 and 65, P = 3,968: each

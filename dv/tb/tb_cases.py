@@ -803,14 +803,14 @@ def lag_reach_step2(seed, outdir):
 def seam_period_change(seed, outdir):
     # The specification makes its lag promise for one line period within a frame, and its
     # seam table does not say which period the blanking is measured with when the two frames
-    # differ. We take frame 0's, from E(H-1) + 6666, and give the 12,736 cycles the table
+    # differ. We take frame 0's, from E(H-1) + 6666, and give the 14,656 cycles the table
     # asks for at P = 3968. Nothing is promised for frame 1, so each row is held to the
     # pacing rule alone, without the 16P limit or the 64-cycle step.
     slow = 6666
     fast = 3968
-    blank = 12736 + slow - fast
+    blank = 14656 + slow - fast
     c = Case("seam_period_change", "Identity grids, frame 0 at line period 6666 and frame 1 at 3968 "
-             "after 12,736 cycles of vertical blanking counted from E(H-1) + 6666, at full width with "
+             "after 14,656 cycles of vertical blanking counted from E(H-1) + 6666, at full width with "
              "AXI read latency 400: bit-exact, tready high and every row at the lag of the pacing "
              "rule.", axi_rd_latency=400, frame_blank=blank, **LAG)
     grid = map_grid(c)
