@@ -94,9 +94,9 @@ module gsn_refine #(
   wire [   2*VALUE_W-1:0] vote_read_data;
 
   wire                    ram_write = pipe_en & write_valid;
-  wire                    ram_read;
+  wire                    read_gate;
   wire [      ADDR_W-1:0] read_addr;
-  wire                    ram_en = ram_write | ram_read;
+  wire                    ram_en = ram_write | read_gate;
   wire [      ADDR_W-1:0] ram_addr = ram_write ? write_addr : read_addr;
   wire [       REC_W-1:0] ram_rdata;
 
@@ -139,6 +139,42 @@ module gsn_refine #(
       .out_vote      (slot_vote)
   );
 
+  // Slot stream into the vertical pass
+  // The horizontal vote's result also drives the ring RAM's tiles, so the
+  // vertical pass takes the slot stream from registers of its own, one
+  // enabled cycle later.
+  reg                    vertical_slot_reg;
+  reg                    vertical_stream_reg;
+  reg                    vertical_present_reg;
+  reg [       COL_W-1:0] vertical_col_reg;
+  reg [  `GSN_ROW_W-1:0] vertical_row_reg;
+  reg                    vertical_tag_reg;
+  reg [`GSN_LUMA8_W-1:0] vertical_luma_reg;
+  reg                    vertical_vote_valid_reg;
+  reg [       IDX_W-1:0] vertical_vote_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vertical_slot_reg    <= 1'b0;
+      vertical_present_reg <= 1'b0;
+    end else if (pipe_en) begin
+      vertical_slot_reg    <= slot_out;
+      vertical_present_reg <= slot_present;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      vertical_stream_reg     <= slot_stream;
+      vertical_col_reg        <= slot_col;
+      vertical_row_reg        <= slot_row;
+      vertical_tag_reg        <= slot_tag;
+      vertical_luma_reg       <= slot_luma;
+      vertical_vote_valid_reg <= slot_vote_valid;
+      vertical_vote_reg       <= slot_vote;
+    end
+  end
+
   gsn_refine_vote #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
@@ -151,15 +187,15 @@ module gsn_refine #(
       .refine_en_bank1(cfg_bank1[`GSN_CFG_REFINE_EN]),
       .arm_thr_bank0  (cfg_bank0[`GSN_CFG_ARM_THR]),
       .arm_thr_bank1  (cfg_bank1[`GSN_CFG_ARM_THR]),
-      .in_slot        (slot_out),
-      .in_stream      (slot_stream),
-      .in_present     (slot_present),
-      .in_col         (slot_col),
-      .in_row         (slot_row),
-      .in_tag         (slot_tag),
-      .in_luma        (slot_luma),
-      .in_vote_valid  (slot_vote_valid),
-      .in_vote        (slot_vote),
+      .in_slot        (vertical_slot_reg),
+      .in_stream      (vertical_stream_reg),
+      .in_present     (vertical_present_reg),
+      .in_col         (vertical_col_reg),
+      .in_row         (vertical_row_reg),
+      .in_tag         (vertical_tag_reg),
+      .in_luma        (vertical_luma_reg),
+      .in_vote_valid  (vertical_vote_valid_reg),
+      .in_vote        (vertical_vote_reg),
       .jobs_emitted   (jobs_emitted),
       .hold           (vote_hold),
       .run_overflow   (run_overflow),
@@ -183,7 +219,7 @@ module gsn_refine #(
       .reserve_tag    (s_tag),
       .reserve_slot   (reserve_slot),
       .ram_write      (ram_write),
-      .ram_read       (ram_read),
+      .read_gate      (read_gate),
       .read_addr      (read_addr),
       .read_data      (ram_rdata),
       .jobs_done      (jobs_done),
@@ -226,7 +262,7 @@ module gsn_refine #(
       .wr_en  (vote_write),
       .wr_addr(vote_write_addr),
       .wr_data(vote_write_data),
-      .rd_en  (ram_read),
+      .rd_en  (read_gate),
       .rd_addr(vote_read_addr),
       .rd_data(vote_read_data)
   );

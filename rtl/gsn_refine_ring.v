@@ -18,7 +18,7 @@ module gsn_refine_ring #(
     input  wire                                    reserve_tag,
     output wire [           $clog2(RING_ROWS)-1:0] reserve_slot,
     input  wire                                    ram_write,
-    output wire                                    ram_read,
+    output wire                                    read_gate,
     output wire [ $clog2(RING_ROWS*IMG_WIDTH)-1:0] read_addr,
     input  wire [`GSN_WORD_W+$clog2(NUM_DISP)-1:0] read_data,
     input  wire [                             2:0] jobs_done,
@@ -59,10 +59,9 @@ module gsn_refine_ring #(
   localparam [31:0] WIDTH_FULL = IMG_WIDTH;
   localparam [VADDR_W-1:0] SLOT_WORDS = WIDTH_FULL[VADDR_W-1:0];
   localparam [31:0] LAST_ROW_FULL = IMG_HEIGHT - 1;
-  localparam [31:0] LAST_COL_FULL = IMG_WIDTH - 1;
   localparam [31:0] LAST_ADDR_FULL = RING_ROWS * IMG_WIDTH - 1;
   localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_FULL[ROW_W-1:0];
-  localparam [COL_W-1:0] LAST_COL = LAST_COL_FULL[COL_W-1:0];
+  localparam [COL_W:0] ROW_END = WIDTH_FULL[COL_W:0];
   localparam [ADDR_W-1:0] LAST_ADDR = LAST_ADDR_FULL[ADDR_W-1:0];
   localparam [COUNT_W-1:0] CAPACITY = RING_ROWS;
 
@@ -114,23 +113,31 @@ module gsn_refine_ring #(
   reg                 state_reg;
   reg  [  ADDR_W-1:0] read_addr_reg;
   reg  [ VADDR_W-1:0] vote_addr_reg;
-  reg  [   COL_W-1:0] col_reg;
+  reg  [ VADDR_W-1:0] vote_next_addr_reg;
+  reg  [     COL_W:0] next_col_reg;
   reg  [   ROW_W-1:0] row_reg;
   reg                 tag_reg;
   reg                 refine_reg;
   reg  [OFFSET_W-1:0] offset_reg;
   reg  [CREDIT_W-1:0] credit_reg;
+  reg                 credit_ok_reg;
+  reg                 vote_ready_reg;
   reg  [   JOB_W-1:0] job_reg;
 
   wire [  SLOT_W-1:0] emit_slot = emitted_reg[SLOT_W-1:0];
   wire                emit_tag = tag_table[emit_slot];
   wire                pop = m_out_valid & m_out_ready;
-  wire                vote_ready = (job_reg != jobs_done) || (col_reg < cols_done);
   wire                job_end = row_reg[0] || (row_reg == LAST_ROW);
+  wire                last_col = (next_col_reg == ROW_END);
 
-  // No read in reset, where the state is still that from before it
-  assign ram_read = rst_n && (state_reg == ST_READ) && (credit_reg != {CREDIT_W{1'b0}}) &&
-      !ram_write && vote_ready;
+  // Read gate
+  // The gate comes from registers alone, because it enables every tile of the
+  // ring and vote RAMs. The vote RAM may read in a cycle where the pipeline
+  // writes the ring, since its address is then a finished column and the next
+  // real read samples it again. No read in reset, where the state is still
+  // that from before it.
+  assign read_gate = rst_n && (state_reg == ST_READ) && credit_ok_reg && vote_ready_reg;
+  wire ram_read = read_gate && !ram_write;
   assign read_addr = read_addr_reg;
   assign vote_read_addr = vote_addr_reg;
   assign jobs_emitted = job_reg;
@@ -147,13 +154,37 @@ module gsn_refine_ring #(
       end
     end else if (ram_read) begin
       read_addr_reg <= (read_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : read_addr_reg + 1'b1;
-      if (col_reg == LAST_COL) begin
+      if (last_col) begin
         emitted_reg <= emitted_reg + 1'b1;
         state_reg   <= ST_FETCH;
         if (job_end) begin
           job_reg <= job_reg + 1'b1;
         end
       end
+    end
+  end
+
+  // Vote progress
+  // The column to read next cycle is judged against this cycle's progress of
+  // the vertical pass. Progress only moves forward, so the judgement can be a
+  // cycle late but never early. The compares run on the column of both
+  // outcomes, and the read picks one. They use the column after the one
+  // being read, since the vote address register, which the column would
+  // otherwise share, drives every tile of the vote RAM.
+  wire job_open = (job_reg != jobs_done);
+  wire stay_ready = job_open || (next_col_reg <= {1'b0, cols_done});
+  wire step_ready = job_open || (next_col_reg < {1'b0, cols_done});
+  wire fetch_ready = job_open || (cols_done != {COL_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vote_ready_reg <= 1'b0;
+    end else if (state_reg == ST_FETCH) begin
+      vote_ready_reg <= fetch_ready;
+    end else if (ram_read) begin
+      vote_ready_reg <= step_ready && !last_col;
+    end else begin
+      vote_ready_reg <= stay_ready;
     end
   end
 
@@ -166,11 +197,26 @@ module gsn_refine_ring #(
       tag_reg <= emit_tag;
       refine_reg <= emit_tag ? refine_en_bank1 : refine_en_bank0;
       offset_reg <= emit_tag ? offset_bank1 : offset_bank0;
-      col_reg <= {COL_W{1'b0}};
-      vote_addr_reg <= SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, job_reg[1:0]};
+      next_col_reg <= {{COL_W{1'b0}}, 1'b1};
     end else if (ram_read) begin
-      col_reg <= col_reg + 1'b1;
-      vote_addr_reg <= vote_addr_reg + 1'b1;
+      next_col_reg <= next_col_reg + 1'b1;
+    end
+  end
+
+  // Vote address
+  // The address register drives every tile of the vote RAM, so it is loaded
+  // from a second counter one word ahead and never reads itself.
+  wire [VADDR_W-1:0] slot_base = SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, job_reg[1:0]};
+
+  always @(posedge clk) begin
+    if (state_reg == ST_FETCH) begin
+      vote_addr_reg <= slot_base;
+      vote_next_addr_reg <= slot_base + 1'b1;
+    end else if (ram_read) begin
+      vote_addr_reg <= vote_next_addr_reg;
+      vote_next_addr_reg <= vote_next_addr_reg + 1'b1;
+    end else begin
+      vote_addr_reg <= vote_next_addr_reg - 1'b1;
     end
   end
 
@@ -190,6 +236,8 @@ module gsn_refine_ring #(
   reg [VALUE_W-1:0] vote_reg[1:3];
   reg [DISP_W+1:0] delta_reg;
   reg own_valid_reg;
+
+  wire [COL_W-1:0] read_col = next_col_reg[COL_W-1:0] - 1'b1;
 
   // A vote word is {touched, valid, vote}, and a touched column takes the
   // record's horizontal vote
@@ -212,7 +260,7 @@ module gsn_refine_ring #(
 
   always @(posedge clk) begin
     meta_row_reg[0] <= row_reg;
-    meta_col_reg[0] <= col_reg;
+    meta_col_reg[0] <= read_col;
     meta_tag_reg[0] <= tag_reg;
     meta_refine_reg[0] <= refine_reg;
     meta_offset_reg[0] <= offset_reg;
@@ -274,6 +322,7 @@ module gsn_refine_ring #(
       read_ptr_reg  <= {PTR_W{1'b0}};
       fill_reg      <= {(PTR_W + 1) {1'b0}};
       credit_reg    <= FULL_CREDIT;
+      credit_ok_reg <= 1'b1;
     end else begin
       if (delta_valid_reg) begin
         write_ptr_reg <= write_ptr_reg + 1'b1;
@@ -291,9 +340,18 @@ module gsn_refine_ring #(
       case ({
         ram_read, pop
       })
-        2'b10:   credit_reg <= credit_reg - 1'b1;
-        2'b01:   credit_reg <= credit_reg + 1'b1;
-        default: credit_reg <= credit_reg;
+        2'b10: begin
+          credit_reg    <= credit_reg - 1'b1;
+          credit_ok_reg <= (credit_reg != {{(CREDIT_W - 1) {1'b0}}, 1'b1});
+        end
+        2'b01: begin
+          credit_reg    <= credit_reg + 1'b1;
+          credit_ok_reg <= 1'b1;
+        end
+        default: begin
+          credit_reg    <= credit_reg;
+          credit_ok_reg <= credit_ok_reg;
+        end
       endcase
     end
   end

@@ -595,7 +595,8 @@ module gsn_refine_vote #(
   endgenerate
 
   reg [MODE_LATENCY-1:0] mode_pipe_valid_reg;
-  reg [COL_W-1:0] mode_col_reg[0:MODE_LATENCY-1];
+  reg [MODE_LATENCY-1:0] mode_last_reg;
+  reg [COL_W-1:0] mode_next_col_reg[0:MODE_LATENCY-1];
   reg [VADDR_W-1:0] mode_addr_reg[0:MODE_LATENCY-1];
   reg [1:0] mode_touched_reg[0:MODE_LATENCY-1];
 
@@ -609,11 +610,12 @@ module gsn_refine_vote #(
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      mode_col_reg[0]     <= s4_col_reg;
-      mode_addr_reg[0]    <= s4_addr_reg;
+      mode_last_reg <= {mode_last_reg[MODE_LATENCY-2:0], s4_col_reg == LAST_COL};
+      mode_next_col_reg[0] <= s4_col_reg + 1'b1;
+      mode_addr_reg[0] <= s4_addr_reg;
       mode_touched_reg[0] <= s4_touched_reg;
       for (i = 1; i < MODE_LATENCY; i = i + 1) begin
-        mode_col_reg[i]     <= mode_col_reg[i-1];
+        mode_next_col_reg[i] <= mode_next_col_reg[i-1];
         mode_addr_reg[i]    <= mode_addr_reg[i-1];
         mode_touched_reg[i] <= mode_touched_reg[i-1];
       end
@@ -623,8 +625,8 @@ module gsn_refine_vote #(
   // Vote words, {touched, valid, vote} for each row
   // A touched column takes the pixel's horizontal vote, which only the record
   // ring still holds, so the read-out makes that choice.
-  wire [COL_W-1:0] done_col = mode_col_reg[MODE_LATENCY-1];
-  wire [      1:0] done_touched = mode_touched_reg[MODE_LATENCY-1];
+  wire       done_last = mode_last_reg[MODE_LATENCY-1];
+  wire [1:0] done_touched = mode_touched_reg[MODE_LATENCY-1];
 
   assign vote_wr_en = pipe_en & mode_pipe_valid_reg[MODE_LATENCY-1];
   assign vote_wr_addr = mode_addr_reg[MODE_LATENCY-1];
@@ -638,6 +640,9 @@ module gsn_refine_vote #(
   };
 
   // Progress, for the raster read-out
+  // The column after the written one and the last-column flag ride along with
+  // the mode, because the write address, which shares its low bits with the
+  // column at full width, drives every tile of the vote RAM.
   reg [JOB_W-1:0] jobs_done_reg;
   reg [COL_W-1:0] cols_done_reg;
 
@@ -646,11 +651,11 @@ module gsn_refine_vote #(
       jobs_done_reg <= {JOB_W{1'b0}};
       cols_done_reg <= {COL_W{1'b0}};
     end else if (vote_wr_en) begin
-      if (done_col == LAST_COL) begin
+      if (done_last) begin
         jobs_done_reg <= jobs_done_reg + 1'b1;
         cols_done_reg <= {COL_W{1'b0}};
       end else begin
-        cols_done_reg <= done_col + 1'b1;
+        cols_done_reg <= mode_next_col_reg[MODE_LATENCY-1];
       end
     end
   end
