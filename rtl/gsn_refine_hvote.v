@@ -58,12 +58,6 @@ module gsn_refine_hvote #(
   localparam TAPS = 2 * REACH + 1;
   localparam CENTER = REACH;
 
-  localparam GROUP = 8;
-  localparam GROUPS = (TAPS + GROUP - 1) / GROUP;
-  localparam PART_W = 4;
-  localparam COUNT_W = 5;
-  localparam KEY_W = COUNT_W + IDX_W;
-
   // Center line entry: {slot, row, tag, col, conf, disp}
   localparam OWN_CONF = DISP_W;
   localparam OWN_COL = OWN_CONF + CONF_W;
@@ -82,7 +76,7 @@ module gsn_refine_hvote #(
   localparam PAY_ROW = PAY_TAG + 1;
   localparam PAY_W = PAY_ROW + ROW_W;
 
-  // Arm, segment, hit, key and five tree stages
+  // Arm and segment stages, then the mode's hit, key and five tree stages
   localparam STAGES = 9;
   localparam ST_HIT = 2;
 
@@ -97,27 +91,7 @@ module gsn_refine_hvote #(
     end
   endfunction
 
-  function [PART_W-1:0] popcount;
-    input [GROUP-1:0] bits;
-    integer n;
-    begin
-      popcount = {PART_W{1'b0}};
-      for (n = 0; n < GROUP; n = n + 1) begin
-        popcount = popcount + {{(PART_W - 1) {1'b0}}, bits[n]};
-      end
-    end
-  endfunction
-
-  function [KEY_W-1:0] larger;
-    input [KEY_W-1:0] a;
-    input [KEY_W-1:0] b;
-    begin
-      larger = (a >= b) ? a : b;
-    end
-  endfunction
-
   integer i;
-  integer j;
   integer k;
   genvar g;
 
@@ -295,106 +269,31 @@ module gsn_refine_hvote #(
     end
   end
 
-  // Hit stage
-  reg [TAPS*TAPS-1:0] same;
-  reg [GROUPS*GROUP-1:0] hit;
-  reg [TAPS*GROUPS*PART_W-1:0] part_next;
-  reg [TAPS*GROUPS*PART_W-1:0] part_reg;
-  reg [TAPS-1:0] hit_member_reg;
+  // Mode of the segment
+  wire             vote_valid;
+  wire [IDX_W-1:0] vote;
+
+  gsn_refine_mode #(
+      .TAPS   (TAPS),
+      .VALUE_W(IDX_W)
+  ) u_mode (
+      .clk       (clk),
+      .enable    (pipe_en),
+      .value     (seg_index_reg),
+      .member    (member_reg),
+      .vote_valid(vote_valid),
+      .vote      (vote)
+  );
+
+  // Ring address, alongside the mode
   reg [ADDR_W-1:0] addr_reg[ST_HIT:STAGES-1];
-
-  // Each pair of positions is compared once
-  always @* begin
-    for (i = 0; i < TAPS; i = i + 1) begin
-      for (j = 0; j < TAPS; j = j + 1) begin
-        if (j < i) begin
-          same[i*TAPS+j] = same[j*TAPS+i];
-        end else if (j == i) begin
-          same[i*TAPS+j] = 1'b1;
-        end else begin
-          same[i*TAPS+j] = seg_index_reg[j*IDX_W+:IDX_W] == seg_index_reg[i*IDX_W+:IDX_W];
-        end
-      end
-    end
-  end
-
-  always @* begin
-    hit = {GROUPS * GROUP{1'b0}};
-    for (i = 0; i < TAPS; i = i + 1) begin
-      for (j = 0; j < TAPS; j = j + 1) begin
-        hit[j] = member_reg[j] & same[i*TAPS+j];
-      end
-      for (k = 0; k < GROUPS; k = k + 1) begin
-        part_next[(i*GROUPS+k)*PART_W+:PART_W] = popcount(hit[k*GROUP+:GROUP]);
-      end
-    end
-  end
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      part_reg <= part_next;
-      hit_member_reg <= member_reg;
       addr_reg[ST_HIT] <= seg_base_reg + {{(ADDR_W - COL_W) {1'b0}}, seg_col_reg};
       for (i = ST_HIT + 1; i < STAGES; i = i + 1) begin
         addr_reg[i] <= addr_reg[i-1];
       end
-    end
-  end
-
-  // Key stage
-  // A key orders by count and then by the lower index, so the largest key is
-  // the mode with ties to the lowest. Positions outside the vote give 0.
-  // The window of this stream shifts again only with its next slot, four
-  // enabled cycles after the last one, so the indices are still there.
-  wire [TAPS*IDX_W-1:0] key_index = index_reg[pay_reg[ST_HIT][PAY_STREAM]];
-  reg  [   COUNT_W-1:0] count;
-  reg  [TAPS*KEY_W-1:0] key_next;
-  reg  [TAPS*KEY_W-1:0] key_reg;
-
-  always @* begin
-    for (i = 0; i < TAPS; i = i + 1) begin
-      count = {COUNT_W{1'b0}};
-      for (k = 0; k < GROUPS; k = k + 1) begin
-        count = count + {{(COUNT_W - PART_W) {1'b0}}, part_reg[(i*GROUPS+k)*PART_W+:PART_W]};
-      end
-      key_next[i*KEY_W+:KEY_W] = hit_member_reg[i] ? {count, ~key_index[i*IDX_W+:IDX_W]} :
-          {KEY_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pipe_en) begin
-      key_reg <= key_next;
-    end
-  end
-
-  // Max tree
-  reg [16*KEY_W-1:0] tree1_reg;
-  reg [ 8*KEY_W-1:0] tree2_reg;
-  reg [ 4*KEY_W-1:0] tree3_reg;
-  reg [ 2*KEY_W-1:0] tree4_reg;
-  reg [   KEY_W-1:0] tree5_reg;
-
-  always @(posedge clk) begin
-    if (pipe_en) begin
-      for (i = 0; i < 15; i = i + 1) begin
-        tree1_reg[i*KEY_W+:KEY_W] <=
-            larger(key_reg[2*i*KEY_W+:KEY_W], key_reg[(2*i+1)*KEY_W+:KEY_W]);
-      end
-      tree1_reg[15*KEY_W+:KEY_W] <= key_reg[30*KEY_W+:KEY_W];
-      for (i = 0; i < 8; i = i + 1) begin
-        tree2_reg[i*KEY_W+:KEY_W] <=
-            larger(tree1_reg[2*i*KEY_W+:KEY_W], tree1_reg[(2*i+1)*KEY_W+:KEY_W]);
-      end
-      for (i = 0; i < 4; i = i + 1) begin
-        tree3_reg[i*KEY_W+:KEY_W] <=
-            larger(tree2_reg[2*i*KEY_W+:KEY_W], tree2_reg[(2*i+1)*KEY_W+:KEY_W]);
-      end
-      for (i = 0; i < 2; i = i + 1) begin
-        tree4_reg[i*KEY_W+:KEY_W] <=
-            larger(tree3_reg[2*i*KEY_W+:KEY_W], tree3_reg[(2*i+1)*KEY_W+:KEY_W]);
-      end
-      tree5_reg <= larger(tree4_reg[KEY_W-1:0], tree4_reg[2*KEY_W-1:KEY_W]);
     end
   end
 
@@ -406,8 +305,6 @@ module gsn_refine_hvote #(
   // vertical segment meets an overflowed run line takes it as its final vote,
   // and the line itself has not stored it.
   wire [PAY_W-1:0] done_pay = pay_reg[STAGES-1];
-  wire vote_valid = |tree5_reg[KEY_W-1:IDX_W];
-  wire [IDX_W-1:0] vote = ~tree5_reg[IDX_W-1:0];
   wire [CONF_W-1:0] record_conf = done_pay[PAY_OK] ? done_pay[PAY_CONF+:CONF_W] :
       {{(CONF_W - 1) {1'b0}}, vote_valid};
 

@@ -1,9 +1,9 @@
 `include "gsn_defs.vh"
 
-// Mode of up to TAPS values with ties to the lowest, for the vertical vote.
-// Each member counts the members equal to it, and a max tree over the keys
-// {count, ~value} picks the winner. The result follows its taps by
-// $clog2(TAPS) + 2 enabled cycles.
+// Mode of up to TAPS values with ties to the lowest, for the horizontal and
+// the vertical vote. Each member counts the members equal to it, and a max
+// tree over the keys {count, ~value} picks the winner. The result follows its
+// taps by $clog2(TAPS) + 2 enabled cycles.
 module gsn_refine_mode #(
     parameter TAPS    = 17,
     parameter VALUE_W = 7
@@ -60,17 +60,33 @@ module gsn_refine_mode #(
   genvar g;
 
   // Hit stage
+  reg [         TAPS*TAPS-1:0] same;
   reg [      GROUPS*GROUP-1:0] hit;
   reg [TAPS*GROUPS*PART_W-1:0] part_next;
   reg [TAPS*GROUPS*PART_W-1:0] part_reg;
   reg [              TAPS-1:0] member_reg;
   reg [      TAPS*VALUE_W-1:0] value_reg;
 
+  // Each pair of positions is compared once
+  always @* begin
+    for (i = 0; i < TAPS; i = i + 1) begin
+      for (j = 0; j < TAPS; j = j + 1) begin
+        if (j < i) begin
+          same[i*TAPS+j] = same[j*TAPS+i];
+        end else if (j == i) begin
+          same[i*TAPS+j] = 1'b1;
+        end else begin
+          same[i*TAPS+j] = value[j*VALUE_W+:VALUE_W] == value[i*VALUE_W+:VALUE_W];
+        end
+      end
+    end
+  end
+
   always @* begin
     hit = {GROUPS * GROUP{1'b0}};
     for (i = 0; i < TAPS; i = i + 1) begin
       for (j = 0; j < TAPS; j = j + 1) begin
-        hit[j] = member[j] & (value[j*VALUE_W+:VALUE_W] == value[i*VALUE_W+:VALUE_W]);
+        hit[j] = member[j] & same[i*TAPS+j];
       end
       for (k = 0; k < GROUPS; k = k + 1) begin
         part_next[(i*GROUPS+k)*PART_W+:PART_W] = popcount(hit[k*GROUP+:GROUP]);
