@@ -221,7 +221,7 @@ module gsn_formal_pacer #(
       // Buffer
       assert (u_pacer.count_reg <= BUFFER_WORDS);
       if (u_pacer.count_reg == BUFFER_WORDS) assert (!s_out_ready);
-      if (u_pacer.fill && u_pacer.read_word) assert (u_pacer.wr_addr_reg != u_pacer.rd_addr_reg);
+      if (u_pacer.write_reg && u_pacer.read_word) assert (u_pacer.wr_addr_reg != u_pacer.rd_addr_reg);
     end
 
     if (started_reg && past_rst_n_reg && rst_n) begin
@@ -252,19 +252,24 @@ module gsn_formal_pacer #(
   wire [COUNT_W-1:0] watch_wrap = (watch_sum >= BUFFER_WORDS) ? watch_sum - BUFFER_WORDS : watch_sum;
   wire [ADDR_W-1:0] watch_addr = watch_wrap[ADDR_W-1:0];
   wire [COUNT_W-1:0] write_sum = {{(COUNT_W - ADDR_W) {1'b0}}, u_pacer.rd_addr_reg} +
-      {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg};
+      {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.stored_reg};
+  wire watch_pending = u_pacer.write_reg &&
+      watch_slot == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.stored_reg};
   wire [COUNT_W-1:0] write_wrap = (write_sum >= BUFFER_WORDS) ? write_sum - BUFFER_WORDS : write_sum;
 
   always @(*) begin
     if (started_reg && rst_n) begin
       assert (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg} +
           {{(COUNT_W - 1) {1'b0}}, u_pacer.loaded_reg});
+      assert (u_pacer.count_reg == u_pacer.stored_reg + u_pacer.write_reg);
       assert (u_pacer.rd_addr_reg <= LAST_ADDR);
       assert (u_pacer.wr_addr_reg == write_wrap[ADDR_W-1:0]);
       assert (watch_held_reg == (watch_offset < held));
       if (watch_held_reg && watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg)
         assert (u_pacer.buffer_word == watch_word_reg);
-      if (watch_held_reg && !(watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg))
+      if (watch_held_reg && !(watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg) && watch_pending)
+        assert (u_pacer.write_word_reg == watch_word_reg);
+      if (watch_held_reg && !(watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg) && !watch_pending)
         assert (u_pacer.u_buffer.g_array.mem[watch_addr] == watch_word_reg);
 
       if (u_pacer.tvalid_reg) assert (u_pacer.loaded_reg);

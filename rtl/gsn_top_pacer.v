@@ -73,13 +73,22 @@ module gsn_top_pacer #(
   endfunction
 
   // Buffer fill
+  // An accepted word is written a cycle later from a register, because the
+  // write data reaches every tile of the buffer. count_reg counts it from
+  // acceptance, for the ready, and stored_reg from its write, for the reads.
   reg [ADDR_W-1:0] wr_addr_reg;
   reg [ADDR_W-1:0] rd_addr_reg;
   reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] stored_reg;
+  reg write_reg;
+  reg [WORD_W-1:0] write_word_reg;
   reg loaded_reg;
 
   wire fill = s_out_valid & s_out_ready;
-  wire read_word = rst_n & ~loaded_reg & (count_reg != {COUNT_W{1'b0}});
+
+  // No write in reset, where write_reg still holds what it had before it
+  wire buffer_write = rst_n & write_reg;
+  wire read_word = rst_n & ~loaded_reg & (stored_reg != {COUNT_W{1'b0}});
   wire [WORD_W-1:0] buffer_word;
 
   assign s_out_ready = rst_n & (count_reg != FULL_COUNT);
@@ -89,12 +98,19 @@ module gsn_top_pacer #(
       wr_addr_reg <= {ADDR_W{1'b0}};
       rd_addr_reg <= {ADDR_W{1'b0}};
       count_reg   <= {COUNT_W{1'b0}};
+      stored_reg  <= {COUNT_W{1'b0}};
+      write_reg   <= 1'b0;
     end else begin
-      if (fill) wr_addr_reg <= (wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : wr_addr_reg + 1'b1;
+      write_reg <= fill;
+      if (write_reg)
+        wr_addr_reg <= (wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : wr_addr_reg + 1'b1;
       if (read_word)
         rd_addr_reg <= (rd_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : rd_addr_reg + 1'b1;
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, fill} - {{(COUNT_W - 1) {1'b0}}, read_word};
+      stored_reg <= stored_reg + {{(COUNT_W - 1) {1'b0}}, write_reg} -
+          {{(COUNT_W - 1) {1'b0}}, read_word};
     end
+    if (fill) write_word_reg <= s_out_word;
   end
 
   // The read data holds the word being offered, so it drives tdata directly.
@@ -103,9 +119,9 @@ module gsn_top_pacer #(
       .WIDTH(WORD_W)
   ) u_buffer (
       .clk    (clk),
-      .wr_en  (fill),
+      .wr_en  (buffer_write),
       .wr_addr(wr_addr_reg),
-      .wr_data(s_out_word),
+      .wr_data(write_word_reg),
       .rd_en  (read_word),
       .rd_addr(rd_addr_reg),
       .rd_data(buffer_word)
@@ -209,7 +225,26 @@ module gsn_top_pacer #(
   assign map_tag = out_tag_reg;
 
   // Row lag and frame end
+  // The lag is cycle - base, split at bit 16 over two cycles. The low half is
+  // taken a cycle ahead for the next cycle, which holds because cycle counts
+  // every clock and a row's base is loaded at least two cycles before its
+  // last beat. Its bits 17:16 are the signed carry, -1 to 1, into the high
+  // half.
+  localparam HALF_W = TIME_W / 2;
+
   wire row_end = handshake & col_last;
+
+  reg [HALF_W+1:0] lag_low_reg;
+  reg [TIME_W-HALF_W-1:0] lag_high_reg;
+
+  wire [TIME_W-HALF_W-1:0] lag_carry = {
+    {(TIME_W - HALF_W - 2) {lag_low_reg[HALF_W+1]}}, lag_low_reg[HALF_W+1:HALF_W]
+  };
+
+  always @(posedge clk) begin
+    lag_low_reg  <= {2'b00, cycle[HALF_W-1:0]} + 1'b1 - {2'b00, cur_lag_base_reg[HALF_W-1:0]};
+    lag_high_reg <= cycle[TIME_W-1:HALF_W] - cur_lag_base_reg[TIME_W-1:HALF_W];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -220,7 +255,7 @@ module gsn_top_pacer #(
       frame_done <= row_end & (cur_row_reg == LAST_ROW);
     end
     if (row_end) begin
-      row_lag <= cycle - cur_lag_base_reg;
+      row_lag <= {lag_high_reg + lag_carry, lag_low_reg[HALF_W-1:0]};
       frame_done_tag <= cur_tag_reg;
     end
   end

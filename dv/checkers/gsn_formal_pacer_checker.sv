@@ -22,7 +22,7 @@ module gsn_formal_pacer_checker #(
     input logic        frame_done,
     input logic        frame_done_tag,
     input logic [12:0] count_reg,
-    input logic        fill,
+    input logic        write_reg,
     input logic        read_word,
     input logic [12:0] wr_addr_reg,
     input logic [12:0] rd_addr_reg
@@ -132,7 +132,7 @@ module gsn_formal_pacer_checker #(
   else $error("%m: producer not held back with the buffer full");
 
   a_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) fill && read_word |-> wr_addr_reg != rd_addr_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) write_reg && read_word |-> wr_addr_reg != rd_addr_reg)
   else $error("%m: buffer read and write of address %0d in one cycle", rd_addr_reg);
 
   // Row and frame ends
@@ -177,7 +177,7 @@ bind gsn_top_pacer gsn_formal_pacer_checker #(
     .frame_done       (frame_done),
     .frame_done_tag   (frame_done_tag),
     .count_reg        (13'(count_reg)),
-    .fill             (fill),
+    .write_reg        (write_reg),
     .read_word        (read_word),
     .wr_addr_reg      (13'(wr_addr_reg)),
     .rd_addr_reg      (13'(rd_addr_reg))
