@@ -96,10 +96,10 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel | `make quality-model` |
 | RTL at 320 x 64, D = 64, the six scenes above | bit-exact to the model | bit-exact, within 1: 95.5% to 99.9% | `make quality-rtl` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
-| Timing, full size, slow corner | 2083 ps | met, +1 ps estimated after layout (before repair, with ideal clocks, the worst path is 2,101 ps short). Latest path: the pacer's row-lag subtraction | `make synth` |
-| Cells and area, full size | | 612,213 cells, 795,874 um2 of which macros 703,742 | `make synth` |
+| Timing, full size, slow corner | 2083 ps | met, +15 ps estimated after layout. Before repair, with ideal clocks, the worst path is 689 ps short and the total negative slack is 368,925 ps. Latest path: a partial product of the vertical interpolation in the left rectifier's sampler | `make synth` |
+| Cells and area, full size | | 612,969 cells, 796,090 um2 of which macros 703,742 | `make synth` |
 | Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing and skew buffer | | all proven (k-induction or PDR). The path-row SRAM word order is undecided | `make formal` |
-| Mutants (deliberate test bugs) | 30 killed, at most two waived | 29 rows, since M31's line is gone: 24 killed, 3 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 30 killed, at most two waived | 27 rows, since the lines of M26, M27 and M31 are gone: 22 killed, 3 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -121,7 +121,7 @@ every quality target, so they are unchanged.
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | The path-row SRAM word order is undecided after 4,200 s (bounded to 47 steps only). "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
-| Timing margin | Weakness | `make synth` meets 2083 ps with 1 ps of estimated slack, on the pacer's 32-bit row-lag subtraction, and only after repair: before it the worst path is 2,101 ps short. The worst paths have not been examined. Aggregation's slot select also fans out to all four paths (+19 ps in an earlier run) |
+| Timing margin | Weakness | `make synth` meets 2083 ps with 15 ps of estimated slack, short of the 100 ps we aim for. The latest estimated paths are a partial product in the rectifier's sampler and 32-bit sums in the line-period measurement and the target engine, which synthesis builds only as fast as the clock asks. Before repair the worst path is 689 ps short. Such paths start at registers that drive every tile of the vote RAM (60 tiles) or of the output buffer (45 tiles) and also feed their own next value, or at the reset input, which reaches the ring RAM's enables. They rely on the router's buffering. Aggregation's slot select (+19 ps in an earlier run) was not examined |
 | Mutant M28 | Weakness | Its equivalence proof assumes both rectifiers answer the reach query in the same cycle. With grids each eye decides its rows alone, and the proof has not been rerun since the merge |
-| Mutant table | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half. M31 left the table when its line was rewritten, so 29 rows run, one short of the 30 asked for, until a new draw adds rows |
+| Mutant table | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half. M26, M27 and M31 left the table when their lines were rewritten, so 27 rows run, three short of the 30 asked for, until a new draw adds rows |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
