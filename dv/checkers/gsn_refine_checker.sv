@@ -331,3 +331,54 @@ bind gsn_refine_vote gsn_refine_vote_checker #(
     .dec_tick    (dec_tick),
     .jobs_waiting(jobs_waiting)
 );
+
+// Checker for the raster read-out of gsn_refine
+module gsn_refine_ring_checker #(
+    parameter int COL_W    = 11,
+    parameter int CREDIT_W = 4
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ram_read,
+    input logic [CREDIT_W-1:0] credit_reg,
+    input logic                credit_ok_reg,
+    input logic [         2:0] job_reg,
+    input logic [         2:0] jobs_done,
+    input logic [   COL_W-1:0] read_col,
+    input logic [   COL_W-1:0] cols_done
+);
+
+  // Registered credit flag
+  a_credit_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_ok_reg == (credit_reg != '0))
+  else $error("gsn_refine %m: credit flag %b with %0d credits", credit_ok_reg, credit_reg);
+
+  // A column is read only after the vertical pass has written its vote
+  a_vote_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read |-> job_reg != jobs_done || read_col < cols_done)
+  else
+    $error(
+        "gsn_refine %m: column %0d of job %0d read with %0d columns of job %0d done",
+        read_col,
+        job_reg,
+        cols_done,
+        jobs_done
+    );
+
+endmodule
+
+bind gsn_refine_ring gsn_refine_ring_checker #(
+    .COL_W   (COL_W),
+    .CREDIT_W(CREDIT_W)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ram_read     (ram_read),
+    .credit_reg   (credit_reg),
+    .credit_ok_reg(credit_ok_reg),
+    .job_reg      (job_reg),
+    .jobs_done    (jobs_done),
+    .read_col     (read_col),
+    .cols_done    (cols_done)
+);
