@@ -5,8 +5,8 @@ deadline
 cover
 
 [options]
-ports: mode bmc
-ports: depth 50
+ports: mode prove
+ports: depth 4
 source: mode bmc
 source: depth 30
 deadline: mode prove
@@ -16,7 +16,7 @@ cover: depth 27
 cover: vcd off
 
 [engines]
-ports: abc bmc3
+ports: smtbmc bitwuzla
 source: abc bmc3
 deadline: smtbmc yices
 cover: smtbmc yices

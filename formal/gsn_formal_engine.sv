@@ -434,6 +434,72 @@ module gsn_formal_engine #(
       if (m_axis_out_tvalid) assert (m_axis_out_tlast == (out_col_reg == LAST_COL));
     end
   end
+
+  // Invariants for the induction
+  // A row number is its count modulo H, because H is a power of two at the
+  // proof size. Rows pass from the sequencer through the reach queue to the
+  // pacer's schedule and then to its drain, one queue entry per output row.
+  localparam ROW_BITS = $clog2(IMG_HEIGHT);
+  localparam QUEUE_DEPTH = 64;
+  localparam QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam QUEUE_W = 1 + ROW_W + 13;
+
+  reg [COUNT_W-1:0] pops_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) pops_reg <= {COUNT_W{1'b0}};
+    else if (u_top.queue_pop) pops_reg <= pops_reg + 1'b1;
+  end
+
+  function [ROW_W-1:0] row_of;
+    input [COUNT_W-1:0] count;
+    begin
+      row_of = {{(ROW_W - ROW_BITS) {1'b0}}, count[ROW_BITS-1:0]};
+    end
+  endfunction
+
+  wire [COUNT_W-1:0] queued = rows_started_reg - pops_reg;
+  wire [COUNT_W-1:0] drained = out_rows_reg + {{(COUNT_W - 1) {1'b0}}, out_col_reg != {COL_W{1'b0}}};
+  wire [COUNT_W-1:0] scheduled = drained + {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.sched_valid_reg} +
+      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.take_reg};
+  wire [QUEUE_W-1:0] queue_head = u_top.u_queue.u_ram.g_array.rd_data_reg;
+
+  always @(*) begin
+    if (running) begin
+      assert (u_top.u_seq.rect_row_reg == row_of(rows_started_reg));
+      assert ({{(COUNT_W - QUEUE_ADDR_W - 1) {1'b0}}, u_top.u_queue.count_reg} == queued);
+      assert (u_top.u_queue.count_reg <= QUEUE_DEPTH);
+      assert (u_top.u_queue.wr_addr_reg - u_top.u_queue.rd_addr_reg == u_top.u_queue.count_reg[QUEUE_ADDR_W-1:0]);
+      assert (pops_reg == scheduled);
+      assert (!(u_top.u_pacer.take_reg && u_top.u_pacer.sched_valid_reg));
+      if (u_top.u_pacer.take_reg) assert (queue_head[QUEUE_W-2-:ROW_W] == row_of(pops_reg - 1'b1));
+      if (u_top.u_pacer.sched_valid_reg) assert (u_top.u_pacer.sched_row_reg == row_of(pops_reg - 1'b1));
+      if (u_top.u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}}) assert (u_top.u_pacer.sched_valid_reg);
+      assert (out_col_reg == u_top.u_pacer.col_reg);
+      assert (out_col_reg <= LAST_COL);
+      assert (out_row_reg == row_of(out_rows_reg));
+      if (out_col_reg != {COL_W{1'b0}}) assert (u_top.u_pacer.cur_row_reg == out_row_reg);
+      if (u_top.u_pacer.tvalid_reg) begin
+        assert (u_top.u_pacer.tlast_reg == (out_col_reg == LAST_COL));
+        assert (u_top.u_pacer.tuser_reg == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
+      end
+    end
+  end
+
+  // Every entry between the read and write addresses holds the row of its
+  // place in the queue
+  genvar entry;
+  generate
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_queue_entry
+      wire [QUEUE_ADDR_W-1:0] place = entry - u_top.u_queue.rd_addr_reg;
+      wire [QUEUE_W-1:0] word = u_top.u_queue.u_ram.g_array.mem[entry];
+
+      always @(*) begin
+        if (running && {1'b0, place} < u_top.u_queue.count_reg)
+          assert (word[QUEUE_W-2-:ROW_W] == row_of(pops_reg + place));
+      end
+    end
+  endgenerate
 `endif
 
   // Reachability
