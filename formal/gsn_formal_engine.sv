@@ -427,11 +427,25 @@ module gsn_formal_engine #(
     end
   end
 `else
+  // Rows started and not yet out, counted modulo 2^8. The reach queue holds
+  // up to 64 of them and the pacer two more (one taken, one scheduled), plus
+  // the row being drained. Words waiting are those in the output buffer and
+  // the one loaded for tvalid.
+  localparam [COUNT_W-1:0] STARTED_MAX = 64 + 2 + 1;
+  localparam [COUNT_W-1:0] WAITING_MAX = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH + 1;
+
+  wire [COUNT_W-1:0] started_ahead = rows_started_reg - out_rows_reg;
+  wire [COUNT_W-1:0] waiting_words = fills_reg - out_beats_reg;
+
   always @(*) begin
     if (running) begin
       if (m_axis_out_tvalid)
         assert (m_axis_out_tuser == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
       if (m_axis_out_tvalid) assert (m_axis_out_tlast == (out_col_reg == LAST_COL));
+      if (m_axis_out_tvalid) assert (started_ahead != {COUNT_W{1'b0}});
+      assert (started_ahead <= STARTED_MAX);
+      if (m_axis_out_tvalid) assert (waiting_words != {COUNT_W{1'b0}});
+      assert (waiting_words <= WAITING_MAX);
     end
   end
 
@@ -479,6 +493,10 @@ module gsn_formal_engine #(
       assert (out_col_reg <= LAST_COL);
       assert (out_row_reg == row_of(out_rows_reg));
       if (out_col_reg != {COL_W{1'b0}}) assert (u_top.u_pacer.cur_row_reg == out_row_reg);
+      assert (u_top.u_pacer.count_reg <= `GSN_OUT_BUFFER_ROWS * IMG_WIDTH);
+      assert (waiting_words == {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
+          {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg});
+      if (u_top.u_pacer.tvalid_reg) assert (u_top.u_pacer.loaded_reg);
       if (u_top.u_pacer.tvalid_reg) begin
         assert (u_top.u_pacer.tlast_reg == (out_col_reg == LAST_COL));
         assert (u_top.u_pacer.tuser_reg == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
