@@ -271,6 +271,13 @@ module gsn_formal_engine #(
 
   wire running = started_reg && past_rst_n_reg && rst_n;
 
+  // The counters wrap, so the sources are limited by differences. A compare
+  // of the counts themselves would stall both eyes for good at the first
+  // wrap and leave every later state out of the proof.
+  wire [COUNT_W-1:0] eye_lead = left_beats_reg - right_beats_reg + IMG_WIDTH;
+  wire [COUNT_W-1:0] left_frames_ahead = left_frames_reg - done_frames_reg;
+  wire [COUNT_W-1:0] right_frames_ahead = right_frames_reg - done_frames_reg;
+
   // Sources
   // Both eyes stay idle until GO is set, hold a stalled beat, and stay
   // within one line of each other. A source starts a frame only while fewer
@@ -281,10 +288,9 @@ module gsn_formal_engine #(
     if (rst_n && apb_step_reg != 2'd2) assume (!left_tvalid && !right_tvalid);
     if (running && past_left_stall_reg) assume (left_tvalid && left_tdata == past_left_tdata_reg);
     if (running && past_right_stall_reg) assume (right_tvalid && right_tdata == past_right_tdata_reg);
-    assume (left_beats_reg <= right_beats_reg + IMG_WIDTH);
-    assume (right_beats_reg <= left_beats_reg + IMG_WIDTH);
-    if (left_tvalid && left_tuser) assume (left_frames_reg < done_frames_reg + 2);
-    if (right_tvalid && right_tuser) assume (right_frames_reg < done_frames_reg + 2);
+    assume (eye_lead <= 2 * IMG_WIDTH);
+    if (left_tvalid && left_tuser) assume (left_frames_ahead < 2);
+    if (right_tvalid && right_tuser) assume (right_frames_ahead < 2);
   end
 
   // Black-boxed units
@@ -297,6 +303,7 @@ module gsn_formal_engine #(
   reg [COL_W-1:0] fill_col_reg;
   reg [COUNT_W-1:0] fill_rows_reg;
   wire fill = u_top.out_valid && u_top.out_ready;
+  wire [COUNT_W-1:0] fill_ahead = rows_started_reg - fill_rows_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,7 +331,7 @@ module gsn_formal_engine #(
     assume (!u_top.dma_frame_done && !u_top.dma_drop);
     assume (!u_top.dma_write_error && !u_top.dma_read_error);
 
-    if (u_top.out_valid) assume (fill_rows_reg < rows_started_reg);
+    if (u_top.out_valid) assume (fill_ahead != {COUNT_W{1'b0}} && !fill_ahead[COUNT_W-1]);
     if (running && past_fill_stall_reg) assume (u_top.out_valid && u_top.out_word == past_fill_word_reg);
   end
 
@@ -380,9 +387,10 @@ module gsn_formal_engine #(
   always @(posedge clk) past_out_beat_reg <= out_beat;
 
   // Properties
-  // Each group has its own task. The frame marks and the source rows are
-  // bounded checks, and the source rows take the solver far longer per
-  // step. The deadline rule goes by induction.
+  // Each group has its own task. The source rows are a bounded check,
+  // because their induction would need invariants through the framers, the
+  // row events and the sequencer's start compare. The other groups go by
+  // induction.
 `ifdef GSN_FORMAL_SOURCE
   always @(*) begin
     if (running) begin
