@@ -1,4 +1,6 @@
 // Engine port properties of formal/gsn_formal_engine.sv, bound to gsn_top
+`include "gsn_defs.vh"
+
 module gsn_formal_engine_checker #(
     parameter IMG_WIDTH  = 12,
     parameter IMG_HEIGHT = 8
@@ -135,6 +137,32 @@ module gsn_formal_engine_checker #(
   a_engine_word :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_out_tvalid |-> fills > beats)
   else $error("%m: pixel %0d offered with %0d words in", beats, fills);
+
+  // Rows in flight from the sequencer to the output
+  localparam int StartedMax = 64 + 2 + 1;
+  localparam int WaitingMax = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH + 1;
+
+  int unsigned rows_started;
+  int unsigned rows_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_started <= 0;
+      rows_out <= 0;
+    end else begin
+      if (queue_push) rows_started <= rows_started + 1;
+      if (beat && out_col == LastCol) rows_out <= rows_out + 1;
+    end
+  end
+
+  a_engine_started :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_out_tvalid |-> rows_started > rows_out)
+  else $error("%m: pixel of row %0d offered with %0d rows started", rows_out, rows_started);
+
+  a_engine_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows_started - rows_out <= StartedMax && fills - beats <= WaitingMax)
+  else $error("%m: %0d rows and %0d words in flight", rows_started - rows_out, fills - beats);
 
   // Deadline rule
   logic        take;
