@@ -271,6 +271,13 @@ module gsn_formal_engine #(
 
   wire running = started_reg && past_rst_n_reg && rst_n;
 
+  // The counters wrap, so the sources are limited by differences. A compare
+  // of the counts themselves would stall both eyes for good at the first
+  // wrap and leave every later state out of the proof.
+  wire [COUNT_W-1:0] eye_lead = left_beats_reg - right_beats_reg + IMG_WIDTH;
+  wire [COUNT_W-1:0] left_frames_ahead = left_frames_reg - done_frames_reg;
+  wire [COUNT_W-1:0] right_frames_ahead = right_frames_reg - done_frames_reg;
+
   // Sources
   // Both eyes stay idle until GO is set, hold a stalled beat, and stay
   // within one line of each other. A source starts a frame only while fewer
@@ -281,10 +288,9 @@ module gsn_formal_engine #(
     if (rst_n && apb_step_reg != 2'd2) assume (!left_tvalid && !right_tvalid);
     if (running && past_left_stall_reg) assume (left_tvalid && left_tdata == past_left_tdata_reg);
     if (running && past_right_stall_reg) assume (right_tvalid && right_tdata == past_right_tdata_reg);
-    assume (left_beats_reg <= right_beats_reg + IMG_WIDTH);
-    assume (right_beats_reg <= left_beats_reg + IMG_WIDTH);
-    if (left_tvalid && left_tuser) assume (left_frames_reg < done_frames_reg + 2);
-    if (right_tvalid && right_tuser) assume (right_frames_reg < done_frames_reg + 2);
+    assume (eye_lead <= 2 * IMG_WIDTH);
+    if (left_tvalid && left_tuser) assume (left_frames_ahead < 2);
+    if (right_tvalid && right_tuser) assume (right_frames_ahead < 2);
   end
 
   // Black-boxed units
@@ -297,6 +303,7 @@ module gsn_formal_engine #(
   reg [COL_W-1:0] fill_col_reg;
   reg [COUNT_W-1:0] fill_rows_reg;
   wire fill = u_top.out_valid && u_top.out_ready;
+  wire [COUNT_W-1:0] fill_ahead = rows_started_reg - fill_rows_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,7 +331,7 @@ module gsn_formal_engine #(
     assume (!u_top.dma_frame_done && !u_top.dma_drop);
     assume (!u_top.dma_write_error && !u_top.dma_read_error);
 
-    if (u_top.out_valid) assume (fill_rows_reg < rows_started_reg);
+    if (u_top.out_valid) assume (fill_ahead != {COUNT_W{1'b0}} && !fill_ahead[COUNT_W-1]);
     if (running && past_fill_stall_reg) assume (u_top.out_valid && u_top.out_word == past_fill_word_reg);
   end
 
@@ -380,9 +387,10 @@ module gsn_formal_engine #(
   always @(posedge clk) past_out_beat_reg <= out_beat;
 
   // Properties
-  // Each group has its own task. The frame marks and the source rows are
-  // bounded checks, and the source rows take the solver far longer per
-  // step. The deadline rule goes by induction.
+  // Each group has its own task. The source rows are a bounded check,
+  // because their induction would need invariants through the framers, the
+  // row events and the sequencer's start compare. The other groups go by
+  // induction.
 `ifdef GSN_FORMAL_SOURCE
   always @(*) begin
     if (running) begin
@@ -427,13 +435,97 @@ module gsn_formal_engine #(
     end
   end
 `else
+  // Rows started and not yet out, counted modulo 2^8. The reach queue holds
+  // up to 64 of them and the pacer two more (one taken, one scheduled), plus
+  // the row being drained. Words waiting are those in the output buffer and
+  // the one loaded for tvalid.
+  localparam [COUNT_W-1:0] STARTED_MAX = 64 + 2 + 1;
+  localparam [COUNT_W-1:0] WAITING_MAX = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH + 1;
+
+  wire [COUNT_W-1:0] started_ahead = rows_started_reg - out_rows_reg;
+  wire [COUNT_W-1:0] waiting_words = fills_reg - out_beats_reg;
+
   always @(*) begin
     if (running) begin
       if (m_axis_out_tvalid)
         assert (m_axis_out_tuser == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
       if (m_axis_out_tvalid) assert (m_axis_out_tlast == (out_col_reg == LAST_COL));
+      if (m_axis_out_tvalid) assert (started_ahead != {COUNT_W{1'b0}});
+      assert (started_ahead <= STARTED_MAX);
+      if (m_axis_out_tvalid) assert (waiting_words != {COUNT_W{1'b0}});
+      assert (waiting_words <= WAITING_MAX);
     end
   end
+
+  // Invariants for the induction
+  // A row number is its count modulo H, because H is a power of two at the
+  // proof size. Rows pass from the sequencer through the reach queue to the
+  // pacer's schedule and then to its drain, one queue entry per output row.
+  localparam ROW_BITS = $clog2(IMG_HEIGHT);
+  localparam QUEUE_DEPTH = 64;
+  localparam QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam QUEUE_W = 1 + ROW_W + 13;
+
+  reg [COUNT_W-1:0] pops_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) pops_reg <= {COUNT_W{1'b0}};
+    else if (u_top.queue_pop) pops_reg <= pops_reg + 1'b1;
+  end
+
+  function [ROW_W-1:0] row_of;
+    input [COUNT_W-1:0] count;
+    begin
+      row_of = {{(ROW_W - ROW_BITS) {1'b0}}, count[ROW_BITS-1:0]};
+    end
+  endfunction
+
+  wire [COUNT_W-1:0] queued = rows_started_reg - pops_reg;
+  wire [COUNT_W-1:0] drained = out_rows_reg + {{(COUNT_W - 1) {1'b0}}, out_col_reg != {COL_W{1'b0}}};
+  wire [COUNT_W-1:0] scheduled = drained + {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.sched_valid_reg} +
+      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.take_reg};
+  wire [QUEUE_W-1:0] queue_head = u_top.u_queue.u_ram.g_array.rd_data_reg;
+
+  always @(*) begin
+    if (running) begin
+      assert (u_top.u_seq.rect_row_reg == row_of(rows_started_reg));
+      assert ({{(COUNT_W - QUEUE_ADDR_W - 1) {1'b0}}, u_top.u_queue.count_reg} == queued);
+      assert (u_top.u_queue.count_reg <= QUEUE_DEPTH);
+      assert (u_top.u_queue.wr_addr_reg - u_top.u_queue.rd_addr_reg == u_top.u_queue.count_reg[QUEUE_ADDR_W-1:0]);
+      assert (pops_reg == scheduled);
+      assert (!(u_top.u_pacer.take_reg && u_top.u_pacer.sched_valid_reg));
+      if (u_top.u_pacer.take_reg) assert (queue_head[QUEUE_W-2-:ROW_W] == row_of(pops_reg - 1'b1));
+      if (u_top.u_pacer.sched_valid_reg) assert (u_top.u_pacer.sched_row_reg == row_of(pops_reg - 1'b1));
+      if (u_top.u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}}) assert (u_top.u_pacer.sched_valid_reg);
+      assert (out_col_reg == u_top.u_pacer.col_reg);
+      assert (out_col_reg <= LAST_COL);
+      assert (out_row_reg == row_of(out_rows_reg));
+      if (out_col_reg != {COL_W{1'b0}}) assert (u_top.u_pacer.cur_row_reg == out_row_reg);
+      assert (u_top.u_pacer.count_reg <= `GSN_OUT_BUFFER_ROWS * IMG_WIDTH);
+      assert (waiting_words == {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
+          {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg});
+      if (u_top.u_pacer.tvalid_reg) assert (u_top.u_pacer.loaded_reg);
+      if (u_top.u_pacer.tvalid_reg) begin
+        assert (u_top.u_pacer.tlast_reg == (out_col_reg == LAST_COL));
+        assert (u_top.u_pacer.tuser_reg == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
+      end
+    end
+  end
+
+  // Every entry between the read and write addresses holds the row of its
+  // place in the queue
+  genvar entry;
+  generate
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_queue_entry
+      wire [QUEUE_ADDR_W-1:0] place = entry - u_top.u_queue.rd_addr_reg;
+      wire [QUEUE_W-1:0] word = u_top.u_queue.u_ram.g_array.mem[entry];
+
+      always @(*) begin
+        if (running && {1'b0, place} < u_top.u_queue.count_reg)
+          assert (word[QUEUE_W-2-:ROW_W] == row_of(pops_reg + place));
+      end
+    end
+  endgenerate
 `endif
 
   // Reachability
