@@ -29,12 +29,13 @@ review with the test that covers each finding is in
   pairing of the two eyes, frame acceptance with GO, frame tags and two active
   register banks loaded from a set committed by the GO write.
 - Rectification from a 64-row banked source cache: grid fetch over AXI4 from
-  the frame's acceptance into an eight-row buffer per eye, exact interpolation
-  of the grid, a reach unit that runs up to 63 rows ahead and offers each row's
-  reach to the pacer, underrun rows that fall back to the identity or the
-  newest grid row of the frame, and a bilinear sampler with clamp and span
-  flags. The cache is kept in two copies, so both eyes sample one pixel a
-  cycle in lockstep and catch up after a reach stall.
+  the frame's acceptance into a buffer of 16 grid rows per eye (8 below 128
+  columns), exact interpolation of the grid, a reach unit that runs several
+  hundred rows ahead and offers each row's reach to the pacer, underrun rows
+  that fall back to the identity or the newest grid row of the frame, and a
+  bilinear sampler with clamp and span flags. The cache is kept in two copies,
+  so both eyes sample one pixel a cycle in lockstep and catch up after a reach
+  stall.
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation, search offset and the temporal
   bonus from a previous map that the cost unit prefetches itself.
@@ -48,8 +49,9 @@ review with the test that covers each finding is in
   row buffers with a budget of W/8 runs a row and its overflow rule, and each
   column handed to the output as soon as its vote is done.
 - The output pacer, which paces every row to the lag target `12P + PACE_CONST`
-  found over a 64-row look-ahead of the reach, a three-row output buffer, the
-  output stream and lag measurement.
+  found over a look-ahead of min(320, W) rows of the reach, with P the shortest
+  of the frame's first four line periods, a three-row output buffer, the output
+  stream and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
   (two grids and the previous map), grids first up to three reads while the
   previous map waits, at most 16 reads outstanding.
@@ -71,7 +73,7 @@ with the step each one runs.
 | `make formal` | The formal proofs of `formal/` at 12 columns and 8 disparities |
 | `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, about four minutes |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
-| `make mutant-proofs` | The equivalence proofs of the three mutants that no test can kill, about half an hour |
+| `make mutant-proofs` | The equivalence proofs of the mutants that no test can kill, about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make test`, `make elab` and `make mutants`. Top-level tests take their stimulus
