@@ -108,7 +108,9 @@ def shuffled(items, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", required=True, help="unit=test,... for the units to draw from")
-    parser.add_argument("--count", type=int, required=True, help="faults per unit")
+    parser.add_argument("--count", type=int, help="faults per unit")
+    parser.add_argument("--total", type=int,
+                        help="faults drawn from the lines of all the units together, in place of --count")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kind", choices=["mixed", "control", "data"], default="mixed",
                         help="draw from control lines, data lines, or about half of each")
@@ -124,9 +126,15 @@ def main():
         with open(REMOVED) as handle:
             taken |= {(row["file"], row["line"]) for row in csv.DictReader(handle, delimiter="\t")}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    if (args.count is None) == (args.total is None):
+        parser.error("give exactly one of --count and --total")
 
+    pooled = {"control": [], "data": []}
+    tests = {}
+    picks = []
     for pair in args.units.split(","):
         unit, test = pair.split("=")
+        tests[unit] = test
         files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
                        if f == unit + ".v" or f.startswith(unit + "_"))
         control, data = [], []
@@ -136,17 +144,30 @@ def main():
                 if ("rtl/" + name, str(number)) in taken:
                     continue
                 (control if CONTROL_WORDS.search(text) else data).append(key)
+        pooled["control"] += ["%s:%s" % (unit, key) for key in control]
+        pooled["data"] += ["%s:%s" % (unit, key) for key in data]
+        if args.count is None:
+            continue
         want_control = {"mixed": (args.count + 1) // 2, "control": args.count, "data": 0}[args.kind]
-        picks = [("control", k) for k in shuffled(control, args.seed)[:want_control]]
-        picks += [("data", k) for k in shuffled(data, args.seed)[:args.count - len(picks)]]
-        for kind, key in picks:
-            name, number = key.split(":")
-            with open(os.path.join(ROOT, "rtl", name)) as handle:
-                text = handle.read().splitlines()[int(number) - 1]
-            old, new, mutated = mutate(text)
-            rows.append({"id": "M%02d" % next_id, "unit": unit, "file": "rtl/" + name, "line": number,
-                         "kind": kind, "old": text.strip(), "new": mutated.strip(), "test": test})
-            next_id += 1
+        unit_picks = [("control", k) for k in shuffled(control, args.seed)[:want_control]]
+        unit_picks += [("data", k) for k in shuffled(data, args.seed)[:args.count - len(unit_picks)]]
+        picks += [(kind, "%s:%s" % (unit, key)) for kind, key in unit_picks]
+
+    # One shuffle over every unit's lines, so the draw picks the units as well
+    if args.total is not None:
+        want_control = {"mixed": (args.total + 1) // 2, "control": args.total, "data": 0}[args.kind]
+        picks = [("control", k) for k in shuffled(pooled["control"], args.seed)[:want_control]]
+        picks += [("data", k) for k in shuffled(pooled["data"], args.seed)[:args.total - len(picks)]]
+
+    for kind, pick in picks:
+        unit, name, number = pick.split(":")
+        test = tests[unit]
+        with open(os.path.join(ROOT, "rtl", name)) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        old, new, mutated = mutate(text)
+        rows.append({"id": "M%02d" % next_id, "unit": unit, "file": "rtl/" + name, "line": number,
+                     "kind": kind, "old": text.strip(), "new": mutated.strip(), "test": test})
+        next_id += 1
 
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
