@@ -28,3 +28,5 @@ KNOWN_FAILING += tb_lag_reach_step2
 KNOWN_FAILING += tb_seam_down4_no_blank
 # Words bit-exact (276,480 compared), but with 800 cycles of vertical blanking at P = 6666 the write gate holds both inputs from beat 140,676 (frame 1, row 1), 381 refused cycles per eye. The review predicted about 1,230 cycles (design review R2)
 KNOWN_FAILING += tb_seam_down5_p6666
+# The rectifiers leave lockstep (a_rect_lockstep) at cycle 10,339, about row 11 of frame 0, whenever the held left grid makes a row of frame 0 an underrun on the left eye alone. Holds ending from 5,500 to 22,862 cycles all fail there, and so does the case with identity grids on both eyes. Holds ending by 5,000 (no underrun row) keep lockstep
+KNOWN_FAILING += tb_rect_left_grid_underrun

@@ -68,6 +68,17 @@ def edit_status(outdir, changes):
         out.write("\n".join(kept) + "\n")
 
 
+def set_status(outdir, name, value):
+    path = os.path.join(outdir, "expected_status.txt")
+    with open(path) as source:
+        lines = [line.split() for line in source if line.strip()]
+    for fields in lines:
+        if int(fields[1], 16) == ADDRESS[name]:
+            fields[2] = f"{value & int(fields[3], 16):08x}"
+    with open(path, "w") as out:
+        out.write("".join(" ".join(fields) + "\n" for fields in lines))
+
+
 def split_map(outdir, low, high):
     """Words in [low, high) may be missing, because a reset cuts the frame that writes them."""
     path = os.path.join(outdir, "expected_map.txt")
@@ -823,6 +834,34 @@ def seam_period_change(seed, outdir):
                min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
     return info
 
+@case("rect_left_grid_underrun")
+def rect_left_grid_underrun(seed, outdir):
+    # The left grid (v = y - 4) is held until frame 0 has left, so every left row of frame 0
+    # is an underrun and answers the reach query only once source row y is in. The right
+    # grid is the identity and answers as soon as it is asked, with the same reach y, so the
+    # model's identity rows give frame 0 exactly. Frame 1 has both grids in time.
+    c = Case("rect_left_grid_underrun", "Left grid at v = y - 4 with its reads of frame 0 held until "
+             "the frame has left, right grid the identity in time: every left row of frame 0 is an "
+             "underrun that answers the reach query later than the right eye, the words are "
+             "bit-exact, GRID_UNDERRUNS counts 24 and frame 1 is rectified as usual.",
+             frame_blank=12000)
+    set_grids(c, shift_grid(c, -4.0), map_grid(c))
+    c.options.grid_identity_rows = {0: tuple(range(c.height))}
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
+    frames = c.simulate().output_frames()
+    hold = int(frames[0].deadline[-1]) + 200
+    if hold > frames[1].accept_time - 1000:
+        raise RuntimeError("frame 1 is accepted before the held grid reads return")
+    info = c.build(outdir)
+    # Only the left eye is late, so the count is one per row and not the model's two.
+    set_status(outdir, "GRID_UNDERRUNS", c.height)
+    # No lag promise for a frame with late grid rows
+    add_config(outdir, axi_rd_hold_ids=0b0010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0)
+    return info
+
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -844,3 +883,4 @@ def main():
 
 if __name__ == "__main__":
     sys.exit(main())
+
