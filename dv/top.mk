@@ -44,7 +44,8 @@ TB_CASES_full := full_width full_width_future
 TB_OWN_small := shadow_split map_bresp_error map_drop lag_latency400 burst_full_rate no_blanking \
   rect_latency400_future rect_rresp_error_future rect_late_grid_future rect_reset_mid_read_future \
   seam_no_blank_future temporal_latency400_future temporal_prev_late_future temporal_moving_future \
-  rect_left_grid_late rect_right_grid_late rect_seam_grid_late rect_left_grid_underrun
+  rect_left_grid_late rect_right_grid_late rect_seam_grid_late rect_left_grid_underrun \
+  rect_left_grid_row1
 TB_OWN_odd := backpressure_odd
 TB_OWN_tall := tall_rate_max tall_no_blanking rect_zoom_roll_future out_hold_release
 TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_future lag_split_future \

@@ -863,6 +863,30 @@ def rect_left_grid_underrun(seed, outdir):
 
 
 
+@case("rect_left_grid_row1")
+def rect_left_grid_row1(seed, outdir):
+    # At read latency 400 both grids of frame 0 come after source row 0, so row 0 is an
+    # underrun on both eyes. The right grid is in about 400 cycles after acceptance and the
+    # left one is held to 500, while source row 1 is complete only after 574. So the right
+    # eye answers the query for row 1 (reach -3) about 100 cycles before the left eye, and
+    # row 1 is an underrun on neither.
+    c = Case("rect_left_grid_row1", "Both eyes at v = y - 4 at read latency 400, with the left "
+             "grid reads of frame 0 held 500 cycles past its acceptance: row 0 is an underrun on "
+             "both eyes, the right eye answers for row 1 before the left one, every word is bit-exact "
+             "and GRID_UNDERRUNS counts 2.", axi_rd_latency=400)
+    grid = shift_grid(c, -4.0)
+    set_grids(c, grid, grid)
+    c.options.grid_identity_rows = {0: (0,)}
+    c.add_scene(random_scene(c, seed), edits=(None, None))
+    c.add_scene(random_scene(c, seed + 1), edits=GRID_WAIT_EDITS)
+    frames = c.simulate().output_frames()
+    hold = int(frames[0].accept_time) + 500
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=0b0010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0)
+    return info
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name", nargs="?")
