@@ -129,6 +129,6 @@ every quality target, so they are unchanged.
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 1 ps of estimated slack, on the pacer's 32-bit row-lag subtraction, and only after repair: before it the worst path is 2,101 ps short. The worst paths have not been examined. Aggregation's slot select also fans out to all four paths (+19 ps in an earlier run) |
-| Mutant M28 | Weakness | Its equivalence proof assumes both rectifiers answer the reach query in the same cycle. With grids each eye decides its rows alone, and the proof has not been rerun since the merge |
-| Mutant table | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half. M31 left the table when its line was rewritten, so 29 rows run, one short of the 30 asked for, until a new draw adds rows |
+| Grid underrun on one eye alone | Test fails | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) at cycle 10,339 of `tb_rect_left_grid_underrun`, about row 11 of frame 0, with held grids or identity grids alike. Rows that are underruns on both eyes keep lockstep. Not analysed yet |
+| Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half, although the last three rows (M34 to M36) were drawn from data lines only |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
