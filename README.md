@@ -71,7 +71,7 @@ with the step each one runs.
 | `make formal` | The formal proofs of `formal/` at 12 columns and 8 disparities |
 | `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, about four minutes |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
-| `make mutant-proofs` | The equivalence proofs of the three mutants that no test can kill, about half an hour |
+| `make mutant-proofs` | The equivalence proofs of `formal/mutants` (M16 and M19 account for their rows, M28 is now killed by a test), about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make test`, `make elab` and `make mutants`. Top-level tests take their stimulus
@@ -104,7 +104,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Timing, full size, slow corner | 2083 ps | met, +1 ps estimated after layout (before repair, with ideal clocks, the worst path is 2,101 ps short). Latest path: the pacer's row-lag subtraction | `make synth` |
 | Cells and area, full size | | 612,213 cells, 795,874 um2 of which macros 703,742 | `make synth` |
 | Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing, skew buffer and path-row words | | all proven (k-induction or PDR) | `make formal` |
-| Mutants (deliberate test bugs) | 30 killed, at most two waived | 29 rows, since M31's line is gone: 24 killed, 3 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 30 killed, at most two waived | 30 rows: 26 killed (M28 and M34 to M36 in their own runs, the others in the last full run), 2 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
