@@ -73,7 +73,7 @@ with the step each one runs.
 | `make formal` | The formal proofs of `formal/` at 12 columns and 8 disparities |
 | `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, about four minutes |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
-| `make mutant-proofs` | The equivalence proofs of the mutants that no test can kill, about half an hour |
+| `make mutant-proofs` | The equivalence proofs of the mutants M16 and M19, which no test can kill, about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make test`, `make elab` and `make mutants`. Top-level tests take their stimulus
@@ -106,7 +106,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Timing, full size, slow corner | 2083 ps | met, +1 ps estimated after layout (before repair, with ideal clocks, the worst path is 2,101 ps short). Latest path: the pacer's row-lag subtraction | `make synth` |
 | Cells and area, full size | | 612,213 cells, 795,874 um2 of which macros 703,742 | `make synth` |
 | Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing, skew buffer and path-row words | | all proven (k-induction or PDR) | `make formal` |
-| Mutants (deliberate test bugs) | 30 killed, at most two waived | 29 rows, since M31's line is gone: 24 killed, 3 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 30 killed, at most two waived | 30 rows: 26 killed (M28 and M34 to M36 in their own runs, the others in the last full run), 2 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -131,6 +131,6 @@ every quality target, so they are unchanged.
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 1 ps of estimated slack, on the pacer's 32-bit row-lag subtraction, and only after repair: before it the worst path is 2,101 ps short. The worst paths have not been examined. Aggregation's slot select also fans out to all four paths (+19 ps in an earlier run) |
-| Mutant M28 | Weakness | Its equivalence proof assumes both rectifiers answer the reach query in the same cycle. With grids each eye decides its rows alone, and the proof has not been rerun since the merge |
-| Mutant table | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half. M31 left the table when its line was rewritten, so 29 rows run, one short of the 30 asked for, until a new draw adds rows |
+| Grid underrun on one eye alone | Test fails | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) at cycle 10,339 of `tb_rect_left_grid_underrun`, about row 11 of frame 0, with held grids or identity grids alike. Rows that are underruns on both eyes keep lockstep. Not analysed yet |
+| Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half, although the last three rows (M34 to M36) were drawn from data lines only |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
