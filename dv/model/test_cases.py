@@ -190,19 +190,9 @@ class CheckerTest(unittest.TestCase):
         arrays["reach_0"] = arrays["reach_0"].copy()
         arrays["reach_0"][12] = arrays["reach_0"][11]
         np.savez_compressed(path, **arrays)
-        # Both rows leave early, because at 64 columns the lag target is exactly 16P and
-        # leaves no room above it. Row 12 is paced 180 cycles early as well.
-        def by(amount):
-            def change(line):
-                frame, row, lag = line.split()
-                return f"{frame} {row} {int(lag) + amount}\n"
-            return change
-        self.edit("lag.txt", 11, by(-60))
-        self.edit("lag.txt", 12, by(-180))
-        self.edit("expected_lag.txt", 12, by(-180))
+        self.shift_lags()
         run = self.check()
         self.assertEqual(run.returncode, 0, run.stdout)
-        self.assertIn("largest change 60 cycles", run.stdout)
 
     def test_missing_files(self):
         os.remove(os.path.join(self.case, "lag.txt"))

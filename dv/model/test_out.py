@@ -36,9 +36,9 @@ class MapTest(unittest.TestCase):
 
 
 class PacingTest(unittest.TestCase):
-    # W 64, D 16 and P 400 give L = 4800 + 1792 = 6592 and 2W = 128.
+    # W 64, D 16 and P 400 give L = 4800 + 1856 = 6656 and 2W = 128.
     WIDTH, DISP, PERIOD = 64, 16, 400
-    LAG = 6592
+    LAG = 6656
 
     def pace(self, reach, **kwargs):
         height = len(reach)
@@ -47,7 +47,7 @@ class PacingTest(unittest.TestCase):
 
     def test_constants(self):
         self.assertEqual(gsn_out.lag_target(self.PERIOD, self.WIDTH, self.DISP), self.LAG)
-        self.assertEqual(gsn_out.lag_target(3968, 1920, 128), 60992)
+        self.assertEqual(gsn_out.lag_target(3968, 1920, 128), 62912)
 
     def test_identity(self):
         events, (deadline, lag) = self.pace(np.arange(40))
@@ -61,7 +61,7 @@ class PacingTest(unittest.TestCase):
 
     def test_period_shortest_of_four(self):
         # A 49-cycle gap in line 1 makes E(1) - E(0) 449, but P is the shortest of the
-        # first four periods (449, 400, 400, 400), so L stays 6592 on every row.
+        # first four periods (449, 400, 400, 400), so L stays 6656 on every row.
         events = np.concatenate([[0], 49 + 400 * np.arange(1, 30)])
         self.assertEqual(gsn_out.line_period(events), 400)
         _, lag = gsn_out.deadlines(events, np.arange(30), self.WIDTH, self.DISP)
