@@ -56,7 +56,6 @@ module gsn_rect_sampler #(
   localparam DIFF_W = LUMA_W + 1;
   localparam PART_W = DIFF_W + HALF_W + 1;
   localparam LINE_W = LUMA_W + FRAC_W + 2;
-  localparam TERM_W = LINE_W + HALF_W + 1;
   localparam SUM_W = LINE_W + FRAC_W + 1;
 
   localparam [INT_W-1:0] LAST_COL = IMG_WIDTH[INT_W-1:0] - 1'b1;
@@ -602,13 +601,23 @@ module gsn_rect_sampler #(
   end
 
   // Vertical products
+  // The difference is split at bit 14 as well as the fraction, so a stage
+  // holds four 7 by 14 bit products instead of two 7 by 28 bit ones. The sum
+  // stage takes the four terms at their weights, which keeps the result exact.
+  localparam DIFF_HIGH_W = LINE_W - FRAC_W;
+  localparam PRODUCT_W = HALF_W + FRAC_W + 1;
+
   wire signed [HALF_W:0] k_fv_low = $signed({1'b0, k_fv_reg[HALF_W-1:0]});
   wire signed [HALF_W:0] k_fv_high = $signed({1'b0, k_fv_reg[FRAC_W-1:HALF_W]});
+  wire signed [FRAC_W:0] k_diff_low = $signed({1'b0, k_diff_reg[FRAC_W-1:0]});
+  wire signed [DIFF_HIGH_W-1:0] k_diff_high = $signed(k_diff_reg[LINE_W-1:FRAC_W]);
 
   reg l_valid_reg;
   reg signed [LINE_W-1:0] l_top_reg;
-  reg signed [TERM_W-1:0] l_low_reg;
-  reg signed [TERM_W-1:0] l_high_reg;
+  reg signed [PRODUCT_W-1:0] l_low_low_reg;
+  reg signed [PRODUCT_W-1:0] l_low_high_reg;
+  reg signed [PRODUCT_W-1:0] l_high_low_reg;
+  reg signed [PRODUCT_W-1:0] l_high_high_reg;
   reg l_clamp_reg;
   reg [ROW_W-1:0] l_row_reg;
   reg [COL_W-1:0] l_col_reg;
@@ -625,34 +634,43 @@ module gsn_rect_sampler #(
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      l_top_reg   <= k_top_reg;
-      l_low_reg   <= k_fv_low * k_diff_reg;
-      l_high_reg  <= k_fv_high * k_diff_reg;
-      l_clamp_reg <= k_clamp_reg;
-      l_row_reg   <= k_row_reg;
-      l_col_reg   <= k_col_reg;
-      l_tag_reg   <= k_tag_reg;
-      l_last_reg  <= k_last_reg;
+      l_top_reg       <= k_top_reg;
+      l_low_low_reg   <= k_fv_low * k_diff_low;
+      l_low_high_reg  <= k_fv_low * k_diff_high;
+      l_high_low_reg  <= k_fv_high * k_diff_low;
+      l_high_high_reg <= k_fv_high * k_diff_high;
+      l_clamp_reg     <= k_clamp_reg;
+      l_row_reg       <= k_row_reg;
+      l_col_reg       <= k_col_reg;
+      l_tag_reg       <= k_tag_reg;
+      l_last_reg      <= k_last_reg;
     end
   end
 
   // Sum and rounding
   localparam TOP_PAD = SUM_W - LINE_W - FRAC_W;
-  localparam TERM_PAD = SUM_W - TERM_W;
-  localparam TERM_HIGH_PAD = SUM_W - TERM_W - HALF_W;
+  localparam TERM_PAD = SUM_W - PRODUCT_W;
 
   wire signed [SUM_W-1:0] l_top = $signed(
       {{TOP_PAD{l_top_reg[LINE_W-1]}}, l_top_reg, {FRAC_W{1'b0}}}
   );
-  wire signed [SUM_W-1:0] l_low = $signed({{TERM_PAD{l_low_reg[TERM_W-1]}}, l_low_reg});
-  wire signed [SUM_W-1:0] l_high = $signed(
-      {{TERM_HIGH_PAD{l_high_reg[TERM_W-1]}}, l_high_reg, {HALF_W{1'b0}}}
+  wire signed [SUM_W-1:0] l_low_low = $signed(
+      {{TERM_PAD{l_low_low_reg[PRODUCT_W-1]}}, l_low_low_reg}
   );
+  wire signed [SUM_W-1:0] l_high_low = $signed(
+      {{TERM_PAD{l_high_low_reg[PRODUCT_W-1]}}, l_high_low_reg}
+  ) <<< HALF_W;
+  wire signed [SUM_W-1:0] l_low_high = $signed(
+      {{TERM_PAD{l_low_high_reg[PRODUCT_W-1]}}, l_low_high_reg}
+  ) <<< FRAC_W;
+  wire signed [SUM_W-1:0] l_high_high = $signed(
+      {{TERM_PAD{l_high_high_reg[PRODUCT_W-1]}}, l_high_high_reg}
+  ) <<< (FRAC_W + HALF_W);
 
   // The rounded luma is bits 39:28 of the sum, and the sum of a sample is
   // never negative, so the other bits are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] l_sum = l_top + l_low + l_high;
+  wire signed [SUM_W-1:0] l_sum = l_top + l_low_low + l_high_low + l_low_high + l_high_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg m_valid_reg;
