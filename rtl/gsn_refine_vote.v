@@ -627,17 +627,38 @@ module gsn_refine_vote #(
   // ring still holds, so the read-out makes that choice.
   wire       done_last = mode_last_reg[MODE_LATENCY-1];
   wire [1:0] done_touched = mode_touched_reg[MODE_LATENCY-1];
+  wire       done_write = pipe_en & mode_pipe_valid_reg[MODE_LATENCY-1];
 
-  assign vote_wr_en = pipe_en & mode_pipe_valid_reg[MODE_LATENCY-1];
-  assign vote_wr_addr = mode_addr_reg[MODE_LATENCY-1];
-  assign vote_wr_data = {
-    done_touched[1],
-    mode_valid[1],
-    mode_vote[2*IDX_W-1:IDX_W],
-    done_touched[0],
-    mode_valid[0],
-    mode_vote[IDX_W-1:0]
-  };
+  // Vote RAM write
+  // The write goes out a cycle late from registers loaded every cycle, because
+  // its address and data reach every tile of the vote RAM and the mode
+  // registers also hold their own value. Progress below still counts the
+  // column at once. The read-out judges readiness through a register, so a
+  // counted column is read two cycles later at the earliest.
+  reg                 vote_write_reg;
+  reg [    VADDR_W-1:0] vote_addr_reg;
+  reg [    2*IDX_W+3:0] vote_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vote_write_reg <= 1'b0;
+    end else begin
+      vote_write_reg <= done_write;
+    end
+    vote_addr_reg <= mode_addr_reg[MODE_LATENCY-1];
+    vote_word_reg <= {
+      done_touched[1],
+      mode_valid[1],
+      mode_vote[2*IDX_W-1:IDX_W],
+      done_touched[0],
+      mode_valid[0],
+      mode_vote[IDX_W-1:0]
+    };
+  end
+
+  assign vote_wr_en   = vote_write_reg;
+  assign vote_wr_addr = vote_addr_reg;
+  assign vote_wr_data = vote_word_reg;
 
   // Progress, for the raster read-out
   // The column after the written one and the last-column flag ride along with
@@ -650,7 +671,7 @@ module gsn_refine_vote #(
     if (!rst_n) begin
       jobs_done_reg <= {JOB_W{1'b0}};
       cols_done_reg <= {COL_W{1'b0}};
-    end else if (vote_wr_en) begin
+    end else if (done_write) begin
       if (done_last) begin
         jobs_done_reg <= jobs_done_reg + 1'b1;
         cols_done_reg <= {COL_W{1'b0}};

@@ -353,17 +353,19 @@ module gsn_refine_ring_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) credit_ok_reg == (credit_reg != '0))
   else $error("gsn_refine %m: credit flag %b with %0d credits", credit_ok_reg, credit_reg);
 
-  // A column is read only after the vertical pass has written its vote
+  // A column is read only after the vertical pass has written its vote. The
+  // vote RAM takes the write a cycle after the progress counts it, so the read
+  // is judged against the progress of the cycle before.
   a_vote_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_read |-> job_reg != jobs_done || read_col < cols_done)
+      ram_read |-> job_reg != $past(jobs_done) || read_col < $past(cols_done))
   else
     $error(
-        "gsn_refine %m: column %0d of job %0d read with %0d columns of job %0d done",
+        "gsn_refine %m: column %0d of job %0d read with %0d columns of job %0d done a cycle before",
         read_col,
         job_reg,
-        cols_done,
-        jobs_done
+        $past(cols_done),
+        $past(jobs_done)
     );
 
 endmodule
