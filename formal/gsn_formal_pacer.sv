@@ -264,6 +264,10 @@ module gsn_formal_pacer #(
       assert (u_pacer.count_reg == u_pacer.stored_reg + u_pacer.write_reg);
       assert (u_pacer.rd_addr_reg <= LAST_ADDR);
       assert (u_pacer.wr_addr_reg == write_wrap[ADDR_W-1:0]);
+      assert (u_pacer.rd_ahead_reg == ((u_pacer.rd_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
+          u_pacer.rd_addr_reg + 1'b1));
+      assert (u_pacer.wr_ahead_reg == ((u_pacer.wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
+          u_pacer.wr_addr_reg + 1'b1));
       assert (watch_held_reg == (watch_offset < held));
       if (watch_held_reg && watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg)
         assert (u_pacer.buffer_word == watch_word_reg);

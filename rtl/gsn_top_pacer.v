@@ -76,8 +76,12 @@ module gsn_top_pacer #(
   // An accepted word is written a cycle later from a register, because the
   // write data reaches every tile of the buffer. count_reg counts it from
   // acceptance, for the ready, and stored_reg from its write, for the reads.
+  // Both addresses also reach every tile, so each is loaded from a counter one
+  // word ahead, which alone carries the increment and the wrap compare.
   reg [ADDR_W-1:0] wr_addr_reg;
+  reg [ADDR_W-1:0] wr_ahead_reg;
   reg [ADDR_W-1:0] rd_addr_reg;
+  reg [ADDR_W-1:0] rd_ahead_reg;
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] stored_reg;
   reg write_reg;
@@ -95,17 +99,23 @@ module gsn_top_pacer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_addr_reg <= {ADDR_W{1'b0}};
-      rd_addr_reg <= {ADDR_W{1'b0}};
-      count_reg   <= {COUNT_W{1'b0}};
-      stored_reg  <= {COUNT_W{1'b0}};
-      write_reg   <= 1'b0;
+      wr_addr_reg  <= {ADDR_W{1'b0}};
+      wr_ahead_reg <= {{(ADDR_W - 1) {1'b0}}, 1'b1};
+      rd_addr_reg  <= {ADDR_W{1'b0}};
+      rd_ahead_reg <= {{(ADDR_W - 1) {1'b0}}, 1'b1};
+      count_reg    <= {COUNT_W{1'b0}};
+      stored_reg   <= {COUNT_W{1'b0}};
+      write_reg    <= 1'b0;
     end else begin
       write_reg <= fill;
-      if (write_reg)
-        wr_addr_reg <= (wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : wr_addr_reg + 1'b1;
-      if (read_word)
-        rd_addr_reg <= (rd_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : rd_addr_reg + 1'b1;
+      if (write_reg) begin
+        wr_addr_reg  <= wr_ahead_reg;
+        wr_ahead_reg <= (wr_ahead_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : wr_ahead_reg + 1'b1;
+      end
+      if (read_word) begin
+        rd_addr_reg  <= rd_ahead_reg;
+        rd_ahead_reg <= (rd_ahead_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : rd_ahead_reg + 1'b1;
+      end
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, fill} - {{(COUNT_W - 1) {1'b0}}, read_word};
       stored_reg <= stored_reg + {{(COUNT_W - 1) {1'b0}}, write_reg} -
           {{(COUNT_W - 1) {1'b0}}, read_word};
