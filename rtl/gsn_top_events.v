@@ -86,6 +86,7 @@ module gsn_top_events #(
   reg [TIME_W-1:0] prev_event_reg[0:1];
   reg [TIME_W-1:0] last_event_reg[0:1];
   reg [TIME_W-1:0] period_reg[0:1];
+  reg [TIME_W-1:0] line_gap_reg[0:1];
 
   wire [1:0] event_now;
   wire [TIME_W-1:0] ring_data[0:1];
@@ -99,7 +100,6 @@ module gsn_top_events #(
       wire both_last = (both_rows_reg[tag] == LAST_ROW);
       wire both_second = (both_rows_reg[tag] == {{(ROW_W - 1) {1'b0}}, 1'b1});
       wire both_early = (both_rows_reg[tag] != {ROW_W{1'b0}}) & (both_rows_reg[tag] <= PERIOD_ROWS);
-      wire [TIME_W-1:0] line_gap = stamp_late_reg - prev_event_reg[tag];
 
       assign event_now[tag] = ~clear_here & (both != both_rows_reg[tag]);
 
@@ -115,12 +115,21 @@ module gsn_top_events #(
         end
       end
 
+      // The gap from the newest event to stamp_late_reg is taken a cycle
+      // ahead, so the period update is a compare alone. Right after an event
+      // the newest event is the previous stamp, one cycle back.
+      always @(posedge clk) begin
+        line_gap_reg[tag] <= event_now[tag] ? {{(TIME_W - 1) {1'b0}}, 1'b1} :
+            stamp_reg - prev_event_reg[tag];
+      end
+
       // The event that makes the minimum move belongs to the later eye, whose
       // pulse was stamped two cycles ago.
       always @(posedge clk) begin
         if (event_now[tag]) begin
           prev_event_reg[tag] <= stamp_late_reg;
-          if (both_second || (both_early && line_gap < period_reg[tag])) period_reg[tag] <= line_gap;
+          if (both_second || (both_early && line_gap_reg[tag] < period_reg[tag]))
+            period_reg[tag] <= line_gap_reg[tag];
           if (both_last) last_event_reg[tag] <= stamp_late_reg;
         end
       end
