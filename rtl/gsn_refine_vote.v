@@ -100,6 +100,9 @@ module gsn_refine_vote #(
   reg                delay_tag_reg                            [0:SKEW];
   reg  [ LUMA_W-1:0] delay_luma_reg                           [0:SKEW];
   reg  [VALUE_W-1:0] delay_value_reg                          [0:SKEW];
+  reg                delay_first_reg                          [0:SKEW];
+  reg                delay_last_reg                           [0:SKEW];
+  reg                delay_bottom_reg                         [0:SKEW];
 
   wire               a_shift = pipe_en & in_slot & ~in_stream;
   wire [VALUE_W-1:0] in_value = {in_vote_valid, in_vote};
@@ -124,12 +127,18 @@ module gsn_refine_vote #(
       delay_tag_reg[0]   <= in_tag;
       delay_luma_reg[0]  <= in_luma;
       delay_value_reg[0] <= in_value;
+      delay_first_reg[0] <= (in_col == {COL_W{1'b0}});
+      delay_last_reg[0] <= (in_col == LAST_COL);
+      delay_bottom_reg[0] <= ({1'b0, in_row} + PAIR_ROWS >= HEIGHT);
       for (i = 1; i <= SKEW; i = i + 1) begin
-        delay_col_reg[i]   <= delay_col_reg[i-1];
-        delay_row_reg[i]   <= delay_row_reg[i-1];
-        delay_tag_reg[i]   <= delay_tag_reg[i-1];
-        delay_luma_reg[i]  <= delay_luma_reg[i-1];
-        delay_value_reg[i] <= delay_value_reg[i-1];
+        delay_col_reg[i]    <= delay_col_reg[i-1];
+        delay_row_reg[i]    <= delay_row_reg[i-1];
+        delay_tag_reg[i]    <= delay_tag_reg[i-1];
+        delay_luma_reg[i]   <= delay_luma_reg[i-1];
+        delay_value_reg[i]  <= delay_value_reg[i-1];
+        delay_first_reg[i]  <= delay_first_reg[i-1];
+        delay_last_reg[i]   <= delay_last_reg[i-1];
+        delay_bottom_reg[i] <= delay_bottom_reg[i-1];
       end
     end
   end
@@ -141,10 +150,12 @@ module gsn_refine_vote #(
   wire [ROW_W-1:0] event_row = delay_row_reg[SKEW];
   wire event_tag = delay_tag_reg[SKEW];
   wire event_b = in_present;
-  wire event_first = event_col == {COL_W{1'b0}};
-  wire event_last = event_col == LAST_COL;
+  // The column and row compares ride along the delay, because the delayed
+  // column also addresses every tile of the line RAMs.
+  wire event_first = delay_first_reg[SKEW];
+  wire event_last = delay_last_reg[SKEW];
   wire event_job = event_valid & (event_row >= REACH);
-  wire frame_end = event_valid & event_last & ({1'b0, event_row} + PAIR_ROWS >= HEIGHT);
+  wire frame_end = event_valid & event_last & delay_bottom_reg[SKEW];
 
   reg [PAIR_W-1:0] pair_reg;
   reg [PAIR_W-1:0] pair_next_reg;
@@ -205,7 +216,7 @@ module gsn_refine_vote #(
   wire [ ROW_W-1:0] job_top = event_job ? event_row - TOP_LEAD : tail_top_reg;
   wire [PAIR_W-1:0] job_pair = event_job ? event_pair : tail_pair_reg;
   wire              job_tag = event_job ? event_tag : tail_tag_reg;
-  wire              job_first = job_col == {COL_W{1'b0}};
+  wire              job_first = event_job ? event_first : (tail_col_reg == {COL_W{1'b0}});
 
   reg  [ JOB_W-1:0] jobs_started_reg;
   wire [       1:0] job_slot = job_first ? jobs_started_reg[1:0] : jobs_started_reg[1:0] - 1'b1;
@@ -656,7 +667,8 @@ module gsn_refine_vote #(
     };
   end
 
-  assign vote_wr_en   = vote_write_reg;
+  // No write in reset, where the register still holds what it had before it
+  assign vote_wr_en   = rst_n & vote_write_reg;
   assign vote_wr_addr = vote_addr_reg;
   assign vote_wr_data = vote_word_reg;
 
