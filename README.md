@@ -101,8 +101,8 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | RTL at 320 x 64, D = 64, the six scenes above | bit-exact to the model | bit-exact, within 1: 95.5% to 99.9% | `make quality-rtl` |
 | Previous-map words late across three frame seams, 1920 columns, read latency 400, 96 grid bursts per seam | none | none of 92,160, at least 504 cycles early | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
-| Timing, full size, slow corner | 2083 ps | met, +1 ps estimated after layout (before repair, with ideal clocks, the worst path is 2,101 ps short). Latest path: the pacer's row-lag subtraction | `make synth` |
-| Cells and area, full size | | 612,213 cells, 795,874 um2 of which macros 703,742 | `make synth` |
+| Timing, full size, slow corner | 2083 ps | met, +51 ps estimated after layout. Before repair, with ideal clocks, the worst path is 264 ps short (the right rectifier's grid reach). Latest path: the sequencer's virtual row time | `make synth` |
+| Cells and area, full size | | 593,853 cells (143,729 registers), 1,029,339 um2 of which 950 macros take 939,579 | `make synth` |
 | Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing, skew buffer and path-row words | | all proven (k-induction or PDR) | `make formal` |
 | Mutants (deliberate test bugs) | 30 killed, at most two waived | 29 rows, since M31's line is gone: 24 killed, 3 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
 
@@ -118,7 +118,7 @@ every quality target, so they are unchanged.
 |---|---|---|
 | Rectifier rows back to back | Weakness | A row starts only after the previous one has left the sampler, so 23 cycles pass between rows with the identity map and 32 with a grid, whose first pixel comes 9 cycles later. The sustained rate is W / (W + 32) pixels a cycle at worst, 0.984 at 1920 columns, against the one a cycle asked for while rows wait |
 | Frame seam case read count | Test fails | `tb_seam_future` meets the lag and keeps `tready` high, but asks for 128 grid read bursts where every grid row of both eyes once in each of its two frames is 64. The case's count looks wrong |
-| Area of the faster cache | Not measured | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. Synthesis has not been rerun |
+| Area of the faster cache | Weakness | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. `make synth` now counts 939,579 um2 of macros, against 703,742 in the synthesis figure before the change |
 | Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
 | Lag change where the look-ahead first sees rows at reach H - 1 | Target missed | 128 cycles between rows whose reach advances by one, with one eye at v = y + 2. Test `tb_lag_split_future` fails |
 | Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
@@ -128,7 +128,7 @@ every quality target, so they are unchanged.
 | Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
-| Timing margin | Weakness | `make synth` meets 2083 ps with 1 ps of estimated slack, on the pacer's 32-bit row-lag subtraction, and only after repair: before it the worst path is 2,101 ps short. The worst paths have not been examined. Aggregation's slot select also fans out to all four paths (+19 ps in an earlier run) |
+| Timing margin | Weakness | `make synth` meets 2083 ps with 51 ps of estimated slack, short of the 100 ps we aim for. The estimate is what is left after synthesis has traded spare time for area, and a build for speed is guessed to have 454 ps to spare, so small RTL changes move the estimate by tens of picoseconds either way. Before repair the worst paths (up to 264 ps short) are in the rectifier's grid and coordinate units, the reset input into the row event rings and the refinement's decoder. The latest estimated paths are the sequencer's virtual row time (+51 ps) and the lag target engine's final sum (+65 ps) |
 | Mutant M28 | Weakness | Its equivalence proof assumes both rectifiers answer the reach query in the same cycle. With grids each eye decides its rows alone, and the proof has not been rerun since the merge |
 | Mutant table | Weakness | 20 of the 30 drawn mutants are in control logic and 10 in data logic, not half and half. M31 left the table when its line was rewritten, so 29 rows run, one short of the 30 asked for, until a new draw adds rows |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
