@@ -176,10 +176,13 @@ class Checker:
         limit, small = lag_limit(self.info)
         check_limit = self.config.get("check_lag_limit", 1)
         check_step = self.config.get("check_lag_step", 1)
+        check_rule = self.config.get("check_lag_rule", 1)
         if not check_limit:
             self.notes.append("lag limit not checked (check_lag_limit 0)")
         if not check_step:
             self.notes.append("lag changes between rows not checked (check_lag_step 0)")
+        if not check_rule:
+            self.notes.append("lags not compared with the pacing rule (check_lag_rule 0)")
         if small:
             self.notes.append(f"12P + PACE_CONST exceeds 16 line periods at this size; lag limit "
                               f"{limit} cycles")
@@ -200,7 +203,7 @@ class Checker:
                 worst = max(worst, lag)
                 if check_limit and lag > limit:
                     self.fail(f"frame {frame} row {row}: lag {lag} exceeds {limit}")
-                if abs(lag - expected[frame, row]) > LAG_STEP:
+                if check_rule and abs(lag - expected[frame, row]) > LAG_STEP:
                     self.fail(f"frame {frame} row {row}: lag {lag}, paced lag {expected[frame, row]}")
                 previous = lags.get((frame, row - 1))
                 # The variation is promised only where the clamped reach advances by one.

@@ -174,6 +174,7 @@ package gsn_tb_pkg;
       cfg["check_lag"] = 0;
       cfg["check_lag_limit"] = 1;
       cfg["check_lag_step"] = 1;
+      cfg["check_lag_rule"] = 1;
       cfg["check_tready"] = 0;
       cfg["map_base"] = 0;
       cfg["map_pitch"] = ((4 * width + 63) / 64) * 64;

@@ -350,7 +350,7 @@ def rect_late_grid_future(seed, outdir):
     # Rows with late grid rows are offered to the pacer only once their source row is in, so
     # the specification makes no lag promise for this frame.
     add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
-               check_lag_limit=0, check_lag_step=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
 
@@ -377,7 +377,7 @@ def rect_reset_mid_read_future(seed, outdir):
     info = c.build(outdir)
     # No lag promise for the frame with late grid rows, as in rect_late_grid_future
     add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=3 * grid_bursts(c),
-               check_lag_limit=0, check_lag_step=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
 
@@ -858,7 +858,7 @@ def rect_left_grid_underrun(seed, outdir):
     set_status(outdir, "GRID_UNDERRUNS", c.height)
     # No lag promise for a frame with late grid rows
     add_config(outdir, axi_rd_hold_ids=0b0010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
-               check_lag_limit=0, check_lag_step=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
 
@@ -883,7 +883,7 @@ def rect_left_grid_row1(seed, outdir):
     hold = int(frames[0].accept_time) + 500
     info = c.build(outdir)
     add_config(outdir, axi_rd_hold_ids=0b0010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
-               check_lag_limit=0, check_lag_step=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
 
