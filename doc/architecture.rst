@@ -29,8 +29,8 @@ gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,
                                                                                        line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
 gsn_rect       Source line cache, grid fetch, grid interpolation, sampler at one pixel 64-row cache in two copies of four
-               a cycle, reach unit with look-ahead, clamp flags (two instances)        banks, eight grid rows in two copies,
-                                                                                       64-row reach ring
+               a cycle with rows back to back, reach unit with look-ahead, clamp flags banks, eight grid rows in two copies,
+               (two instances)                                                         64-row reach ring
 gsn_census     9x7 census of both eyes, pair-interleaved slots, edge flags, ring       16-row luma ring per eye, one read and
                writes at one pixel a cycle                                             one write port per row
 gsn_cost       64 Hamming lanes (D/2), right-signature windows, left-edge invalidation Two D-entry right windows, two
@@ -216,12 +216,20 @@ Line cache and sampler (``gsn_rect``)
   The writer packs each word once and writes it into each copy in the next
   cycle that the copy's bank is not read, which is at most one cycle later.
   The input needs a word per column parity only every fourth cycle, so the
-  write side never holds the input for a bank port. A row starts only once
-  the previous one has left the sampler, so a row of W pixels takes W + 23
-  cycles with the identity map (``make test ONLY=rect_rate``). With a grid
-  the coordinate walk first needs its two node columns, and the first pixel
-  comes 27 enabled cycles after the row start instead of 18 (``make test
-  ONLY='rect_grid_identity rect_identity'``), so rows are W + 32 cycles apart.
+  write side never holds the input for a bank port.
+
+  A started row waits in a pending slot while the row before is still
+  walking. Its span floor, cache slot base and underrun flag travel with its
+  coordinates, and the coordinate unit works out its first two grid node
+  columns in spare cycles of the walk ahead. The walk takes the pending row
+  in the cycle that issues the last column of the row before, so with rows
+  waiting the first sample of row y + 1 follows the last sample of row y in
+  the next enabled cycle, on both eyes (``make test ONLY=rect_rate``, 0 idle
+  cycles between rows with the identity map). The write gate keeps the
+  lowest floor of the pending row, the walking row, the row whose last
+  samples are still reading the cache and the row the sequencer asks about.
+  The grid unit sees a row start only when the walk takes the row, because
+  it frees the grid rows below that row's top then.
 
 Census ring (``gsn_census_ring``)
   Each of the 16 ring rows is a RAM with one read and one write port, holding

@@ -4,10 +4,11 @@
 // cache, numbered across frames so that the cache slot of a row is its number
 // modulo 64, and kept in two copies so that the sampler can read a 2x2
 // neighbourhood every cycle. The grid unit fetches the eye's grid and works
-// out the reach of every row ahead of the sequencer. On row_start we walk the
-// row's source coordinates through the bilinear sampler, one pixel every
-// enabled cycle, and the write side stalls only when its next row would evict
-// a row that an unread row needs.
+// out the reach of every row ahead of the sequencer. A started row waits in
+// one pending slot until the coordinate walk of the row before issues its last
+// column, and then walks its source coordinates through the bilinear sampler,
+// one pixel every enabled cycle. The write side stalls only when its next row
+// would evict a row that an unread row needs.
 module gsn_rect #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -93,7 +94,6 @@ module gsn_rect #(
 
   // Source side
   reg  src_ready_reg;
-  reg  reading_reg;
   reg  [1:0] wait_age_reg;
   wire src_take = s_src_valid & s_src_ready;
   wire src_row_end = src_take & (s_src_col == LAST_COL);
@@ -305,31 +305,53 @@ module gsn_rect #(
     end
   end
 
-  reg row_busy_reg;
+  // Rows in flight
+  // A started row is pending until the walk takes it, then walking until its
+  // last sample has read the cache. The next row takes over the walk while
+  // the last samples of the row before are still in the sampler, which then
+  // moves to the tail slot. Each slot keeps the write floor of its row.
+  reg pend_valid_reg;
+  reg walk_valid_reg;
+  reg tail_valid_reg;
   reg [ROW_NUM_W-1:0] floor_hold_reg;
+  reg [ROW_NUM_W-1:0] walk_floor_reg;
+  reg [ROW_NUM_W-1:0] tail_floor_reg;
   reg [2:0] setup_reg;
   wire sample_last;
-  wire out_valid;
-  wire out_last;
+  wire coord_ready;
+  wire pend_ready = pend_valid_reg & (setup_reg == 3'b000);
+  wire coord_go = pipe_en & pend_ready & coord_ready;
+  wire walk_done = sample_last & !tail_valid_reg;
+  wire tail_done = sample_last & tail_valid_reg;
+  wire reading = pend_valid_reg | walk_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      row_busy_reg   <= 1'b0;
-      reading_reg    <= 1'b0;
+      pend_valid_reg <= 1'b0;
+      walk_valid_reg <= 1'b0;
+      tail_valid_reg <= 1'b0;
       floor_hold_reg <= {ROW_NUM_W{1'b0}};
       setup_reg      <= 3'b000;
     end else begin
       if (row_go) begin
-        row_busy_reg <= 1'b1;
-      end else if (pipe_en && out_valid && out_last) begin
-        row_busy_reg <= 1'b0;
+        pend_valid_reg <= 1'b1;
+        floor_hold_reg <= pair_floor;
+      end else if (coord_go) begin
+        pend_valid_reg <= 1'b0;
       end
 
-      if (row_go) begin
-        reading_reg    <= 1'b1;
-        floor_hold_reg <= pair_floor;
-      end else if (sample_last) begin
-        reading_reg <= 1'b0;
+      if (coord_go) begin
+        walk_valid_reg <= 1'b1;
+        walk_floor_reg <= floor_hold_reg;
+        tail_valid_reg <= walk_valid_reg & !walk_done;
+        tail_floor_reg <= walk_floor_reg;
+      end else begin
+        if (walk_done) begin
+          walk_valid_reg <= 1'b0;
+        end
+        if (tail_done) begin
+          tail_valid_reg <= 1'b0;
+        end
       end
 
       if (pipe_en) begin
@@ -351,6 +373,7 @@ module gsn_rect #(
   reg [ROW_W:0] evict_row_reg;
   reg [ROW_W:0] floor_reg;
   reg identity_reg;
+  reg underrun_row_reg;
   reg [SLOT_W-1:0] top_slot_reg;
   reg [SLOT_W-1:0] bottom_slot_reg;
 
@@ -365,6 +388,7 @@ module gsn_rect #(
         slot_base_reg <= q4_base_reg[5:0];
         span_reg <= pair_span;
         identity_reg <= q4_identity;
+        underrun_row_reg <= q4_underrun;
         top_slot_reg <= q4_info_reg[2*SLOT_W-1:SLOT_W];
         bottom_slot_reg <= q4_info_reg[SLOT_W-1:0];
         oldest_reg <= write_row - CACHE_ROWS + {{(ROW_NUM_W - 1) {1'b0}}, src_open_reg | src_take};
@@ -386,18 +410,40 @@ module gsn_rect #(
   end
 
   // Write gate
-  // The gate follows the row being read, else the row the sequencer asks
-  // about. Ready is registered, so we look one row ahead when this cycle
-  // takes the last pixel of a row.
+  // The gate takes the lowest floor of the rows in flight and of the row the
+  // sequencer asks about, and with none of them the floor of the last row.
+  // Ready is registered, so we look one row ahead when this cycle takes the
+  // last pixel of a row.
   reg [ROW_NUM_W-1:0] gate_floor_reg;
+
+  // Row numbers are compared by the sign of their difference, because they
+  // wrap.
+  function floor_below;
+    input [ROW_NUM_W-1:0] low;
+    input [ROW_NUM_W-1:0] high;
+    reg [ROW_NUM_W-1:0] difference;
+    begin
+      difference  = low - high;
+      floor_below = difference[ROW_NUM_W-1];
+    end
+  endfunction
+
+  // The held floors are all registers, so only the query's floor meets a
+  // compare after its own arithmetic.
+  wire tail_first = tail_valid_reg && floor_below(tail_floor_reg, walk_floor_reg);
+  wire [ROW_NUM_W-1:0] sample_floor = tail_first ? tail_floor_reg : walk_floor_reg;
+  wire pend_first = pend_valid_reg
+                  && (!walk_valid_reg || floor_below(floor_hold_reg, sample_floor));
+  wire [ROW_NUM_W-1:0] held_floor = pend_first ? floor_hold_reg : sample_floor;
+  wire query_first = reach_valid && (!reading || floor_below(pair_floor, held_floor));
 
   // After the last row of a frame the next row can only need rows of the
   // next frame. Waiting for its reach there would hold the input for good,
   // because that frame's acceptance comes with input still to be written.
   wire frame_read = rd_started_reg && (rd_last_row_reg == LAST_ROW[ROW_W-1:0]);
   wire [ROW_NUM_W-1:0] gate_wait = frame_read ? rd_next_base_reg : floor_hold_reg;
-  wire [ROW_NUM_W-1:0] gate_floor = reading_reg ? floor_hold_reg
-                                  : (reach_valid ? pair_floor : gate_wait);
+  wire [ROW_NUM_W-1:0] gate_floor = query_first ? pair_floor
+                                  : (reading ? held_floor : gate_wait);
   wire [ROW_NUM_W-1:0] gate_lead = write_row - gate_floor_reg;
   wire gate_behind = gate_lead[ROW_NUM_W-1];
   wire lead_ok = gate_behind || (gate_lead[ROW_NUM_W-2:6] == {(ROW_NUM_W - 7) {1'b0}});
@@ -408,7 +454,7 @@ module gsn_rect #(
   // last row for three cycles, which outlasts the two-cycle lag of ready
   // after a row has been read.
   always @(posedge clk) begin
-    if (!rst_n || reading_reg || reach_valid || src_ready_reg) begin
+    if (!rst_n || reading || reach_valid || src_ready_reg) begin
       wait_age_reg <= 2'd0;
     end else if (wait_age_reg != 2'd3) begin
       wait_age_reg <= wait_age_reg + 2'd1;
@@ -440,6 +486,14 @@ module gsn_rect #(
   wire [COL_W-1:0] coord_col;
   wire coord_tag;
   wire coord_last;
+  wire [ROW_W:0] coord_floor;
+  wire [5:0] coord_slot_base;
+  wire coord_flag;
+  wire out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Rows end on the walk's last sample, so the output's row end is not used.
+  wire out_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   gsn_rect_coord #(
       .IMG_WIDTH(IMG_WIDTH),
@@ -449,12 +503,17 @@ module gsn_rect #(
       .clk              (clk),
       .rst_n            (rst_n),
       .pipe_en          (pipe_en),
-      .start            (setup_reg[2]),
+      .start            (coord_go),
+      .next_valid       (pend_valid_reg),
       .start_row        (row_index_reg),
       .start_tag        (row_tag_reg),
       .start_identity   (identity_reg),
       .start_top_slot   (top_slot_reg),
       .start_bottom_slot(bottom_slot_reg),
+      .start_floor      (floor_reg),
+      .start_slot_base  (slot_base_reg),
+      .start_flag       (underrun_row_reg),
+      .start_ready      (coord_ready),
       .node_rd_en       (node_rd_en),
       .node_rd_addr     (node_rd_addr),
       .node_rd_data     (node_rd_data),
@@ -464,7 +523,10 @@ module gsn_rect #(
       .m_row    (coord_row),
       .m_col    (coord_col),
       .m_tag    (coord_tag),
-      .m_last   (coord_last)
+      .m_last   (coord_last),
+      .m_floor  (coord_floor),
+      .m_slot_base(coord_slot_base),
+      .m_flag   (coord_flag)
   );
 
   gsn_rect_sampler #(
@@ -478,8 +540,9 @@ module gsn_rect #(
       .s_valid    (coord_valid),
       .s_u        (coord_u),
       .s_v        (coord_v),
-      .s_floor    (floor_reg),
-      .s_slot_base(slot_base_reg),
+      .s_clamp    (coord_flag),
+      .s_floor    (coord_floor),
+      .s_slot_base(coord_slot_base),
       .s_row      (coord_row),
       .s_col      (coord_col),
       .s_tag      (coord_tag),
@@ -498,6 +561,9 @@ module gsn_rect #(
   );
 
   // Grid rows and reach
+  // The grid unit sees a row start only when the walk takes the row, because
+  // it frees the grid rows below the new row's top then, and the row before
+  // reads its node columns until its walk ends.
   gsn_rect_grid #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
@@ -524,9 +590,9 @@ module gsn_rect #(
       .force_valid     (query_ready & (q4_held_reg | q4_blocked_reg)),
       .force_row       (q1_row_reg),
       .force_tag       (q1_tag_reg),
-      .row_go          (row_go),
-      .row_index       (row_index),
-      .row_tag         (row_tag),
+      .row_go          (coord_go),
+      .row_index       (row_index_reg),
+      .row_tag         (row_tag_reg),
       .head_valid      (head_valid),
       .head_row        (head_row),
       .head_tag        (head_tag),
@@ -543,26 +609,21 @@ module gsn_rect #(
   );
 
   // Underrun rows
-  // Every pixel of such a row is flagged, and the row counts once, at its
-  // start.
-  reg underrun_row_reg;
+  // Every pixel of such a row is flagged through the sampler's clamp, and
+  // the row counts once, at its start.
   reg underrun_pulse_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      underrun_row_reg   <= 1'b0;
       underrun_pulse_reg <= 1'b0;
     end else begin
       underrun_pulse_reg <= row_go & q4_underrun;
-      if (row_go) begin
-        underrun_row_reg <= q4_underrun;
-      end
     end
   end
 
   assign m_rect_valid = out_valid;
-  assign m_rect_clamp = sampler_clamp | underrun_row_reg;
-  assign row_busy = row_busy_reg;
+  assign m_rect_clamp = sampler_clamp;
+  assign row_busy = pend_valid_reg;
   assign grid_underrun = underrun_pulse_reg;
 
 endmodule

@@ -18,6 +18,7 @@ module gsn_rect_sampler #(
     input  wire                             s_valid,
     input  wire [              COORD_W-1:0] s_u,
     input  wire [              COORD_W-1:0] s_v,
+    input  wire                             s_clamp,
     input  wire [             `GSN_ROW_W:0] s_floor,
     input  wire [                      5:0] s_slot_base,
     input  wire [           `GSN_ROW_W-1:0] s_row,
@@ -98,7 +99,7 @@ module gsn_rect_sampler #(
     if (pipe_en) begin
       a_u_reg <= u_below ? {U_POS_W{1'b0}} : (u_above ? U_LIMIT[U_POS_W-1:0] : s_u[U_POS_W-1:0]);
       a_v_reg <= v_below ? {V_POS_W{1'b0}} : (v_above ? V_LIMIT[V_POS_W-1:0] : s_v[V_POS_W-1:0]);
-      a_clamp_reg <= u_below | u_above | v_below | v_above;
+      a_clamp_reg <= s_clamp | u_below | u_above | v_below | v_above;
       a_floor_reg <= s_floor;
       a_slot_reg <= s_slot_base;
       a_row_reg <= s_row;

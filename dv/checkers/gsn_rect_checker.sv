@@ -23,6 +23,11 @@ module gsn_rect_checker #(
     input logic                       peer_reach_valid,
     input logic signed [        12:0] peer_reach,
     input logic                       row_busy,
+    input logic        [        11:0] read_index,
+    input logic                       read_tag,
+    input logic                       take_valid,
+    input logic        [        11:0] take_row,
+    input logic                       take_tag,
     input logic                       m_rect_valid,
     input logic        [        11:0] m_rect_row,
     input logic        [        11:0] m_rect_col,
@@ -48,6 +53,7 @@ module gsn_rect_checker #(
   localparam int DEPTH = 8 * IMG_WIDTH;
   localparam int QUARTER_W = IMG_WIDTH / 4;
   localparam int QUEUE = 8;
+  localparam int FLIGHT = 4;
 
   function automatic int limit(int value, int low, int high);
     return (value < low) ? low : ((value > high) ? high : value);
@@ -71,11 +77,35 @@ module gsn_rect_checker #(
   int frame_rows;
   int last_index;
   bit last_tag;
-  int row_floor;
-  int row_top;
   int last_floor;
   int pixels;
   int gap;
+
+  // Rows from their start to their last pixel, oldest first
+  int flight_count;
+  int flight_index[FLIGHT];
+  bit flight_tag[FLIGHT];
+  int flight_floor[FLIGHT];
+  int flight_top[FLIGHT];
+  int read_floor;
+  int read_top;
+  int held_floor;
+
+  // Range of the row whose samples read the cache in this cycle
+  always_comb begin
+    read_floor = 0;
+    read_top   = -1;
+    held_floor = last_floor;
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      if (slot < flight_count) begin
+        if (int'(read_index) == flight_index[slot] && read_tag == flight_tag[slot]) begin
+          read_floor = flight_floor[slot];
+          read_top   = flight_top[slot];
+        end
+        if (flight_floor[slot] < held_floor) held_floor = flight_floor[slot];
+      end
+    end
+  end
 
   // Word writes and reads against the map
   // Banks are {copy, row parity, column parity}. Each copy takes the words of
@@ -105,7 +135,7 @@ module gsn_rect_checker #(
             && (queue_addr[parity][head%QUEUE] == addr);
       end
       if (bank_en[bank] && !bank_we[bank]) begin
-        read_ok[bank] = row_busy && row >= row_floor && row <= row_top;
+        read_ok[bank] = row >= read_floor && row <= read_top;
       end
     end
   end
@@ -124,7 +154,7 @@ module gsn_rect_checker #(
     same_frame = started && reach_tag == last_tag && int'(reach_row) >= last_index;
     base = same_frame ? frame_base : (started ? frame_base + IMG_HEIGHT : 0);
     query_floor = base + limit(limit(pair_reach, 0, IMG_HEIGHT - 1) - 62, 0, IMG_HEIGHT - 1);
-    blocked = (source_rows - 64) >= last_floor
+    blocked = (source_rows - 64) >= held_floor
             || (reach_valid && (source_rows - 64) >= query_floor);
   end
 
@@ -139,11 +169,10 @@ module gsn_rect_checker #(
       frame_rows  <= 0;
       last_index  <= 0;
       last_tag    <= 1'b0;
-      row_floor   <= 0;
-      row_top     <= -1;
       last_floor  <= 0;
       pixels      <= 0;
       gap         <= 0;
+      flight_count <= 0;
       for (int bank = 0; bank < 8; bank++) begin
         for (int addr = 0; addr < DEPTH; addr++) holds[bank][addr] <= -1;
       end
@@ -178,6 +207,33 @@ module gsn_rect_checker #(
         end
       end
 
+      if (pipe_en) begin
+        int count;
+        count = flight_count;
+        if (m_rect_valid && int'(m_rect_col) == IMG_WIDTH - 1 && count > 0) begin
+          for (int slot = 0; slot < FLIGHT - 1; slot++) begin
+            flight_index[slot] <= flight_index[slot+1];
+            flight_tag[slot]   <= flight_tag[slot+1];
+            flight_floor[slot] <= flight_floor[slot+1];
+            flight_top[slot]   <= flight_top[slot+1];
+          end
+          count = count - 1;
+        end
+        if (row_start && count < FLIGHT) begin
+          int floor_row;
+          int base;
+          base = (started && frame_rows < IMG_HEIGHT) ? frame_base
+                                                      : (started ? frame_base + IMG_HEIGHT : 0);
+          floor_row = base + limit(limit(pair_reach, 0, IMG_HEIGHT - 1) - 62, 0, IMG_HEIGHT - 1);
+          flight_index[count] <= int'(row_index);
+          flight_tag[count]   <= row_tag;
+          flight_floor[count] <= floor_row;
+          flight_top[count]   <= base + limit(pair_reach, 0, IMG_HEIGHT - 1);
+          count = count + 1;
+        end
+        flight_count <= count;
+      end
+
       if (pipe_en && row_start) begin
         int base;
         if (started && frame_rows < IMG_HEIGHT) begin
@@ -191,12 +247,11 @@ module gsn_rect_checker #(
         started    <= 1'b1;
         last_index <= int'(row_index);
         last_tag   <= row_tag;
-        row_floor  <= base + limit(limit(pair_reach, 0, IMG_HEIGHT - 1) - 62, 0, IMG_HEIGHT - 1);
-        row_top    <= base + limit(pair_reach, 0, IMG_HEIGHT - 1);
         last_floor <= base + limit(limit(pair_reach, 0, IMG_HEIGHT - 1) - 62, 0, IMG_HEIGHT - 1);
-        pixels     <= 0;
-      end else if (pipe_en && m_rect_valid) begin
-        pixels <= pixels + 1;
+      end
+
+      if (pipe_en && m_rect_valid) begin
+        pixels <= (int'(m_rect_col) == IMG_WIDTH - 1) ? 0 : pixels + 1;
       end
 
       if (pipe_en) begin
@@ -234,8 +289,8 @@ module gsn_rect_checker #(
   else
     $error(
         "gsn_rect %m: bank read of a word outside rows %0d..%0d (%0d %0d %0d %0d %0d %0d %0d %0d)",
-        row_floor,
-        row_top,
+        read_floor,
+        read_top,
         read_row[0],
         read_row[1],
         read_row[2],
@@ -260,15 +315,22 @@ module gsn_rect_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) row_start |=> row_busy)
   else $error("gsn_rect %m: row_busy did not rise");
 
+  // A row waits as pending, walks, and finishes its reads in the tail, so at
+  // most three rows are between their start and their last pixel.
+  a_rows_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 3)
+  else $error("gsn_rect %m: %0d rows in flight", flight_count);
+
   // Rectified pixels
   a_pixel_in_row :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && m_rect_valid |-> row_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && m_rect_valid |-> flight_count > 0)
   else $error("gsn_rect %m: pixel outside a row");
 
   a_pixel_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && m_rect_valid |-> int'(m_rect_col) == pixels
-                                  && int'(m_rect_row) == last_index && m_rect_tag == last_tag)
+                                  && int'(m_rect_row) == flight_index[0]
+                                  && m_rect_tag == flight_tag[0])
   else $error("gsn_rect %m: pixel (%0d, %0d) out of order", m_rect_col, m_rect_row);
 
   a_pixel_no_gap :
@@ -276,9 +338,9 @@ module gsn_rect_checker #(
       pipe_en && pixels > 0 && pixels < IMG_WIDTH |-> m_rect_valid)
   else $error("gsn_rect %m: pixel %0d late by %0d enabled cycles", pixels, gap + 1);
 
-  a_row_width :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(row_busy) |-> pixels == IMG_WIDTH)
-  else $error("gsn_rect %m: row %0d had %0d pixels", last_index, pixels);
+  a_busy_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(row_busy) |-> flight_count > 0)
+  else $error("gsn_rect %m: row_busy fell with no row in flight");
 
   // Grid reads
   a_grid_request_held :
@@ -299,8 +361,8 @@ module gsn_rect_checker #(
   else $error("gsn_rect %m: grid beat %0d with no burst outstanding", grid_beat_index);
 
   // Look-ahead
-  // An offer stays until it is taken, cancelled, or its row starts. The
-  // reach a row starts with must be the one offered for it.
+  // An offer stays until it is taken, cancelled, or its row is taken by the
+  // walk. The reach a row starts with must be the one offered for it.
   int offered_reach[int];
   int offer_key;
   int start_key;
@@ -315,7 +377,7 @@ module gsn_rect_checker #(
   a_ahead_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_valid && !ahead_ready && !frame_cancel
-      && !(pipe_en && row_start && row_index == ahead_row && row_tag == ahead_tag)
+      && !(take_valid && take_row == ahead_row && take_tag == ahead_tag)
       |=> ahead_valid && $stable(ahead_row) && $stable(ahead_tag) && $stable(ahead_reach))
   else $error("gsn_rect %m: look-ahead row %0d changed before it was taken", $past(ahead_row));
 
@@ -357,6 +419,11 @@ bind gsn_rect gsn_rect_checker #(
     .peer_reach_valid(peer_reach_valid),
     .peer_reach  (peer_reach),
     .row_busy    (row_busy),
+    .read_index  (u_sampler.e_row_reg),
+    .read_tag    (u_sampler.e_tag_reg),
+    .take_valid  (coord_go),
+    .take_row    (row_index_reg),
+    .take_tag    (row_tag_reg),
     .m_rect_valid(m_rect_valid),
     .m_rect_row  (m_rect_row),
     .m_rect_col  (m_rect_col),

@@ -154,16 +154,30 @@ module tb_rect;
       .ahead_reach    (ahead_reach)
   );
 
+  // Rows in flight
+  // Every started row keeps its frame and start time until its last pixel is
+  // out, because the next row starts while its pixels are still coming.
+  int flight_frame[$];
+  int flight_row[$];
+  int flight_start[$];
+
+  function automatic int frame_of(int row, logic tag);
+    foreach (flight_frame[slot]) begin
+      if (flight_row[slot] == row && flight_frame[slot][0] == tag) return flight_frame[slot];
+    end
+    return 0;
+  endfunction
+
   // Forced source coordinates
   // The coordinate generator is overridden with a map from the vector file,
   // so that the whole unit samples fractional and clamped coordinates.
-  int row_frame;
   logic [COORD_W-1:0] forced_u;
   logic [COORD_W-1:0] forced_v;
 
   always_comb begin
     int index;
-    index = (row_frame * IMG_HEIGHT + int'(u_dut.coord_row)) * IMG_WIDTH + int'(u_dut.coord_col);
+    index = (frame_of(int'(u_dut.coord_row), u_dut.coord_tag) * IMG_HEIGHT + int'(u_dut.coord_row))
+          * IMG_WIDTH + int'(u_dut.coord_col);
     if (index < 0 || index >= PIXELS) index = 0;
     forced_u = coords[index][32+:COORD_W];
     forced_v = coords[index][0+:COORD_W];
@@ -210,7 +224,7 @@ module tb_rect;
           conflicts <= conflicts + 1;
         end
       end
-      if (row_busy && !pipe_en) row_freezes <= row_freezes + 1;
+      if (flight_frame.size() != 0 && !pipe_en) row_freezes <= row_freezes + 1;
     end
   end
 
@@ -258,11 +272,18 @@ module tb_rect;
   bit seq_started = 1'b0;
   bit seq_seen_busy = 1'b0;
   int seq_rows = 0;
-  int start_cycle = 0;
   int latency_min = 1 << 30;
   int latency_max = 0;
-  bit first_pixel = 1'b0;
   int out_pixels = 0;
+
+  // Row gaps
+  // Only rows started at least ROW_LEAD enabled cycles before the last pixel
+  // of the row ahead count, as later starts leave a gap by their own delay.
+  localparam int ROW_LEAD = 40;
+  int row_end_cycle = -1;
+  int rows_led = 0;
+  int gap_max = 0;
+  int gap_rows = 0;
   int cycle = 0;
   int restart_frame = 0;
   int errors = 0;
@@ -350,7 +371,11 @@ module tb_rect;
 
   // Frame acceptance
   // A frame is accepted before its first pixel, once the frame two back has
-  // started its last row, so at most two frames are in flight.
+  // started its last row and the grid unit has let it go, so at most two
+  // frames are in flight. The engine accepts a frame only after the frame two
+  // back has left the output, which is later still. Rows of late grids go out
+  // as underruns faster than their grids are fetched, so the grid unit can
+  // hold a frame past its last row.
   int accepted = 0;
   bit cancel_done = 1'b0;
   int accept_wait = 0;
@@ -363,7 +388,8 @@ module tb_rect;
   always @(posedge clk) begin
     frame_accept <= 1'b0;
     frame_cancel <= 1'b0;
-    if (rst_n && accepted == source_frame && !source_done && seq_frame >= accepted - 1) begin
+    if (rst_n && accepted == source_frame && !source_done && seq_frame >= accepted - 1
+        && u_dut.u_grid.frame_count_reg != 2'd2) begin
       if (accept_wait > 0) begin
         accept_wait--;
       end else if (accepted == CANCEL_FRAME && !cancel_done) begin
@@ -430,16 +456,35 @@ module tb_rect;
       // Output capture and latency
       if (pipe_en) enabled_cycles <= enabled_cycles + 1;
       if (pipe_en && m_rect_valid) begin
-        $fwrite(results, "%0d %0d %0d %03x %0d\n", row_frame, m_rect_row, m_rect_col, m_rect_luma,
-                m_rect_clamp);
-        out_pixels <= out_pixels + 1;
-        if (first_pixel) begin
-          first_pixel <= 1'b0;
-          if (enabled_cycles - start_cycle < latency_min)
-            latency_min <= enabled_cycles - start_cycle;
-          if (enabled_cycles - start_cycle > latency_max)
-            latency_max <= enabled_cycles - start_cycle;
+        if (flight_frame.size() == 0) begin
+          $error("pixel (%0d, %0d) with no row in flight", m_rect_col, m_rect_row);
+          errors++;
+        end else begin
+          $fwrite(results, "%0d %0d %0d %03x %0d\n", flight_frame[0], m_rect_row, m_rect_col,
+                  m_rect_luma, m_rect_clamp);
+          if (m_rect_col == 0 && row_end_cycle >= 0) begin
+            rows_led <= rows_led + 1;
+            if (enabled_cycles - row_end_cycle - 1 > 0) gap_rows <= gap_rows + 1;
+            if (enabled_cycles - row_end_cycle - 1 > gap_max)
+              gap_max <= enabled_cycles - row_end_cycle - 1;
+          end
+          if (int'(m_rect_col) == IMG_WIDTH - 1) begin
+            row_end_cycle <= (flight_start.size() > 1
+                              && enabled_cycles - flight_start[1] >= ROW_LEAD) ? enabled_cycles : -1;
+          end
+          if (m_rect_col == 0) begin
+            if (enabled_cycles - flight_start[0] < latency_min)
+              latency_min <= enabled_cycles - flight_start[0];
+            if (enabled_cycles - flight_start[0] > latency_max)
+              latency_max <= enabled_cycles - flight_start[0];
+          end
+          if (int'(m_rect_col) == IMG_WIDTH - 1) begin
+            void'(flight_frame.pop_front());
+            void'(flight_row.pop_front());
+            void'(flight_start.pop_front());
+          end
         end
+        out_pixels <= out_pixels + 1;
       end
       if (grid_underrun) begin
         $fwrite(events, "underrun %0d\n", cycle);
@@ -454,11 +499,11 @@ module tb_rect;
         row_start <= 1'b0;
         seq_started   = 1'b1;
         seq_seen_busy = 1'b0;
-        row_frame   <= seq_frame;
-        start_cycle <= enabled_cycles;
+        flight_frame.push_back(seq_frame);
+        flight_row.push_back(seq_row);
+        flight_start.push_back(enabled_cycles);
         $fwrite(events, "start %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, reach,
                 u_dut.u_grid.ring_used);
-        first_pixel <= 1'b1;
         seq_rows    <= seq_rows + 1;
         seq_armed = 1'b0;
         if (seq_row == IMG_HEIGHT - 1) begin
@@ -557,7 +602,10 @@ module tb_rect;
       seq_row = 0;
       seq_started = 1'b0;
       seq_armed = 1'b0;
-      first_pixel = 1'b0;
+      flight_frame.delete();
+      flight_row.delete();
+      flight_start.delete();
+      row_end_cycle = -1;
       reach_row = '0;
       reach_tag = restart_frame[0];
       repeat (5) @(negedge clk);
@@ -614,11 +662,13 @@ module tb_rect;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    wait (seq_frame == FRAMES && !row_busy && !row_start);
+    wait (seq_frame == FRAMES && !row_busy && !row_start && flight_frame.size() == 0);
     repeat (40) @(negedge clk);
     $fclose(results);
     $fclose(events);
     $display("rect grid: %0d bursts read, request waited %0d cycles", grid_reads, request_waits);
+    $display("rect: %0d rows started %0d enabled cycles ahead, %0d of them after a gap, at most %0d",
+             rows_led, ROW_LEAD, gap_rows, gap_max);
     $display("rect %0dx%0d: %0d rows, %0d pixels, latency %0d..%0d enabled cycles, %0d cycles",
              IMG_WIDTH, IMG_HEIGHT, seq_rows, out_pixels, latency_min, latency_max, cycle);
     $display("rect: source held off for %0d cycles, %0d bank conflicts, %0d frozen row cycles",

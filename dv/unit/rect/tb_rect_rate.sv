@@ -8,7 +8,7 @@ module tb_rect_rate;
 
   // Cycles from the last pixel of a row to the first of the next, when the
   // next row only waits for the rectifiers themselves
-  parameter int ROW_GAP_MAX = 24;
+  parameter int ROW_GAP_MAX = 0;
 
   localparam int PIXELS = IMG_HEIGHT * IMG_WIDTH;
   localparam int QUIET = 4;

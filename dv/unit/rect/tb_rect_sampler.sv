@@ -66,6 +66,7 @@ module tb_rect_sampler;
       .s_valid    (s_valid),
       .s_u        (s_u),
       .s_v        (s_v),
+      .s_clamp    (1'b0),
       .s_floor    (s_floor),
       .s_slot_base(s_slot_base),
       .s_row      (s_row),

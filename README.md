@@ -90,7 +90,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
 | Row lag, identity frame then v = y - 4 after 4 line periods of blanking, 1920 columns | at most 63,488 cycles | 62,912 cycles on every row, no input beat refused (the test fails on its grid read count, see Known issues) | `make test ONLY=tb_seam_future` |
-| Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel per cycle within a row on both eyes, 23 idle cycles between rows (identity map, 64 columns) | `make test ONLY=rect_rate` |
+| Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel per cycle on both eyes, 0 idle cycles between the 31 timed rows (identity map, 64 columns, 1,984 pixels in 1,984 cycles) | `make test ONLY=rect_rate` |
 | Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
 | Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub, and about 1% magnification), 128 (v = y + 2 on one eye, missed) | `make test ONLY='tb_lag_identity tb_lag_stall_future tb_lag_split_future'`, `make pace_stall` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
@@ -116,7 +116,8 @@ every quality target, so they are unchanged.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Rectifier rows back to back | Weakness | A row starts only after the previous one has left the sampler, so 23 cycles pass between rows with the identity map and 32 with a grid, whose first pixel comes 9 cycles later. The sustained rate is W / (W + 32) pixels a cycle at worst, 0.984 at 1920 columns, against the one a cycle asked for while rows wait |
+| Rectifier rows back to back | Weakness | Rows follow each other without a gap only when the next row starts at least 13 enabled cycles before the last column of the row ahead is issued (4 for its setup and 8 for its first two grid node columns, plus the hand-over). At 12 and 16 columns the sequencer's own start path is about that long, so small-size runs can still show gaps. `rect_rate` times only the identity map. With grids the rectifier unit tests saw no gap after any row started 40 or more enabled cycles ahead (137 rows in `rect_grid_wide`), but no test asserts it |
+| Grid slots after identity underruns | Test fails | The grid unit frees grid row slots only when a row that uses a grid starts. With the faster rows every row of `rect_grid_small_late` (12 columns, grid read latency 100 to 400) goes out as an identity underrun before any grid row arrives, the eight slots are never freed and the test times out in frame 6 |
 | Frame seam case read count | Test fails | `tb_seam_future` meets the lag and keeps `tready` high, but asks for 128 grid read bursts where every grid row of both eyes once in each of its two frames is 64. The case's count looks wrong |
 | Area of the faster cache | Not measured | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. Synthesis has not been rerun |
 | Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
