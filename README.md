@@ -82,17 +82,17 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
+| Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 60,992 cycles on every row | `make test ONLY=tb_lag_identity` |
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 70,336 cycles on the last row (missed) | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
 | Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
-| Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
+| Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,481 cycles at most (v = y - 4) and 60,992 (magnification), no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
 | Row lag, identity frame then v = y - 4 after 4 line periods of blanking, 1920 columns | at most 63,488 cycles | 62,912 cycles on every row, no input beat refused (the test fails on its grid read count, see Known issues) | `make test ONLY=tb_seam_future` |
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel per cycle on both eyes, 0 idle cycles between the 31 timed rows (identity map, 64 columns, 1,984 pixels in 1,984 cycles) | `make test ONLY=rect_rate` |
 | Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
-| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub, and about 1% magnification), 128 (v = y + 2 on one eye, missed) | `make test ONLY='tb_lag_identity tb_lag_stall_future tb_lag_split_future'`, `make pace_stall` |
+| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub, and about 1% magnification), 128 (v = y + 2 on one eye, and v = y - 4 on both, missed) | `make test ONLY='tb_lag_identity tb_lag_stall_future tb_lag_split_future'`, `make pace_stall` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
 | Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY='tb_no_blanking tb_tall_no_blanking'` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
@@ -117,6 +117,7 @@ every quality target, so they are unchanged.
 | Item | Kind | Reason |
 |---|---|---|
 | Rectifier rows back to back | Weakness | By design a row follows the row ahead without a gap only if it starts at least 4 enabled cycles (identity map) or 9 (grid, for its first two node columns) before the row ahead issues its last column, and with a grid only after the row ahead has fetched all its node columns. Otherwise the row waits for its own setup as before. The sequencer needs several cycles from one start to the next, so rows of fewer than about 20 columns can still show gaps. `rect_rate` times only the identity map. With grids the rectifier unit tests saw no gap after any row started 40 or more enabled cycles ahead (137 rows in `rect_grid_wide`, 185 in `rect_grid_jitter`), but no test asserts it |
+| Lag change after the v = y - 4 stall | Target missed | With rectifier rows back to back the lag of rows 5 to 18 falls from 62,353 to 61,053 cycles in steps of 128 and 76 against at most 64 between rows. Words are bit-exact, no input beat is refused and the largest lag is 62,481. Not analysed further. Test `tb_lag_shift_up_future` fails |
 | Grid slots after identity underruns | Test fails | The grid unit frees grid row slots only when a row that uses a grid starts. With the faster rows every row of `rect_grid_small_late` (12 columns, grid read latency 100 to 400) goes out as an identity underrun before any grid row arrives, the eight slots are never freed and the test times out in frame 6 |
 | Frame seam case read count | Test fails | `tb_seam_future` meets the lag and keeps `tready` high, but asks for 128 grid read bursts where every grid row of both eyes once in each of its two frames is 64. The case's count looks wrong |
 | Area of the faster cache | Not measured | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. Synthesis has not been rerun |
