@@ -24,5 +24,5 @@ KNOWN_FAILING += tb_seam_short_blank_future
 KNOWN_FAILING += tb_temporal_seam_future
 # Time-out in frame 6. At 12 columns and grid read latency 100 to 400 the rows now follow each other without a gap, so all 48 rows of frames 0 to 5 are decided as identity underruns before the grid rows arrive. The grid unit frees its eight grid row slots only when a row that uses a grid starts, so its fetch stalls with eight rows held, frame 4 is never fetched and never retires, and the next frame is never accepted
 KNOWN_FAILING += rect_grid_small_late
-# Words bit-exact, no input beat refused and lag at most 62,481 cycles, but with rectifier rows back to back the lag of rows 5 to 18 falls from 62,353 to 61,053 in steps of 128 and 76 cycles, against at most 64 between rows. Not analysed further
+# Words bit-exact, no input beat refused and lag at most 62,481 cycles, but the lag of rows 5 to 18 falls from 62,353 to 61,053 in steps of 128 and 76 cycles, against at most 64 between rows. The rectifier with a gap between rows fails the same way (rows 5 to 19, largest lag 62,601). Not analysed further
 KNOWN_FAILING += tb_lag_shift_up_future

@@ -117,7 +117,7 @@ every quality target, so they are unchanged.
 | Item | Kind | Reason |
 |---|---|---|
 | Rectifier rows back to back | Weakness | By design a row follows the row ahead without a gap only if it starts at least 4 enabled cycles (identity map) or 9 (grid, for its first two node columns) before the row ahead issues its last column, and with a grid only after the row ahead has fetched all its node columns. Otherwise the row waits for its own setup as before. The sequencer needs several cycles from one start to the next, so rows of fewer than about 20 columns can still show gaps. `rect_rate` times only the identity map. With grids the rectifier unit tests saw no gap after any row started 40 or more enabled cycles ahead (137 rows in `rect_grid_wide`, 185 in `rect_grid_jitter`), but no test asserts it |
-| Lag change after the v = y - 4 stall | Target missed | With rectifier rows back to back the lag of rows 5 to 18 falls from 62,353 to 61,053 cycles in steps of 128 and 76 against at most 64 between rows. Words are bit-exact, no input beat is refused and the largest lag is 62,481. Not analysed further. Test `tb_lag_shift_up_future` fails |
+| Lag change after the v = y - 4 stall | Target missed | The lag of rows 5 to 18 falls from 62,353 to 61,053 cycles in steps of 128 and 76 against at most 64 between rows. Words are bit-exact, no input beat is refused and the largest lag is 62,481. The rectifier with a gap between rows fails the same way on rows 5 to 19, with a largest lag of 62,601, so the back-to-back rows did not cause it. Not analysed further. Test `tb_lag_shift_up_future` fails |
 | Grid slots after identity underruns | Test fails | The grid unit frees grid row slots only when a row that uses a grid starts. With the faster rows every row of `rect_grid_small_late` (12 columns, grid read latency 100 to 400) goes out as an identity underrun before any grid row arrives, the eight slots are never freed and the test times out in frame 6 |
 | Frame seam case read count | Test fails | `tb_seam_future` meets the lag and keeps `tready` high, but asks for 128 grid read bursts where every grid row of both eyes once in each of its two frames is 64. The case's count looks wrong |
 | Area of the faster cache | Not measured | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. Synthesis has not been rerun |
