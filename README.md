@@ -34,7 +34,9 @@ review with the test that covers each finding is in
   reach to the pacer, underrun rows that fall back to the identity or the
   newest grid row of the frame, and a bilinear sampler with clamp and span
   flags. The cache is kept in two copies, so both eyes sample one pixel a
-  cycle in lockstep and catch up after a reach stall.
+  cycle in lockstep and catch up after a reach stall. A row can start while
+  the row ahead is still sampled, so waiting rows follow each other without
+  idle cycles.
 - 9x7 census of both eyes on a two-row skewed wavefront, 64 Hamming lanes at two
   cycles per pixel, left-edge invalidation, search offset and the temporal
   bonus from a previous map that the cost unit prefetches itself.
