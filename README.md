@@ -85,28 +85,31 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
-| Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` on every row | `make test ONLY=tb_lag_identity_slow` |
+| Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` (94,496) on every row | `make test ONLY=tb_lag_identity_slow` |
+| Row lag as above, 49 cycles more before line 1 | at most 16 of the other line periods | 62,912 on every row | `make test ONLY=tb_lag_line1_gap` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
-| Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 70,336 cycles on the last row (missed) | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
-| Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
-| Row lag, identity frame then v = y - 4 after 4 line periods of blanking, 1920 columns | at most 63,488 cycles | 62,912 cycles on every row, no input beat refused (the test fails on its grid read count, see Known issues) | `make test ONLY=tb_seam_future` |
-| Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel per cycle within a row on both eyes, 23 idle cycles between rows (identity map, 64 columns) | `make test ONLY=rect_rate` |
+| Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 69,925 cycles on the last row (missed), 69,958 on the stub at 1920 x 1200 | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
+| Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
+| Row lag, identity frame then v = y - 4 after 4 line periods of blanking, 1920 columns | at most 63,488 cycles | 62,912 cycles on every row, no input beat refused | `make test ONLY=tb_seam_future` |
 | Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
-| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity), 64 (isolated stalls, stub, and about 1% magnification), 128 (v = y + 2 on one eye, missed) | `make test ONLY='tb_lag_identity tb_lag_stall_future tb_lag_split_future'`, `make pace_stall` |
+| Lag change between rows whose reach advances by one | at most 64 cycles | 0 (identity, v = y - 4), 64 (isolated stalls and about 1% magnification); 128 with one eye at v = y + 2 and with v = y + 4 (missed) | `make test ONLY='tb_lag_identity tb_lag_shift_up_future tb_lag_stall_future tb_lag_split_future tb_lag_shift_down_future'`, `make pace_stall` |
+| Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep, rows back to back (1,984 pixels in 1,984 cycles, identity map, 64 columns) | `make test ONLY=rect_rate` |
+| Reach offered ahead of the source row, 1920 x 1200, read latency 400 | at least min(320, W) - 1 rows (and 64 of margin) | 415 to 479 rows | `make test ONLY='rect_grid_ahead_identity rect_grid_ahead_down4 rect_grid_ahead_up4'` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
-| Back-to-back frames without vertical blanking | `tready` never low | never low | `make test ONLY='tb_no_blanking tb_tall_no_blanking'` |
+| Back-to-back frames without vertical blanking | `tready` never low | never low with the identity map; low for 4,626 cycles with v = y + 4 (missed) | `make test ONLY='tb_no_blanking tb_tall_no_blanking tb_seam_no_blank_future tb_seam_down4_no_blank'` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel | `make quality-model` |
 | RTL at 320 x 64, D = 64, the six scenes above | bit-exact to the model | bit-exact, within 1: 95.5% to 99.9% | `make quality-rtl` |
 | Previous-map words late across three frame seams, 1920 columns, read latency 400, 96 grid bursts per seam | none | none of 92,160, at least 504 cycles early | `make test ONLY='dma_seam dma_seam_backpressure'` |
+| Previous-map words late across a frame seam at the top level, 1920 columns, grids and previous map at read latency 400 | none | none | `make test ONLY=tb_temporal_seam_future` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
-| Timing, full size, slow corner | 2083 ps | met, +51 ps estimated after layout. Before repair, with ideal clocks, the worst path is 264 ps short (the right rectifier's grid reach). Latest path: the sequencer's virtual row time | `make synth` |
-| Cells and area, full size | | 593,853 cells (143,729 registers), 1,029,339 um2 of which 950 macros take 939,579 | `make synth` |
-| Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing, skew buffer and path-row words | | all proven (k-induction or PDR) | `make formal` |
-| Mutants (deliberate test bugs) | 30 killed, at most two waived | 30 rows: 26 killed (M28 and M34 to M36 in their own runs, the others in the last full run), 2 proved equivalent by earlier eqy runs, 2 waived | `make mutants`, `make mutant-proofs` |
+| Timing, full size, slow corner | 2083 ps | met, +26 ps estimated after layout. Before repair, with ideal clocks, the worst path is 591 ps short. Latest path: a product of the right rectifier's coordinate walk | `make synth` |
+| Cells and area, full size | | 597,165 cells (144,070 registers), 1,029,530 um2 of which 950 macros take 939,579 | `make synth` |
+| Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing, skew buffer and path-row words, frame marks and the deadline rule at the engine's ports | | all proven (k-induction or PDR); that no pixel leaves before both eyes sent its row is bounded to 30 steps | `make formal` |
+| Mutants (deliberate test bugs) | 30 killed, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -116,21 +119,20 @@ every quality target, so they are unchanged.
 
 ## Known issues
 
+Each failing test below is listed in `dv/known_issues.mk` with what was seen.
+
 | Item | Kind | Reason |
 |---|---|---|
-| Rectifier rows back to back | Weakness | A row starts only after the previous one has left the sampler, so 23 cycles pass between rows with the identity map and 32 with a grid, whose first pixel comes 9 cycles later. The sustained rate is W / (W + 32) pixels a cycle at worst, 0.984 at 1920 columns, against the one a cycle asked for while rows wait |
-| Frame seam case read count | Test fails | `tb_seam_future` meets the lag and keeps `tready` high, but asks for 128 grid read bursts where every grid row of both eyes once in each of its two frames is 64. The case's count looks wrong |
-| Area of the faster cache | Weakness | Two copies of the rectifier cache and read and write ports on the census ring add about 316,000 um2 and 84,000 um2 of macros by the RAM wrappers' footprint tables. `make synth` now counts 939,579 um2 of macros, against 703,742 in the synthesis figure before the change |
-| Lag of v = y + 4 | Target missed | The last five rows share source row H - 1 and the 64-row look-ahead sees them too late (design review Q1). Lag 70,336 cycles against 63,488. Tests `tb_lag_shift_down_future` and `pace_up4` fail |
-| Lag change where the look-ahead first sees rows at reach H - 1 | Target missed | 128 cycles between rows whose reach advances by one, with one eye at v = y + 2. Test `tb_lag_split_future` fails |
-| Frame seam at 60 frames per second and P = 6666 | Target missed | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800. Test `pace_down4_seam_p6666` fails |
-| Design review Q2, Q3, Q5, Q6 | Open | Seam without blanking, mid-frame reach plateaus, `PACE_CONST` above 16P at the layout and proof sizes, P taken from one line pair. See [doc/design_review.rst](doc/design_review.rst) |
-| Late grid rows | Data differs | With every grid read of a frame held back, 420 words differ from frame 0 row 14 on (1,225 with a reset in mid-read). Not analysed yet. Tests `tb_rect_late_grid_future` and `tb_rect_reset_mid_read_future` fail |
-| Grid reads at latency 400 at 64 columns | Case expects too much | Row 0 of every frame is a grid underrun, because at 64 columns source row 0 is complete long before a read of latency 400 returns, and the cases expect none. With those rows given to the model every word of both cases matches and no previous-map word is late. What remains is the count of `GRID_UNDERRUNS`, which the engine counts once per eye and the model once per row, and in `tb_temporal_latency400_future` the lag of row 0, whose reach drops below that of row 1. Tests `tb_rect_latency400_future` and `tb_temporal_latency400_future` fail |
-| Stub pacing test of whole-row refinement | Obsolete model | `pace_stall_rows` models the earlier whole-row hand-off, whose rows ahead of a stall were up to 46 cycles late. Refinement is now column by column |
+| Lag of v = y + 4 | Target missed after two attempts | The rows from H - 17 on all need source row H - 1 through the census window and the vertical vote, and leave 2W apart once it is in, so the last row leaves 69,925 cycles after its source row against 63,488 at P = 3968. A look-ahead of 64 rows gave 70,336, one of min(320, W) rows 69,925. Meeting it needs rows that are behind to leave faster than one word every 2 cycles, and targets floored at the time their data can be ready. Tests `tb_lag_shift_down_future`, `pace_up4` |
+| Lag change ahead of rows at reach H - 1 | Target missed after two attempts | Where the look-ahead asks rows to leave earlier than their data allows, they leave when it is ready, two rows of a pair together, and their lags alternate by up to 128 cycles (v = y + 4 from row 1 on, one eye at v = y + 2 on five rows). Tests `tb_lag_split_future`, `pace_split` |
+| Frame seam at 60 frames per second and P = 6666 | Target missed after two attempts | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so row 4 leaves 107,022 cycles after its source row against 106,656. `PACE_CONST = 6W + 4D + 1344` meets it, but then the top rows of v = y - 4 find their data late and move by 128 cycles, so the constant stays 7W. Test `pace_down4_seam_p6666` |
+| Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,017 cycles after their source row, and reach steps of two rows (review R9) leave rows up to 2,041 cycles after their deadline. Both figures were measured with the 6W constant. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
+| Write gate at frame seams | Target missed | The gate holds a source row while it is inside the 63-row span of any unread row, and at a seam after v = y + 4 the earlier frame's last rows still span the rows the next frame overwrites (review R2). Back to back at P = 3968 `tready` is low for 4,626 cycles, and with v = y + 5 at P = 6666 for 381. Proposed: gate on each row's lowest source row, which the reach unit can give. Tests `tb_seam_down4_no_blank`, `tb_seam_down5_p6666` |
+| Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
+| Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
-| Proofs | Not closed | "One output pixel per input pair within the lag bound" at the engine's ports is not written. The pacer proof covers the output buffer only |
-| Timing margin | Weakness | `make synth` meets 2083 ps with 51 ps of estimated slack, short of the 100 ps we aim for. The estimate is what is left after synthesis has traded spare time for area, and a build for speed is guessed to have 454 ps to spare, so small RTL changes move the estimate by tens of picoseconds either way. Before repair the worst paths (up to 264 ps short) are in the rectifier's grid and coordinate units, the reset input into the row event rings and the refinement's decoder. The latest estimated paths are the sequencer's virtual row time (+51 ps) and the lag target engine's final sum (+65 ps) |
-| Grid underrun on one eye alone | Test fails | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) at cycle 10,339 of `tb_rect_left_grid_underrun`, about row 11 of frame 0, with held grids or identity grids alike. Rows that are underruns on both eyes keep lockstep. Not analysed yet |
-| Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half, although the last three rows (M34 to M36) were drawn from data lines only |
+| Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven because `PACE_CONST` exceeds 4P at the proof size (design review Q5) |
+| Timing margin | Weakness | `make synth` meets 2083 ps with 26 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 591 ps short with ideal clocks |
+| Second cache copy | Not tested | A row's last pixel reaches the second copy of the cache a cycle or two after the first; a row's first sample reads the cache at least 18 cycles after the row starts, which we only reasoned about (review R7) |
+| Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. The rows other than M28 and M34 to M36 were last run before this round of RTL changes |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
