@@ -200,10 +200,13 @@ R4   With lines 1 to 4 all 49 cycles long, P is       Medium   The lag promise i
 R5   The grid fetch at a frame's acceptance starves   Medium   Fixed as Q9: the grids hold at most three reads    ``dma_seam``, ``dma_seam_backpressure``,
      the previous-map prefetch of the frame still              while a previous-map read waits                    ``tb_temporal_seam_future``
      running
-R6   The reach unit's rate at the start of a frame    Medium   The reach is evaluated from the node columns,      The rate is not covered.
-     is not stated. 320 rows at 61 node columns take           which is exact because the horizontal              ``tb_rect_left_grid_late``,
-     about 19,500 cycles against row 0 due about               interpolation is linear. The budget is for the     ``tb_rect_right_grid_late`` and
-     47,500 cycles after acceptance                            grid unit to state                                 ``tb_rect_seam_grid_late`` (64 x 24) hold
+R6   The reach unit's rate at the start of a frame    Medium   The reach is evaluated from the node columns,      ``rect_grid_ahead_identity``, ``_up4``,
+     is not stated. 320 rows at 61 node columns take           which is exact because the horizontal              ``_down4`` (1920 x 1200, latency 400: rows
+     about 19,500 cycles against row 0 due about               interpolation is linear, four nodes every two      offered 415 to 479 past the source row,
+     47,500 cycles after acceptance                            cycles. Rows in a frame's first four source rows   at most 11,344 cycles at a frame start),
+                                                               are offered within four line periods               ``tb_rect_left_grid_late``,
+                                                                                                                  ``tb_rect_right_grid_late`` and
+                                                                                                                  ``tb_rect_seam_grid_late`` (64 x 24) hold
                                                                                                                   one eye's grid reads about 2,600 cycles
                                                                                                                   past the other's at the start of a frame
                                                                                                                   and check words and counters
@@ -215,11 +218,11 @@ R8   A line period that drops between frames (6,666   Medium   The specification
      then 3,968) leaves the later frame's first rows           for a frame whose line period is that of the one   identity grids, 14,656 cycles of blanking:
      tens of thousands of cycles late at any                   before it                                          words, ``tready`` and each row against the
      blanking of the seam table                                                                                   pacing rule, no 16P check)
-R9   A reach that steps by two about every 500 rows   Medium   Open, to be measured                               ``tb_lag_reach_step2`` (1920 x 72, steps
-     (v = 1.002 y) leaves the 12 rows before a step                                                               of two at rows 33 and 65, P = 3,968: each
+R9   A reach that steps by two about every 500 rows   Medium   Open. Rows 54 to 71 find their data up to 2,041    ``tb_lag_reach_step2`` (1920 x 72, steps
+     (v = 1.002 y) leaves the 12 rows before a step            cycles after their deadline (known issue)          of two at rows 33 and 65, P = 3,968: each
      one line period later than the target assumes                                                                row against the pacing rule and 16P)
 R10  Rule text a verifier needs: the eye of E(s),     Low      The specification defines E(s) as the later eye,   Not covered
-     rounding, virtual events, leave(-1), acceptance           the virtual events, leave(-1) as minus infinity,
+     rounding, virtual events, leave(-1), acceptance           the virtual events, leave(-1) as minus infinity,   (document only)
      and the grid pitch                                        acceptance and the grid pitch
 R11  Buffer depths and counter widths: 13 grid rows   Low      The architecture states the grid buffer and ring   Not covered
      per eye plus a frame at a seam, a reach ring of           sizes. Time compares in the pacer are modular
