@@ -173,34 +173,35 @@ Review of the rate and look-ahead change
 The change to a look-ahead of min(320, W) rows, P from the first four line
 periods, a rectifier at one pixel a cycle and the grid fetch 11 to 12 bands
 ahead was reviewed by working cases through the rules with an independent
-schedule model. The table keeps each finding with its disposition. The
+schedule model. The table keeps each finding with its disposition, numbered S to keep them
+apart from the first review's R rows. The
 results of the top-level tests are in the known-issues list where they fail.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-R1   A map that overshoots the bottom by O rows has   Medium   Beyond the envelope, whose last row reaches no     ``pace_up4``, ``make model-envelope``
+S1   A map that overshoots the bottom by O rows has   Medium   Beyond the envelope, whose last row reaches no     ``pace_up4``, ``make model-envelope``
      O + 1 rows at reach H - 1, and the look-ahead             more than 4 rows below the image                   (O = 4)
      needs about 61 O + 1 rows. At O = 6 the 64-cycle
      rule breaks, and from O = 11 the last row misses
      16P
-R2   The write gate holds a fixed 63-row span, so at  High     Open. The reach unit is to give each row's lowest  ``tb_seam_down4_no_blank`` (P = 3,968, no
+S2   The write gate holds a fixed 63-row span, so at  High     Open. The reach unit is to give each row's lowest  ``tb_seam_down4_no_blank`` (P = 3,968, no
      a seam the next frame's first rows wait for the           source row too, and the gate is to hold a source   blanking), ``tb_seam_down5_p6666``
      earlier frame's last rows at reach H - 1. The             row only while it is inside an unread row's true   (P = 6,666, 800 cycles of blanking), both
      input is held about 5,500 cycles back to back at          span                                               1920 x 72 with v = y + 4 and y + 5, words
      P = 3,968 with v = y + 4, and about 1,230 cycles                                                             and ``tready`` checked, no lag limit
      at P = 6,666 with 800 cycles of blanking and
      v = y + 5
-R3   L exceeds 16P at the proof size (3,272 against   High     As Q5                                              Not covered
+S3   L exceeds 16P at the proof size (3,284 against   High     As Q5                                              Not covered
      2,432)
-R4   With lines 1 to 4 all 49 cycles long, P is       Medium   The lag promise is for a constant line period      ``pace_identity_gap49``,
+S4   With lines 1 to 4 all 49 cycles long, P is       Medium   The lag promise is for a constant line period      ``pace_identity_gap49``,
      over-estimated and L = 63,500 exceeds 16 real             within a frame. A single late line is covered.     ``tb_lag_line1_gap`` (one late line). Four
      periods on every later row. H = 2 takes one               The minimum frame height is to be stated           late lines not covered
      period and H = 1 none
-R5   The grid fetch at a frame's acceptance starves   Medium   Fixed as Q9: the grids hold at most three reads    ``dma_seam``, ``dma_seam_backpressure``,
+S5   The grid fetch at a frame's acceptance starves   Medium   Fixed as Q9: the grids hold at most three reads    ``dma_seam``, ``dma_seam_backpressure``,
      the previous-map prefetch of the frame still              while a previous-map read waits                    ``tb_temporal_seam_future``
      running
-R6   The reach unit's rate at the start of a frame    Medium   The reach is evaluated from the node columns,      ``rect_grid_ahead_identity``, ``_up4``,
+S6   The reach unit's rate at the start of a frame    Medium   The reach is evaluated from the node columns,      ``rect_grid_ahead_identity``, ``_up4``,
      is not stated. 320 rows at 61 node columns take           which is exact because the horizontal              ``_down4`` (1920 x 1200, latency 400: rows
      about 19,500 cycles against row 0 due about               interpolation is linear, four nodes every two      offered 415 to 479 past the source row,
      47,500 cycles after acceptance                            cycles. Rows in a frame's first four source rows   at most 11,344 cycles at a frame start),
@@ -210,21 +211,21 @@ R6   The reach unit's rate at the start of a frame    Medium   The reach is eval
                                                                                                                   one eye's grid reads about 2,600 cycles
                                                                                                                   past the other's at the start of a frame
                                                                                                                   and check words and counters
-R7   The second cache copy gets a pixel one or two    Medium   By reasoning: a row's first sample reads the       Not covered
+S7   The second cache copy gets a pixel one or two    Medium   By reasoning: a row's first sample reads the       Not covered
      cycles after the first, and a mirrored map reads          cache at least 18 cycles after the row starts,
      a just-arrived row's last pixel first                     and a row counts as arrived only after its last
                                                                beat
-R8   A line period that drops between frames (6,666   Medium   The specification now makes the lag promise only   ``tb_seam_period_change`` (1920 x 72,
+S8   A line period that drops between frames (6,666   Medium   The specification now makes the lag promise only   ``tb_seam_period_change`` (1920 x 72,
      then 3,968) leaves the later frame's first rows           for a frame whose line period is that of the one   identity grids, 14,656 cycles of blanking:
      tens of thousands of cycles late at any                   before it                                          words, ``tready`` and each row against the
      blanking of the seam table                                                                                   pacing rule, no 16P check)
-R9   A reach that steps by two about every 500 rows   Medium   Open. Rows 54 to 71 find their data up to 2,041    ``tb_lag_reach_step2`` (1920 x 72, steps
+S9   A reach that steps by two about every 500 rows   Medium   Open. Rows 54 to 71 find their data up to 2,041    ``tb_lag_reach_step2`` (1920 x 72, steps
      (v = 1.002 y) leaves the 12 rows before a step            cycles after their deadline (known issue)          of two at rows 33 and 65, P = 3,968: each
      one line period later than the target assumes                                                                row against the pacing rule and 16P)
-R10  Rule text a verifier needs: the eye of E(s),     Low      The specification defines E(s) as the later eye,   Not covered
-     rounding, virtual events, leave(-1), acceptance           the virtual events, leave(-1) as minus infinity,   (document only)
+S10  Rule text a verifier needs: the eye of E(s),     Low      The specification defines E(s) as the later eye,   Document only
+     rounding, virtual events, leave(-1), acceptance           the virtual events, leave(-1) as minus infinity,
      and the grid pitch                                        acceptance and the grid pitch
-R11  Buffer depths and counter widths: 13 grid rows   Low      The architecture states the grid buffer and ring   Not covered
+S11  Buffer depths and counter widths: 13 grid rows   Low      The architecture states the grid buffer and ring   Document only
      per eye plus a frame at a seam, a reach ring of           sizes. Time compares in the pacer are modular
      about 384 entries, a lag field of 17 bits or
      more, and modular time compares

@@ -12,11 +12,11 @@ KNOWN_FAILING += pace_split
 KNOWN_FAILING += pace_down4_seam_p6666
 # A band from v = y to v = y - 4 over rows 64 to 96 (design review Q3): words bit-exact, but four reach stalls in 32 rows leave the rows after the band up to 68,017 cycles after their source row against 63,488 (measured with PACE_CONST = 6W + 4D + 1344, not yet with 7W)
 KNOWN_FAILING += tb_lag_band_step_future
-# Reach steps of two at rows 33 and 65 (review R9): words bit-exact and every lag within 63,488, but rows 54 to 71 find their data 1,581 to 2,041 cycles after the pacing rule's deadline and the lag moves by up to 1,621 cycles (measured with PACE_CONST = 6W + 4D + 1344, not yet with 7W)
+# Reach steps of two at rows 33 and 65 (review S9): words bit-exact and every lag within 63,488, but rows 54 to 71 find their data 1,581 to 2,041 cycles after the pacing rule's deadline and the lag moves by up to 1,621 cycles (measured with PACE_CONST = 6W + 4D + 1344, not yet with 7W)
 KNOWN_FAILING += tb_lag_reach_step2
-# Back-to-back v = y + 4 frames at P = 3,968 (review R2): words bit-exact, but at the seam the write gate holds both inputs from beat 140,676 (frame 1 row 1) for 4,626 cycles per eye, because the earlier frame's last rows still hold a 63-row span
+# Back-to-back v = y + 4 frames at P = 3,968 (review S2): words bit-exact, but at the seam the write gate holds both inputs from beat 140,676 (frame 1 row 1) for 4,626 cycles per eye, because the earlier frame's last rows still hold a 63-row span
 KNOWN_FAILING += tb_seam_down4_no_blank
-# v = y + 5 frames at P = 6,666 with 800 cycles of blanking (review R2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 381 cycles per eye
+# v = y + 5 frames at P = 6,666 with 800 cycles of blanking (review S2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 381 cycles per eye
 KNOWN_FAILING += tb_seam_down5_p6666
 # A row that is a grid underrun on the left eye alone takes the rectifiers out of lockstep (a_rect_lockstep at cycle 10,339, about row 11 of frame 0), for every hold of the left grid that makes such a row. Not analysed in the RTL
 KNOWN_FAILING += tb_rect_left_grid_underrun
