@@ -300,6 +300,8 @@ module gsn_formal_engine #(
   // gives the words of a row only once the sequencer has started that row.
   reg [COUNT_W-1:0] rows_started_reg;
   reg [COUNT_W-1:0] fills_reg;
+  reg [COUNT_W-1:0] stores_reg;
+  reg fill_written_reg;
   reg [COL_W-1:0] fill_col_reg;
   reg [COUNT_W-1:0] fill_rows_reg;
   wire fill = u_top.out_valid && u_top.out_ready;
@@ -309,10 +311,14 @@ module gsn_formal_engine #(
     if (!rst_n) begin
       rows_started_reg <= {COUNT_W{1'b0}};
       fills_reg <= {COUNT_W{1'b0}};
+      stores_reg <= {COUNT_W{1'b0}};
+      fill_written_reg <= 1'b0;
       fill_col_reg <= {COL_W{1'b0}};
       fill_rows_reg <= {COUNT_W{1'b0}};
     end else begin
       if (u_top.queue_push) rows_started_reg <= rows_started_reg + 1'b1;
+      fill_written_reg <= fill;
+      if (fill_written_reg) stores_reg <= stores_reg + 1'b1;
       if (fill) begin
         fills_reg <= fills_reg + 1'b1;
         fill_col_reg <= (fill_col_reg == LAST_COL) ? {COL_W{1'b0}} : fill_col_reg + 1'b1;
@@ -369,10 +375,12 @@ module gsn_formal_engine #(
       assume (held_lead[TIME_W-1:TIME_W-2] == 2'b00 || held_lead[TIME_W-1:TIME_W-2] == 2'b11);
   end
 
-  // A pixel is due when its word has entered the buffer, the one before it
-  // has left, and for the first pixel of a row, when the row's target is
-  // known and its first-pixel time has come.
-  wire word_waiting = (fills_reg != out_beats_reg);
+  // A pixel is due when its word can be read from the buffer, the one before
+  // it has left, and for the first pixel of a row, when the row's target is
+  // known and its first-pixel time has come. The pacer writes an accepted
+  // word a cycle after acceptance and can read it the cycle after that, so a
+  // word counts as stored from then, two cycles after its fill.
+  wire word_waiting = (stores_reg != out_beats_reg);
   wire first_due = target_held_reg && !cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD);
   wire due = running && word_waiting && (out_col_reg != {COL_W{1'b0}} || first_due);
 
@@ -385,6 +393,44 @@ module gsn_formal_engine #(
 
   reg past_out_beat_reg;
   always @(posedge clk) past_out_beat_reg <= out_beat;
+
+  // Output buffer invariants
+  // Words accepted and not yet read are count_reg, of which write_reg is
+  // still on its way into the buffer and stored_reg can be read. Each address
+  // trails its counter by one word, and the buffer holds stored_reg words
+  // between them, modulo its size.
+  localparam BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
+  localparam BUFFER_ADDR_W = $clog2(BUFFER_WORDS);
+  localparam [BUFFER_ADDR_W-1:0] BUFFER_LAST = BUFFER_WORDS - 1;
+
+  wire [BUFFER_ADDR_W-1:0] wr_addr = u_top.u_pacer.wr_addr_reg;
+  wire [BUFFER_ADDR_W-1:0] rd_addr = u_top.u_pacer.rd_addr_reg;
+  wire [BUFFER_ADDR_W:0] buffer_span = (wr_addr >= rd_addr) ? {1'b0, wr_addr - rd_addr} :
+      {1'b0, wr_addr} + BUFFER_WORDS - {1'b0, rd_addr};
+  wire [COUNT_W-1:0] accepted_words = fills_reg - out_beats_reg;
+  wire [COUNT_W-1:0] stored_words = stores_reg - out_beats_reg;
+  wire [COUNT_W-1:0] pacer_accepted = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
+      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg};
+  wire [COUNT_W-1:0] pacer_stored = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.stored_reg} +
+      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg};
+
+`ifndef GSN_FORMAL_SOURCE
+  always @(*) begin
+    if (running) begin
+      assert (fill_written_reg == u_top.u_pacer.write_reg);
+      assert (u_top.u_pacer.count_reg <= BUFFER_WORDS);
+      assert (u_top.u_pacer.count_reg == u_top.u_pacer.stored_reg + u_top.u_pacer.write_reg);
+      assert (accepted_words == pacer_accepted);
+      assert (stored_words == pacer_stored);
+      assert (wr_addr <= BUFFER_LAST);
+      assert (rd_addr <= BUFFER_LAST);
+      assert (u_top.u_pacer.wr_ahead_reg == ((wr_addr == BUFFER_LAST) ? {BUFFER_ADDR_W{1'b0}} : wr_addr + 1'b1));
+      assert (u_top.u_pacer.rd_ahead_reg == ((rd_addr == BUFFER_LAST) ? {BUFFER_ADDR_W{1'b0}} : rd_addr + 1'b1));
+      if (u_top.u_pacer.stored_reg == BUFFER_WORDS) assert (buffer_span == 0);
+      else assert (buffer_span == u_top.u_pacer.stored_reg);
+    end
+  end
+`endif
 
   // Properties
   // Each group has its own task. The source rows are a bounded check,
@@ -411,10 +457,6 @@ module gsn_formal_engine #(
   end
 
   // Invariants for the induction
-  localparam BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
-  wire [COUNT_W-1:0] held_words = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
-      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg};
-
   always @(*) begin
     if (running) begin
       assert (take_reg == u_top.u_pacer.take_reg);
@@ -422,8 +464,6 @@ module gsn_formal_engine #(
       if (target_held_reg) assert (u_top.u_pacer.sched_start_reg == target_time_reg - START_OFFSET);
       assert (out_col_reg == u_top.u_pacer.col_reg);
       assert (out_col_reg <= LAST_COL);
-      assert (u_top.u_pacer.count_reg <= BUFFER_WORDS);
-      assert (fills_reg - out_beats_reg == held_words);
       if (m_axis_out_tvalid) assert (u_top.u_pacer.loaded_reg);
       if (u_top.u_pacer.start_ok_reg) assert (target_held_reg);
       if (u_top.u_pacer.start_ok_reg)
@@ -437,13 +477,12 @@ module gsn_formal_engine #(
 `else
   // Rows started and not yet out, counted modulo 2^8. The reach queue holds
   // up to 64 of them and the pacer two more (one taken, one scheduled), plus
-  // the row being drained. Words waiting are those in the output buffer and
-  // the one loaded for tvalid.
+  // the row being drained. Words waiting are those accepted into the output
+  // buffer and the one loaded for tvalid, and an offered word was stored.
   localparam [COUNT_W-1:0] STARTED_MAX = 64 + 2 + 1;
   localparam [COUNT_W-1:0] WAITING_MAX = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH + 1;
 
   wire [COUNT_W-1:0] started_ahead = rows_started_reg - out_rows_reg;
-  wire [COUNT_W-1:0] waiting_words = fills_reg - out_beats_reg;
 
   always @(*) begin
     if (running) begin
@@ -452,8 +491,8 @@ module gsn_formal_engine #(
       if (m_axis_out_tvalid) assert (m_axis_out_tlast == (out_col_reg == LAST_COL));
       if (m_axis_out_tvalid) assert (started_ahead != {COUNT_W{1'b0}});
       assert (started_ahead <= STARTED_MAX);
-      if (m_axis_out_tvalid) assert (waiting_words != {COUNT_W{1'b0}});
-      assert (waiting_words <= WAITING_MAX);
+      if (m_axis_out_tvalid) assert (stored_words != {COUNT_W{1'b0}});
+      assert (accepted_words <= WAITING_MAX);
     end
   end
 
@@ -501,9 +540,6 @@ module gsn_formal_engine #(
       assert (out_col_reg <= LAST_COL);
       assert (out_row_reg == row_of(out_rows_reg));
       if (out_col_reg != {COL_W{1'b0}}) assert (u_top.u_pacer.cur_row_reg == out_row_reg);
-      assert (u_top.u_pacer.count_reg <= `GSN_OUT_BUFFER_ROWS * IMG_WIDTH);
-      assert (waiting_words == {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
-          {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg});
       if (u_top.u_pacer.tvalid_reg) assert (u_top.u_pacer.loaded_reg);
       if (u_top.u_pacer.tvalid_reg) begin
         assert (u_top.u_pacer.tlast_reg == (out_col_reg == LAST_COL));

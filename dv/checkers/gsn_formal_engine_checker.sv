@@ -121,22 +121,31 @@ module gsn_formal_engine_checker #(
     );
 
   // Words held for the output
+  // The pacer writes an accepted word into its buffer a cycle later, and the
+  // word can be read from the cycle after that write. We count it as stored
+  // from then, so the wait limits below hold from the cycle it is readable.
   int unsigned fills;
+  int unsigned stores;
   int unsigned beats;
+  logic        fill_written;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fills <= 0;
+      stores <= 0;
       beats <= 0;
+      fill_written <= 1'b0;
     end else begin
+      fill_written <= out_valid && out_ready;
       if (out_valid && out_ready) fills <= fills + 1;
+      if (fill_written) stores <= stores + 1;
       if (beat) beats <= beats + 1;
     end
   end
 
   a_engine_word :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_out_tvalid |-> fills > beats)
-  else $error("%m: pixel %0d offered with %0d words in", beats, fills);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_out_tvalid |-> stores > beats)
+  else $error("%m: pixel %0d offered with %0d words stored", beats, stores);
 
   // Rows in flight from the sequencer to the output
   localparam int StartedMax = 64 + 2 + 1;
@@ -197,7 +206,7 @@ module gsn_formal_engine_checker #(
   else $error("%m: pixels in consecutive cycles");
 
   wire first_due = target_held && !cycle_before(cycle, target_time - FirstLead);
-  wire due = fills > beats && (out_col != '0 || first_due);
+  wire due = stores > beats && (out_col != '0 || first_due);
   int unsigned wait_cycles;
 
   always_ff @(posedge clk) begin
