@@ -183,13 +183,14 @@ module gsn_formal_engine_checker #(
     if (!rst_n) begin
       take <= 1'b0;
       target_held <= 1'b0;
+      target_early <= 1'b1;
     end else begin
       take <= target_pop;
       if (take) target_held <= 1'b1;
       else if (beat && out_col == '0) target_held <= 1'b0;
+      if (take) target_early <= cycle_before(cycle, target_data[63:32] - StartOffset);
     end
     if (take) target_time <= target_data[63:32];
-    if (take) target_early <= cycle_before(cycle, target_data[63:32] - StartOffset);
   end
 
   a_engine_target_once :
