@@ -125,7 +125,7 @@ Q1   Both eyes at v = y + 4: the last five rows share High     The look-ahead is
      reach H - 1, the 64-row look-ahead sees them too          the group in time. The lag is then bound by the    issues), ``tb_lag_shift_down_future``,
      late, and row 1199 leaves 70,336 cycles after             data: rows 1183 to 1199 all need source row        ``tb_lag_split_future``,
      E(1199), over 16P = 63,488                                1199 and leave 2W apart, so row 1199 leaves        ``make model-envelope``
-                                                               69,958 cycles after it. Missed after two
+                                                               69,959 cycles after it. Missed after two
                                                                attempts
 Q2   An identity frame followed, with under 3 lines   High     Missed after two attempts. With                    ``pace_down4_seam_p6666`` (800 cycles,
      of blanking, by a frame with v = y - 4 at the             ``PACE_CONST = 6W + 4D + 1344`` the seam at        known issue, 107,022 against 106,656),
@@ -219,8 +219,8 @@ S8   A line period that drops between frames (6,666   Medium   The specification
      then 3,968) leaves the later frame's first rows           for a frame whose line period is that of the one   identity grids, 14,656 cycles of blanking:
      tens of thousands of cycles late at any                   before it                                          words, ``tready`` and each row against the
      blanking of the seam table                                                                                   pacing rule, no 16P check)
-S9   A reach that steps by two about every 500 rows   Medium   Open. Rows 54 to 71 find their data up to 2,041    ``tb_lag_reach_step2`` (1920 x 72, steps
-     (v = 1.002 y) leaves the 12 rows before a step            cycles after their deadline (known issue)          of two at rows 33 and 65, P = 3,968: each
+S9   A reach that steps by two about every 500 rows   Medium   Open. Rows 61 to 63 find their data late and the  ``tb_lag_reach_step2`` (1920 x 72, steps
+     (v = 1.002 y) leaves the 12 rows before a step            lag moves by 128 cycles (known issue)              of two at rows 33 and 65, P = 3,968: each
      one line period later than the target assumes                                                                row against the pacing rule and 16P)
 S10  Rule text a verifier needs: the eye of E(s),     Low      The specification defines E(s) as the later eye,   Document only
      rounding, virtual events, leave(-1), acceptance           the virtual events, leave(-1) as minus infinity,

@@ -457,7 +457,7 @@ row is seen in time. Such a group is then limited by its data instead. With
 v = y + 4 the last five rows share source row H - 1, and the 17 rows from
 H - 17 on all need it through the census window and the vertical vote. They
 leave 2W apart from the time the first of them is ready, so at P = 3968 the
-last row leaves 69,958 cycles after its source row, against the limit of
+last row leaves 69,959 cycles after its source row, against the limit of
 63,488 (``make pace_up4``). Rows that the look-ahead asks to leave earlier
 than their data allows leave when it is ready, two rows of a pair together,
 so their lags alternate by 128 cycles.

@@ -90,7 +90,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
-| Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 69,925 cycles on the last row (missed), 69,958 on the stub at 1920 x 1200 | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
+| Row lag, both eyes at v = y + 4, 1920 columns | at most 63,488 cycles | 69,932 cycles on the last row (missed), 69,959 on the stub at 1920 x 1200 | `make test ONLY=tb_lag_shift_down_future`, `make pace_up4` |
 | Row lag, left v = y - 2 and right v = y + 2, 1920 columns | at most 63,488 cycles | at most 62,912 cycles | `make test ONLY=tb_lag_split_future` |
 | Row lag, identity frame then v = y - 4 after 4 line periods of blanking, 1920 columns | at most 63,488 cycles | 62,912 cycles on every row, no input beat refused | `make test ONLY=tb_seam_future` |
 | Row lag, identity frame then v = y - 4 at P = 6666 and 800 cycles of vertical blanking, stub datapath | at most 106,656 cycles | 107,022 cycles (missed) | `make pace_down4_seam_p6666` |
@@ -98,7 +98,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep, rows back to back (1,984 pixels in 1,984 cycles, identity map, 64 columns) | `make test ONLY=rect_rate` |
 | Reach offered ahead of the source row, 1920 x 1200, read latency 400 | at least min(320, W) - 1 rows (and 64 of margin) | 415 to 479 rows | `make test ONLY='rect_grid_ahead_identity rect_grid_ahead_down4 rect_grid_ahead_up4'` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
-| Back-to-back frames without vertical blanking | `tready` never low | never low with the identity map; low for 4,626 cycles with v = y + 4 (missed) | `make test ONLY='tb_no_blanking tb_tall_no_blanking tb_seam_no_blank_future tb_seam_down4_no_blank'` |
+| Back-to-back frames without vertical blanking | `tready` never low | never low with the identity map; low for 4,503 cycles with v = y + 4 (missed) | `make test ONLY='tb_no_blanking tb_tall_no_blanking tb_seam_no_blank_future tb_seam_down4_no_blank'` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel | `make quality-model` |
@@ -123,11 +123,11 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Lag of v = y + 4 | Target missed after two attempts | The rows from H - 17 on all need source row H - 1 through the census window and the vertical vote, and leave 2W apart once it is in, so the last row leaves 69,925 cycles after its source row against 63,488 at P = 3968. A look-ahead of 64 rows gave 70,336, one of min(320, W) rows 69,925. Meeting it needs rows that are behind to leave faster than one word every 2 cycles, and targets floored at the time their data can be ready. Tests `tb_lag_shift_down_future`, `pace_up4` |
-| Lag change ahead of rows at reach H - 1 | Target missed after two attempts | Where the look-ahead asks rows to leave earlier than their data allows, they leave when it is ready, two rows of a pair together, and their lags alternate by up to 128 cycles (v = y + 4 from row 1 on, one eye at v = y + 2 on five rows). Tests `tb_lag_split_future`, `pace_split` |
+| Lag of v = y + 4 | Target missed after two attempts | The rows from H - 17 on all need source row H - 1 through the census window and the vertical vote, and leave 2W apart once it is in, so the last row leaves 69,932 cycles after its source row against 63,488 at P = 3968. A look-ahead of 64 rows gave 70,336, one of min(320, W) rows 69,932. Meeting it needs rows that are behind to leave faster than one word every 2 cycles, and targets floored at the time their data can be ready. Tests `tb_lag_shift_down_future`, `pace_up4` |
+| Lag change ahead of rows at reach H - 1 | Target missed after two attempts | Where the look-ahead asks rows to leave earlier than their data allows, they leave when it is ready, two rows of a pair together, and their lags alternate by up to 128 cycles (v = y + 4 from row 1 on, one eye at v = y + 2 on five rows, rows ahead of a reach step of two). Tests `tb_lag_split_future`, `pace_split` |
 | Frame seam at 60 frames per second and P = 6666 | Target missed after two attempts | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so row 4 leaves 107,022 cycles after its source row against 106,656. `PACE_CONST = 6W + 4D + 1344` meets it, but then the top rows of v = y - 4 find their data late and move by 128 cycles, so the constant stays 7W. Test `pace_down4_seam_p6666` |
-| Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,017 cycles after their source row, and reach steps of two rows (review S9) leave rows up to 2,041 cycles after their deadline. Both figures were measured with the 6W constant. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
-| Write gate at frame seams | Target missed | The gate holds a source row while it is inside the 63-row span of any unread row, and at a seam after v = y + 4 the earlier frame's last rows still span the rows the next frame overwrites (review S2). Back to back at P = 3968 `tready` is low for 4,626 cycles, and with v = y + 5 at P = 6666 for 381. Proposed: gate on each row's lowest source row, which the reach unit can give. Tests `tb_seam_down4_no_blank`, `tb_seam_down5_p6666` |
+| Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
+| Write gate at frame seams | Target missed | The gate holds a source row while it is inside the 63-row span of any unread row, and at a seam after v = y + 4 the earlier frame's last rows still span the rows the next frame overwrites (review S2). Back to back at P = 3968 `tready` is low for 4,503 cycles, and with v = y + 5 at P = 6666 for 227. Proposed: gate on each row's lowest source row, which the reach unit can give. Tests `tb_seam_down4_no_blank`, `tb_seam_down5_p6666` |
 | Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
