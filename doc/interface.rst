@@ -465,7 +465,7 @@ so their lags alternate by 128 cycles.
 With the left eye at v = y - 2 and the right one at v = y + 2 the last three
 rows share source row H - 1 and every lag stays within L, but the rows
 ahead of them are to leave up to 4W early, more than their data allows. Four
-rows are up to 228 cycles late, and the lag moves by up to 158 cycles where
+rows find their data late, and the lag moves by up to 159 cycles where
 the reach advances by one (``make pace_split``).
 
 Frame seams
