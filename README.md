@@ -76,7 +76,8 @@ with the step each one runs.
 | `make mutant-proofs` | The equivalence proofs of the mutants M16 and M19, which no test can kill, about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
-`make test`, `make elab` and `make mutants`. Top-level tests take their stimulus
+`make test`, `make elab` and `make mutants`. A run on a clean clone takes about
+21 minutes on 8 cores. Top-level tests take their stimulus
 and expected words from the NumPy reference model in `dv/model`, through the case
 generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 
@@ -135,4 +136,5 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Timing margin | Weakness | `make synth` meets 2083 ps with 26 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 591 ps short with ideal clocks |
 | Second cache copy | Not tested | A row's last pixel reaches the second copy of the cache a cycle or two after the first; a row's first sample reads the cache at least 18 cycles after the row starts, which we only reasoned about (review S7) |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
+| CI time | Target missed | `.ci/run` takes about 21 minutes on 8 cores against the ten aimed at, most of it in the 1920-column top-level builds and runs |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
