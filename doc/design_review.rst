@@ -219,7 +219,7 @@ S8   A line period that drops between frames (6,666   Medium   The specification
      then 3,968) leaves the later frame's first rows           for a frame whose line period is that of the one   identity grids, 14,656 cycles of blanking:
      tens of thousands of cycles late at any                   before it                                          words, ``tready`` and each row against the
      blanking of the seam table                                                                                   pacing rule, no 16P check)
-S9   A reach that steps by two about every 500 rows   Medium   Open. Rows 61 to 63 find their data late and the  ``tb_lag_reach_step2`` (1920 x 72, steps
+S9   A reach that steps by two about every 500 rows   Medium   Open. Rows 61 to 63 find their data late and the   ``tb_lag_reach_step2`` (1920 x 72, steps
      (v = 1.002 y) leaves the 12 rows before a step            lag moves by 128 cycles (known issue)              of two at rows 33 and 65, P = 3,968: each
      one line period later than the target assumes                                                                row against the pacing rule and 16P)
 S10  Rule text a verifier needs: the eye of E(s),     Low      The specification defines E(s) as the later eye,   Document only
