@@ -887,6 +887,77 @@ def rect_left_grid_row1(seed, outdir):
     return info
 
 
+# Review of the true-span write gate
+def floor_drop_grid(c):
+    """Node column 1 pulled up by 60 rows on grid rows 2 and 4: the reach stays y, while the
+    lowest source row a row reads climbs to 32 at row 32 and falls to 4 at row 64 (96 to 68
+    over rows 96 to 127)."""
+    grid = gsn_rect.identity_grid(c.width, c.height)
+    grid[2, 1, 1] -= 60 * 16
+    grid[4, 1, 1] -= 60 * 16
+    return grid
+
+
+@case("gate_floor_drop")
+def gate_floor_drop(seed, outdir):
+    # At one pixel per cycle without blanking the input always waits at the write gate. When
+    # row 32 is the next row to start, a gate on the true floors of the rows it holds lets the
+    # input run to source row 95, while rows 33 to 64, not yet asked for, read rows 30 down to
+    # 5. The reach never falls, so none of them is the exception of the specification and
+    # every sample must read its own source row.
+    c = Case("gate_floor_drop", "A map whose lowest source row falls by 28 rows over 32 rows while "
+             "the reach advances by one a row, both eyes, 160-row frames at one pixel per cycle "
+             "without blanking: the input is held back and every word and flag is as the sample "
+             "rule gives it.", pixel_gap=1, line_blank=0, frame_blank=0, check_lag=0,
+             check_tready=0, **TALL)
+    c.done_slack = 50000
+    grid = floor_drop_grid(c)
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
+    info = c.build(outdir)
+    add_config(outdir, expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
+@case("gate_hold_lag")
+def gate_hold_lag(seed, outdir):
+    # While the output is held the input runs ahead of the rows being read, up to the write
+    # gate, and each row's lag is still counted from its own source row event. Nothing limits
+    # the lag here, so only the measured rows and MAX_ROW_LAG are compared.
+    c = Case("gate_hold_lag", "Identity grids on 160-row frames, m_axis_out_tready low for 70 line "
+             "periods from the middle of row 10: every word is bit-exact, every row has its lag and "
+             "MAX_ROW_LAG equals the largest one measured.", frame_blank=40000, check_tready=0, **TALL)
+    c.done_slack = 70 * c.line_period + 20000
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
+    start = int(c.simulate().output_frames()[0].deadline[10]) - c.width
+    info = c.build(outdir)
+    add_config(outdir, out_hold_start=start, out_hold_cycles=70 * c.line_period, expect_input_stall=1,
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+    return info
+
+
+@case("gate_floor_drop_backpressure")
+def gate_floor_drop_backpressure(seed, outdir):
+    # The same map at the sensors' rate. With the output ready 5% of cycles a row leaves about
+    # every 640 cycles against a line period of 384, so the input again waits at the gate.
+    c = Case("gate_floor_drop_backpressure", "The map of gate_floor_drop at one pair every 2 cycles "
+             "with 320 cycles of line blanking and m_axis_out_tready high 5% of cycles: every word "
+             "and flag is as the sample rule gives it.", out_ready_pct=5, out_ready_seed=seed + 7,
+             check_lag=0, check_tready=0, **TALL)
+    c.done_slack = c.width * c.height * 2 * 20 + 500
+    grid = floor_drop_grid(c)
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
+    info = c.build(outdir)
+    add_config(outdir, expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name", nargs="?")
