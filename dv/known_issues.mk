@@ -20,3 +20,5 @@ KNOWN_FAILING += tb_seam_down4_no_blank
 KNOWN_FAILING += tb_seam_down5_p6666
 # A row that is a grid underrun on the left eye alone takes the rectifiers out of lockstep (a_rect_lockstep at cycle 10,339, about row 11 of frame 0), for every hold of the left grid that makes such a row. Not analysed in the RTL
 KNOWN_FAILING += tb_rect_left_grid_underrun
+# Back-to-back frames at v = y + 8 whose first 32 columns of rows 65 to 71 read up to 62 rows higher (review G2): words bit-exact, but at the seam the write gate holds both inputs from beat 140,676 (frame 1 row 1) and tready is low for 12,183 cycles per eye. Rows 63 to 71 can only be read after source row 71, and row 71 reads source row 9, which frame 1's row 1 overwrites one line period later, so a 64-row cache must hold the input whatever the gate
+KNOWN_FAILING += tb_gate_seam_full_span

@@ -920,6 +920,27 @@ def gate_floor_drop(seed, outdir):
     return info
 
 
+@case("gate_seam_full_span")
+def gate_seam_full_span(seed, outdir):
+    # Every node is at v = y + 8 except node column 0 of grid row 3, 322 rows higher, so rows
+    # 63 to 71 all reach source row 71 while the columns left of x = 32 read up to row 9
+    # (row 71 at x = 0 is clamped to its span floor, row 9). These rows can only be read after
+    # E(71), and the next frame's row 1 starts to overwrite row 9 one line period later, so a
+    # cache of 64 rows must hold that input until row 71 has been read.
+    c = Case("gate_seam_full_span", "Two frames back to back at line period 3968 and AXI read "
+             "latency 400, both eyes at v = y + 8 with the first 32 columns of rows 65 to 71 "
+             "reaching up to 62 rows above: bit-exact and tready never low.", axi_rd_latency=400,
+             frame_blank=0, check_lag=0, **LAG)
+    grid = map_grid(c, offset=8.0)
+    grid[3, 0, 1] -= 322 * 16
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    info = c.build(outdir)
+    add_config(outdir, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
+
+
 @case("gate_hold_lag")
 def gate_hold_lag(seed, outdir):
     # While the output is held the input runs ahead of the rows being read, up to the write
