@@ -230,3 +230,80 @@ S11  Buffer depths and counter widths: 13 grid rows   Low      The architecture 
      about 384 entries, a lag field of 17 bits or
      more, and modular time compares
 ==== ================================================ ======== ================================================== ==========================================
+
+Review of the true-span write gate
+----------------------------------
+
+The change that answers S2 lets the write gate hold a source row only while it
+lies inside the true span of an unread row, from the lowest source row the
+row's node columns reach to its reach. It was reviewed from the plan, the
+specification and the architecture, by working cases through its rules with a
+row-level schedule model of one eye's cache. The new top-level cases were run
+against the 63-row gate of today, and the ones that fail there are in the
+known-issues list.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+G1   The gate keeps the floors of the rows it tracks  High     Open. The gate is to bound every row it does not   ``tb_gate_floor_drop`` (32 x 160, one
+     (pending, walking, finishing and asked), so once          track yet by max(R(ya) - 62, m), with ya the asked pixel a cycle without blanking),
+     the input waits at the gate, a row after the              row and m the smallest of ya + 1 and the lowest v  ``tb_gate_floor_drop_backpressure`` (one
+     asked one whose floor is lower loses source               of the grid rows of the next three bands. A row's  pair every 2 cycles, output ready 5%),
+     rows. Both eyes with node column 1 pulled 60              floor is lowest at one of its band's two grid      both words and flags, and both pass with
+     rows up on grid rows 2 and 4 (32 x 160) keep the          rows, because each node column is linear in y.     the 63-row gate.
+     reach at y, while the floor climbs to 32 at row           Past a frame's last band the bound is the next     ``tb_gate_seam_full_span``
+     32 and falls to 4 at row 64. With row 32 asked            frame's first row. The R(ya) - 62 term keeps a
+     the input runs to source row 95, and rows 33 to           node far above the image from holding the input
+     64 read rows 30 down to 5. Our schedule model             for good
+     counts 158 rows that read an overwritten row at
+     one pixel a cycle and 100 with the output ready
+     5% of cycles, against 0 with the 63-row gate.
+     The map of G2 does the same at a seam with the
+     output ready
+G2   Rows at reach H - 1 that read nearly the whole   Medium   Open. The true span removes the hold for short     ``tb_gate_seam_full_span`` (1920 x 72,
+     span hold the input at a seam whatever the gate.          spans only (plain v = y + 8 is not held in our     P = 3,968, no vertical blanking, latency
+     With v = y + 8 and node column 0 of grid row 3            model). The back-to-back promise is to be limited  400: words and ``tready`` checked, known
+     raised by 322 rows (1920 x 72), rows 63 to 71             to maps whose rows at reach H - 1 read no source   issue)
+     can start only after E(71), row 71 reads source           row older than about H - 59, which holds for the
+     row 9, and the next frame's row 1 overwrites row          five such rows of v = y + 4. Words stay exact
+     9 one line period later. Today's gate holds both          either way
+     inputs for 12,183 cycles back to back at
+     P = 3,968. The changed gate as planned lets row
+     9 go instead (G1), and any gate that keeps it
+     must hold
+G3   The plan keeps the exception for a row whose     Medium   Open. The bound of G1 covers it, because a row     Not covered. Which rows become underruns
+     reach is below that of the row before, but lets           that may still become an identity underrun has     depends on memory timing, and the model
+     the input run to F(y - 1) + 63 instead of                 floor y. The specification is to name the rows     keeps every source row a row reads
+     R(y - 1) + 1. Such a row then loses rows that             such a row loses (those older than R(y - 1) - 62)
+     the 63-row gate keeps, so its words change with           so that the model can follow it
+     timing, which contradicts the plan's claim that
+     no word changes. An identity underrun row of a
+     v = y + 4 map is one: its reach y lies below the
+     row before (y + 3), and with the output held its
+     source row y is overwritten, where today it is
+     read
+G4   The plan gives the floor of identity rows only.  Medium   Open. The floor of such a row is taken from the    Not covered. The model has identity
+     An underrun row that falls back to grid rows              grid rows it uses, and the bound of G1 includes    underruns only
+     min(j, g) and min(j + 1, g) reads around grid             grid row g
+     row g, and the next underrun row of the band has
+     the same reach, so it is not the exception and
+     must keep its rows
+G5   With the input held only at F + 63, it can lead  Low      To be checked in the design. The lag of every row  ``tb_gate_hold_lag`` (32 x 160, output
+     the row being read by up to 63 source rows                is still counted from its own source row           held 70 line periods: words, every row's
+     instead of about two. Every store sized by that                                                              lag and ``MAX_ROW_LAG``, passes with the
+     lead (row events for the lag and the targets,                                                                63-row gate)
+     the underrun rule on the eye's newest source
+     row) must still be deep enough
+==== ================================================ ======== ================================================== ==========================================
+
+Some cases held. The floor of a row, the smallest ``floor(Vn / 16384)`` over
+its node columns limited to the frame, is at or below every row its samples
+read for rolled, mirrored and out-of-image maps and for widths that are not a
+multiple of 32. V is linear in x between node columns, and limiting V to the
+frame or to ``R(y) - 62`` only raises the row read. Our model found no row read
+below its floor over 300 random grids (16,458 rows, widths 12 to 260). Taking
+the smaller floor of the two eyes is safe, and so is an eye's own floor before
+the other eye answers, because an eye reads only its own cache. The floor must
+leave out the nodes past ``(W - 1) // 32 + 1`` that fill the grid pitch. The
+testbench memory returns 0 there, so a floor that took them would keep the
+fixed span and ``tb_seam_down4_no_blank`` would keep failing.
