@@ -920,6 +920,17 @@ def gate_floor_drop(seed, outdir):
     return info
 
 
+def full_span_seam(c, seed, outdir):
+    grid = map_grid(c, offset=8.0)
+    grid[3, 0, 1] -= 322 * 16
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    info = c.build(outdir)
+    add_config(outdir, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
+
+
 @case("gate_seam_full_span")
 def gate_seam_full_span(seed, outdir):
     # Every node is at v = y + 8 except node column 0 of grid row 3, 322 rows higher, so rows
@@ -931,15 +942,17 @@ def gate_seam_full_span(seed, outdir):
              "latency 400, both eyes at v = y + 8 with the first 32 columns of rows 65 to 71 "
              "reaching up to 62 rows above: bit-exact and tready never low.", axi_rd_latency=400,
              frame_blank=0, check_lag=0, **LAG)
-    grid = map_grid(c, offset=8.0)
-    grid[3, 0, 1] -= 322 * 16
-    set_grids(c, grid, grid)
-    for k in range(2):
-        c.add_scene(random_scene(c, seed + k))
-    info = c.build(outdir)
-    add_config(outdir, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
-    return info
+    return full_span_seam(c, seed, outdir)
 
+
+@case("gate_seam_full_span_words")
+def gate_seam_full_span_words(seed, outdir):
+    # The words of the case above alone, so that a gate which lets row 9 go instead of holding
+    # the input fails here even while the hold itself is a known issue.
+    c = Case("gate_seam_full_span_words", "The frames of gate_seam_full_span with tready not "
+             "checked: every word and flag of row 71 comes from source rows 9 to 71 of frame 0.",
+             axi_rd_latency=400, frame_blank=0, check_lag=0, check_tready=0, **LAG)
+    return full_span_seam(c, seed, outdir)
 
 @case("gate_hold_lag")
 def gate_hold_lag(seed, outdir):
