@@ -249,10 +249,10 @@ G1   The gate keeps the floors of the rows it tracks  High     Open. The gate is
      (pending, walking, finishing and asked), so once          track yet by max(R(ya) - 62, m), with ya the asked pixel a cycle without blanking),
      the input waits at the gate, a row after the              row and m the smallest of ya + 1 and the lowest v  ``tb_gate_floor_drop_backpressure`` (one
      asked one whose floor is lower loses source               of the grid rows of the next three bands. A row's  pair every 2 cycles, output ready 5%),
-     rows. Both eyes with node column 1 pulled 60              floor is lowest at one of its band's two grid      both words and flags, and both pass with
-     rows up on grid rows 2 and 4 (32 x 160) keep the          rows, because each node column is linear in y.     the 63-row gate.
-     reach at y, while the floor climbs to 32 at row           Past a frame's last band the bound is the next     ``tb_gate_seam_full_span``
-     32 and falls to 4 at row 64. With row 32 asked            frame's first row. The R(ya) - 62 term keeps a
+     rows. Both eyes with node column 1 pulled 60              floor is lowest at one of its band's two grid      both words and flags, and
+     rows up on grid rows 2 and 4 (32 x 160) keep the          rows, because each node column is linear in y.     ``tb_gate_seam_full_span_words`` (words of
+     reach at y, while the floor climbs to 32 at row           Past a frame's last band the bound is the next     the G2 seam). All three pass with the
+     32 and falls to 4 at row 64. With row 32 asked            frame's first row. The R(ya) - 62 term keeps a     63-row gate
      the input runs to source row 95, and rows 33 to           node far above the image from holding the input
      64 read rows 30 down to 5. Our schedule model             for good
      counts 158 rows that read an overwritten row at
@@ -263,8 +263,8 @@ G1   The gate keeps the floors of the rows it tracks  High     Open. The gate is
 G2   Rows at reach H - 1 that read nearly the whole   Medium   Open. The true span removes the hold for short     ``tb_gate_seam_full_span`` (1920 x 72,
      span hold the input at a seam whatever the gate.          spans only (plain v = y + 8 is not held in our     P = 3,968, no vertical blanking, latency
      With v = y + 8 and node column 0 of grid row 3            model). The back-to-back promise is to be limited  400: words and ``tready`` checked, known
-     raised by 322 rows (1920 x 72), rows 63 to 71             to maps whose rows at reach H - 1 read no source   issue)
-     can start only after E(71), row 71 reads source           row older than about H - 59, which holds for the
+     raised by 322 rows (1920 x 72), rows 63 to 71             to maps whose rows at reach H - 1 read no source   issue), ``tb_gate_seam_full_span_words``
+     can start only after E(71), row 71 reads source           row older than about H - 59, which holds for the   (the same frames, words only, passes)
      row 9, and the next frame's row 1 overwrites row          five such rows of v = y + 4. Words stay exact
      9 one line period later. Today's gate holds both          either way
      inputs for 12,183 cycles back to back at
