@@ -992,6 +992,30 @@ def gate_floor_drop_backpressure(seed, outdir):
     return info
 
 
+@case("gate_mirror_release")
+def gate_mirror_release(seed, outdir):
+    # Mirrored with the right end 30 rows higher, so the last sample of row y reads source
+    # column 0 of row y - 20, the row's lowest. A gate on true floors frees that row as soon
+    # as row y is done, and the input waiting at the gate then writes column 0 of row y + 44
+    # into the same cache slot. The release must come after that last read on both copies.
+    c = Case("gate_mirror_release", "A horizontally mirrored map whose rows fall by 30 source rows "
+             "from left to right, 160-row frames at one pixel per cycle without blanking: every word "
+             "and flag is as the sample rule gives it.", pixel_gap=1, line_blank=0, frame_blank=0,
+             check_lag=0, check_tready=0, **TALL)
+    c.done_slack = 50000
+    grid = gsn_rect.identity_grid(c.width, c.height)
+    grid[:, 0, 0] = (c.width - 1) * 16
+    grid[:, 1, 0] = (c.width - 1 - 32) * 16
+    grid[:, 0, 1] += 10 * 16
+    grid[:, 1, 1] -= 20 * 16
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
+    info = c.build(outdir)
+    add_config(outdir, expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name", nargs="?")
