@@ -294,6 +294,15 @@ G5   With the input held only at F + 63, it can lead  Low      To be checked in 
      lead (row events for the lag and the targets,                                                                63-row gate)
      the underrun rule on the eye's newest source
      row) must still be deep enough
+G6   With true floors, finishing row y frees the very Medium   The release is to follow the last sample's read of ``tb_gate_mirror_release`` (32 x 160, one
+     row its lowest sample read, and the input                 both cache copies, not the issue of its address    pixel a cycle without blanking: words and
+     waiting at the gate writes that cache slot at                                                                flags, passes with the 63-row gate, which
+     once. A mirrored map whose rows fall by 30                                                                   cannot show the race)
+     source rows to the right (32 x 160) reads column
+     0 of row y - 20, the row's floor, with its last
+     sample, and the write of row y + 44 starts at
+     column 0. The 63-row gate frees row y - 52 here,
+     which no sample reads
 ==== ================================================ ======== ================================================== ==========================================
 
 Some cases held. The floor of a row, the smallest ``floor(Vn / 16384)`` over
