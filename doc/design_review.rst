@@ -253,8 +253,8 @@ G1   The gate keeps the floors of the rows it tracks  High     Open. The gate is
      rows up on grid rows 2 and 4 (32 x 160) keep the          rows, because each node column is linear in y.     ``tb_gate_seam_full_span_words`` (words of
      reach at y, while the floor climbs to 32 at row           Past a frame's last band the bound is the next     the G2 seam). All three pass with the
      32 and falls to 4 at row 64. With row 32 asked            frame's first row. The R(ya) - 62 term keeps a     63-row gate
-     the input runs to source row 95, and rows 33 to           node far above the image from holding the input
-     64 read rows 30 down to 5. Our schedule model             for good
+     the input can run to source row 95, and rows 33           node far above the image from holding the input
+     to 64 read rows 30 down to 5. Our schedule model          for good
      counts 158 rows that read an overwritten row at
      one pixel a cycle and 100 with the output ready
      5% of cycles, against 0 with the 63-row gate.
@@ -264,11 +264,11 @@ G2   Rows at reach H - 1 that read nearly the whole   Medium   Open. The true sp
      span hold the input at a seam whatever the gate.          spans only (plain v = y + 8 is not held in our     P = 3,968, no vertical blanking, latency
      With v = y + 8 and node column 0 of grid row 3            model). The back-to-back promise is to be limited  400: words and ``tready`` checked, known
      raised by 322 rows (1920 x 72), rows 63 to 71             to maps whose rows at reach H - 1 read no source   issue), ``tb_gate_seam_full_span_words``
-     can start only after E(71), row 71 reads source           row older than about H - 59, which holds for the   (the same frames, words only, passes)
-     row 9, and the next frame's row 1 overwrites row          five such rows of v = y + 4. Words stay exact
-     9 one line period later. Today's gate holds both          either way
-     inputs for 12,183 cycles back to back at
-     P = 3,968. The changed gate as planned lets row
+     can start only after E(71), row 71 reads source           row older than about H - 59. With v = y + 4,       (the same frames, words only, passes)
+     row 9, and the next frame's row 1 overwrites row          inside the map envelope, our model holds the input
+     9 one line period later. Today's gate holds both          3,584 to 11,376 cycles when the last row reads row
+     inputs for 12,183 cycles back to back at                  H - 63 and not at all at H - 59. Words stay exact
+     P = 3,968. The changed gate as planned lets row           either way
      9 go instead (G1), and any gate that keeps it
      must hold
 G3   The plan keeps the exception for a row whose     Medium   Open. The bound of G1 covers it, because a row     Not covered. Which rows become underruns
