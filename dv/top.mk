@@ -52,7 +52,7 @@ TB_OWN_tall := tall_rate_max tall_no_blanking rect_zoom_roll_future out_hold_rel
 TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_future lag_split_future \
   lag_stall_future seam_future seam_short_blank_future lag_line1_gap temporal_seam_future \
   seam_down4_no_blank seam_down5_p6666 lag_reach_step2 seam_period_change gate_seam_full_span \
-  gate_seam_full_span_words
+  gate_seam_full_span_words gate_seam_full_span_down4
 TB_OWN_band := lag_band_step_future
 
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)

@@ -920,9 +920,9 @@ def gate_floor_drop(seed, outdir):
     return info
 
 
-def full_span_seam(c, seed, outdir):
-    grid = map_grid(c, offset=8.0)
-    grid[3, 0, 1] -= 322 * 16
+def full_span_seam(c, seed, outdir, offset=8.0, pull=322):
+    grid = map_grid(c, offset=offset)
+    grid[3, 0, 1] -= pull * 16
     set_grids(c, grid, grid)
     for k in range(2):
         c.add_scene(random_scene(c, seed + k))
@@ -953,6 +953,17 @@ def gate_seam_full_span_words(seed, outdir):
              "checked: every word and flag of row 71 comes from source rows 9 to 71 of frame 0.",
              axi_rd_latency=400, frame_blank=0, check_lag=0, check_tready=0, **LAG)
     return full_span_seam(c, seed, outdir)
+
+@case("gate_seam_full_span_down4")
+def gate_seam_full_span_down4(seed, outdir):
+    # The same inside the map envelope: v = y + 4 with node column 0 of grid row 3 raised by
+    # 300 rows, so rows 67 to 71 share source row 71 and row 71 again reads row 9.
+    c = Case("gate_seam_full_span_down4", "Two frames back to back at line period 3968 and AXI read "
+             "latency 400, both eyes at v = y + 4 with the first 32 columns of rows 65 to 71 "
+             "reaching up to 62 rows above: bit-exact and tready never low.", axi_rd_latency=400,
+             frame_blank=0, check_lag=0, **LAG)
+    return full_span_seam(c, seed, outdir, offset=4.0, pull=300)
+
 
 @case("gate_hold_lag")
 def gate_hold_lag(seed, outdir):
