@@ -264,10 +264,10 @@ G2   Rows at reach H - 1 that read nearly the whole   Medium   Open. The true sp
      span hold the input at a seam whatever the gate.          spans only (plain v = y + 8 is not held in our     P = 3,968, no vertical blanking, latency
      With v = y + 8 and node column 0 of grid row 3            model). The back-to-back promise is to be limited  400: words and ``tready`` checked, known
      raised by 322 rows (1920 x 72), rows 63 to 71             to maps whose rows at reach H - 1 read no source   issue), ``tb_gate_seam_full_span_words``
-     can start only after E(71), row 71 reads source           row older than about H - 59. With v = y + 4,       (the same frames, words only, passes)
-     row 9, and the next frame's row 1 overwrites row          inside the map envelope, our model holds the input
-     9 one line period later. Today's gate holds both          3,584 to 11,376 cycles when the last row reads row
-     inputs for 12,183 cycles back to back at                  H - 63 and not at all at H - 59. Words stay exact
+     can start only after E(71), row 71 reads source           row older than about H - 59. With v = y + 4,       (the same frames, words only, passes),
+     row 9, and the next frame's row 1 overwrites row          inside the map envelope, our model holds the input ``tb_gate_seam_full_span_down4``
+     9 one line period later. Today's gate holds both          3,584 to 11,376 cycles when the last row reads row (v = y + 4 with row 71 reading row 9,
+     inputs for 12,183 cycles back to back at                  H - 63 and not at all at H - 59. Words stay exact  known issue, held 4,503 cycles today)
      P = 3,968. The changed gate as planned lets row           either way
      9 go instead (G1), and any gate that keeps it
      must hold

@@ -99,7 +99,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep, rows back to back (1,984 pixels in 1,984 cycles, identity map, 64 columns) | `make test ONLY=rect_rate` |
 | Reach offered ahead of the source row, 1920 x 1200, read latency 400 | at least min(320, W) - 1 rows (and 64 of margin) | 415 to 479 rows | `make test ONLY='rect_grid_ahead_identity rect_grid_ahead_down4 rect_grid_ahead_up4'` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
-| Back-to-back frames without vertical blanking | `tready` never low | never low with the identity map; low for 4,503 cycles with v = y + 4, and for 12,183 with v = y + 8 whose last rows read up to 62 rows higher (missed) | `make test ONLY='tb_no_blanking tb_tall_no_blanking tb_seam_no_blank_future tb_seam_down4_no_blank tb_gate_seam_full_span'` |
+| Back-to-back frames without vertical blanking | `tready` never low | never low with the identity map; low for 4,503 cycles with v = y + 4, also when its last rows read up to 62 rows higher, and for 12,183 cycles with such rows at v = y + 8 (missed) | `make test ONLY='tb_no_blanking tb_tall_no_blanking tb_seam_no_blank_future tb_seam_down4_no_blank tb_gate_seam_full_span tb_gate_seam_full_span_down4'` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel | `make quality-model` |
@@ -128,7 +128,7 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Lag change ahead of rows at reach H - 1 | Target missed after two attempts | Where the look-ahead asks rows to leave earlier than their data allows, they leave when it is ready, two rows of a pair together, and their lags alternate by up to 128 cycles (v = y + 4 from row 1 on, one eye at v = y + 2 on five rows, rows ahead of a reach step of two). Tests `tb_lag_split_future`, `pace_split` |
 | Frame seam at 60 frames per second and P = 6666 | Target missed after two attempts | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so row 4 leaves 107,022 cycles after its source row against 106,656. `PACE_CONST = 6W + 4D + 1344` meets it, but then the top rows of v = y - 4 find their data late and move by 128 cycles, so the constant stays 7W. Test `pace_down4_seam_p6666` |
 | Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
-| Write gate at frame seams | Target missed | The gate holds a source row while it is inside the 63-row span of any unread row, and at a seam after v = y + 4 the earlier frame's last rows still span the rows the next frame overwrites (review S2). Back to back at P = 3968 `tready` is low for 4,503 cycles, and with v = y + 5 at P = 6666 for 227. Proposed: gate on each row's lowest source row, which the reach unit can give. That does not help a map whose last rows read nearly the whole span (review G2): with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles, and any gate that keeps the words exact must hold there. Tests `tb_seam_down4_no_blank`, `tb_seam_down5_p6666`, `tb_gate_seam_full_span` |
+| Write gate at frame seams | Target missed | The gate holds a source row while it is inside the 63-row span of any unread row, and at a seam after v = y + 4 the earlier frame's last rows still span the rows the next frame overwrites (review S2). Back to back at P = 3968 `tready` is low for 4,503 cycles, and with v = y + 5 at P = 6666 for 227. Proposed: gate on each row's lowest source row, which the reach unit can give. That does not help a map whose last rows read nearly the whole span (review G2): with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles, and any gate that keeps the words exact must hold there. Tests `tb_seam_down4_no_blank`, `tb_seam_down5_p6666`, `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
