@@ -180,6 +180,8 @@ module gsn_rect #(
   wire signed [ROW_W:0] head_reach;
   wire head_underrun;
   wire head_identity;
+  wire [ROW_W-1:0] head_floor;
+  wire [ROW_NUM_W-1:0] rest_floor;
   wire [SLOT_W-1:0] head_top_slot;
   wire [SLOT_W-1:0] head_bottom_slot;
 
@@ -189,22 +191,26 @@ module gsn_rect #(
   reg q1_hit_reg;
   reg signed [ROW_W:0] q1_reach_reg;
   reg [ROW_INFO_W-1:0] q1_info_reg;
+  reg [ROW_W-1:0] q1_floor_reg;
   reg [ROW_NUM_W-1:0] q2_base_reg;
   reg [ROW_W-1:0] q2_row_reg;
   reg q2_hit_reg;
   reg signed [ROW_W:0] q2_reach_reg;
   reg [ROW_INFO_W-1:0] q2_info_reg;
+  reg [ROW_W-1:0] q2_floor_reg;
   reg [ROW_NUM_W-1:0] q3_base_reg;
   reg [ROW_NUM_W-1:0] q3_source_reg;
   reg q3_hit_reg;
   reg signed [ROW_W:0] q3_reach_reg;
   reg [ROW_INFO_W-1:0] q3_info_reg;
+  reg [ROW_NUM_W-1:0] q3_floor_reg;
   reg [ROW_NUM_W-1:0] q4_base_reg;
   reg q4_hit_reg;
   reg q4_held_reg;
   reg q4_blocked_reg;
   reg signed [ROW_W:0] q4_reach_reg;
   reg [ROW_INFO_W-1:0] q4_info_reg;
+  reg [ROW_NUM_W-1:0] q4_floor_reg;
   reg [2:0] q_age_reg;
   reg q_stale_reg;
 
@@ -245,18 +251,21 @@ module gsn_rect #(
       q1_hit_reg <= query_hit;
       q1_reach_reg <= head_reach;
       q1_info_reg <= {head_underrun, head_identity, head_top_slot, head_bottom_slot};
+      q1_floor_reg <= head_floor;
 
       q2_base_reg <= q1_next_frame_reg ? rd_next_base_reg : rd_base_reg;
       q2_row_reg <= q1_row_reg;
       q2_hit_reg <= q1_hit_reg;
       q2_reach_reg <= q1_reach_reg;
       q2_info_reg <= q1_info_reg;
+      q2_floor_reg <= q1_floor_reg;
 
       q3_base_reg <= q2_base_reg;
       q3_source_reg <= q2_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, q2_row_reg};
       q3_hit_reg <= q2_hit_reg;
       q3_reach_reg <= q2_reach_reg;
       q3_info_reg <= q2_info_reg;
+      q3_floor_reg <= q2_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, q2_floor_reg};
 
       q4_base_reg <= q3_base_reg;
       q4_held_reg <= !q3_source_lead[ROW_NUM_W-1];
@@ -264,6 +273,7 @@ module gsn_rect #(
       q4_hit_reg <= q3_hit_reg;
       q4_reach_reg <= q3_reach_reg;
       q4_info_reg <= q3_info_reg;
+      q4_floor_reg <= q3_floor_reg;
     end
   end
 
@@ -285,9 +295,12 @@ module gsn_rect #(
                              : (pair_past ? LAST_ROW : {1'b0, pair_reach[ROW_W-1:0]});
   wire [ROW_W:0] pair_low = pair_newest - SPAN_BACK[ROW_W:0];
   wire [ROW_W:0] pair_span = (pair_newest < SPAN_BACK[ROW_W:0]) ? {(ROW_W + 1) {1'b0}} : pair_low;
-  wire [ROW_W:0] pair_gate = pair_span;
   wire [ROW_NUM_W-1:0] pair_floor = q4_base_reg
-                                  + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_gate};
+                                  + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_span};
+
+  // The row reads nothing below its node floor either
+  wire [ROW_NUM_W-1:0] row_floor = floor_below(pair_floor, q4_floor_reg) ? q4_floor_reg
+                                                                         : pair_floor;
 
   // Row start
   always @(posedge clk) begin
@@ -336,7 +349,7 @@ module gsn_rect #(
     end else begin
       if (row_go) begin
         pend_valid_reg <= 1'b1;
-        floor_hold_reg <= pair_floor;
+        floor_hold_reg <= row_floor;
       end else if (coord_go) begin
         pend_valid_reg <= 1'b0;
       end
@@ -411,11 +424,11 @@ module gsn_rect #(
   end
 
   // Write gate
-  // The gate takes the lowest floor of the rows in flight and of the row the
-  // sequencer asks about, and with none of them the floor of the last row.
-  // Ready is registered, so we look one row ahead when this cycle takes the
-  // last pixel of a row.
+  // The gate takes the lowest floor of the rows in flight and the grid unit's
+  // bound for the rows not started. Ready is registered, so we look one row
+  // ahead when this cycle takes the last pixel of a row.
   reg [ROW_NUM_W-1:0] gate_floor_reg;
+  reg [ROW_NUM_W-1:0] rest_gate_reg;
 
   // Row numbers are compared by the sign of their difference, because they
   // wrap.
@@ -429,22 +442,20 @@ module gsn_rect #(
     end
   endfunction
 
-  // The held floors are all registers, so only the query's floor meets a
-  // compare after its own arithmetic.
   wire tail_first = tail_valid_reg && floor_below(tail_floor_reg, walk_floor_reg);
   wire [ROW_NUM_W-1:0] sample_floor = tail_first ? tail_floor_reg : walk_floor_reg;
   wire pend_first = pend_valid_reg
                   && (!walk_valid_reg || floor_below(floor_hold_reg, sample_floor));
   wire [ROW_NUM_W-1:0] held_floor = pend_first ? floor_hold_reg : sample_floor;
-  wire query_first = reach_valid && (!reading || floor_below(pair_floor, held_floor));
+  wire [ROW_NUM_W-1:0] gate_floor = (reading && floor_below(held_floor, rest_gate_reg)) ? held_floor
+                                                                                      : rest_gate_reg;
 
-  // After the last row of a frame the next row can only need rows of the
-  // next frame. Waiting for its reach there would hold the input for good,
-  // because that frame's acceptance comes with input still to be written.
-  wire frame_read = rd_started_reg && (rd_last_row_reg == LAST_ROW[ROW_W-1:0]);
-  wire [ROW_NUM_W-1:0] gate_wait = frame_read ? rd_next_base_reg : floor_hold_reg;
-  wire [ROW_NUM_W-1:0] gate_floor = query_first ? pair_floor
-                                  : (reading ? held_floor : gate_wait);
+  // The bound may sit below the span of the row the sequencer asks about,
+  // which is the head of the grid unit's rows. We raise it to that span
+  // floor, which no later row goes below, so that the row's own source rows
+  // can come in.
+  wire [ROW_NUM_W-1:0] rest_gate = (reach_valid && floor_below(rest_floor, pair_floor)) ? pair_floor
+                                                                                        : rest_floor;
   wire [ROW_NUM_W-1:0] gate_lead = write_row - gate_floor_reg;
   wire gate_behind = gate_lead[ROW_NUM_W-1];
   wire lead_ok = gate_behind || (gate_lead[ROW_NUM_W-2:6] == {(ROW_NUM_W - 7) {1'b0}});
@@ -465,9 +476,11 @@ module gsn_rect #(
   always @(posedge clk) begin
     if (!rst_n) begin
       gate_floor_reg <= {ROW_NUM_W{1'b0}};
+      rest_gate_reg  <= {ROW_NUM_W{1'b0}};
       src_ready_reg  <= 1'b1;
     end else begin
       gate_floor_reg <= gate_floor;
+      rest_gate_reg  <= rest_gate;
       src_ready_reg  <= src_row_end ? lead_next_ok : lead_ok;
     end
   end
@@ -601,13 +614,15 @@ module gsn_rect #(
       .head_reach      (head_reach),
       .head_underrun   (head_underrun),
       .head_identity   (head_identity),
+      .head_floor      (head_floor),
       .head_top_slot   (head_top_slot),
       .head_bottom_slot(head_bottom_slot),
       .ahead_valid     (ahead_valid),
       .ahead_ready     (ahead_ready),
       .ahead_row       (ahead_row),
       .ahead_tag       (ahead_tag),
-      .ahead_reach     (ahead_reach)
+      .ahead_reach     (ahead_reach),
+      .rest_floor      (rest_floor)
   );
 
   // Underrun rows

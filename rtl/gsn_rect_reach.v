@@ -1,8 +1,9 @@
-// Reach of one row from the v halves of its two grid rows, read a word at a time
+// Reach and floor of one row from the v halves of its two grid rows, read a word at a time
 module gsn_rect_reach #(
-    parameter NODES   = 61,
-    parameter REACH_W = 13,
-    parameter WORD_W  = 4
+    parameter NODES      = 61,
+    parameter IMG_HEIGHT = 1200,
+    parameter REACH_W    = 13,
+    parameter WORD_W     = 4
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -16,11 +17,14 @@ module gsn_rect_reach #(
     input  wire        [      127:0] rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire signed [REACH_W-1:0] result,
+    output wire        [REACH_W-2:0] floor,
     output wire                      done
 );
 
   localparam WORDS_ROW = (NODES + 3) / 4;
   localparam [WORD_W-1:0] LAST_WORD = WORDS_ROW[WORD_W-1:0] - 1'b1;
+  localparam FLOOR_W = REACH_W - 1;
+  localparam [FLOOR_W-1:0] LAST_ROW = IMG_HEIGHT[FLOOR_W-1:0] - 1'b1;
   localparam [3:1] LAST_USED = (NODES % 4 == 1) ? 3'b000 : (NODES % 4 == 2) ? 3'b001
                              : (NODES % 4 == 3) ? 3'b011 : 3'b111;
 
@@ -44,10 +48,13 @@ module gsn_rect_reach #(
   reg n6_last_reg;
   reg n6_first_reg;
   reg signed [REACH_W-1:0] row_max_reg;
+  reg [FLOOR_W-1:0] n6_min_reg;
+  reg [FLOOR_W-1:0] row_min_reg;
 
   wire signed [6:0] weight_top = $signed({1'b0, 6'd32 - weight});
   wire signed [6:0] weight_bottom = $signed({1'b0, weight});
   wire signed [REACH_W-1:0] lane_ceil[0:3];
+  wire [FLOOR_W-1:0] lane_floor[0:3];
 
   // Four lanes, one node each
   genvar lane;
@@ -59,10 +66,16 @@ module gsn_rect_reach #(
       reg signed [21:0] bottom_term_reg;
       reg signed [21:0] sum_reg;
       reg signed [REACH_W-1:0] ceil_reg;
+      reg [FLOOR_W-1:0] floor_reg;
       /* verilator lint_off UNUSEDSIGNAL */
       // The ceiling of a sum in 1/512 pixel drops the nine fraction bits.
       wire signed [21:0] rounded = sum_reg + 22'sd511;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [REACH_W-1:0] whole = sum_reg[21:9];
+
+      // Floor limited to the frame, as the sampler limits V
+      wire floor_below = whole[REACH_W-1];
+      wire floor_past = !floor_below && (whole[FLOOR_W-1:0] > LAST_ROW);
 
       always @(posedge clk) begin
         if (n1_valid_reg && !n1_bottom_reg) begin
@@ -72,9 +85,11 @@ module gsn_rect_reach #(
         bottom_term_reg <= node_v * weight_bottom;
         sum_reg <= top_term_reg + bottom_term_reg;
         ceil_reg <= rounded[21:9];
+        floor_reg <= floor_below ? {FLOOR_W{1'b0}} : (floor_past ? LAST_ROW : whole[FLOOR_W-1:0]);
       end
 
       assign lane_ceil[lane] = ceil_reg;
+      assign lane_floor[lane] = floor_reg;
     end
   endgenerate
 
@@ -86,7 +101,15 @@ module gsn_rect_reach #(
   wire signed [REACH_W-1:0] pair_high = (ceil3 > ceil2) ? ceil3 : ceil2;
   wire signed [REACH_W-1:0] word_max = (pair_high > pair_low) ? pair_high : pair_low;
 
+  wire [FLOOR_W-1:0] floor1 = n5_used_reg[1] ? lane_floor[1] : lane_floor[0];
+  wire [FLOOR_W-1:0] floor2 = n5_used_reg[2] ? lane_floor[2] : lane_floor[0];
+  wire [FLOOR_W-1:0] floor3 = n5_used_reg[3] ? lane_floor[3] : lane_floor[0];
+  wire [FLOOR_W-1:0] floor_low = (floor1 < lane_floor[0]) ? floor1 : lane_floor[0];
+  wire [FLOOR_W-1:0] floor_high = (floor3 < floor2) ? floor3 : floor2;
+  wire [FLOOR_W-1:0] word_min = (floor_high < floor_low) ? floor_high : floor_low;
+
   assign result = (n6_first_reg || n6_max_reg > row_max_reg) ? n6_max_reg : row_max_reg;
+  assign floor = (n6_first_reg || n6_min_reg < row_min_reg) ? n6_min_reg : row_min_reg;
   assign done   = n6_valid_reg & n6_last_reg;
 
   always @(posedge clk) begin
@@ -117,10 +140,12 @@ module gsn_rect_reach #(
     n5_first_reg <= n4_first_reg;
     n5_used_reg <= n4_last_reg ? LAST_USED : 3'b111;
     n6_max_reg <= word_max;
+    n6_min_reg <= word_min;
     n6_last_reg <= n5_last_reg;
     n6_first_reg <= n5_first_reg;
     if (n6_valid_reg) begin
       row_max_reg <= result;
+      row_min_reg <= floor;
     end
   end
 

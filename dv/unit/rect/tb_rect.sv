@@ -637,6 +637,9 @@ module tb_rect;
       $readmemh(coord_file, coords);
       force u_dut.coord_u = forced_u;
       force u_dut.coord_v = forced_v;
+      // Forced coordinates come from no grid and read down to the span floor,
+      // so the rows' node floors are put there for the write gate.
+      force u_dut.u_grid.head_entry_floor = '0;
     end
     results = $fopen(result_file, "w");
     if (results == 0) $fatal(1, "cannot write %s", result_file);
