@@ -48,6 +48,8 @@ module tb_rect_grid;
   logic signed [12:0] head_reach;
   logic head_underrun;
   logic head_identity;
+  logic [11:0] head_floor;
+  logic [15:0] rest_floor;
   logic [SLOT_W-1:0] head_top_slot;
   logic [SLOT_W-1:0] head_bottom_slot;
   logic ahead_valid;
@@ -93,13 +95,15 @@ module tb_rect_grid;
       .head_reach      (head_reach),
       .head_underrun   (head_underrun),
       .head_identity   (head_identity),
+      .head_floor      (head_floor),
       .head_top_slot   (head_top_slot),
       .head_bottom_slot(head_bottom_slot),
       .ahead_valid     (ahead_valid),
       .ahead_ready     (ahead_ready),
       .ahead_row       (ahead_row),
       .ahead_tag       (ahead_tag),
-      .ahead_reach     (ahead_reach)
+      .ahead_reach     (ahead_reach),
+      .rest_floor      (rest_floor)
   );
 
   int cycle = 0;
@@ -111,6 +115,11 @@ module tb_rect_grid;
   int read_addr_q[$];
   int read_due_q[$];
   int beat_next = 0;
+  int grid_rows_in = 0;
+  int grid_bursts_in = 0;
+  localparam int NX = (IMG_WIDTH + 31) / 32 + 1;
+  localparam int NY = (IMG_HEIGHT + 31) / 32 + 1;
+  localparam int ROW_BURSTS = (NX + 15) / 16;
 
   function automatic logic [31:0] grid_word(int addr);
     return grid_mem.exists(addr) ? grid_mem[addr] : 32'h0;
@@ -136,6 +145,12 @@ module tb_rect_grid;
           beat_next = 0;
           void'(read_addr_q.pop_front());
           void'(read_due_q.pop_front());
+          grid_bursts_in = grid_bursts_in + 1;
+          if (grid_bursts_in == ROW_BURSTS) begin
+            grid_bursts_in = 0;
+            $fwrite(events, "grid %0d %0d %0d\n", cycle, grid_rows_in / NY, grid_rows_in % NY);
+            grid_rows_in = grid_rows_in + 1;
+          end
         end else begin
           beat_next = beat_next + 1;
         end
@@ -200,12 +215,24 @@ module tb_rect_grid;
       seq_free  <= cycle + ROW_TIME;
       $fwrite(events, "start %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, head_reach,
               head_underrun);
+      $fwrite(events, "floor %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, head_floor,
+              head_identity);
       if (seq_row == IMG_HEIGHT - 1) begin
         seq_row   <= 0;
         seq_frame <= seq_frame + 1;
       end else begin
         seq_row <= seq_row + 1;
       end
+    end
+  end
+
+  // Bound for the rows not started, on every change
+  logic [15:0] rest_last = '1;
+
+  always @(posedge clk) begin
+    if (rst_n && rest_floor != rest_last) begin
+      $fwrite(events, "rest %0d %0d\n", cycle, rest_floor);
+      rest_last <= rest_floor;
     end
   end
 

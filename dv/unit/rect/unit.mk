@@ -250,3 +250,35 @@ endef
 $(eval $(call rect_ahead_run,rect_grid_ahead_identity,identity))
 $(eval $(call rect_ahead_run,rect_grid_ahead_down4,down4))
 $(eval $(call rect_ahead_run,rect_grid_ahead_up4,up4))
+
+# Node floor and write bound of the reach unit alone, 40 x 160, against the
+# specification's formulas. Node columns 0 to 2 cover a width that is not a
+# multiple of 32, and the late run makes underrun rows on the newest grid row.
+TEST_BUILDS += $(RECT_BUILD)/floor_40x160/sim
+
+$(RECT_BUILD)/floor_40x160/sim: $(RECT_AHEAD_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$(call verilator_build,rect/floor_40x160,tb_rect_grid,-GIMG_WIDTH=40 -GIMG_HEIGHT=160 \
+	  $(call rect_sources,$(RECT_AHEAD_FILES))) > $(RECT_BUILD)/floor_40x160.build.log 2>&1 \
+	  || { tail -n 30 $(RECT_BUILD)/floor_40x160.build.log; exit 1; }
+
+# $(call rect_floor_run,NAME,KIND,PLUSARGS)
+define rect_floor_run
+TESTS += $(1)
+
+$(1): $(RECT_BUILD)/floor_40x160/sim
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(RECT_PYTHON) $(RECT_DIR)/rect_floor.py generate --width 40 --height 160 --kind $(2) \
+	  --memory $(BUILD)/$(1)/memory.txt --grid $(BUILD)/$(1)/grid.npy
+	$(RECT_BUILD)/floor_40x160/sim $(VERILATOR_RUN_FLAGS) $(3) \
+	  +memory=$(BUILD)/$(1)/memory.txt +events=$(BUILD)/$(1)/events.txt 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(RECT_PYTHON) $(RECT_DIR)/rect_floor.py check --width 40 --height 160 --kind $(2) \
+	  --grid $(BUILD)/$(1)/grid.npy --events $(BUILD)/$(1)/events.txt
+endef
+
+$(eval $(call rect_floor_run,rect_floor_roll,roll,+latency=20))
+$(eval $(call rect_floor_run,rect_floor_mirror,mirror,+latency=20))
+$(eval $(call rect_floor_run,rect_floor_vout,vout,+latency=20))
+$(eval $(call rect_floor_run,rect_floor_fall,fall,+latency=20))
+$(eval $(call rect_floor_run,rect_floor_late,roll,+latency=600 +req_ready=1))
