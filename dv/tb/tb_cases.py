@@ -396,16 +396,19 @@ def rect_zoom_roll_future(seed, outdir):
 
 @case("out_hold_release")
 def out_hold_release(seed, outdir):
-    c = Case("out_hold_release", "m_axis_out_tready low for 70 line periods from the middle of row 10, "
+    # The write gate lets the input run up to 63 rows past the rows being read, and the
+    # input FIFO and the census ring take about 32 more, so the hold must outlast about 95
+    # line periods before the inputs are held back.
+    c = Case("out_hold_release", "m_axis_out_tready low for 120 line periods from the middle of row 10, "
              "then high: the source cache wraps, the inputs are held back, and every word is bit-exact.",
              check_lag=0, check_tready=0, frame_blank=40000, **TALL)
-    c.done_slack = 70 * c.line_period + 20000
+    c.done_slack = 120 * c.line_period + 20000
     today(c)
     for k in range(2):
         c.add_scene(random_scene(c, seed + k))
     start = int(c.simulate().output_frames()[0].deadline[10]) - c.width
     info = c.build(outdir)
-    add_config(outdir, out_hold_start=start, out_hold_cycles=70 * c.line_period, expect_input_stall=1)
+    add_config(outdir, out_hold_start=start, out_hold_cycles=120 * c.line_period, expect_input_stall=1)
     return info
 
 
