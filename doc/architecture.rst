@@ -106,15 +106,16 @@ Framer to rectifier (one per eye, in ``gsn_top``)
   ``src_valid``, ``src_ready``, ``src_luma[11:0]`` (aligned to 12 bits),
   ``src_row``, ``src_col``, ``src_tag``. Exactly W pixels per row and H rows per
   frame, in order. ``src_ready`` is low only when the cache slot of the row
-  would overwrite a row still inside the span of a row not yet read.
+  would overwrite a row that a row not yet read may still need.
 
 Sequencer to rectifiers
   ``row_start`` (pulse), ``row_index``, ``row_tag``. The rectifier reports the
   reach of the next row to be started as ``reach_valid`` and ``reach[12:0]``
   (signed, unclamped), and ``row_done`` when it has emitted a row. Each
   rectifier also gets the other eye's answer as ``peer_reach_valid`` and
-  ``peer_reach``. Its write gate and span floor use the larger reach once both
-  eyes answer, and its own reach before that, which is the safe side. Both
+  ``peer_reach``. Its span floor uses the larger reach once both eyes answer,
+  and so does the write floor of a started row, which is the larger of that
+  span floor and the row's node floor on this eye. Both
   rectifiers get the same commands and produce their rows in lockstep, one
   pixel every enabled cycle: ``rect_valid``, ``rect_luma[11:0]``,
   ``rect_clamp``, ``rect_row``, ``rect_col``, ``rect_tag``.
@@ -228,7 +229,11 @@ Line cache and sampler (``gsn_rect``)
   the next enabled cycle, on both eyes (``make test ONLY=rect_rate``, 0 idle
   cycles between rows with the identity map). The write gate keeps the
   lowest floor of the pending row, the walking row, the row whose last
-  samples are still reading the cache and the row the sequencer asks about.
+  samples are still reading the cache and the grid unit's bound for the rows
+  not started, which it raises to the span floor of the row the sequencer
+  asks about. Every row after that one has at least that span floor, and
+  without the raise a row whose node floor lies far below its reach could
+  never get its own source rows in.
   The grid unit sees a row start only when the walk takes the row, because
   it frees the grid rows below that row's top then.
 
@@ -259,12 +264,33 @@ Inside the rectifier (``gsn_rect_grid``)
   The reach unit reads the two grid rows of a row one 128-bit word at a
   time, top then bottom, and ``gsn_rect_reach`` takes the four nodes of a
   word pair every two cycles. A row costs 32 cycles of reads at full width
-  plus a seven-stage pipeline. The unit writes the row's reach, its grid slots and its underrun and identity bits into the
+  plus a seven-stage pipeline. Next to the largest ceiling of the node
+  columns it takes the smallest floor, limited to the frame, which is the
+  row's node floor. The unit writes the row's reach, its grid slots and its underrun and identity bits into the
   reach ring, which sits in two RAM copies: one is read at the head for the
-  sequencer and one at the look-ahead pointer for the pacer. The grid buffer
-  limits the lead at full width to about 448 rows past the row being
-  started, and the ring limits it to 128 rows at 64 columns. A row that the
-  pacer has not taken by the time it starts is not offered any more.
+  sequencer and one at the look-ahead pointer for the pacer. Only the head
+  copy also keeps the node floor. The grid buffer limits the lead at full
+  width to about 448 rows past the row being started, and the ring limits
+  it to 128 rows at 64 columns. A row that the pacer has not taken by the
+  time it starts is not offered any more.
+
+  The grid unit also gives the write gate a bound below every source row
+  that a row not started can read, in the numbering across frames. For the
+  decided rows from the head on it takes the head row's floor, the larger of
+  its node floor and its span floor. Rows not decided yet get the span floor
+  of the last decided row, or the next frame's first row after the last row
+  of a frame. Node floors can fall while the reach rises (a map that looks
+  further up at one node column on some grid rows), so the unit remembers
+  the newest decided row whose floor fell. While that row is ahead of the
+  head, the rows from the first fall on are bounded by the higher of the
+  head row's span floor and the bound that held before the first fall,
+  because no later row has a lower span floor. The bound runs three stages
+  behind the decisions and five behind the head, which is safe because a
+  bound taken at an older head covers every row after it. A cancel
+  that takes back decided rows treats all rows left in the ring as after a
+  fall, under the bound of that cycle. ``make test ONLY='rect_floor_%'``
+  checks the floors and the bound against the specification's formulas at
+  40 x 160.
 
   We need that lead because the pacer waits for rows y to ``y + A - 1``
   once source row ``Rc(y)`` is in. At 1920 x 1200 with a read latency of

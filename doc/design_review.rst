@@ -185,13 +185,14 @@ S1   A map that overshoots the bottom by O rows has   Medium   Beyond the envelo
      needs about 61 O + 1 rows. At O = 6 the 64-cycle
      rule breaks, and from O = 11 the last row misses
      16P
-S2   The write gate holds a fixed 63-row span, so at  High     Open. The reach unit is to give each row's lowest  ``tb_seam_down4_no_blank`` (P = 3,968, no
-     a seam the next frame's first rows wait for the           source row too, and the gate is to hold a source   blanking), ``tb_seam_down5_p6666``
-     earlier frame's last rows at reach H - 1. The             row only while it is inside an unread row's true   (P = 6,666, 800 cycles of blanking), both
-     input is held about 5,500 cycles back to back at          span                                               1920 x 72 with v = y + 4 and y + 5, words
-     P = 3,968 with v = y + 4, and about 1,230 cycles                                                             and ``tready`` checked, no lag limit
-     at P = 6,666 with 800 cycles of blanking and
-     v = y + 5
+S2   The write gate holds a fixed 63-row span, so at  High     Fixed. The reach unit gives each row's node floor, ``tb_seam_down4_no_blank`` (P = 3,968, no
+     a seam the next frame's first rows wait for the           the smallest floor of V over the node columns, and blanking), ``tb_seam_down5_p6666`` (P =
+     earlier frame's last rows at reach H - 1. The             the gate holds a source row only while a row not   6,666, 800 cycles of blanking), 1920 x 72
+     input is held about 5,500 cycles back to back at          yet read may read it: from the larger of its span  with v = y + 4 and y + 5: words bit-exact
+     P = 3,968 with v = y + 4, and about 1,230 cycles          and node floors for a decided row, and from the    and no input beat refused.
+     at P = 6,666 with 800 cycles of blanking and v =          span floor of the last decided row for the others  ``rect_floor_*`` (40 x 160) check the
+     y + 5                                                                                                        floors and the write bound against the
+                                                                                                                  specification
 S3   L exceeds 16P at the proof size (3,284 against   High     As Q5                                              Not covered
      2,432)
 S4   With lines 1 to 4 all 49 cycles long, P is       Medium   The lag promise is for a constant line period      ``pace_identity_gap49``,

@@ -508,7 +508,15 @@ them. Its lag then grows until the frame ends, and the next frame starts from
 the cycle the last row actually left. No data is lost, because the input is
 held rather than a source row overwritten while it is still needed. Frames
 sent back to back without vertical blanking stay bit-exact and keep ``tready``
-high while the output is ready, but without a lag promise.
+high while the output is ready, but without a lag promise. At such a seam the
+earlier frame's last rows are still unread while the next frame's first rows
+come in, and they hold the input only where their floors reach that far up
+(the rule in Rectification). With v = y + 4 the floor of row y is y + 4, so
+nothing is held (``make test ONLY=tb_seam_down4_no_blank``), and likewise
+with v = y + 5 at P = 6,666 and 800 cycles of blanking (``make test
+ONLY=tb_seam_down5_p6666``). A map whose last rows read tens of rows up, for
+example through one node column that looks far up, can hold the input at the
+seam for any cache of 64 rows.
 
 Algorithm
 ---------
@@ -556,13 +564,35 @@ lockstep at one pixel per cycle per eye, twice the rate of the pairs, so that
 they catch up after the rows of a reach stall. The cache takes one source
 pixel per eye every 2 cycles at the same time.
 
-The cache never overwrites a source row inside the span of a row that has not
-been read. When the rectifier falls behind, for example under output
+The floor m(y) of row y on one eye is the smallest ``floor(Vn / 16384)`` over
+the node columns that give its reach, limited to 0 to H - 1. An identity row
+has floor y, and an underrun row takes its floor from the grid rows it uses.
+V is linear in x between node columns, so every sample of the row reads source
+rows at or above m(y), and the span rule above keeps it at or above
+``Rc(y) - 62``. Row y therefore needs only source rows ``F(y) = max(Rc(y) - 62,
+m(y))`` to ``Rc(y)``. With v = y + 4, for example, the last five rows need
+source row H - 1 alone.
+
+The cache never overwrites a source row that a row not yet read needs. The
+source row s that the cache takes, numbered across frames, overwrites row
+s - 64. When the rectifier falls behind, for example under output
 backpressure or with a map whose reach runs ahead of its rows, the input is
-held instead (``s_axis_*_tready`` low) until the row has been read. With the
-output ready and a map inside the span this never happens. The one exception
-is a row whose reach is lower than that of the row before it. Source rows
-that the cache overwrote before such a row started count as outside its span.
+held instead until the row has been read. Until a row's grid rows have
+arrived, the rectifier takes its floor to be ``Rc - 62`` of the last row
+decided before it. Rows at and after one whose floor is lower than that of the
+row before may also be taken at the ``Rc - 62`` of the next row to start, for
+as long as such a row waits to be started. With the output ready and a map
+inside the span this never happens. The one exception is a row whose reach is lower
+than that of the row before it. Source rows that the cache overwrote before
+such a row started count as outside its span.
+
+A verifier can check the hold at the ports. Write ``B(y) = min(m(y),
+max(Rc(y) - 62, 0))`` for the eye, with m and Rc taken from the eye's own map.
+Apart from the padding of short lines and frames, an eye's ``tready`` is low
+only when the input FIFO of 512 beats is full, and then some output row y not
+yet sent has ``s - 64 >= B(y)``, where s is the source row of the beat 512
+beats before the refused one and both are numbered across frames. This holds
+for frames whose first row reaches less than 62 rows below row 0.
 
 Grid rows are fetched in order from the frame's acceptance, as far ahead as
 the grid buffer allows. Each eye holds at most 16 grid rows (8 below 128
@@ -572,7 +602,7 @@ ahead of the row. Row y needs grid rows ``j = y // 32`` and ``j + 1``. When
 both have arrived the row uses them. Otherwise the row waits, and it becomes
 an underrun once the eye holds source row ``min(y, H - 1)`` of the frame, or
 once the sequencer asks for its reach while the eye's input is held because
-the cache is full up to the span of the row before it. The first rule does
+the cache is full up to the floor assumed for it. The first rule does
 not wait for the sequencer to ask, because the pacer may hold the output,
 and with it the sequencer, until it has the reach of that row.
 An underrun row uses the identity map, with reach y, if no grid row of its

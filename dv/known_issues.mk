@@ -14,9 +14,5 @@ KNOWN_FAILING += pace_down4_seam_p6666
 KNOWN_FAILING += tb_lag_band_step_future
 # Reach steps of two at rows 33 and 65 (review S9): words bit-exact and every lag within 62,912, but rows 61 to 63, ahead of the second step, find their data late and the lag moves by up to 128 cycles
 KNOWN_FAILING += tb_lag_reach_step2
-# Back-to-back v = y + 4 frames at P = 3,968 (review S2): words bit-exact, but at the seam the write gate holds both inputs from beat 140,676 (frame 1 row 1) for 4,503 cycles per eye, because the earlier frame's last rows still hold a 63-row span
-KNOWN_FAILING += tb_seam_down4_no_blank
-# v = y + 5 frames at P = 6,666 with 800 cycles of blanking (review S2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 227 cycles per eye
-KNOWN_FAILING += tb_seam_down5_p6666
 # A row that is a grid underrun on the left eye alone takes the rectifiers out of lockstep (a_rect_lockstep at cycle 10,339, about row 11 of frame 0), for every hold of the left grid that makes such a row. Not analysed in the RTL
 KNOWN_FAILING += tb_rect_left_grid_underrun
