@@ -970,20 +970,21 @@ def gate_seam_full_span_down4(seed, outdir):
 
 @case("gate_hold_lag")
 def gate_hold_lag(seed, outdir):
+    # The hold is long enough for the input to run the full 63 rows ahead to the gate.
     # While the output is held the input runs ahead of the rows being read, up to the write
     # gate, and each row's lag is still counted from its own source row event. Nothing limits
     # the lag here, so only the measured rows and MAX_ROW_LAG are compared.
-    c = Case("gate_hold_lag", "Identity grids on 160-row frames, m_axis_out_tready low for 70 line "
+    c = Case("gate_hold_lag", "Identity grids on 160-row frames, m_axis_out_tready low for 120 line "
              "periods from the middle of row 10: every word is bit-exact, every row has its lag and "
              "MAX_ROW_LAG equals the largest one measured.", frame_blank=40000, check_tready=0, **TALL)
-    c.done_slack = 70 * c.line_period + 20000
+    c.done_slack = 120 * c.line_period + 20000
     grid = map_grid(c)
     set_grids(c, grid, grid)
     for k in range(2):
         c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
     start = int(c.simulate().output_frames()[0].deadline[10]) - c.width
     info = c.build(outdir)
-    add_config(outdir, out_hold_start=start, out_hold_cycles=70 * c.line_period, expect_input_stall=1,
+    add_config(outdir, out_hold_start=start, out_hold_cycles=120 * c.line_period, expect_input_stall=1,
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 

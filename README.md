@@ -101,7 +101,7 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep, rows back to back (1,984 pixels in 1,984 cycles, identity map, 64 columns) | `make test ONLY=rect_rate` |
 | Reach offered ahead of the source row, 1920 x 1200, read latency 400 | at least min(320, W) - 1 rows (and 64 of margin) | 415 to 479 rows | `make test ONLY='rect_grid_ahead_identity rect_grid_ahead_down4 rect_grid_ahead_up4'` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
-| Back-to-back frames without vertical blanking | `tready` never low | never low with the identity map and with v = y + 4; low for 12,183 cycles when the last rows of a v = y + 8 map read up to 62 rows higher (missed, see Known issues) | `make test ONLY='tb_no_blanking tb_tall_no_blanking tb_seam_no_blank_future tb_seam_down4_no_blank tb_gate_seam_full_span tb_gate_seam_full_span_down4'` |
+| Back-to-back frames without vertical blanking | `tready` never low | never low with the identity map and with v = y + 4; low for 4,503 cycles when the last rows of a v = y + 4 map read up to 62 rows higher, and 12,183 at v = y + 8 (missed, see Known issues) | `make test ONLY='tb_no_blanking tb_tall_no_blanking tb_seam_no_blank_future tb_seam_down4_no_blank tb_gate_seam_full_span tb_gate_seam_full_span_down4'` |
 | Frames at v = y + 5, P = 6666, 800 cycles of vertical blanking | `tready` never low | never low | `make test ONLY=tb_seam_down5_p6666` |
 | Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% | `make quality-model` |
@@ -131,7 +131,7 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Lag change ahead of rows at reach H - 1 | Target missed after two attempts | Where the look-ahead asks rows to leave earlier than their data allows, they leave when it is ready, two rows of a pair together, and their lags alternate by up to 128 cycles (v = y + 4 from row 1 on, one eye at v = y + 2 on five rows, rows ahead of a reach step of two). Tests `tb_lag_split_future`, `pace_split` |
 | Frame seam at 60 frames per second and P = 6666 | Target missed after two attempts | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so row 4 leaves 107,022 cycles after its source row against 106,656. `PACE_CONST = 6W + 4D + 1344` meets it, but then the top rows of v = y - 4 find their data late and move by 128 cycles, so the constant stays 7W. Test `pace_down4_seam_p6666` |
 | Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
-| Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968. Words stay exact. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
+| Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Write gate after a fallen floor | Weakness | Where a decided row's node floor is lower than that of the row before while the reach rises, the grid unit bounds every row from that one on by the head row's span floor until the head has passed the newest such row, so the input is held as with the old fixed span. The bound is checked against the specification by `rect_floor_fall`, but the extra holds are not measured at the top level |
 | Write gate check in the bound checker | Weakness | The checker's rule that the input is held only when needed (`a_ready_needed`) still uses span floors, because it does not see the grid. It has not fired in the tests run with the true-span gate, which holds less, but it checks that gate loosely. The node floors and the bound are checked in `rect_floor_*` alone |
 | Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
