@@ -282,8 +282,8 @@ Inside the rectifier (``gsn_rect_grid``)
   The tests ask for at least ``A - 1 + 64`` (383) rows. Rows whose reach is
   one of the first four source rows of a frame are exempt, because the unit
   is still filling there. For them the rows must be offered within four
-  line periods of the source row, and took at most 11,192 cycles (identity)
-  and 11,344 cycles (v = y - 4).
+  line periods of the source row, and took at most 11,194 cycles (identity)
+  and 11,346 cycles (v = y - 4).
 
   A row whose grid rows are late becomes an underrun as soon as the eye
   holds its source row, whether or not the sequencer has asked for it yet.

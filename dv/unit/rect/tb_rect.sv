@@ -88,11 +88,11 @@ module tb_rect;
   logic m_rect_tag;
   logic grid_underrun;
   logic grid_req_valid;
-  logic grid_req_ready = 1'b0;
+  logic grid_req_ready;
   logic [31:0] grid_req_addr;
-  logic grid_beat_valid = 1'b0;
-  logic [127:0] grid_beat_data = '0;
-  logic [1:0] grid_beat_index = '0;
+  logic grid_beat_valid;
+  logic [127:0] grid_beat_data;
+  logic [1:0] grid_beat_index;
   logic frame_accept = 1'b0;
   logic accept_tag = 1'b0;
   logic frame_cancel = 1'b0;
@@ -293,75 +293,36 @@ module tb_rect;
   endfunction
 
   // Grid memory
-  // Requests are answered in order, each after its own latency, four beats a
-  // burst. Every served burst and every look-ahead row taken is logged.
+  // Every served burst and every look-ahead row taken is logged.
   int events;
-  logic [31:0] grid_mem[int];
-  int read_addr_q[$];
-  int read_due_q[$];
-  int beat_next = 0;
-  int grid_reads = 0;
-  int grid_served = 0;
-  int request_waits = 0;
-  bit request_held = 1'b0;
-  logic [31:0] request_addr_held;
+  logic grid_hold;
 
-  function automatic logic [31:0] grid_word(int addr);
-    return grid_mem.exists(addr) ? grid_mem[addr] : 32'h0;
-  endfunction
+  assign grid_hold = rows_done < HOLD_ROWS
+                   || (STALL_AFTER >= 0 && u_memory.served >= STALL_AFTER && cycle < STALL_CYCLE);
 
+  tb_rect_memory u_memory (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .lat_min      (LAT_MIN),
+      .lat_max      (LAT_MAX),
+      .req_ready_pct(REQ_READY),
+      .beat_rate    (BEAT_RATE),
+      .hold         (grid_hold),
+      .events       (events),
+      .req_valid    (grid_req_valid),
+      .req_ready    (grid_req_ready),
+      .req_addr     (grid_req_addr),
+      .beat_valid   (grid_beat_valid),
+      .beat_data    (grid_beat_data),
+      .beat_index   (grid_beat_index)
+  );
+
+  // Look-ahead taker
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_addr_q.delete();
-      read_due_q.delete();
-      beat_next = 0;
-      grid_beat_valid <= 1'b0;
-      grid_req_ready  <= 1'b0;
-      ahead_ready     <= 1'b0;
-      request_held = 1'b0;
+      ahead_ready <= 1'b0;
     end else begin
-      // Request side, with the request held until taken
-      if (request_held && (!grid_req_valid || grid_req_addr != request_addr_held)) begin
-        $error("grid request dropped or changed before it was taken");
-        errors++;
-      end
-      request_held = grid_req_valid && !grid_req_ready;
-      request_addr_held = grid_req_addr;
-      if (grid_req_valid && grid_req_ready) begin
-        if (grid_req_addr[5:0] != 6'd0) begin
-          $error("grid request %08x not 64-byte aligned", grid_req_addr);
-          errors++;
-        end
-        read_addr_q.push_back(int'(grid_req_addr));
-        read_due_q.push_back(cycle + $urandom_range(LAT_MAX, LAT_MIN));
-        grid_reads <= grid_reads + 1;
-      end
-      if (grid_req_valid && !grid_req_ready) request_waits <= request_waits + 1;
-      grid_req_ready <= ($urandom_range(99) < REQ_READY);
-
-      // Beats
-      grid_beat_valid <= 1'b0;
-      if (read_addr_q.size() != 0 && read_due_q[0] <= cycle && rows_done >= HOLD_ROWS
-          && (STALL_AFTER < 0 || grid_served < STALL_AFTER || cycle >= STALL_CYCLE)
-          && $urandom_range(99) < BEAT_RATE) begin
-        int addr;
-        addr = read_addr_q[0] + 16 * beat_next;
-        grid_beat_valid <= 1'b1;
-        grid_beat_index <= 2'(beat_next);
-        grid_beat_data  <= {grid_word(addr + 12), grid_word(addr + 8), grid_word(addr + 4),
-                            grid_word(addr)};
-        if (beat_next == 3) begin
-          $fwrite(events, "grid %0d %0d\n", cycle, read_addr_q[0]);
-          grid_served++;
-          beat_next = 0;
-          void'(read_addr_q.pop_front());
-          void'(read_due_q.pop_front());
-        end else begin
-          beat_next = beat_next + 1;
-        end
-      end
-
-      // Look-ahead taker
       if (ahead_valid && ahead_ready) begin
         $fwrite(events, "ahead %0d %0d %0d %0d\n", cycle, ahead_tag, ahead_row, ahead_reach);
       end
@@ -644,14 +605,8 @@ module tb_rect;
     events = $fopen(event_file, "w");
     if (events == 0) $fatal(1, "cannot write %s", event_file);
     if (GRID != 0) begin
-      int handle;
-      int addr;
-      int word;
       if (!$value$plusargs("memory=%s", memory_file)) $fatal(1, "no +memory file");
-      handle = $fopen(memory_file, "r");
-      if (handle == 0) $fatal(1, "cannot read %s", memory_file);
-      while ($fscanf(handle, "%h %h", addr, word) == 2) grid_mem[addr] = word;
-      $fclose(handle);
+      u_memory.load(memory_file);
     end
 
     cfg_bank0[`GSN_CFG_RECT_EN] = GRID[0];
@@ -666,7 +621,8 @@ module tb_rect;
     repeat (40) @(negedge clk);
     $fclose(results);
     $fclose(events);
-    $display("rect grid: %0d bursts read, request waited %0d cycles", grid_reads, request_waits);
+    $display("rect grid: %0d bursts read, request waited %0d cycles", u_memory.reads,
+             u_memory.request_waits);
     $display("rect: %0d rows started %0d enabled cycles ahead, %0d of them after a gap, at most %0d",
              rows_led, ROW_LEAD, gap_rows, gap_max);
     $display("rect %0dx%0d: %0d rows, %0d pixels, latency %0d..%0d enabled cycles, %0d cycles",
@@ -685,6 +641,7 @@ module tb_rect;
       $error("source held off at sensor pace");
       errors++;
     end
+    errors += u_memory.errors;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $finish;
   end

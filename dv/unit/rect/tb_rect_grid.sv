@@ -33,11 +33,11 @@ module tb_rect_grid;
   logic frame_accept = 1'b0;
   logic accept_tag = 1'b0;
   logic grid_req_valid;
-  logic grid_req_ready = 1'b0;
+  logic grid_req_ready;
   logic [31:0] grid_req_addr;
-  logic grid_beat_valid = 1'b0;
-  logic [127:0] grid_beat_data = '0;
-  logic [1:0] grid_beat_index = '0;
+  logic grid_beat_valid;
+  logic [127:0] grid_beat_data;
+  logic [1:0] grid_beat_index;
   logic [15:0] source_rows = '0;
   logic row_go = 1'b0;
   logic [11:0] row_index = '0;
@@ -105,42 +105,27 @@ module tb_rect_grid;
   int cycle = 0;
   int events;
 
-  // Grid memory
-  // Requests are answered in order after the fixed latency, four beats a burst.
-  logic [31:0] grid_mem[int];
-  int read_addr_q[$];
-  int read_due_q[$];
-  int beat_next = 0;
-
-  function automatic logic [31:0] grid_word(int addr);
-    return grid_mem.exists(addr) ? grid_mem[addr] : 32'h0;
-  endfunction
+  // Grid memory, answered after the fixed latency
+  tb_rect_memory u_memory (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .lat_min      (LATENCY),
+      .lat_max      (LATENCY),
+      .req_ready_pct(REQ_READY),
+      .beat_rate    (100),
+      .hold         (1'b0),
+      .events       (0),
+      .req_valid    (grid_req_valid),
+      .req_ready    (grid_req_ready),
+      .req_addr     (grid_req_addr),
+      .beat_valid   (grid_beat_valid),
+      .beat_data    (grid_beat_data),
+      .beat_index   (grid_beat_index)
+  );
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (grid_req_valid && grid_req_ready) begin
-        read_addr_q.push_back(int'(grid_req_addr));
-        read_due_q.push_back(cycle + LATENCY);
-      end
-      grid_req_ready <= ($urandom_range(99) < REQ_READY);
-
-      grid_beat_valid <= 1'b0;
-      if (read_addr_q.size() != 0 && read_due_q[0] <= cycle) begin
-        int addr;
-        addr = read_addr_q[0] + 16 * beat_next;
-        grid_beat_valid <= 1'b1;
-        grid_beat_index <= 2'(beat_next);
-        grid_beat_data  <= {grid_word(addr + 12), grid_word(addr + 8), grid_word(addr + 4),
-                            grid_word(addr)};
-        if (beat_next == 3) begin
-          beat_next = 0;
-          void'(read_addr_q.pop_front());
-          void'(read_due_q.pop_front());
-        end else begin
-          beat_next = beat_next + 1;
-        end
-      end
-
       if (ahead_valid && ahead_ready) begin
         $fwrite(events, "ahead %0d %0d %0d %0d\n", cycle, ahead_tag, ahead_row, ahead_reach);
       end
@@ -214,19 +199,13 @@ module tb_rect_grid;
   initial begin
     string memory_file;
     string event_file;
-    int handle;
-    int addr;
-    int word;
     void'($value$plusargs("latency=%d", LATENCY));
     void'($value$plusargs("req_ready=%d", REQ_READY));
     void'($value$plusargs("ahead_ready=%d", AHEAD_READY));
     void'($value$plusargs("blank=%d", BLANK));
     if (!$value$plusargs("memory=%s", memory_file)) $fatal(1, "no +memory file");
     if (!$value$plusargs("events=%s", event_file)) $fatal(1, "no +events file");
-    handle = $fopen(memory_file, "r");
-    if (handle == 0) $fatal(1, "cannot read %s", memory_file);
-    while ($fscanf(handle, "%h %h", addr, word) == 2) grid_mem[addr] = word;
-    $fclose(handle);
+    u_memory.load(memory_file);
     events = $fopen(event_file, "w");
     if (events == 0) $fatal(1, "cannot write %s", event_file);
     for (int frame = 0; frame < FRAMES; frame++) begin
@@ -241,6 +220,7 @@ module tb_rect_grid;
     wait (seq_frame == FRAMES);
     repeat (10) @(negedge clk);
     $fclose(events);
+    if (u_memory.errors != 0) $fatal(1, "%0d grid request errors", u_memory.errors);
     $display("rect grid alone %0dx%0d: %0d frames, %0d cycles, look-ahead %0d rows", IMG_WIDTH,
              IMG_HEIGHT, FRAMES, cycle, AHEAD);
     $finish;

@@ -16,7 +16,7 @@ RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v rt
   $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_sampler.sv
 RECT_UNIT_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
   rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
-  $(RECT_DIR)/tb_rect.sv
+  $(RECT_DIR)/tb_rect_memory.sv $(RECT_DIR)/tb_rect.sv
 rect_sources = +incdir+rtl $(filter-out %.vh,$(1))
 
 # Sampler
@@ -223,7 +223,7 @@ rect_rate_4state: $(RECT_RATE_FILES)
 
 # Look-ahead distance of the reach unit alone at full size
 RECT_AHEAD_FILES := rtl/gsn_defs.vh rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v \
-  rtl/gsn_ram_rowpick.v $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_grid.sv
+  rtl/gsn_ram_rowpick.v $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_memory.sv $(RECT_DIR)/tb_rect_grid.sv
 TEST_BUILDS += $(RECT_BUILD)/ahead_1920x1200/sim
 
 $(RECT_BUILD)/ahead_1920x1200/sim: $(RECT_AHEAD_FILES)
