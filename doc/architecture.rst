@@ -294,7 +294,12 @@ Inside the rectifier (``gsn_rect_grid``)
   The coordinate walk interpolates two node columns vertically per 32 pixels
   and then adds their difference once per pixel, which gives U and V exactly
   without a multiply per pixel. It needs its first two node columns, about ten
-  enabled cycles, before the first pixel of a grid row.
+  enabled cycles, before the first pixel of a grid row. An underrun row that
+  falls back to the identity map goes through the same steps with its node
+  reads off, because the other eye may have the grid rows for that row, and
+  both eyes must issue every row in the same cycle
+  (``make test ONLY='rect_pair_left_late rect_pair_right_late'``). Only the
+  rows of a frame with ``RECT_EN`` clear start without them.
 
 Previous map to cost
   ``gsn_cost`` is the previous-map client. It prefetches the rows of the

@@ -18,5 +18,3 @@ KNOWN_FAILING += tb_lag_reach_step2
 KNOWN_FAILING += tb_seam_down4_no_blank
 # v = y + 5 frames at P = 6,666 with 800 cycles of blanking (review S2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 227 cycles per eye
 KNOWN_FAILING += tb_seam_down5_p6666
-# A row that is a grid underrun on the left eye alone takes the rectifiers out of lockstep (a_rect_lockstep at cycle 10,339, about row 11 of frame 0), for every hold of the left grid that makes such a row. Not analysed in the RTL
-KNOWN_FAILING += tb_rect_left_grid_underrun

@@ -374,6 +374,7 @@ module gsn_rect #(
   reg [ROW_W:0] evict_row_reg;
   reg [ROW_W:0] floor_reg;
   reg identity_reg;
+  reg plain_reg;
   reg underrun_row_reg;
   reg [SLOT_W-1:0] top_slot_reg;
   reg [SLOT_W-1:0] bottom_slot_reg;
@@ -389,6 +390,7 @@ module gsn_rect #(
         slot_base_reg <= q4_base_reg[5:0];
         span_reg <= pair_span;
         identity_reg <= q4_identity;
+        plain_reg <= q4_identity & !q4_underrun;
         underrun_row_reg <= q4_underrun;
         top_slot_reg <= q4_info_reg[2*SLOT_W-1:SLOT_W];
         bottom_slot_reg <= q4_info_reg[SLOT_W-1:0];
@@ -509,6 +511,7 @@ module gsn_rect #(
       .start_row        (row_index_reg),
       .start_tag        (row_tag_reg),
       .start_identity   (identity_reg),
+      .start_plain      (plain_reg),
       .start_top_slot   (top_slot_reg),
       .start_bottom_slot(bottom_slot_reg),
       .start_floor      (floor_reg),

@@ -20,6 +20,7 @@ module gsn_rect_coord #(
     input  wire [`GSN_ROW_W-1:0] start_row,
     input  wire                  start_tag,
     input  wire                  start_identity,
+    input  wire                  start_plain,
     input  wire [    SLOT_W-1:0] start_top_slot,
     input  wire [    SLOT_W-1:0] start_bottom_slot,
     input  wire [  `GSN_ROW_W:0] start_floor,
@@ -58,6 +59,7 @@ module gsn_rect_coord #(
   reg [ROW_W-1:0] row_reg;
   reg tag_reg;
   reg identity_reg;
+  reg plain_reg;
   reg [SLOT_W-1:0] top_slot_reg;
   reg [SLOT_W-1:0] bottom_slot_reg;
   reg [5:0] weight_reg;
@@ -73,6 +75,7 @@ module gsn_rect_coord #(
       row_reg         <= start_row;
       tag_reg         <= start_tag;
       identity_reg    <= start_identity;
+      plain_reg       <= start_plain;
       top_slot_reg    <= start_top_slot;
       bottom_slot_reg <= start_bottom_slot;
       weight_reg      <= {1'b0, start_row[4:0]};
@@ -86,10 +89,16 @@ module gsn_rect_coord #(
   // same steps fill a second queue with the first two columns of the next
   // row, which must stay waiting on the start inputs. A start that finds this
   // queue short drops it and fills its own queue as usual.
+  //
+  // Only a plain row (RECT_EN clear) skips these steps. An underrun row that
+  // falls back to the identity map goes through them with its reads off, so
+  // that it starts exactly when a grid row would. The other eye may have its
+  // grid rows for the same row, and the two walks must stay in lockstep.
   reg [1:0] node_step_reg;
   reg [NODE_W-1:0] node_index_reg;
   reg [1:0] node_lane_reg;
   reg fetch_next_reg;
+  reg fetch_identity_reg;
   reg [NODE_W-1:0] fetch_column_reg;
   reg [SLOT_W-1:0] fetch_bottom_slot_reg;
   reg [5:0] fetch_weight_reg;
@@ -107,19 +116,20 @@ module gsn_rect_coord #(
   reg running_reg;
 
   wire queue_pop;
-  wire fetch_current = running_reg & !identity_reg & (node_index_reg != NODE_COUNT);
+  wire fetch_current = running_reg & !plain_reg & (node_index_reg != NODE_COUNT);
   wire fetch_busy = (node_step_reg != 2'd0);
   wire [1:0] queue_pending = queue_count_reg + {1'b0, fetch_busy};
   wire [1:0] next_pending = next_count_reg + {1'b0, fetch_busy & fetch_next_reg};
   wire node_begin = !fetch_busy & fetch_current & (queue_pending < 2'd2);
-  wire next_begin = !fetch_busy & !fetch_current & next_valid & !start_identity
+  wire next_begin = !fetch_busy & !fetch_current & next_valid & !start_plain
                   & (next_pending < 2'd2);
   wire fetch_begin = node_begin | next_begin;
   wire node_push = (node_step_reg == 2'd3) & !fetch_next_reg;
   wire next_push = (node_step_reg == 2'd3) & fetch_next_reg;
-  wire start_primed = !start_identity & (next_count_reg == 2'd2);
+  wire start_primed = !start_plain & (next_count_reg == 2'd2);
   wire [NODE_W-1:0] begin_column = next_begin ? {{(NODE_W - 1) {1'b0}}, next_count_reg[0]}
                                               : node_index_reg;
+  wire begin_identity = next_begin ? start_identity : identity_reg;
   wire [NODE_W-1:0] node_column = fetch_busy ? fetch_column_reg : begin_column;
   wire [SLOT_W-1:0] node_slot = fetch_busy ? fetch_bottom_slot_reg
                               : (next_begin ? start_top_slot : top_slot_reg);
@@ -128,13 +138,15 @@ module gsn_rect_coord #(
   wire signed [6:0] weight_top = $signed({1'b0, 6'd32 - fetch_weight_reg});
   wire signed [6:0] weight_bottom = $signed({1'b0, fetch_weight_reg});
 
-  assign node_rd_en = pipe_en & (fetch_begin | (node_step_reg == 2'd1));
+  assign node_rd_en = pipe_en & ((fetch_begin & !begin_identity)
+                                | ((node_step_reg == 2'd1) & !fetch_identity_reg));
   assign node_rd_addr = node_slot * WORDS[WORD_AW-1:0]
                       + {{(WORD_AW - NODE_W + 2) {1'b0}}, node_column[NODE_W-1:2]};
 
   always @(posedge clk) begin
     if (pipe_en && fetch_begin) begin
       fetch_next_reg        <= next_begin;
+      fetch_identity_reg    <= begin_identity;
       fetch_column_reg      <= begin_column;
       fetch_bottom_slot_reg <= next_begin ? start_bottom_slot : bottom_slot_reg;
       fetch_weight_reg      <= next_begin ? {1'b0, start_row[4:0]} : weight_reg;
@@ -208,13 +220,13 @@ module gsn_rect_coord #(
   reg signed [COLUMN_W-1:0] right_v_reg;
   reg prime_half_reg;
 
-  wire ready = identity_reg | primed_reg;
+  wire ready = plain_reg | primed_reg;
   wire issue = active_reg & ready;
   wire issue_last = issue & (col_reg == LAST_COL);
   assign start_ready = !active_reg | issue_last;
 
-  wire cell_end = issue & !identity_reg & (col_reg[4:0] == 5'd31) & !issue_last;
-  wire prime_pop = active_reg & !identity_reg & !primed_reg & (queue_count_reg != 2'd0);
+  wire cell_end = issue & !plain_reg & (col_reg[4:0] == 5'd31) & !issue_last;
+  wire prime_pop = active_reg & !plain_reg & !primed_reg & (queue_count_reg != 2'd0);
   assign queue_pop = prime_pop | cell_end;
 
   wire signed [STEP_W-1:0] step_u_next = queue_u_reg[0] - right_u_reg;

@@ -194,6 +194,45 @@ $(eval $(call rect_grid_run,rect_grid_small,12,8,20,46,jitter,0,+source_mode=1 +
 $(eval $(call rect_grid_run,rect_grid_small_late,12,8,20,47,jitter,1,+source_mode=1 +lat_min=100 \
   +lat_max=400 +beat_rate=30))
 
+# Both eyes with their own grids, one of them held
+# A row that is an underrun on the held eye alone must leave both rectifiers
+# in lockstep. Each eye is checked against the model with its own events.
+RECT_PAIR_FILES := $(filter-out $(RECT_DIR)/tb_rect.sv,$(RECT_UNIT_FILES)) $(RECT_DIR)/tb_rect_pair.sv
+TEST_BUILDS += $(RECT_BUILD)/pair/sim
+
+$(RECT_BUILD)/pair/sim: $(RECT_PAIR_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$(call verilator_build,rect/pair,tb_rect_pair,$(call rect_sources,$(RECT_PAIR_FILES))) \
+	  > $(RECT_BUILD)/pair.build.log 2>&1 || { tail -n 30 $(RECT_BUILD)/pair.build.log; exit 1; }
+
+# $(call rect_pair_run,NAME,LEFT_SEED LEFT_KIND LEFT_UNDERRUNS,RIGHT_SEED RIGHT_KIND RIGHT_UNDERRUNS,PLUSARGS)
+# UNDERRUNS is 0 where no grid row of the eye may be late and 1 where some must be.
+define rect_pair_run
+TESTS += $(1)
+TEST_NEEDS_$(1) := $(RECT_BUILD)/pair/sim
+
+$(1): $(RECT_BUILD)/pair/sim
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(foreach eye,0 1,$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py generate --width 64 --height 40 \
+	  --frames 3 --seed $(word 1,$(if $(filter 0,$(eye)),$(2),$(3))) \
+	  --kind $(word 2,$(if $(filter 0,$(eye)),$(2),$(3))) \
+	  $(if $(findstring rect_odd=0,$(4)),--plain-odd) --source $(BUILD)/$(1)/source$(eye).hex \
+	  --memory $(BUILD)/$(1)/memory$(eye).txt --grids $(BUILD)/$(1)/grids$(eye).npy;)
+	$(RECT_BUILD)/pair/sim $(VERILATOR_RUN_FLAGS) $(4) \
+	  $(foreach eye,0 1,+source$(eye)=$(BUILD)/$(1)/source$(eye).hex \
+	    +memory$(eye)=$(BUILD)/$(1)/memory$(eye).txt +results$(eye)=$(BUILD)/$(1)/results$(eye).txt \
+	    +events$(eye)=$(BUILD)/$(1)/events$(eye).txt) 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(foreach eye,0 1,$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 40 \
+	  --frames 3 --source $(BUILD)/$(1)/source$(eye).hex --grids $(BUILD)/$(1)/grids$(eye).npy \
+	  --results $(BUILD)/$(1)/results$(eye).txt --events $(BUILD)/$(1)/events$(eye).txt \
+	  --expect-underruns $(word 3,$(if $(filter 0,$(eye)),$(2),$(3)));)
+endef
+
+$(eval $(call rect_pair_run,rect_pair_left_late,51 up4 1,52 jitter 0,+hold_eye=0 +hold_rows=40))
+$(eval $(call rect_pair_run,rect_pair_right_late,53 roll 0,54 up4 1,+hold_eye=1 +hold_rows=12 \
+  +rect_odd=0))
+
 # Rate of both rectifiers into the census, identity map, every row waiting
 RECT_RATE_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
   rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_census.v rtl/gsn_census_ring.v \

@@ -129,7 +129,6 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Frame seam at 60 frames per second and P = 6666 | Target missed after two attempts | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so row 4 leaves 107,022 cycles after its source row against 106,656. `PACE_CONST = 6W + 4D + 1344` meets it, but then the top rows of v = y - 4 find their data late and move by 128 cycles, so the constant stays 7W. Test `pace_down4_seam_p6666` |
 | Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
 | Write gate at frame seams | Target missed | The gate holds a source row while it is inside the 63-row span of any unread row, and at a seam after v = y + 4 the earlier frame's last rows still span the rows the next frame overwrites (review S2). Back to back at P = 3968 `tready` is low for 4,503 cycles, and with v = y + 5 at P = 6666 for 227. Proposed: gate on each row's lowest source row, which the reach unit can give. Tests `tb_seam_down4_no_blank`, `tb_seam_down5_p6666` |
-| Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven because `PACE_CONST` exceeds 4P at the proof size (design review Q5) |
