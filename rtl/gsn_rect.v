@@ -493,10 +493,6 @@ module gsn_rect #(
   wire [5:0] coord_slot_base;
   wire coord_flag;
   wire out_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Rows end on the walk's last sample, so the output's row end is not used.
-  wire out_last;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   gsn_rect_coord #(
       .IMG_WIDTH(IMG_WIDTH),
@@ -560,8 +556,7 @@ module gsn_rect #(
       .m_clamp    (sampler_clamp),
       .m_row      (m_rect_row),
       .m_col      (m_rect_col),
-      .m_tag      (m_rect_tag),
-      .m_last     (out_last)
+      .m_tag      (m_rect_tag)
   );
 
   // Grid rows and reach

@@ -34,8 +34,7 @@ module gsn_rect_sampler #(
     output wire                             m_clamp,
     output wire [           `GSN_ROW_W-1:0] m_row,
     output wire [           `GSN_COL_W-1:0] m_col,
-    output wire                             m_tag,
-    output wire                             m_last
+    output wire                             m_tag
 );
 
   localparam FRAC_W = 14;
@@ -336,7 +335,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] f_row_reg;
   reg [COL_W-1:0] f_col_reg;
   reg f_tag_reg;
-  reg f_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -359,7 +357,6 @@ module gsn_rect_sampler #(
       f_row_reg        <= e_row_reg;
       f_col_reg        <= e_col_reg;
       f_tag_reg        <= e_tag_reg;
-      f_last_reg       <= e_last_reg;
     end
   end
 
@@ -378,7 +375,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] g_row_reg;
   reg [COL_W-1:0] g_col_reg;
   reg g_tag_reg;
-  reg g_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -411,7 +407,6 @@ module gsn_rect_sampler #(
       g_row_reg        <= f_row_reg;
       g_col_reg        <= f_col_reg;
       g_tag_reg        <= f_tag_reg;
-      g_last_reg       <= f_last_reg;
     end
   end
 
@@ -443,7 +438,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] h_row_reg;
   reg [COL_W-1:0] h_col_reg;
   reg h_tag_reg;
-  reg h_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -465,7 +459,6 @@ module gsn_rect_sampler #(
       h_row_reg         <= g_row_reg;
       h_col_reg         <= g_col_reg;
       h_tag_reg         <= g_tag_reg;
-      h_last_reg        <= g_last_reg;
     end
   end
 
@@ -487,7 +480,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] i_row_reg;
   reg [COL_W-1:0] i_col_reg;
   reg i_tag_reg;
-  reg i_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -510,7 +502,6 @@ module gsn_rect_sampler #(
       i_row_reg         <= h_row_reg;
       i_col_reg         <= h_col_reg;
       i_tag_reg         <= h_tag_reg;
-      i_last_reg        <= h_last_reg;
     end
   end
 
@@ -544,7 +535,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] j_row_reg;
   reg [COL_W-1:0] j_col_reg;
   reg j_tag_reg;
-  reg j_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,7 +553,6 @@ module gsn_rect_sampler #(
       j_row_reg    <= i_row_reg;
       j_col_reg    <= i_col_reg;
       j_tag_reg    <= i_tag_reg;
-      j_last_reg   <= i_last_reg;
     end
   end
 
@@ -578,7 +567,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] k_row_reg;
   reg [COL_W-1:0] k_col_reg;
   reg k_tag_reg;
-  reg k_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -597,7 +585,6 @@ module gsn_rect_sampler #(
       k_row_reg   <= j_row_reg;
       k_col_reg   <= j_col_reg;
       k_tag_reg   <= j_tag_reg;
-      k_last_reg  <= j_last_reg;
     end
   end
 
@@ -623,7 +610,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] l_row_reg;
   reg [COL_W-1:0] l_col_reg;
   reg l_tag_reg;
-  reg l_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -644,7 +630,6 @@ module gsn_rect_sampler #(
       l_row_reg       <= k_row_reg;
       l_col_reg       <= k_col_reg;
       l_tag_reg       <= k_tag_reg;
-      l_last_reg      <= k_last_reg;
     end
   end
 
@@ -680,7 +665,6 @@ module gsn_rect_sampler #(
   reg [ROW_W-1:0] m_row_reg;
   reg [COL_W-1:0] m_col_reg;
   reg m_tag_reg;
-  reg m_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -697,7 +681,6 @@ module gsn_rect_sampler #(
       m_row_reg   <= l_row_reg;
       m_col_reg   <= l_col_reg;
       m_tag_reg   <= l_tag_reg;
-      m_last_reg  <= l_last_reg;
     end
   end
 
@@ -707,6 +690,5 @@ module gsn_rect_sampler #(
   assign m_row   = m_row_reg;
   assign m_col   = m_col_reg;
   assign m_tag   = m_tag_reg;
-  assign m_last  = m_last_reg;
 
 endmodule

@@ -48,7 +48,6 @@ module tb_rect_sampler;
   logic [`GSN_ROW_W-1:0] m_row;
   logic [`GSN_COL_W-1:0] m_col;
   logic m_tag;
-  logic m_last;
 
   logic fill = 1'b1;
   logic [7:0] fill_en = '0;
@@ -82,8 +81,7 @@ module tb_rect_sampler;
       .m_clamp    (m_clamp),
       .m_row      (m_row),
       .m_col      (m_col),
-      .m_tag      (m_tag),
-      .m_last     (m_last)
+      .m_tag      (m_tag)
   );
 
   for (genvar bank = 0; bank < 8; bank++) begin : g_bank
