@@ -256,6 +256,15 @@ Inside the rectifier (``gsn_rect_grid``)
   frame so that their beats are dropped, and rolls the fetch and reach
   counters back to the frame's start.
 
+  A frame stays in the grid unit until its last row has started and all its
+  grid rows have arrived. The bursts still out then belong to the two frames
+  held there, which differ in tag, so a cancel drops only its own. Only a
+  stalled memory can keep a frame's grid rows out past its last row, and if
+  a third frame is accepted meanwhile, the oldest one is evicted: its bursts
+  still out are dropped and the count of arrived grid rows skips them
+  (``make test ONLY='rect_grid_stall_cancel rect_grid_stall_evict
+  rect_grid_stall_evict_wide'``).
+
   The reach unit reads the two grid rows of a row one 128-bit word at a
   time, top then bottom, and ``gsn_rect_reach`` takes the four nodes of a
   word pair every two cycles. A row costs 32 cycles of reads at full width

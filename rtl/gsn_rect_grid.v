@@ -81,6 +81,7 @@ module gsn_rect_grid #(
   localparam [BURST_W-1:0] LAST_BURST = BURSTS[BURST_W-1:0] - 1'b1;
   localparam [WORD_W-1:0] LAST_WORD = WORDS_ROW[WORD_W-1:0] - 1'b1;
   localparam [SOURCE_W-1:0] FRAME_ROWS = IMG_HEIGHT[SOURCE_W-1:0];
+  localparam [G_W-1:0] FRAME_GRID_ROWS = GRID_ROWS[G_W-1:0];
   localparam [G_W-1:0] SLOT_COUNT = SLOTS;
   localparam BASE_LSB = (EYE == 0) ? 89 : 121;
 
@@ -127,6 +128,30 @@ module gsn_rect_grid #(
   reg [G_W-1:0] done_grid_reg;
   reg [G_W-1:0] free_grid_reg;
 
+  // Retirement
+  // The oldest frame leaves once its last row has started and all its grid
+  // rows are back. Every burst still out then belongs to a frame in the
+  // queue, and as the two frames there differ in tag, a cancel drops exactly
+  // its own bursts. A frame accepted while two are held evicts the oldest,
+  // whose rows have all started by then, because the engine accepts a frame
+  // only once the frame two back has left. That happens when a stalled memory
+  // holds the oldest frame's grid rows past its last row. Its bursts still out
+  // are dropped, and the arrival count skips them.
+  wire [G_W-1:0] head_arrived_rows = done_grid_reg - frame_grid_reg[frame_head_reg];
+  wire head_arrived = !frame_fetching_reg[frame_head_reg]
+                    | (!head_arrived_rows[G_W-1] & (head_arrived_rows >= FRAME_GRID_ROWS));
+  wire head_done = frame_last_reg[frame_head_reg] & frame_fetched_reg[frame_head_reg]
+                 & frame_reached_reg[frame_head_reg] & head_arrived & (frame_count_reg != 2'd0);
+  wire [1:0] count_kept = frame_count_reg - {1'b0, head_done} - {1'b0, cancel_match};
+  wire head_evict = frame_accept & (count_kept == 2'd2);
+  wire head_retire = head_done | head_evict;
+  wire [1:0] count_after = count_kept - {1'b0, head_evict};
+  wire evict_tag = frame_tag_reg[frame_head_reg];
+  wire [G_W-1:0] evict_lead = done_grid_reg - frame_grid_reg[frame_other];
+  wire evict_skip = head_evict & (!frame_fetching_reg[frame_other] | evict_lead[G_W-1]);
+  wire [G_W-1:0] evict_done = frame_fetching_reg[frame_other] ? frame_grid_reg[frame_other]
+                                                               : fetch_grid_reg;
+
   // Request
   reg req_valid_reg;
   reg [ADDR_W-1:0] req_addr_reg;
@@ -155,7 +180,7 @@ module gsn_rect_grid #(
   wire fetch_on = fetch_has & frame_rect_reg[fetch_index] & frame_fetching_reg[fetch_index];
   wire req_free = !req_valid_reg | grid_req_ready;
   wire req_take = req_valid_reg & grid_req_ready;
-  wire want = fetch_on & room & (out_count_reg < OUTSTANDING - 1) & !frame_cancel;
+  wire want = fetch_on & room & (out_count_reg < OUTSTANDING - 1) & !frame_cancel & !head_evict;
   wire issue = req_free & want;
   wire issue_row_end = (fetch_burst_reg == LAST_BURST);
   wire issue_last = issue & issue_row_end & (fetch_row_reg == LAST_GRID_ROW);
@@ -186,7 +211,8 @@ module gsn_rect_grid #(
       if (req_free) begin
         req_valid_reg <= want;
         req_drop_reg  <= 1'b0;
-      end else if (cancel_match && req_tag_reg == cancel_tag) begin
+      end else if ((cancel_match && req_tag_reg == cancel_tag)
+                   || (head_evict && req_tag_reg == evict_tag)) begin
         req_drop_reg <= 1'b1;
       end
 
@@ -211,6 +237,8 @@ module gsn_rect_grid #(
 
       if (cancel_fetched && !cancel_done[G_W-1]) begin
         done_grid_reg <= frame_grid_reg[newest];
+      end else if (evict_skip) begin
+        done_grid_reg <= evict_done;
       end else if (row_arrived) begin
         done_grid_reg <= done_grid_reg + 1'b1;
       end
@@ -247,11 +275,14 @@ module gsn_rect_grid #(
       out_row_end_reg[out_tail_reg] <= req_row_end_reg;
     end
 
-    // Entries of a cancelled frame keep their place and only lose their data
+    // Entries of a cancelled or evicted frame keep their place and only lose
+    // their data
     for (entry = 0; entry < OUTSTANDING; entry = entry + 1) begin
       if (req_take && out_tail_reg == entry[OUT_W-1:0]) begin
-        out_drop_reg[entry] <= req_drop_reg | (cancel_match & (req_tag_reg == cancel_tag));
-      end else if (cancel_match && out_tag_reg[entry] == cancel_tag) begin
+        out_drop_reg[entry] <= req_drop_reg | (cancel_match & (req_tag_reg == cancel_tag))
+                             | (head_evict & (req_tag_reg == evict_tag));
+      end else if ((cancel_match && out_tag_reg[entry] == cancel_tag)
+                   || (head_evict && out_tag_reg[entry] == evict_tag)) begin
         out_drop_reg[entry] <= 1'b1;
       end
     end
@@ -553,11 +584,13 @@ module gsn_rect_grid #(
   end
 
   // Frame queue upkeep
-  wire last_start = pop & (row_index == LAST_ROW) & (frame_count_reg != 2'd0)
-                  & (row_tag == frame_tag_reg[frame_head_reg]);
-  wire head_retire = frame_last_reg[frame_head_reg] & frame_fetched_reg[frame_head_reg]
-                   & frame_reached_reg[frame_head_reg] & (frame_count_reg != 2'd0);
-  wire [1:0] count_after = frame_count_reg - {1'b0, head_retire} - {1'b0, cancel_match};
+  // The second frame can start its last row while the oldest one still
+  // waits for late grid rows.
+  wire last_start = pop & (row_index == LAST_ROW);
+  wire head_last = last_start & (frame_count_reg != 2'd0)
+                 & (row_tag == frame_tag_reg[frame_head_reg]);
+  wire other_last = last_start & (frame_count_reg == 2'd2)
+                  & (row_tag == frame_tag_reg[frame_other]);
   wire push_index = frame_head_reg ^ head_retire ^ (count_after == 2'd1);
 
   always @(posedge clk) begin
@@ -594,8 +627,11 @@ module gsn_rect_grid #(
       if (ring_write && reach_row_last) begin
         frame_reached_reg[reach_index] <= 1'b1;
       end
-      if (last_start) begin
+      if (head_last) begin
         frame_last_reg[frame_head_reg] <= 1'b1;
+      end
+      if (other_last) begin
+        frame_last_reg[frame_other] <= 1'b1;
       end
 
       // A cancelled frame leaves its entry as a new one would find it

@@ -33,6 +33,9 @@ module gsn_rect_checker #(
     input logic        [        11:0] m_rect_col,
     input logic                       m_rect_tag,
     input logic                       frame_cancel,
+    input logic        [         1:0] grid_frames,
+    input logic                       grid_evict,
+    input logic                       grid_evict_done,
     input logic                       grid_req_valid,
     input logic                       grid_req_ready,
     input logic        [        31:0] grid_req_addr,
@@ -358,6 +361,16 @@ module gsn_rect_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) grid_outstanding <= 5'd16)
   else $error("gsn_rect %m: %0d grid bursts outstanding", grid_outstanding);
 
+  // The grid unit holds two frames at most. A frame accepted while it holds
+  // two evicts the oldest, which must have decided and started all its rows.
+  a_grid_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_frames <= 2'd2)
+  else $error("gsn_rect %m: %0d frames in the grid unit", grid_frames);
+
+  a_grid_evict :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_evict |-> grid_evict_done)
+  else $error("gsn_rect %m: grid frame evicted before all its rows were decided and started");
+
   a_grid_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) grid_beat_valid |-> grid_outstanding != 5'd0)
   else $error("gsn_rect %m: grid beat %0d with no burst outstanding", grid_beat_index);
@@ -443,6 +456,10 @@ bind gsn_rect gsn_rect_checker #(
     .m_rect_col  (m_rect_col),
     .m_rect_tag  (m_rect_tag),
     .frame_cancel(frame_cancel),
+    .grid_frames (u_grid.frame_count_reg),
+    .grid_evict  (u_grid.head_evict),
+    .grid_evict_done(u_grid.frame_reached_reg[u_grid.frame_head_reg]
+                     && u_grid.frame_last_reg[u_grid.frame_head_reg]),
     .grid_req_valid(grid_req_valid),
     .grid_req_ready(grid_req_ready),
     .grid_req_addr(grid_req_addr),

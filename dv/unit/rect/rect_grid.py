@@ -100,7 +100,10 @@ def grid_arrivals(events, width, height, restart_cycle):
             frame = int(fields[2])
             order[frame % 2].append(frame)
             accepts[frame] = int(fields[1])
-    served = {0: 0, 1: 0}
+    # Every frame's fetch begins with its first burst, and a frame evicted
+    # from the grid unit may stop short of its last, so a frame is counted
+    # at its first burst and not by the number served.
+    index = {0: -1, 1: -1}
     arrival = {}
     for fields in events:
         if fields[0] != "grid" or int(fields[1]) < restart_cycle:
@@ -108,11 +111,10 @@ def grid_arrivals(events, width, height, restart_cycle):
         cycle, addr = int(fields[1]), int(fields[2])
         for tag, base in enumerate(BASES):
             if base <= addr < base + ny * pitch:
-                count = served[tag]
-                served[tag] += 1
-                index = count // (ny * bursts)
-                if index < len(order[tag]):
-                    frame = order[tag][index]
+                if addr == base:
+                    index[tag] += 1
+                if 0 <= index[tag] < len(order[tag]):
+                    frame = order[tag][index[tag]]
                     row = (addr - base) // pitch
                     if (addr - base) % pitch == (bursts - 1) * 64:
                         arrival[(frame, row)] = cycle

@@ -32,6 +32,8 @@ module tb_rect;
   // pixel. +stall_after stops serving bursts once that many have been served
   // until cycle +stall_cycle, so a later grid row comes late. +rect_odd=0
   // clears RECT_EN in bank 1, so every second frame takes the identity map.
+  // +accept_free=1 accepts a frame once the frame two back has left, as the
+  // engine does, without waiting for the grid unit to let it go.
   int GRID = 0;
   int LAT_MIN = 20;
   int LAT_MAX = 400;
@@ -46,6 +48,7 @@ module tb_rect;
   int STALL_AFTER = -1;
   int STALL_CYCLE = 0;
   int RESET_ACCEPT = 0;
+  int ACCEPT_FREE = 0;
   localparam logic [31:0] GRID_BASE0 = 32'h0001_0000;
   localparam logic [31:0] GRID_BASE1 = 32'h0002_0000;
   localparam logic [31:0] GRID_BASE_CANCEL = 32'h0003_0000;
@@ -212,9 +215,10 @@ module tb_rect;
     endcase
   endfunction
 
-  // Bank conflicts and mid-row freezes
+  // Bank conflicts, mid-row freezes and grid frames evicted
   int conflicts = 0;
   int row_freezes = 0;
+  int evictions = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -225,6 +229,7 @@ module tb_rect;
         end
       end
       if (flight_frame.size() != 0 && !pipe_en) row_freezes <= row_freezes + 1;
+      if (u_dut.u_grid.head_evict) evictions <= evictions + 1;
     end
   end
 
@@ -350,7 +355,8 @@ module tb_rect;
     frame_accept <= 1'b0;
     frame_cancel <= 1'b0;
     if (rst_n && accepted == source_frame && !source_done && seq_frame >= accepted - 1
-        && u_dut.u_grid.frame_count_reg != 2'd2) begin
+        && (ACCEPT_FREE != 0 ? (flight_frame.size() == 0 || flight_frame[0] >= accepted - 1)
+                             : u_dut.u_grid.frame_count_reg != 2'd2)) begin
       if (accept_wait > 0) begin
         accept_wait--;
       end else if (accepted == CANCEL_FRAME && !cancel_done) begin
@@ -533,6 +539,7 @@ module tb_rect;
     void'($value$plusargs("stall_after=%d", STALL_AFTER));
     void'($value$plusargs("stall_cycle=%d", STALL_CYCLE));
     void'($value$plusargs("rect_odd=%d", RECT_ODD));
+    void'($value$plusargs("accept_free=%d", ACCEPT_FREE));
     #1;
     void'($value$plusargs("reset_accept=%d", RESET_ACCEPT));
     if (RESET_CYCLE > 0 || RESET_ACCEPT > 0) begin
@@ -636,6 +643,13 @@ module tb_rect;
     if (FREEZE != 0 && row_freezes == 0) begin
       $error("no freeze in the middle of a row");
       errors++;
+    end
+    if (ACCEPT_FREE != 0) begin
+      $display("rect grid: %0d frames evicted from the grid unit", evictions);
+      if (evictions == 0) begin
+        $error("no frame found two frames held in the grid unit");
+        errors++;
+      end
     end
     if (EXPECT_READY != 0 && ready_low != 0) begin
       $error("source held off at sensor pace");

@@ -185,6 +185,19 @@ rect_grid_4state: $(RECT_UNIT_FILES)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 70 --frames 2 \
 	  --source $(BUILD)/$@/source.hex --grids $(BUILD)/$@/grids.npy \
 	  --results $(BUILD)/$@/results.txt --events $(BUILD)/$@/events.txt --expect-underruns 0
+# The grid memory stalls after one burst until long after frame 2 is accepted.
+# Frame 0 then keeps bursts out past its last row, and frame 2 is cancelled
+# or, accepted as the engine does, finds two frames held in the grid unit.
+$(eval $(call rect_grid_run,rect_grid_stall_cancel,16,20,8,49,jitter,1,+source_mode=0 \
+  +accept_lead=800 +stall_after=1 +stall_cycle=20000 +cancel_frame=2 +lat_max=200))
+$(eval $(call rect_grid_run,rect_grid_stall_evict,16,20,8,50,jitter,1,+source_mode=0 \
+  +accept_lead=800 +stall_after=1 +stall_cycle=20000 +accept_free=1 +lat_max=200))
+# At 640 x 100 a frame takes ten bursts, so the stalled reads reach the 16
+# allowed before frame 1 is fetched, and frame 3 is accepted while frames 1
+# and 2 are held.
+$(eval $(call rect_unit_build,640,100,4))
+$(eval $(call rect_grid_run,rect_grid_stall_evict_wide,640,100,4,52,jitter,1,+source_mode=0 \
+  +accept_lead=800 +stall_after=0 +stall_cycle=540000 +accept_free=1 +lat_max=200))
 $(eval $(call rect_grid_run,rect_grid_mixed,16,20,8,44,roll,0,+source_mode=1 +accept_lead=800 \
   +rect_odd=0))
 $(eval $(call rect_grid_run,rect_grid_wide,640,70,2,45,roll,0,+source_mode=1 +accept_lead=1500 \
