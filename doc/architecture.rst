@@ -261,6 +261,15 @@ Inside the rectifier (``gsn_rect_grid``)
   frame so that their beats are dropped, and rolls the fetch and reach
   counters back to the frame's start.
 
+  A frame stays in the grid unit until its last row has started and all its
+  grid rows have arrived. The bursts still out then belong to the two frames
+  held there, which differ in tag, so a cancel drops only its own. Only a
+  stalled memory can keep a frame's grid rows out past its last row, and if
+  a third frame is accepted meanwhile, the oldest one is evicted: its bursts
+  still out are dropped and the count of arrived grid rows skips them
+  (``make test ONLY='rect_grid_stall_cancel rect_grid_stall_evict
+  rect_grid_stall_evict_wide'``).
+
   The reach unit reads the two grid rows of a row one 128-bit word at a
   time, top then bottom, and ``gsn_rect_reach`` takes the four nodes of a
   word pair every two cycles. A row costs 32 cycles of reads at full width
@@ -308,8 +317,8 @@ Inside the rectifier (``gsn_rect_grid``)
   The tests ask for at least ``A - 1 + 64`` (383) rows. Rows whose reach is
   one of the first four source rows of a frame are exempt, because the unit
   is still filling there. For them the rows must be offered within four
-  line periods of the source row, and took at most 11,192 cycles (identity)
-  and 11,344 cycles (v = y - 4).
+  line periods of the source row, and took at most 11,194 cycles (identity)
+  and 11,346 cycles (v = y - 4).
 
   A row whose grid rows are late becomes an underrun as soon as the eye
   holds its source row, whether or not the sequencer has asked for it yet.
@@ -320,7 +329,12 @@ Inside the rectifier (``gsn_rect_grid``)
   The coordinate walk interpolates two node columns vertically per 32 pixels
   and then adds their difference once per pixel, which gives U and V exactly
   without a multiply per pixel. It needs its first two node columns, about ten
-  enabled cycles, before the first pixel of a grid row.
+  enabled cycles, before the first pixel of a grid row. An underrun row that
+  falls back to the identity map goes through the same steps with its node
+  reads off, because the other eye may have the grid rows for that row, and
+  both eyes must issue every row in the same cycle
+  (``make test ONLY='rect_pair_left_late rect_pair_right_late'``). Only the
+  rows of a frame with ``RECT_EN`` clear start without them.
 
 Previous map to cost
   ``gsn_cost`` is the previous-map client. It prefetches the rows of the

@@ -16,7 +16,7 @@ RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v rt
   $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_sampler.sv
 RECT_UNIT_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
   rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
-  $(RECT_DIR)/tb_rect.sv
+  $(RECT_DIR)/tb_rect_memory.sv $(RECT_DIR)/tb_rect.sv
 rect_sources = +incdir+rtl $(filter-out %.vh,$(1))
 
 # Sampler
@@ -185,6 +185,19 @@ rect_grid_4state: $(RECT_UNIT_FILES)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 70 --frames 2 \
 	  --source $(BUILD)/$@/source.hex --grids $(BUILD)/$@/grids.npy \
 	  --results $(BUILD)/$@/results.txt --events $(BUILD)/$@/events.txt --expect-underruns 0
+# The grid memory stalls after one burst until long after frame 2 is accepted.
+# Frame 0 then keeps bursts out past its last row, and frame 2 is cancelled
+# or, accepted as the engine does, finds two frames held in the grid unit.
+$(eval $(call rect_grid_run,rect_grid_stall_cancel,16,20,8,49,jitter,1,+source_mode=0 \
+  +accept_lead=800 +stall_after=1 +stall_cycle=20000 +cancel_frame=2 +lat_max=200))
+$(eval $(call rect_grid_run,rect_grid_stall_evict,16,20,8,50,jitter,1,+source_mode=0 \
+  +accept_lead=800 +stall_after=1 +stall_cycle=20000 +accept_free=1 +lat_max=200))
+# At 640 x 100 a frame takes ten bursts, so the stalled reads reach the 16
+# allowed before frame 1 is fetched, and frame 3 is accepted while frames 1
+# and 2 are held.
+$(eval $(call rect_unit_build,640,100,4))
+$(eval $(call rect_grid_run,rect_grid_stall_evict_wide,640,100,4,52,jitter,1,+source_mode=0 \
+  +accept_lead=800 +stall_after=0 +stall_cycle=540000 +accept_free=1 +lat_max=200))
 $(eval $(call rect_grid_run,rect_grid_mixed,16,20,8,44,roll,0,+source_mode=1 +accept_lead=800 \
   +rect_odd=0))
 $(eval $(call rect_grid_run,rect_grid_wide,640,70,2,45,roll,0,+source_mode=1 +accept_lead=1500 \
@@ -193,6 +206,45 @@ $(eval $(call rect_grid_run,rect_grid_small,12,8,20,46,jitter,0,+source_mode=1 +
   +lat_max=300))
 $(eval $(call rect_grid_run,rect_grid_small_late,12,8,20,47,jitter,1,+source_mode=1 +lat_min=100 \
   +lat_max=400 +beat_rate=30))
+
+# Both eyes with their own grids, one of them held
+# A row that is an underrun on the held eye alone must leave both rectifiers
+# in lockstep. Each eye is checked against the model with its own events.
+RECT_PAIR_FILES := $(filter-out $(RECT_DIR)/tb_rect.sv,$(RECT_UNIT_FILES)) $(RECT_DIR)/tb_rect_pair.sv
+TEST_BUILDS += $(RECT_BUILD)/pair/sim
+
+$(RECT_BUILD)/pair/sim: $(RECT_PAIR_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$(call verilator_build,rect/pair,tb_rect_pair,$(call rect_sources,$(RECT_PAIR_FILES))) \
+	  > $(RECT_BUILD)/pair.build.log 2>&1 || { tail -n 30 $(RECT_BUILD)/pair.build.log; exit 1; }
+
+# $(call rect_pair_run,NAME,LEFT_SEED LEFT_KIND LEFT_UNDERRUNS,RIGHT_SEED RIGHT_KIND RIGHT_UNDERRUNS,PLUSARGS)
+# UNDERRUNS is 0 where no grid row of the eye may be late and 1 where some must be.
+define rect_pair_run
+TESTS += $(1)
+TEST_NEEDS_$(1) := $(RECT_BUILD)/pair/sim
+
+$(1): $(RECT_BUILD)/pair/sim
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(foreach eye,0 1,$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py generate --width 64 --height 40 \
+	  --frames 3 --seed $(word 1,$(if $(filter 0,$(eye)),$(2),$(3))) \
+	  --kind $(word 2,$(if $(filter 0,$(eye)),$(2),$(3))) \
+	  $(if $(findstring rect_odd=0,$(4)),--plain-odd) --source $(BUILD)/$(1)/source$(eye).hex \
+	  --memory $(BUILD)/$(1)/memory$(eye).txt --grids $(BUILD)/$(1)/grids$(eye).npy;)
+	$(RECT_BUILD)/pair/sim $(VERILATOR_RUN_FLAGS) $(4) \
+	  $(foreach eye,0 1,+source$(eye)=$(BUILD)/$(1)/source$(eye).hex \
+	    +memory$(eye)=$(BUILD)/$(1)/memory$(eye).txt +results$(eye)=$(BUILD)/$(1)/results$(eye).txt \
+	    +events$(eye)=$(BUILD)/$(1)/events$(eye).txt) 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(foreach eye,0 1,$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 40 \
+	  --frames 3 --source $(BUILD)/$(1)/source$(eye).hex --grids $(BUILD)/$(1)/grids$(eye).npy \
+	  --results $(BUILD)/$(1)/results$(eye).txt --events $(BUILD)/$(1)/events$(eye).txt \
+	  --expect-underruns $(word 3,$(if $(filter 0,$(eye)),$(2),$(3)));)
+endef
+
+$(eval $(call rect_pair_run,rect_pair_left_late,51 up4 1,52 jitter 0,+hold_eye=0 +hold_rows=40))
+$(eval $(call rect_pair_run,rect_pair_right_late,53 roll 0,54 up4 1,+hold_eye=1 +hold_rows=12 \
+  +rect_odd=0))
 
 # Rate of both rectifiers into the census, identity map, every row waiting
 RECT_RATE_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
@@ -223,7 +275,7 @@ rect_rate_4state: $(RECT_RATE_FILES)
 
 # Look-ahead distance of the reach unit alone at full size
 RECT_AHEAD_FILES := rtl/gsn_defs.vh rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v \
-  rtl/gsn_ram_rowpick.v $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_grid.sv
+  rtl/gsn_ram_rowpick.v $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_memory.sv $(RECT_DIR)/tb_rect_grid.sv
 TEST_BUILDS += $(RECT_BUILD)/ahead_1920x1200/sim
 
 $(RECT_BUILD)/ahead_1920x1200/sim: $(RECT_AHEAD_FILES)

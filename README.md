@@ -134,7 +134,6 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Write gate after a fallen floor | Weakness | Where a decided row's node floor is lower than that of the row before while the reach rises, the grid unit bounds every row from that one on by the head row's span floor until the head has passed the newest such row, so the input is held as with the old fixed span. The bound is checked against the specification by `rect_floor_fall`, but the extra holds are not measured at the top level |
 | Write gate check in the bound checker | Weakness | The checker's rule that the input is held only when needed (`a_ready_needed`) still uses span floors, because it does not see the grid. It has not fired in the tests run with the true-span gate, which holds less, but it checks that gate loosely. The node floors and the bound are checked in `rect_floor_*` alone |
-| Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven because `PACE_CONST` exceeds 4P at the proof size (design review Q5) |
