@@ -61,6 +61,11 @@
 `define GSN_GRID_STEP 32
 `define GSN_P2_MAX 193
 
+// P is the shortest of a frame's first min(4, H - 1) line periods
+`define GSN_PERIOD_LINES 4
+`define GSN_PERIOD_ROWS(height) \
+    (((height) > `GSN_PERIOD_LINES) ? `GSN_PERIOD_LINES : (height) - 1)
+
 // Active bank fields, one vector per bank
 `define GSN_CFG_RECT_EN 0
 `define GSN_CFG_TEMPORAL_EN 1

@@ -42,7 +42,7 @@ module gsn_top_events #(
   localparam RING_ROWS = (IMG_HEIGHT > 128) ? 128 : (1 << $clog2(IMG_HEIGHT));
   localparam RING_W = $clog2(RING_ROWS);
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
-  localparam [ROW_W-1:0] PERIOD_ROWS = (IMG_HEIGHT > 4) ? 4 : IMG_HEIGHT - 1;
+  localparam [ROW_W-1:0] PERIOD_ROWS = `GSN_PERIOD_ROWS(IMG_HEIGHT);
 
   // A row is stamped with the cycle its last beat was taken at the ports,
   // which is this many cycles before the framer hands it over when its FIFO
