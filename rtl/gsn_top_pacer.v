@@ -83,6 +83,7 @@ module gsn_top_pacer #(
   reg [ADDR_W-1:0] rd_addr_reg;
   reg [ADDR_W-1:0] rd_ahead_reg;
   reg [COUNT_W-1:0] count_reg;
+  // Always count_reg - write_reg, kept so the read enable to every tile is one zero test
   reg [COUNT_W-1:0] stored_reg;
   reg write_reg;
   reg [WORD_W-1:0] write_word_reg;
