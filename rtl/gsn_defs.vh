@@ -61,6 +61,16 @@
 `define GSN_GRID_STEP 32
 `define GSN_P2_MAX 193
 
+// Lag target constant. It is capped one lag step inside four line periods of
+// the sensors' fastest line (2W + 128), so that 12P + PACE_CONST stays within
+// 16P at small sizes. At full size the cap does not bind.
+`define GSN_PACE_LINE_BLANK 128
+`define GSN_PACE_NEED(width, disp) (7 * (width) + 4 * (disp) + `GSN_PACE_MARGIN)
+`define GSN_PACE_CAP(width) (8 * (width) + 4 * `GSN_PACE_LINE_BLANK - `GSN_LAG_STEP)
+`define GSN_PACE_CONST(width, disp) \
+    ((`GSN_PACE_NEED(width, disp) < `GSN_PACE_CAP(width)) ? `GSN_PACE_NEED(width, disp) : \
+    `GSN_PACE_CAP(width))
+
 // P is the shortest of a frame's first min(4, H - 1) line periods
 `define GSN_PERIOD_LINES 4
 `define GSN_PERIOD_ROWS(height) \

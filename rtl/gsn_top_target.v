@@ -57,7 +57,7 @@ module gsn_top_target #(
   localparam [ROW_W-1:0] LAST_STEP = AHEAD - 1;
   localparam [ROW_W-1:0] PERIOD_ROWS = `GSN_PERIOD_ROWS(IMG_HEIGHT);
   localparam [ADDR_W:0] FULL_COUNT = DEPTH;
-  localparam [TIME_W-1:0] PACE_CONST = 7 * IMG_WIDTH + 4 * NUM_DISP + `GSN_PACE_MARGIN;
+  localparam [TIME_W-1:0] PACE_CONST = `GSN_PACE_CONST(IMG_WIDTH, NUM_DISP);
   localparam [TIME_W-1:0] ROW_TIME = 2 * IMG_WIDTH;
   localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
 

@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from scenes import gsn_quality  # noqa: E402
 
 LAG_STEP = 64
+LINE_BLANK_MIN = 128
 INVALID = 0xFFFF
 
 
@@ -69,10 +70,10 @@ def read_lags(path):
 
 
 def lag_limit(info):
-    """16 line periods, or the lag target itself plus one step where it is longer (small frames)."""
+    """16 line periods, or for lines faster than the sensors' the lag target plus one step where it is longer."""
     period = info["line_period"]
     target = 12 * period + info["pace_const"]
-    if target <= 16 * period:
+    if target <= 16 * period or period >= 2 * info["width"] + LINE_BLANK_MIN:
         return 16 * period, False
     return target + LAG_STEP, True
 
@@ -184,8 +185,8 @@ class Checker:
         if not check_rule:
             self.notes.append("lags not compared with the pacing rule (check_lag_rule 0)")
         if small:
-            self.notes.append(f"12P + PACE_CONST exceeds 16 line periods at this size; lag limit "
-                              f"{limit} cycles")
+            self.notes.append(f"12P + PACE_CONST exceeds 16 line periods at this line period; lag "
+                              f"limit {limit} cycles")
         missing = [key for key in expected if key not in lags]
         if missing:
             self.fail(f"lag.txt lacks {len(missing)} rows, first frame {missing[0][0]} row {missing[0][1]}")

@@ -65,10 +65,13 @@ def read_map(memory, base, width, height, fill=None):
 PACE_AHEAD = 320
 PERIOD_LINES = 4
 LAG_STEP = 64
+PACE_MARGIN = 1344
+LINE_BLANK_MIN = 128
 
 
 def pace_const(width, num_disp):
-    return 7 * width + 4 * num_disp + 1344
+    """7W + 4D + 1344, capped a lag step inside four line periods of the fastest sensor line."""
+    return min(7 * width + 4 * num_disp + PACE_MARGIN, 4 * (2 * width + LINE_BLANK_MIN) - LAG_STEP)
 
 
 def line_period(row_complete):

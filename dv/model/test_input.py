@@ -192,7 +192,9 @@ class AcceptanceTest(unittest.TestCase):
         imgs = [image(30 + k) for k in range(6)]
         engine, out = run([beats(i) for i in imgs], [beats(i) for i in imgs], frame_blank=0)
         kept = [next(k for k, img in enumerate(imgs) if np.array_equal(img, f.images()[0])) for f in out]
-        self.assertEqual(kept, [0, 1, 4, 5])
+        # Frames start 1216 cycles apart and are done about 1088 + L = 3456 cycles after
+        # their start (L = 12 * 152 + 544), so frames 2 and 5 each find two in flight.
+        self.assertEqual(kept, [0, 1, 3, 4])
         self.assertEqual(error_names(engine), ["FRAME_SKIPPED"])
 
     def test_skew_within_window(self):

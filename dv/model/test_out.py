@@ -36,9 +36,10 @@ class MapTest(unittest.TestCase):
 
 
 class PacingTest(unittest.TestCase):
-    # W 64, D 16 and P 400 give L = 4800 + 1856 = 6656 and 2W = 128.
+    # W 64, D 16 and P 400 give L = 4800 + 960 = 5760 and 2W = 128. PACE_CONST
+    # is the cap 4 (2W + 128) - 64 = 960, below 7W + 4D + 1344 = 1856.
     WIDTH, DISP, PERIOD = 64, 16, 400
-    LAG = 6656
+    LAG = 5760
 
     def pace(self, reach, **kwargs):
         height = len(reach)
@@ -48,6 +49,8 @@ class PacingTest(unittest.TestCase):
     def test_constants(self):
         self.assertEqual(gsn_out.lag_target(self.PERIOD, self.WIDTH, self.DISP), self.LAG)
         self.assertEqual(gsn_out.lag_target(3968, 1920, 128), 62912)
+        self.assertEqual(gsn_out.pace_const(640, 32), 5568)
+        self.assertEqual(gsn_out.pace_const(12, 8), 544)
 
     def test_identity(self):
         events, (deadline, lag) = self.pace(np.arange(40))

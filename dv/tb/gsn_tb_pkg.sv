@@ -5,6 +5,14 @@ package gsn_tb_pkg;
   localparam longint SOF_WINDOW = 1024;
   localparam longint PACE_BASE = 1344;
   localparam longint LAG_STEP = 64;
+
+  // 7W + 4D + 1344, capped a lag step inside four line periods of 2W + 128
+  function automatic longint pace_const(int width, int num_disp);
+    longint need = 7 * width + 4 * num_disp + PACE_BASE;
+    longint cap = 8 * width + 4 * 128 - LAG_STEP;
+    return (need < cap) ? need : cap;
+  endfunction
+
   localparam int MISMATCH_REPORTS = 20;
 
   typedef struct packed {
@@ -620,10 +628,10 @@ package gsn_tb_pkg;
             if (line != period) constant = 1'b0;
             if (line < period) period = line;
           end
-          nominal = 12 * period + 7 * width + 4 * num_disp + PACE_BASE;
+          nominal = 12 * period + pace_const(width, num_disp);
           limit = 16 * period;
-          // At small sizes the paced lag itself passes 16 line periods.
-          if (nominal > limit) limit = nominal + LAG_STEP;
+          // Below the sensors' shortest line period the paced lag itself can pass 16 line periods.
+          if (nominal > limit && period < 2 * width + 128) limit = nominal + LAG_STEP;
         end else if (check) begin
           gsn_log::error($sformatf("frame %0d: rows complete on the eyes %0d and %0d of %0d, no lag", k,
                                    frame.rows_left.size(), frame.rows_right.size(), height));

@@ -203,7 +203,7 @@ def map_drop(seed, outdir):
 def backpressure_odd(seed, outdir):
     c = Case("backpressure_odd", "H = 25 under 40% output ready: the last pair has an odd row and "
              "stalls.", height=25, out_ready_pct=40, out_ready_seed=seed + 11, check_lag=0,
-             frame_blank=6000)
+             frame_blank=5600)
     c.done_slack = int(c.width * c.height * 2 * 100 / 40) + 500
     today(c)
     for k in range(3):

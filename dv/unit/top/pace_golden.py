@@ -137,7 +137,7 @@ def targets(frame, width, disp):
     height = len(frame["reaches"])
     events = frame["events"]
     period = line_period(events)
-    lag = 12 * period + 7 * width + 4 * disp + 1344
+    lag = 12 * period + min(7 * width + 4 * disp + 1344, 8 * width + 448)
     reach = [clamp(r, height) for r in frame["reaches"]]
     event = [events[r] for r in reach]
     result = []

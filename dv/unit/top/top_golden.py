@@ -170,7 +170,7 @@ def decide(left, right, go_at, skipped, errors):
 
 
 def pace_const(width, disp):
-    return 7 * width + 4 * disp + 1344
+    return min(7 * width + 4 * disp + 1344, 8 * width + 448)
 
 
 def scenario(name, width, height, disp, rng):
