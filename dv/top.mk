@@ -13,7 +13,9 @@ TB_SIZE_tall := 32 160 8
 TB_SIZE_full := 1920 32 128
 TB_SIZE_lag := 1920 72 128
 TB_SIZE_band := 1920 128 128
-TB_SIZES := small odd short tall full lag band
+TB_SIZE_layout := 640 1200 32
+TB_SIZE_proof := 12 8 8
+TB_SIZES := small odd short tall full lag band layout proof
 
 tb_defines = -DGSN_IMG_WIDTH=$(word 1,$(TB_SIZE_$(1))) -DGSN_IMG_HEIGHT=$(word 2,$(TB_SIZE_$(1))) \
   -DGSN_NUM_DISP=$(word 3,$(TB_SIZE_$(1)))
@@ -52,6 +54,8 @@ TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_
   lag_stall_future seam_future seam_short_blank_future lag_line1_gap temporal_seam_future \
   seam_down4_no_blank seam_down5_p6666 lag_reach_step2 seam_period_change
 TB_OWN_band := lag_band_step_future
+TB_OWN_layout := lag_layout_identity lag_layout_shift_up_future lag_layout_stall_future
+TB_OWN_proof := lag_proof_identity
 
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances and lag.

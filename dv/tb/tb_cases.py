@@ -690,6 +690,64 @@ def temporal_seam_future(seed, outdir):
 
 
 
+# Row lag at the layout and proof sizes. At the sensors' fastest line,
+# P = 2W + 128, the lag target is 64 cycles inside 16 line periods there.
+LAYOUT = dict(width=640, height=1200, num_disp=32)
+PROOF = dict(width=12, height=8, num_disp=8)
+
+
+@case("lag_layout_identity")
+def lag_layout_identity(seed, outdir):
+    c = Case("lag_layout_identity", "640 x 1200 x 32 at line period 1408 with RECT_EN clear: every row "
+             "leaves at the lag target, within 16 line periods (22,528 cycles).", line_blank=128,
+             **LAYOUT)
+    today(c)
+    c.add_scene(random_scene(c, seed))
+    return c.build(outdir)
+
+
+@case("lag_layout_shift_up_future")
+def lag_layout_shift_up_future(seed, outdir):
+    c = Case("lag_layout_shift_up_future", "640 x 1200 x 32 at line period 1408, both eyes at v = y - 4 "
+             "with AXI read latency 400: rows 0 to 4 wait for source row 0, and every row leaves within "
+             "16 line periods (needs the rectifier).", future=True, line_blank=128, axi_rd_latency=400,
+             **LAYOUT)
+    grid = map_grid(c, offset=-4.0)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=grid_bursts(c), **LAG_AXI)
+    return info
+
+
+@case("lag_layout_stall_future")
+def lag_layout_stall_future(seed, outdir):
+    # A 1.25% magnification about the centre makes the reach repeat about every 81 rows.
+    c = Case("lag_layout_stall_future", "640 x 1200 x 32 at line period 1408, about 1% magnification "
+             "with AXI read latency 400: the rows ahead of each reach stall leave up to 2W early and "
+             "every row leaves within 16 line periods (needs the rectifier).", future=True,
+             line_blank=128, axi_rd_latency=400, **LAYOUT)
+    grid = map_grid(c, scale=1 / 1.0125)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=grid_bursts(c), **LAG_AXI)
+    return info
+
+
+@case("lag_proof_identity")
+def lag_proof_identity(seed, outdir):
+    # Every row of an 8-row frame waits for virtual row events past the frame.
+    c = Case("lag_proof_identity", "Three 12 x 8 x 8 frames at line period 152 with RECT_EN clear: every "
+             "row leaves at the lag target, within 16 line periods (2,432 cycles).", line_blank=128,
+             **PROOF)
+    today(c)
+    for k in range(3):
+        c.add_scene(random_scene(c, seed + k))
+    return c.build(outdir)
+
+
+
 # Review of the rate and look-ahead change
 def every_line_later(cycles, height):
     """A pause before every line but the first, which lengthens the frame's line period."""
