@@ -420,3 +420,9 @@ The target leaves about 6,880 cycles between the data and its deadline. Rows
 ahead of an isolated reach stall leave up to 3,776 cycles early, so their
 first pixels go before the row is complete and must meet the words as they
 are voted (``make pace_stall``).
+
+At the layout size (640 columns, 32 disparities) PACE_CONST is the cap
+``8W + 448`` = 5,568 of the specification, so L = 22,464 at P = 1,408. The
+same budget gives the last word of a row about 12P + 2,910 cycles after its
+source row, which leaves about 2,660 cycles, more than the 2W = 1,280 by
+which a row ahead of a stall leaves early.

@@ -114,8 +114,8 @@ Review of the look-ahead pacing
 The lag target with a 64-row look-ahead, the grid fetch through three read
 clients and the previous-map prefetch were reviewed once more against the
 requirements, by working cases through the plan and by running the model's
-pacing rule alone over full-size maps (``make model-envelope``). Q2, Q4, Q6, Q8
-and Q9 are fixed, and Q7 is the envelope as the specification states it. The
+pacing rule alone over full-size maps (``make model-envelope``). Q2, Q4, Q5, Q6,
+Q8 and Q9 are fixed, and Q7 is the envelope as the specification states it. The
 others stay open in the known-issues list of the README.
 
 ==== ================================================ ======== ================================================== ==========================================
@@ -144,10 +144,18 @@ Q3   A map that steps from v = y to v = y - 4 over    Medium   Open. The map is 
 Q4   Bottom pairs wait for the virtual event of their High     A pair past the frame now waits for source row      ``pace_down4_seam`` (unit test, full
      row index, so with v = y - 4 rows 1188 to 1199            Rc(2p) + 4, the reach of its rows, not for row      size), ``tb_lag_shift_up_future``
      leave at least 16P + 4W + 4D after their reach            2p + 4
-Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Open. A margin of about 176 to 504 cycles in place Not covered. The proof of the pacer runs
-     the layout size (L = 22,848 against 16P =                 of 1344 would fit all three sizes by the stub's    without the lag bound, the engine proof
-     22,528 at P = 1,408) and the proof size                   latencies, which were not measured at the small    proves the deadline rule only
-                                                               sizes
+Q5   ``PACE_CONST = 7W + 4D + 1344`` exceeds 4P at    Medium   Fixed. PACE_CONST is now                           ``tb_lag_layout_identity``,
+     the layout size (L = 22,848 against 16P = 22,528          ``min(7W + 4D + 1344, 8W + 448)``, at least 64     ``tb_lag_layout_shift_up_future``,
+     at P = 1,408) and the proof size                          cycles inside four line periods of the sensors'    ``tb_lag_layout_stall_future`` (640 x 1200
+                                                               fastest line (2W + 128). It stays 15,296 at full   x 32, P = 1,408, every row against 16P =
+                                                               size and is 5,568 at the layout size (L = 22,464)  22,528), ``tb_lag_proof_identity`` (three
+                                                               and 544 at the proof size (L = 2,368). On a copy   12 x 8 x 8 frames, P = 152, every row
+                                                               of the tree with L set to zero,                    against 2,432). Not in the engine proof,
+                                                               so that rows left as soon as their words were      which black-boxes the target engine and
+                                                               ready, the words of a row were in by 12P + 2,906   the datapath
+                                                               at the layout size (identity, 12P + 4,242 for the
+                                                               rows of v = y - 4 that wait for source row 0) and
+                                                               by 12P + 8 at the proof size
 Q6   P is taken from one line pair, so a 49-cycle     Medium   Fixed. P is the smallest of the line periods       ``pace_identity_gap49`` (unit test, full
      gap on line 1 gives P = 4,017 and L = 63,500,             ``E(k) - E(k - 1)`` for k from 1 to                size): L = 62,912 on every row,
      over the limit on every row                               ``min(4, H - 1)``, and targets wait for those      ``tb_lag_line1_gap`` (1920 columns, every
@@ -192,8 +200,9 @@ S2   The write gate holds a fixed 63-row span, so at  High     Open. The reach u
      P = 3,968 with v = y + 4, and about 1,230 cycles                                                             and ``tready`` checked, no lag limit
      at P = 6,666 with 800 cycles of blanking and
      v = y + 5
-S3   L exceeds 16P at the proof size (3,284 against   High     As Q5                                              Not covered
-     2,432)
+S3   L exceeds 16P at the proof size (3,284 against   High     Fixed as Q5. L = 2,368 against 16P = 2,432 at      ``tb_lag_proof_identity`` (every row of
+     2,432)                                                    P = 152                                            three frames against 16P). The engine
+                                                                                                                  proof proves the deadline rule only
 S4   With lines 1 to 4 all 49 cycles long, P is       Medium   The lag promise is for a constant line period      ``pace_identity_gap49``,
      over-estimated and L = 63,500 exceeds 16 real             within a frame. A single late line is covered.     ``tb_lag_line1_gap`` (one late line). Four
      periods on every later row. H = 2 takes one               The minimum frame height is to be stated           late lines not covered

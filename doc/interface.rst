@@ -364,8 +364,11 @@ For s past H - 1 the engine uses virtual row events,
 Output pacing
 ~~~~~~~~~~~~~
 
-Every row is paced to the lag target ``L = 12P + PACE_CONST``, with
-``PACE_CONST = 7W + 4D + 1344``. P is the frame's line period, taken as the
+Every row is paced to the lag target ``L = 12P + PACE_CONST``, with::
+
+    PACE_CONST = min(7W + 4D + 1344, 8W + 448)
+
+P is the frame's line period, taken as the
 smallest of its first line periods ``E(k) - E(k - 1)`` for k from 1 to
 ``min(4, H - 1)``, so one late line does not raise L for the whole frame. The
 same P gives the virtual row events past the frame's last row. Write
@@ -373,11 +376,25 @@ same P gives the virtual row events past the frame's last row. Write
 L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line periods
 (63,488 cycles).
 
+The second term is four line periods of the sensors' fastest line,
+``2W + 128``, less 64 cycles. It keeps L at least 64 cycles inside 16 line
+periods at every size and line period the sensors can deliver, and it is the
+smaller term whenever W is below ``4D + 896``. At full size the first term
+applies (15,296 against 15,808). At the layout size (640 columns, 32
+disparities) PACE_CONST is 5,568, so L = 22,464 against 16P = 22,528 at
+P = 1,408, and at the proof size (12 columns, 8 disparities) it is 544, so
+L = 2,368 against 2,432 at P = 152 (``make test ONLY='tb_lag_layout_identity
+tb_lag_proof_identity'``).
+
 The last word of row y is ready about ``4W + 4D + 240`` cycles after source
 row ``Rc(y) + 12`` is in, and the rows ahead of an isolated stall leave up to
-``2W - 64`` cycles early. PACE_CONST covers both with about 3,000 cycles to
-spare. Every cycle of it is also a cycle more of vertical blanking at a seam
-(see Frame seams). A constant of 6W + 4D + 1344 meets the seam at the slowest
+``2W - 64`` cycles early. At full size PACE_CONST covers both with about
+3,000 cycles to spare. Under the cap the spare is smaller, about 1,400 cycles
+at the layout size, where a map with a reach stall about every 81 rows still
+leaves every row at its paced lag (``make test
+ONLY=tb_lag_layout_stall_future``, lags 21,184 to 22,464). Every cycle of
+PACE_CONST is also a cycle more of vertical blanking at a seam (see Frame
+seams). A constant of 6W + 4D + 1344 meets the seam at the slowest
 line period, but then the top rows of a v = y - 4 frame find their data late
 and the lag moves by 128 cycles between them (``make test
 ONLY=tb_lag_shift_up_future``), so we keep 7W.

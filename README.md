@@ -50,8 +50,9 @@ review with the test that covers each finding is in
   column handed to the output as soon as its vote is done.
 - The output pacer, which paces every row to the lag target `12P + PACE_CONST`
   found over a look-ahead of min(320, W) rows of the reach, with P the shortest
-  of the frame's first four line periods, a three-row output buffer, the output
-  stream and lag measurement.
+  of the frame's first four line periods and `PACE_CONST` capped so that the
+  target stays within 16 line periods at every size, a three-row output buffer,
+  the output stream and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
   (two grids and the previous map), grids first up to three reads while the
   previous map waits, at most 16 reads outstanding.
@@ -88,6 +89,9 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` (94,496) on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag as above, 49 cycles more before line 1 | at most 16 of the other line periods | 62,912 on every row | `make test ONLY=tb_lag_line1_gap` |
+| Row lag, 640 x 1200 x 32 (layout size), P = 1408, identity and both eyes at v = y - 4 | at most 22,528 cycles (16 rows) | 22,464 cycles on every row | `make test ONLY='tb_lag_layout_identity tb_lag_layout_shift_up_future'` |
+| Row lag, 640 x 1200 x 32, P = 1408, about 1% magnification (a reach stall about every 81 rows) | at most 22,528 cycles | 21,184 to 22,464 cycles, change at most 64 where the reach advances by one | `make test ONLY=tb_lag_layout_stall_future` |
+| Row lag, 12 x 8 x 8 (proof size), P = 152, three frames | at most 2,432 cycles (16 rows) | 2,368 cycles on every row | `make test ONLY=tb_lag_proof_identity` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
@@ -132,7 +136,7 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
-| Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven because `PACE_CONST` exceeds 4P at the proof size (design review Q5) |
+| Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven, because the engine proof black-boxes the target engine and the datapath. It is simulated at the proof size (`tb_lag_proof_identity`) |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 26 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 591 ps short with ideal clocks |
 | Second cache copy | Not tested | A row's last pixel reaches the second copy of the cache a cycle or two after the first; a row's first sample reads the cache at least 18 cycles after the row starts, which we only reasoned about (review S7) |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
