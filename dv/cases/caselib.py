@@ -346,6 +346,8 @@ class Case:
             arrays[f"checked_{index}"] = detail["checked"]
             arrays[f"dstar_{index}"] = detail["selection"]["dstar"]
             arrays[f"reach_{index}"] = result.reach
+            for eye, name in enumerate(("left", "right")):
+                arrays[f"bound_{name}_{index}"] = result.bound[eye]
             arrays[f"fit_{index}"] = gsn_match.subpixel_float(detail["total"], detail["selection"]["dstar"],
                                                               frame.bank.search_offset)
             left_raw, right_raw = frame.images()

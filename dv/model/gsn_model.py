@@ -38,6 +38,7 @@ class Timing:
 class FrameResult:
     words: np.ndarray
     reach: np.ndarray
+    bound: tuple = ()
     run_overflows: int = 0
     grid_underruns: int = 0
     prev_underruns: int = 0
@@ -63,9 +64,12 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
             left, right, grid_left, grid_right, identity_rows)
         # identity rows are late on both eyes, and each eye counts its own
         grid_underruns = 2 * len(identity_rows)
+        bound = tuple(gsn_rect.write_bound(grid, width, height, identity_rows)
+                      for grid in (grid_left, grid_right))
     else:
         flags = np.zeros((height, width), dtype=bool)
         reach = np.arange(height)
+        bound = (np.maximum(reach - gsn_rect.SPAN, 0),) * 2
     luma8 = left >> 4
 
     # matching
@@ -98,7 +102,7 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
             disparity, valid, dstar, luma8, bank, num_disp, vertical=options.vertical_vote)
         detail.update(votes)
     words = gsn_out.output_words(disparity, confidence, luma8)
-    return FrameResult(words=words, reach=np.asarray(reach), run_overflows=run_overflows,
+    return FrameResult(words=words, reach=np.asarray(reach), bound=bound, run_overflows=run_overflows,
                        grid_underruns=grid_underruns, prev_underruns=prev_underruns, detail=detail)
 
 

@@ -77,6 +77,31 @@ def eye_reach(grid, width, height):
     return _ceil_div(vn, ONE).max(axis=1)
 
 
+def eye_floor(grid, width, height):
+    """Node floor m(y) of every output row for one eye, limited to the frame."""
+    grid = np.asarray(grid, dtype=np.int64)
+    last_node = (width - 1) // 32 + 1
+    y = np.arange(height)
+    j, b = y // 32, y % 32
+    v = grid[:, : last_node + 1, 1]
+    vn = 32 * ((32 - b)[:, None] * v[j] + b[:, None] * v[j + 1])
+    return np.clip((vn // ONE).min(axis=1), 0, height - 1)
+
+
+def write_bound(grid, width, height, identity_rows=()):
+    """B(y) = min(m(y), max(Rc(y) - 62, 0)) of one eye, the lowest source row that row y needs.
+
+    Rows in identity_rows are underruns on the identity map, with floor and reach y.
+    """
+    rows = np.arange(height)
+    identity = np.zeros(height, dtype=bool)
+    identity[list(identity_rows)] = True
+    floor = np.where(identity, rows, eye_floor(grid, width, height))
+    reach = np.where(identity, rows, eye_reach(grid, width, height))
+    newest = np.clip(reach, 0, height - 1)
+    return np.minimum(floor, np.maximum(newest - SPAN, 0))
+
+
 def source_coordinates(grid, width, height):
     """U and V of every output pixel, in 1/16384 pixel."""
     grid = np.asarray(grid, dtype=np.int64)

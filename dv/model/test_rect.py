@@ -112,5 +112,52 @@ class SamplerTest(unittest.TestCase):
         self.assertFalse(flags[2].any())
 
 
+class BoundTest(unittest.TestCase):
+    @staticmethod
+    def row_bound(grid, width, height, row):
+        # One row at a time in plain integers, from the specification's text
+        j, b = row // 32, row % 32
+        reach, low = None, None
+        for node in range((width - 1) // 32 + 2):
+            vn = 32 * ((32 - b) * int(grid[j, node, 1]) + b * int(grid[j + 1, node, 1]))
+            reach = -((-vn) // 16384) if reach is None else max(reach, -((-vn) // 16384))
+            low = vn // 16384 if low is None else min(low, vn // 16384)
+        floor = min(max(low, 0), height - 1)
+        return min(floor, max(min(max(reach, 0), height - 1) - 62, 0))
+
+    def test_against_rows(self):
+        for seed, (width, height, spread) in enumerate(((68, 70, 2000), (64, 160, 600), (12, 8, 300))):
+            grid = warped_grid(20 + seed, width, height, spread)
+            bound = gsn_rect.write_bound(grid, width, height)
+            expected = [self.row_bound(grid, width, height, row) for row in range(height)]
+            self.assertEqual(bound.tolist(), expected)
+
+    def test_samples_at_or_above_bound(self):
+        width, height = 100, 140
+        grid = warped_grid(31, width, height, 1500)
+        bound = gsn_rect.write_bound(grid, width, height)
+        u, v = gsn_rect.source_coordinates(grid, width, height)
+        _, v, _ = gsn_rect.limit_coordinates(u, v, gsn_rect.eye_reach(grid, width, height), width, height)
+        self.assertTrue(((v // gsn_rect.ONE) >= bound[:, None]).all())
+
+    def test_floor_below_span(self):
+        # Node column 1 looks 80 rows up from row 64 on, so those rows take their floor.
+        width, height = 64, 160
+        grid = gsn_rect.identity_grid(width, height)
+        grid[3:, 1, 1] -= 80 * 16
+        bound = gsn_rect.write_bound(grid, width, height)
+        self.assertEqual(int(bound[96]), 16)
+        self.assertEqual(int(bound[40]), 0)
+        self.assertEqual(int(bound[150]), 70)
+
+    def test_identity_rows(self):
+        width, height = 64, 100
+        shifted = gsn_rect.identity_grid(width, height)
+        shifted[..., 1] -= 20 * 16
+        bound = gsn_rect.write_bound(shifted, width, height, identity_rows=(90,))
+        self.assertEqual(int(bound[90]), 28)
+        self.assertEqual(int(bound[91]), 71 - 62)
+
+
 if __name__ == "__main__":
     unittest.main()
