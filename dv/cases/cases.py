@@ -349,7 +349,7 @@ def backpressure_case(name, percent, frame_blank, check_tready):
     def make(seed):
         case = Case(name, f"m_axis_out_tready high {percent}% of cycles.", out_ready_pct=percent,
                     out_ready_seed=seed + 7, check_lag=0, check_tready=check_tready,
-                    frame_blank=frame_blank)
+                    check_hold=1, frame_blank=frame_blank)
         case.done_slack = int(case.width * case.height * 2 * 100 / percent) + 500
         today(case)
         for k in range(3):

@@ -15,6 +15,10 @@ from scenes import gsn_quality  # noqa: E402
 LAG_STEP = 64
 LINE_BLANK_MIN = 128
 INVALID = 0xFFFF
+INPUT_FIFO = 512
+CACHE_ROWS = 64
+QUEUED_STARTS = 7
+SPAN_BACK = 62
 
 
 class CaseError(Exception):
@@ -69,6 +73,61 @@ def read_lags(path):
     return lags
 
 
+def read_beats(path):
+    """(tuser, tlast) of every beat an eye offers, gaps left out."""
+    beats = []
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields or fields[0] == "GAP":
+                continue
+            if len(fields) != 3:
+                raise CaseError(f"{path}:{number}: expected 'data tuser tlast'")
+            beats.append((int(fields[1], 16), int(fields[2], 16)))
+    return beats
+
+
+def source_rows(beats, width, height, name):
+    """Source row of every beat, numbered across frames.
+
+    The hold rule leaves out the padding of short lines and frames, so the
+    check takes only inputs whose frames are exactly H lines of W pixels.
+    """
+    rows = np.empty(len(beats), dtype=np.int64)
+    frame = -1
+    for index, (user, last) in enumerate(beats):
+        if user:
+            if frame >= 0 and position != width * height:
+                raise CaseError(f"{name}: frame {frame} has {position} pixels, the hold check needs whole frames")
+            frame += 1
+            position = 0
+        if frame < 0:
+            raise CaseError(f"{name}: beat {index} comes before the first start of frame")
+        if position >= width * height or bool(last) != (position % width == width - 1):
+            raise CaseError(f"{name}: beat {index} breaks the line structure, the hold check needs whole lines")
+        rows[index] = frame * height + position // width
+        position += 1
+    if frame >= 0 and position != width * height:
+        raise CaseError(f"{name}: the last frame has {position} pixels, the hold check needs whole frames")
+    return rows, frame + 1
+
+
+def read_holds(path):
+    holds = []
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 4:
+                raise CaseError(f"{path}:{number}: expected 'cycle eye beat words_out'")
+            try:
+                holds.append(tuple(int(field) for field in fields))
+            except ValueError as error:
+                raise CaseError(f"{path}:{number}: {error}") from None
+    return holds
+
+
 def lag_limit(info):
     """16 line periods, or for lines faster than the sensors' the lag target plus one step where it is longer."""
     period = info["line_period"]
@@ -106,6 +165,8 @@ class Checker:
             self.check_lag()
         else:
             self.notes.append("lag not checked (check_lag 0)")
+        if self.config.get("check_hold", 0):
+            self.check_hold()
 
     def check_words(self, expected, observed):
         if len(observed) != len(expected):
@@ -166,6 +227,72 @@ class Checker:
             y, x = np.argwhere(bad)[0]
             self.fail(f"frame {index}: {int(bad.sum())} fractions more than 1/16 pixel from the "
                       f"equiangular fit, first at ({x}, {y})")
+
+    def check_hold(self):
+        """Every refused input beat against the specification's hold rule.
+
+        With the FIFO full, beat k - 512 is the next one the cache takes, and its
+        source row s overwrites row s - 64. Some output row y not yet sent must
+        still need that row, s - 64 >= B(y), with B from the eye's own map.
+        """
+        if not os.path.exists(self.path("holds.txt")):
+            raise CaseError("holds.txt is missing")
+        if self.config.get("reset_cuts_frame", 0) or any(
+                line.split()[:1] == ["RESET"] for line in open(self.path("apb.txt"))):
+            raise CaseError("the hold check numbers beats from the start, so it takes no case with a reset")
+        width, height = self.info["width"], self.info["height"]
+        frames = self.info["frames_out"]
+        if self.info["frames_in"] != frames or any(
+                entry["input_frame"] != index for index, entry in enumerate(self.info["frames"])):
+            raise CaseError(f"{self.info['frames_in']} input frames for {frames} output frames, the hold "
+                            f"check numbers source rows by accepted frames alone")
+        for frame in range(frames):
+            if self.model[f"reach_{frame}"][0] >= SPAN_BACK:
+                raise CaseError(f"frame {frame}: row 0 reaches {self.model[f'reach_{frame}'][0]}, outside the "
+                                f"frames the hold rule covers")
+        holds = read_holds(self.path("holds.txt"))
+        failures = 0
+        waived = 0
+        margin = None
+        refused = set()
+        for eye, name in enumerate(("left", "right")):
+            beats = read_beats(self.path(f"{name}.txt"))
+            rows, frames_in = source_rows(beats, width, height, name)
+            if frames_in != frames:
+                raise CaseError(f"{name}: {frames_in} frames offered, {frames} expected out")
+            starts = np.concatenate(([0], np.cumsum([user for user, _ in beats])))
+            bound = np.concatenate([frame * height + self.model[f"bound_{name}_{frame}"]
+                                    for frame in range(frames)]).astype(np.int64)
+            # Lowest bound over the rows from n on; no row left past the last
+            lowest = np.append(np.minimum.accumulate(bound[::-1])[::-1], np.iinfo(np.int64).max)
+            for cycle, hold_eye, beat, words in holds:
+                if hold_eye != eye:
+                    continue
+                refused.add((eye, beat))
+                if not 0 <= beat < len(rows):
+                    raise CaseError(f"cycle {cycle}: {name} beat {beat} refused, the eye offers {len(rows)}")
+                if starts[beat] - starts[max(beat - INPUT_FIFO, 0)] >= QUEUED_STARTS:
+                    waived += 1
+                    continue
+                sent = min(words // width, len(bound))
+                if beat < INPUT_FIFO:
+                    text = f"only {beat} beats taken, the input FIFO cannot be full"
+                else:
+                    slack = int(rows[beat - INPUT_FIFO] - CACHE_ROWS - lowest[sent])
+                    margin = slack if margin is None else min(margin, slack)
+                    if slack >= 0:
+                        continue
+                    text = (f"source row {rows[beat - INPUT_FIFO]} would overwrite row "
+                            f"{rows[beat - INPUT_FIFO] - CACHE_ROWS}, and the rows not yet sent (from row "
+                            f"{sent}) need rows from {lowest[sent]} on")
+                failures += 1
+                if failures <= 5:
+                    self.fail(f"cycle {cycle}: {name} tready low for beat {beat} with {sent} rows sent: {text}")
+        if failures > 5:
+            self.fail(f"{failures} refused cycles break the hold rule in all")
+        self.notes.append(f"hold rule: {len(holds)} refused cycles over {len(refused)} beats, {waived} with "
+                          f"{QUEUED_STARTS} starts of frame in the last {INPUT_FIFO} beats left out, "
+                          + ("no margin measured" if margin is None else f"smallest margin {margin} rows"))
 
     def check_lag(self):
         if not os.path.exists(self.path("lag.txt")):

@@ -200,6 +200,7 @@ package gsn_tb_pkg;
       cfg["lag_register_slack"] = int'(LAG_STEP);
       cfg["min_read_bursts"] = 0;
       cfg["expect_input_stall"] = 0;
+      cfg["check_hold"] = 0;
     endfunction
 
     function void load(int width, int height, int num_disp);
@@ -739,6 +740,31 @@ package gsn_tb_pkg;
     endfunction
   endclass
 
+  // Refused input beats, for the hold rule that check_case.py applies
+  class gsn_hold_log;
+    static int fd;
+    static longint out_words;
+    static longint refusals;
+
+    static function void open(string file);
+      fd = $fopen(file, "w");
+      if (fd == 0) gsn_log::error($sformatf("cannot write %s", file));
+    endfunction
+
+    // Words counted so far left before this cycle, because the sink is sampled after the eyes.
+    static function void refused(longint now, int eye, longint beat);
+      refusals++;
+      if (fd != 0) $fdisplay(fd, "%0d %0d %0d %0d", now, eye, beat, out_words);
+    endfunction
+
+    static function void finish();
+      if (fd == 0) return;
+      $fclose(fd);
+      fd = 0;
+      gsn_log::note($sformatf("hold log: %0d refused input beats", refusals));
+    endfunction
+  endclass
+
   // Camera eye: line bursts with blanking, skew and gaps from the case
   class gsn_axis_source;
     virtual gsn_axis_if vif;
@@ -841,6 +867,7 @@ package gsn_tb_pkg;
         probing = 1'b0;
       end else if (rst_n) begin
         refusals++;
+        if (!probing) gsn_hold_log::refused(now, eye, transfers);
         if (now == first_after_reset)
           gsn_log::error($sformatf("%s: tready low in the first cycle after reset", name));
         else if (check_tready && refusals <= 10)
@@ -875,6 +902,7 @@ package gsn_tb_pkg;
     function void sample(longint now, bit rst_n);
       gsn_seen_t item;
       if (!(rst_n && vif.tvalid && vif.tready)) return;
+      gsn_hold_log::out_words++;
       item.word = vif.tdata;
       item.user = vif.tuser;
       item.last = vif.tlast;
@@ -1449,6 +1477,7 @@ package gsn_tb_pkg;
       sink.hold_start = longint'(run_case.get("out_hold_start"));
       sink.hold_cycles = longint'(run_case.get("out_hold_cycles"));
       board = new(run_case.expected, tracker, width, height, run_case.path("observed_out.txt"));
+      if (run_case.get("check_hold") != 0) gsn_hold_log::open(run_case.path("holds.txt"));
 
       memory = new(axi_if, axi_seed);
       memory.aw_pct = run_case.get("axi_wr_ready_pct");
@@ -1598,6 +1627,7 @@ package gsn_tb_pkg;
       if (apb.state != gsn_apb_master::DONE) gsn_log::error($sformatf("APB script stopped at operation %0d", apb.index));
       board.finish();
       gsn_rect_check::finish();
+      gsn_hold_log::finish();
       if (memory.busy())
         gsn_log::error($sformatf("AXI: %0d write bursts, %0d write beats, %0d responses and %0d reads still open",
                                  memory.aw_queue.size(), memory.w_data.size(), memory.b_queue.size(),

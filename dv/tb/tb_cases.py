@@ -1089,6 +1089,15 @@ def gate_mirror_release(seed, outdir):
     return info
 
 
+# Cases whose input may be held: the refused beats are logged and held to the specification's rule.
+HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_hold_lag",
+              "gate_floor_drop_backpressure", "gate_mirror_release", "gate_seam_full_span",
+              "gate_seam_full_span_words", "gate_seam_full_span_down4", "seam_future", "seam_no_blank_future",
+              "seam_short_blank_future", "seam_down4_no_blank", "seam_down5_p6666", "seam_period_change",
+              "temporal_seam_future", "rect_late_grid_future", "rect_left_grid_late", "rect_right_grid_late",
+              "rect_seam_grid_late", "rect_left_grid_underrun", "rect_left_grid_row1")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name", nargs="?")
@@ -1102,6 +1111,8 @@ def main():
     if args.name not in CASES or not args.outdir:
         parser.error(f"NAME is one of {', '.join(CASES)}, and OUTDIR is required")
     info = CASES[args.name](args.seed, args.outdir)
+    if args.name in HOLD_CASES:
+        add_config(args.outdir, check_hold=1)
     print(f"{args.name}: {info['frames_in']} frames in, {info['frames_out']} out, errors "
           f"{','.join(info['errors']) or 'none'} -> {args.outdir}")
     return 0
