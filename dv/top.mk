@@ -60,7 +60,8 @@ TB_OWN_layout := lag_layout_identity lag_layout_shift_up_future lag_layout_stall
 TB_OWN_proof := lag_proof_identity
 
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
-# The test writes the case, runs it and, with CHECK set, checks quality, tolerances and lag.
+# The test writes the case, runs it and, with CHECK set, checks quality, tolerances, lag and input holds.
+# The case checker also runs after a failed run, so that a known failure still reports its holds.
 define tb_test
 TESTS += $(1)
 TEST_NEEDS_$(1) := $(call tb_sim,$(4))
@@ -69,8 +70,9 @@ $(1): $(call tb_sim,$(4))
 	mkdir -p $(BUILD)/$(1)
 	python3 $(2) $(3) $(BUILD)/$(1)/case
 	$(call tb_sim,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(3) 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(if $(5),python3 dv/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed)
 	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(3))
-	$(if $(5),python3 dv/cases/check_case.py $(BUILD)/$(1)/case)
+	$(if $(5),test ! -e $(BUILD)/$(1)/check_failed)
 endef
 
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_CASES_$(size)), \
