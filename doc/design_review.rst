@@ -201,6 +201,9 @@ S2   The write gate holds a fixed 63-row span, so at  High     Fixed. The reach 
      at P = 6,666 with 800 cycles of blanking and v =          span floor of the last decided row for the others  ``rect_floor_*`` (40 x 160) check the
      y + 5                                                                                                        floors and the write bound against the
                                                                                                                   specification
+                                                                                                                  The two seam tests also carry the hold
+                                                                                                                  check (``check_hold``), which has nothing
+                                                                                                                  to judge there, because no beat is refused
 S3   L exceeds 16P at the proof size (3,284 against   High     Fixed as Q5. L = 2,368 against 16P = 2,432 at      ``tb_lag_proof_identity`` (every row of
      2,432)                                                    P = 152                                            three frames against 16P). The engine
                                                                                                                   proof proves the deadline rule only
@@ -263,11 +266,11 @@ G1   The gate keeps the floors of the rows it tracks  High     Open. The gate is
      rows up on grid rows 2 and 4 (32 x 160) keep the          rows, because each node column is linear in y.     ``tb_gate_seam_full_span_words`` (words of
      reach at y, while the floor climbs to 32 at row           Past a frame's last band the bound is the next     the G2 seam). All three pass with the
      32 and falls to 4 at row 64. With row 32 asked            frame's first row. The R(ya) - 62 term keeps a     63-row gate
-     the input can run to source row 95, and rows 33           node far above the image from holding the input
-     to 64 read rows 30 down to 5. Our schedule model          for good
-     counts 158 rows that read an overwritten row at
-     one pixel a cycle and 100 with the output ready
-     5% of cycles, against 0 with the 63-row gate.
+     the input can run to source row 95, and rows 33           node far above the image from holding the input    In the first two, every refused input beat
+     to 64 read rows 30 down to 5. Our schedule model          for good                                           is held to the specification's hold rule
+     counts 158 rows that read an overwritten row at                                                              (``check_hold``): 24,260 and 118,068
+     one pixel a cycle and 100 with the output ready                                                              refused cycles, smallest margin 0 rows,
+     5% of cycles, against 0 with the 63-row gate.                                                                none breaks it
      The map of G2 does the same at a seam with the
      output ready
 G2   Rows at reach H - 1 that read nearly the whole   Medium   Open. The true span removes the hold for short     ``tb_gate_seam_full_span`` (1920 x 72,
@@ -278,9 +281,13 @@ G2   Rows at reach H - 1 that read nearly the whole   Medium   Open. The true sp
      row 9, and the next frame's row 1 overwrites row          inside the map envelope, our model holds the input ``tb_gate_seam_full_span_down4``
      9 one line period later. Today's gate holds both          3,584 to 11,376 cycles when the last row reads row (v = y + 4 with row 71 reading row 9,
      inputs for 12,183 cycles back to back at                  H - 63 and not at all at H - 59. Words stay exact  known issue, held 4,503 cycles today)
-     P = 3,968. The changed gate as planned lets row           either way
-     9 go instead (G1), and any gate that keeps it
-     must hold
+     P = 3,968. The changed gate as planned lets row           either way                                         In all three the 24,366, 24,366 and 9,006
+     9 go instead (G1), and any gate that keeps it                                                                refused input cycles meet the
+     must hold                                                                                                    specification's hold rule
+                                                                                                                  (``check_hold``), smallest margin 9 rows.
+                                                                                                                  The rule counts rows not yet sent at the
+                                                                                                                  output, which the rectifier may have read
+                                                                                                                  already, so it is looser than the gate
 G3   The plan keeps the exception for a row whose     Medium   Open. The bound of G1 covers it, because a row     Not covered. Which rows become underruns
      reach is below that of the row before, but lets           that may still become an identity underrun has     depends on memory timing, and the model
      the input run to F(y - 1) + 63 instead of                 floor y. The specification is to name the rows     keeps every source row a row reads
@@ -302,8 +309,9 @@ G5   With the input held only at F + 63, it can lead  Low      To be checked in 
      the row being read by up to 63 source rows                is still counted from its own source row           held 70 line periods: words, every row's
      instead of about two. Every store sized by that                                                              lag and ``MAX_ROW_LAG``, passes with the
      lead (row events for the lag and the targets,                                                                63-row gate)
-     the underrun rule on the eye's newest source
-     row) must still be deep enough
+     the underrun rule on the eye's newest source                                                                 Its 26,948 refused input cycles meet the
+     row) must still be deep enough                                                                               specification's hold rule
+                                                                                                                  (``check_hold``), smallest margin 29 rows
 G6   With true floors, finishing row y frees the very Medium   The release is to follow the last sample's read of ``tb_gate_mirror_release`` (32 x 160, one
      row its lowest sample read, and the input                 both cache copies, not the issue of its address    pixel a cycle without blanking: words and
      waiting at the gate writes that cache slot at                                                                flags, passes with the 63-row gate, which
