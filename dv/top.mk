@@ -69,9 +69,11 @@ $(1): $(call tb_sim,$(4))
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	python3 $(2) $(3) $(BUILD)/$(1)/case
-	$(call tb_sim,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(3) 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(call tb_sim,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(3) 2>&1 | tee $(BUILD)/$(1)/run.log \
+	  || touch $(BUILD)/$(1)/sim_failed
 	$(if $(5),python3 dv/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed)
 	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(3))
+	test ! -e $(BUILD)/$(1)/sim_failed
 	$(if $(5),test ! -e $(BUILD)/$(1)/check_failed)
 endef
 
