@@ -390,8 +390,8 @@ class Case:
         right = gsn_input.align(right_raw, frame.bank.input_bits)
         grids = [gsn_rect.grid_from_memory(self.memory, base, self.width, self.height)
                  for base in (frame.bank.grid_base_l, frame.bank.grid_base_r)]
-        identity_rows = tuple(self.options.grid_identity_rows.get(frame.tag, ()))
-        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1], identity_rows)[0]
+        left_rows, right_rows = gsn_model.identity_rows(self.options, frame.tag)
+        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1], left_rows, right_rows)[0]
 
 
 def format_op(op):

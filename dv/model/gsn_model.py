@@ -17,6 +17,8 @@ class ModelOptions:
     partial_line_on_sof: str = "pad"
     # Output rows whose grid rows are taken as late (identity map, flagged, counted), by frame tag.
     grid_identity_rows: dict = field(default_factory=dict)
+    # Frames, by tag, whose eyes differ: (left rows, right rows), in place of grid_identity_rows.
+    grid_identity_eye_rows: dict = field(default_factory=dict)
     # Frames, by tag, whose previous-map words all arrive too late (no bonus, every pixel counted).
     prev_late_frames: tuple = ()
 
@@ -44,6 +46,15 @@ class FrameResult:
     detail: dict = field(default_factory=dict)
 
 
+def identity_rows(options, tag):
+    """Rows of a frame that take the identity map on the left and on the right eye."""
+    if tag in options.grid_identity_eye_rows:
+        left, right = options.grid_identity_eye_rows[tag]
+        return tuple(left), tuple(right)
+    rows = tuple(options.grid_identity_rows.get(tag, ()))
+    return rows, rows
+
+
 def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None, prev_words=None,
                   tag=0):
     """Output words of one frame from the raw tdata the framers delivered."""
@@ -58,11 +69,11 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
     if bank.rect_en:
         grid_left = gsn_rect.grid_from_memory(memory, bank.grid_base_l, width, height)
         grid_right = gsn_rect.grid_from_memory(memory, bank.grid_base_r, width, height)
-        identity_rows = tuple(options.grid_identity_rows.get(tag, ()))
+        left_rows, right_rows = identity_rows(options, tag)
         left, right, flags, reach = gsn_rect.rectify_pair(
-            left, right, grid_left, grid_right, identity_rows)
-        # identity rows are late on both eyes, and each eye counts its own
-        grid_underruns = 2 * len(identity_rows)
+            left, right, grid_left, grid_right, left_rows, right_rows)
+        # each eye counts its own late rows
+        grid_underruns = len(left_rows) + len(right_rows)
     else:
         flags = np.zeros((height, width), dtype=bool)
         reach = np.arange(height)

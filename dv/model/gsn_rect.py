@@ -137,22 +137,31 @@ def sample_float(image, u, v):
             + (1 - fu) * fv * _gather(image, v0 + 1, u0) + fu * fv * _gather(image, v0 + 1, u0 + 1))
 
 
-def rectify_pair(left, right, grid_left, grid_right, identity_rows=()):
+def _identity_masks(height, identity_rows, identity_rows_right):
+    """Rows of each eye that take the identity map; the right eye follows the left by default."""
+    masks = []
+    for rows in (identity_rows, identity_rows if identity_rows_right is None else identity_rows_right):
+        mask = np.zeros(height, dtype=bool)
+        mask[list(rows)] = True
+        masks.append(mask)
+    return masks
+
+
+def rectify_pair(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None):
     """Rectified left and right images, left clamp flags and the reach r(y).
 
-    Rows in identity_rows had no grid row in time: they use the identity map
-    and are flagged.
+    Rows in identity_rows had no grid row in time: they use the identity map,
+    with reach y on that eye, and are flagged. identity_rows_right, when
+    given, lists the right eye's rows apart from the left eye's.
     """
     height, width = left.shape
-    reach_left = eye_reach(grid_left, width, height)
-    reach_right = eye_reach(grid_right, width, height)
-    identity = np.zeros(height, dtype=bool)
-    identity[list(identity_rows)] = True
-    reach = np.maximum(reach_left, reach_right)
-    reach = np.where(identity, np.arange(height), reach)
+    masks = _identity_masks(height, identity_rows, identity_rows_right)
+    rows = np.arange(height)
+    reach = np.maximum(np.where(masks[0], rows, eye_reach(grid_left, width, height)),
+                       np.where(masks[1], rows, eye_reach(grid_right, width, height)))
 
     images, flags = [], []
-    for image, grid in ((left, grid_left), (right, grid_right)):
+    for image, grid, identity in ((left, grid_left, masks[0]), (right, grid_right, masks[1])):
         u, v = source_coordinates(grid, width, height)
         ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
         u = np.where(identity[:, None], ident_u, u)
@@ -164,14 +173,14 @@ def rectify_pair(left, right, grid_left, grid_right, identity_rows=()):
     return images[0], images[1], flags[0], reach
 
 
-def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=()):
+def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None):
     height, width = left.shape
-    identity = np.zeros(height, dtype=bool)
-    identity[list(identity_rows)] = True
-    reach = np.maximum(eye_reach(grid_left, width, height), eye_reach(grid_right, width, height))
-    reach = np.where(identity, np.arange(height), reach)
+    masks = _identity_masks(height, identity_rows, identity_rows_right)
+    rows = np.arange(height)
+    reach = np.maximum(np.where(masks[0], rows, eye_reach(grid_left, width, height)),
+                       np.where(masks[1], rows, eye_reach(grid_right, width, height)))
     out = []
-    for image, grid in ((left, grid_left), (right, grid_right)):
+    for image, grid, identity in ((left, grid_left, masks[0]), (right, grid_right, masks[1])):
         u, v = source_coordinates(grid, width, height)
         ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
         u = np.where(identity[:, None], ident_u, u)

@@ -111,6 +111,33 @@ class SamplerTest(unittest.TestCase):
         self.assertTrue(flags[:2].all())
         self.assertFalse(flags[2].any())
 
+    def test_identity_rows_one_eye(self):
+        # Left rows 0 and 1 late: the left eye takes the identity with reach y there, the
+        # right eye keeps its grid, and r(y) is the larger of the two.
+        width, height = 64, 24
+        grid = gsn_rect.identity_grid(width, height)
+        shifted = grid.copy()
+        shifted[..., 1] += 3 * 16
+        image = np.tile(np.arange(height, dtype=np.int32)[:, None] * 10, (1, width))
+        out_l, out_r, flags, reach = gsn_rect.rectify_pair(image, image, shifted, grid, identity_rows=(0, 1),
+                                                           identity_rows_right=())
+        self.assertEqual(reach[:3].tolist(), [0, 1, 5])
+        self.assertEqual(out_l[:3, 0].tolist(), [0, 10, 50])
+        self.assertEqual(out_r[:3, 0].tolist(), [0, 10, 20])
+        self.assertTrue(flags[:2].all())
+        self.assertFalse(flags[2:20].any())
+        # Right rows late only: the left flags stay clear.
+        _, out_r, flags, reach = gsn_rect.rectify_pair(image, image, grid, shifted, identity_rows=(),
+                                                       identity_rows_right=(0,))
+        self.assertEqual(reach[:2].tolist(), [0, 4])
+        self.assertEqual(out_r[:2, 0].tolist(), [0, 40])
+        self.assertFalse(flags.any())
+        # Both lists the same give the two-eye result.
+        both = gsn_rect.rectify_pair(image, image, grid, shifted, identity_rows=(0, 1))
+        apart = gsn_rect.rectify_pair(image, image, grid, shifted, identity_rows=(0, 1), identity_rows_right=(0, 1))
+        for one, other in zip(both, apart):
+            np.testing.assert_array_equal(one, other)
+
 
 if __name__ == "__main__":
     unittest.main()
