@@ -679,6 +679,9 @@ package gsn_tb_pkg;
     static int mismatches;
     static int worst;
     static bit stopped;
+    static gsn_tracker tracker;
+    static longint start_least = -1;
+    static longint start_most = -1;
 
     static function void sample(bit valid, int luma, int row, int col);
       int index, expect_luma, difference;
@@ -687,6 +690,7 @@ package gsn_tb_pkg;
       if (row == 0 && col == 0) frame++;
       last_row = row;
       last_col = col;
+      if (col == 0) row_start(row);
       index = frame * width * height + row * width + col;
       if (frame < 0 || index >= expected.size()) begin
         mismatches++;
@@ -710,6 +714,18 @@ package gsn_tb_pkg;
       end
     endfunction
 
+    // Cycles from the event of a row's clamped reach to its first rectified pixel
+    static function void row_start(int row);
+      int anchor;
+      longint delay;
+      if (tracker == null || frame < 0 || frame >= tracker.frames.size()) return;
+      anchor = tracker.reach_row(frame, row);
+      if (!tracker.frames[frame].has_event(anchor)) return;
+      delay = gsn_log::cycle - tracker.frames[frame].row_event(anchor);
+      if (start_least < 0 || delay < start_least) start_least = delay;
+      if (delay > start_most) start_most = delay;
+    endfunction
+
     // A reset between frames keeps the count. One that cuts a frame ends the comparison,
     // because the rest of that frame is never rectified.
     static function void reset();
@@ -728,6 +744,9 @@ package gsn_tb_pkg;
         gsn_log::error($sformatf("rectified left luma: %0d pixels seen, %0d expected", pixels, expected.size()));
       gsn_log::note($sformatf("rectified left luma: %0d pixels compared, %0d beyond 1 LSB, largest difference %0.3f",
                               pixels, mismatches, worst / 1024.0));
+      if (start_least >= 0)
+        gsn_log::note($sformatf("rectified rows: first left pixel %0d to %0d cycles after the source row of their reach",
+                                start_least, start_most));
     endfunction
   endclass
 
@@ -1430,6 +1449,7 @@ package gsn_tb_pkg;
       gsn_rect_check::expected = run_case.rect_expected;
       gsn_rect_check::width = width;
       gsn_rect_check::height = height;
+      gsn_rect_check::tracker = tracker;
       tracker.reset();
       left = new(left_if, "left eye", 0, tracker, 11 + seed);
       right = new(right_if, "right eye", 1, tracker, 13 + seed);
