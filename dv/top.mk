@@ -13,7 +13,9 @@ TB_SIZE_tall := 32 160 8
 TB_SIZE_full := 1920 32 128
 TB_SIZE_lag := 1920 72 128
 TB_SIZE_band := 1920 128 128
-TB_SIZES := small odd short tall full lag band
+TB_SIZE_mid := 96 40 32
+TB_SIZE_wide := 160 48 32
+TB_SIZES := small odd short tall full lag band mid wide
 
 tb_defines = -DGSN_IMG_WIDTH=$(word 1,$(TB_SIZE_$(1))) -DGSN_IMG_HEIGHT=$(word 2,$(TB_SIZE_$(1))) \
   -DGSN_NUM_DISP=$(word 3,$(TB_SIZE_$(1)))
@@ -52,6 +54,13 @@ TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_
   lag_stall_future seam_future seam_short_blank_future lag_line1_gap temporal_seam_future \
   seam_down4_no_blank seam_down5_p6666 lag_reach_step2 seam_period_change
 TB_OWN_band := lag_band_step_future
+
+# Random grid maps, a few seeds of each size, and the mirrored maps of review S7
+TB_OWN_small += $(addprefix rect_stress_small_,6 12 17 19 27 33 40) rect_mirror_newest_small
+TB_OWN_mid := $(addprefix rect_stress_mid_,2 9 13) rect_mirror_newest_mid
+TB_OWN_wide := $(addprefix rect_stress_wide_,3 8 12) rect_mirror_newest_wide
+TB_OWN_tall += rect_mirror_newest_tall
+TB_OWN_lag += lag_lines1to4_gap
 
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances and lag.

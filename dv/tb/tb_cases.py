@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -10,7 +11,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "cases"))
 
 import numpy as np  # noqa: E402
 
-from caselib import Case, join, lines_of  # noqa: E402
+from caselib import LEAD, Case, join, lines_of  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
 from model import gsn_model, gsn_out, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
@@ -886,6 +887,263 @@ def rect_left_grid_row1(seed, outdir):
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
+# Randomized grid rectification against the model
+STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width=96, height=40, num_disp=32),
+                    wide=dict(width=160, height=48, num_disp=32))
+STRESS_GRID_BASE = 0x00300000
+STRESS_NAME = re.compile(r"rect_stress_(small|mid|wide)_([0-9]+)$")
+STRESS_SEEDS = dict(small=(6, 12, 17, 19, 27, 33, 40), mid=(2, 9, 13), wide=(3, 8, 12))
+ENVELOPE_ROWS = 4
+STALL_SPACING = 61
+
+
+def stress_grid(c, rng, outside, base=None):
+    """A smooth random map: magnification and shift about the centre, roll, mirrored u and node jitter.
+
+    base, when given, is the other eye's draw, which the map keeps apart from its own shift and roll.
+    """
+    nx, ny = gsn_rect.grid_shape(c.width, c.height)
+    i, j = np.meshgrid(np.arange(nx), np.arange(ny))
+    x, y = 32.0 * i, 32.0 * j
+    centre_x, centre_y = (c.width - 1) / 2, (c.height - 1) / 2
+    if base is None:
+        draw = dict(scale_u=rng.uniform(0.9, 1.1), scale_v=rng.uniform(0.9, 1.0),
+                    mirror=rng.random() < 0.25, shift_u=rng.uniform(-4, 4), shift_v=rng.uniform(-3, 3),
+                    roll=rng.uniform(-1, 1) * min(0.03, 1.5 / c.width))
+        if outside:
+            kind = rng.choice(["shift", "shrink", "roll"])
+            if kind == "shift":
+                draw["shift_v"] = rng.choice([-1, 1]) * rng.uniform(5, 9)
+            elif kind == "shrink":
+                draw["scale_v"] = rng.uniform(1.15, 1.35)
+            else:
+                draw["roll"] = rng.choice([-1, 1]) * 12.0 / c.width
+    else:
+        draw = dict(base)
+        draw["shift_v"] += rng.uniform(-2.5, 2.5)
+        draw["roll"] += rng.uniform(-1, 1) * min(0.02, 1.0 / c.width)
+    direction = -1.0 if draw["mirror"] else 1.0
+    u = centre_x + direction * draw["scale_u"] * (x - centre_x) + draw["shift_u"]
+    v = centre_y + draw["scale_v"] * (y - centre_y) + draw["shift_v"] + draw["roll"] * (x - centre_x)
+    grid = np.stack([np.rint(16 * u), np.rint(16 * v)], axis=-1).astype(np.int64)
+    grid[..., 0] += rng.integers(-8, 9, grid.shape[:2])
+    grid[..., 1] += rng.integers(-2, 3, grid.shape[:2])
+    return grid, draw
+
+
+def in_envelope(c, left, right):
+    """The specification's map envelope: reach of the first and last rows and its mean advance."""
+    reach = model_reach(c, left, right)
+    advance = (reach[-1] - reach[0]) / (c.height - 1)
+    return (reach[0] >= -ENVELOPE_ROWS and reach[-1] <= c.height - 1 + ENVELOPE_ROWS
+            and advance >= 2 * c.width / c.line_period)
+
+
+def reach_steps(c, left, right):
+    """Whether the clamped reach ever steps by two or more, and whether its stalls are 61 rows apart."""
+    reach = np.clip(model_reach(c, left, right), 0, c.height - 1)
+    stalls = np.flatnonzero(np.diff(reach) == 0)
+    return bool(np.any(np.diff(reach) > 1)), bool(np.all(np.diff(stalls) >= STALL_SPACING))
+
+
+def stress_case(size, number, outdir):
+    """One seed of the family: maps, frames, AXI timing, backpressure, underruns and RRESP are drawn."""
+    rng = np.random.default_rng([number, 7, list(STRESS_SIZES).index(size)])
+    sizes = STRESS_SIZES[size]
+    frames = int(rng.integers(2, 4))
+    out_ready = int(rng.choice([100, 100, 100, 85, 60, 35]))
+    late_eyes = str(rng.choice(["none", "none", "none", "none", "both", "both", "left", "right"]))
+    axi = dict(axi_rd_latency=int(rng.integers(8, 401)), axi_seed=number, out_ready_seed=number + 17)
+    late_config = dict(axi_ar_ready_pct=int(rng.integers(30, 101)), axi_r_gap_pct=int(rng.integers(0, 61)),
+                       axi_r_interleave=int(rng.integers(0, 2)))
+    map_en = bool(rng.random() < 0.5)
+
+    # maps of each frame, some outside the envelope and some with the eyes apart
+    c = Case(f"rect_stress_{size}_{number}", "", map_base=MAP_A if map_en else 0, out_ready_pct=out_ready,
+             **axi, **sizes)
+    maps, inside, steps, spaced = [], True, False, True
+    for frame in range(frames):
+        if frame and rng.random() < 0.3:
+            maps.append(maps[-1])
+            continue
+        outside = bool(rng.random() < 0.3)
+        left, draw = stress_grid(c, rng, outside)
+        right = stress_grid(c, rng, outside, draw)[0] if rng.random() < 0.5 else left.copy()
+        rect = frame == 0 or rng.random() < 0.85
+        maps.append((left, right, rect, draw, in_envelope(c, left, right)))
+    bases = []
+    for frame, (left, right, rect, _, envelope) in enumerate(maps):
+        base = STRESS_GRID_BASE + 0x2000 * frame
+        c.memory.update(gsn_rect.grid_memory(left, base, c.width))
+        c.memory.update(gsn_rect.grid_memory(right, base + 0x1000, c.width))
+        bases.append(base)
+        if rect:
+            step, apart = reach_steps(c, left, right)
+            inside &= envelope
+            steps |= step
+            spaced &= apart
+
+    # registers of frame k are committed in the middle of frame k - 1
+    def registers(frame):
+        left, right, rect, _, _ = maps[frame]
+        enable = enable_word(path_en=0xF, rect=rect, map_en=map_en)
+        values = dict(ENABLE=enable, GRID_BASE_L=bases[frame], GRID_BASE_R=bases[frame] + 0x1000)
+        if map_en:
+            values["MAP_BASE"] = MAP_A
+        return values
+
+    today(c, **registers(0))
+    period = c.frame_period + GRID_WAIT
+    for frame in range(1, frames):
+        c.wait_until(LEAD + (frame - 1) * period + period // 2)
+        c.configure(**registers(frame))
+        c.go()
+    if out_ready < 100:
+        c.done_slack = int(c.width * c.height * 2 * 100 / out_ready) + 500
+    for frame in range(frames):
+        c.add_scene(random_scene(c, number * 10 + frame), edits=GRID_WAIT_EDITS)
+
+    # Grid reads of the late eyes are held to the middle of a line of frame 0, so the rows
+    # whose source row is in by then are underruns for certain and the later ones are not.
+    config = dict(late_config)
+    held_rows = 0
+    if late_eyes != "none" and maps[0][2]:
+        events = c.simulate().output_frames()[0].row_complete_times
+        held_rows = int(rng.integers(1, c.height // 2 + 1))
+        rows = tuple(range(held_rows))
+        config["axi_rd_hold_until"] = int(events[held_rows - 1]) + c.line_period // 2
+        config["axi_rd_hold_ids"] = dict(both=GRID_IDS, left=0b0010, right=0b0100)[late_eyes]
+        if late_eyes == "both":
+            c.options.grid_identity_rows = {0: rows}
+        else:
+            c.options.grid_identity_eye_rows = {0: (rows, ()) if late_eyes == "left" else ((), rows)}
+    else:
+        late_eyes = "none"
+
+    rresp = bool(rng.random() < 0.3)
+    reads = sum(grid_bursts(c) for frame in maps if frame[2])
+    if rresp:
+        config["axi_rresp_error"] = int(rng.integers(0, reads))
+
+    # What the specification promises decides the checks. Rows ahead of a reach step of two
+    # find their data late (review S9, a known issue), and at these heights the envelope's
+    # four rows above and below admit a reach that steps by two every few rows, so the lag
+    # is held to the pacing rule only for maps without such steps.
+    ready = out_ready == 100
+    lag = ready and inside and not steps and late_eyes == "none"
+    c.cfg["check_lag"] = int(ready)
+    c.cfg["check_tready"] = int(ready)
+    config["min_read_bursts"] = reads
+    if ready:
+        config["check_lag_limit"] = int(lag)
+        config["check_lag_rule"] = int(lag)
+        config["check_lag_step"] = int(lag and spaced)
+    kinds = "; ".join(f"frame {frame} " + ("inside" if envelope else "outside") + " the envelope"
+                      + (", mirrored u" if draw["mirror"] else "") + ("" if rect else ", RECT_EN clear")
+                      for frame, (_, _, rect, draw, envelope) in enumerate(maps))
+    late = "no grid read late" if late_eyes == "none" else (
+        f"grid reads of frame 0 late on {'both eyes' if late_eyes == 'both' else 'the ' + late_eyes + ' eye'} "
+        f"for rows 0 to {held_rows - 1}")
+    checks = ("tready and the lag checked" if lag else "tready checked, reach steps of two" if ready and steps
+              else "tready checked" if ready else "tready not checked")
+    c.description = (f"Seed {number} of the random grid maps at {c.width} x {c.height}, {frames} frames ({kinds}), "
+                     f"read latency {axi['axi_rd_latency']}, arready {late_config['axi_ar_ready_pct']}%, "
+                     f"{late_config['axi_r_gap_pct']}% of read beats held back, output ready {out_ready}%, "
+                     f"{late}, RRESP error {'on' if rresp else 'off'}, map {'on' if map_en else 'off'}: words, "
+                     f"flags, counters and map against the model, {checks}.")
+    info = c.build(outdir)
+    add_config(outdir, **config)
+    if rresp:
+        edit_status(outdir, {"ERROR_STATUS": (AXI_READ, 0xFFFF), "IRQ_STATUS": (2, 0x3)})
+    return info
+
+
+def register_stress():
+    for size, seeds in STRESS_SEEDS.items():
+        for number in seeds:
+            CASES[f"rect_stress_{size}_{number}"] = (
+                lambda seed, outdir, size=size, number=number: stress_case(size, number, outdir))
+
+
+register_stress()
+
+
+def lookup(name):
+    """A registered case, or any seed of the random family by its name."""
+    if name in CASES:
+        return CASES[name]
+    match = STRESS_NAME.match(name or "")
+    if match:
+        return lambda seed, outdir: stress_case(match.group(1), int(match.group(2)), outdir)
+    return None
+
+# Review S7: a mirrored map whose first samples read the last pixel of the newest source row
+MIRROR_SIZES = dict(small=dict(width=64, height=24, num_disp=16), tall=TALL, mid=STRESS_SIZES["mid"],
+                    wide=STRESS_SIZES["wide"])
+
+
+def mirror_newest_grids(c):
+    """Left u = W - 1 - x/2 at v = y, right u = W - 1 - 3x/4 at v = y - 1/4: both reach row y."""
+    nx, ny = gsn_rect.grid_shape(c.width, c.height)
+    i, j = np.meshgrid(np.arange(nx), np.arange(ny))
+    left = np.stack([16 * (c.width - 1) - 256 * i, 512 * j], axis=-1).astype(np.int64)
+    right = np.stack([16 * (c.width - 1) - 384 * i, 512 * j - 4], axis=-1).astype(np.int64)
+    return left, right
+
+
+def mirror_newest_case(size, outdir):
+    # Row y starts once source row y is complete, and its first sample (x = 0) reads column
+    # W - 1 of that row, the beat that completed it. On the left eye the second sample reads
+    # it too, so the first two samples, which take the two cache copies in turn, both need
+    # the newest pixel.
+    c = Case(f"rect_mirror_newest_{size}", "Both eyes mirrored in u with the reach at the newest source "
+             "row (left u = W - 1 - x/2 at v = y, right u = W - 1 - 3x/4 at v = y - 1/4): each row starts "
+             "when its source row is complete, and its first two samples read that row's last pixel from "
+             "both cache copies. Words, flags, tready and the lag against the model.", future=True,
+             **MIRROR_SIZES[size])
+    left, right = mirror_newest_grids(c)
+    set_grids(c, left, right)
+    reach = model_reach(c, left, right)
+    if reach.tolist() != list(range(c.height)):
+        raise RuntimeError("the mirrored maps do not reach row y")
+    for k in range(2):
+        c.add_scene(random_scene(c, 40 + k), edits=GRID_WAIT_EDITS)
+    info = c.build(outdir)
+    add_config(outdir, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
+for _size in MIRROR_SIZES:
+    CASES[f"rect_mirror_newest_{_size}"] = (lambda seed, outdir, size=_size: mirror_newest_case(size, outdir))
+
+
+# Review S4: lines 1 to 4 all late
+@case("lag_lines1to4_gap")
+def lag_lines1to4_gap(seed, outdir):
+    # P is the shortest of the first four line periods, so with all four at 4017 the lag
+    # target is 12 x 4017 + PACE_CONST = 63,500, over 16 of the later periods of 3968. The
+    # specification makes the 16P promise and the 64-cycle promise only for a constant line
+    # period, so neither is checked. The pacing rule itself holds for every frame, so each
+    # row is compared with it, and MAX_ROW_LAG with the measured lag.
+    c = Case("lag_lines1to4_gap", "Identity grids at line period 3968 with 49 more cycles before each "
+             "of lines 1 to 4: P is 4017 and L = 63,500. Words and tready are checked, and each row "
+             "against the pacing rule; the 16P limit and the 64-cycle step are promised only for a "
+             "constant line period and are not checked.", axi_rd_latency=400, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    def edit(items):
+        lines = lines_of(items)
+        out = join(lines[:1])
+        for row in range(1, 5):
+            out += [("gap", 49)] + lines[row]
+        return out + join(lines[5:])
+
+    c.add_scene(random_scene(c, seed), edits=(edit, edit))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, check_lag_limit=0, check_lag_step=0, min_read_bursts=grid_bursts(c),
+               **LAG_AXI)
+    return info
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -897,9 +1155,10 @@ def main():
     if args.list:
         print("\n".join(CASES))
         return 0
-    if args.name not in CASES or not args.outdir:
-        parser.error(f"NAME is one of {', '.join(CASES)}, and OUTDIR is required")
-    info = CASES[args.name](args.seed, args.outdir)
+    build = lookup(args.name)
+    if build is None or not args.outdir:
+        parser.error(f"NAME is one of {', '.join(CASES)} or rect_stress_SIZE_SEED, and OUTDIR is required")
+    info = build(args.seed, args.outdir)
     print(f"{args.name}: {info['frames_in']} frames in, {info['frames_out']} out, errors "
           f"{','.join(info['errors']) or 'none'} -> {args.outdir}")
     return 0
