@@ -72,7 +72,12 @@ C3   A lost start of frame on one eye pairs images    High     A start of frame 
 C4   A late first grid fetch reuses the previous      Medium   A grid row from another frame is never used. Until  ``rect_grid_delayed``, ``rect_grid_cancel``
                                                                                                                    (unit level), ``tb_rect_late_grid_future``, with every grid
      frame's last grid row, so row 0 waits for                 the first rows arrive the identity map is used,     read of frame 0 held until the frame has
-     source row H - 1                                          pixels are flagged and underruns counted            left (needs grid rectification)
+     source row H - 1                                          pixels are flagged and underruns counted            left (needs grid rectification). Seeds
+                                                                                                                   of ``tb_rect_stress_*`` hold the grid
+                                                                                                                   reads of frame 0 to the middle of a random
+                                                                                                                   line on both eyes, bit-exact. One eye
+                                                                                                                   alone fails (``tb_rect_stress_small_19``,
+                                                                                                                   known issue)
 C5   A start of frame between two register writes     Medium   Shadow registers reach a frame only through the     ``tb_shadow_split``, ``tb_shadow_mid_frame``
      takes half of a new setting                               set committed by a GO write
 ==== ================================================ ======== ================================================== ==========================================
@@ -195,9 +200,11 @@ S2   The write gate holds a fixed 63-row span, so at  High     Open. The reach u
 S3   L exceeds 16P at the proof size (3,284 against   High     As Q5                                              Not covered
      2,432)
 S4   With lines 1 to 4 all 49 cycles long, P is       Medium   The lag promise is for a constant line period      ``pace_identity_gap49``,
-     over-estimated and L = 63,500 exceeds 16 real             within a frame. A single late line is covered.     ``tb_lag_line1_gap`` (one late line). Four
-     periods on every later row. H = 2 takes one               The minimum frame height is to be stated           late lines not covered
-     period and H = 1 none
+     over-estimated and L = 63,500 exceeds 16 real             within a frame. A single late line is covered.     ``tb_lag_line1_gap`` (one late line),
+     periods on every later row. H = 2 takes one               The minimum frame height is to be stated           ``tb_lag_lines1to4_gap`` (lines 1 to 4
+     period and H = 1 none                                                                                        late, 1920 x 72: words, ``tready`` and
+                                                                                                                  each row at the pacing rule, 63,500 on
+                                                                                                                  every row, no 16P or step check)
 S5   The grid fetch at a frame's acceptance starves   Medium   Fixed as Q9: the grids hold at most three reads    ``dma_seam``, ``dma_seam_backpressure``,
      the previous-map prefetch of the frame still              while a previous-map read waits                    ``tb_temporal_seam_future``
      running
@@ -211,10 +218,13 @@ S6   The reach unit's rate at the start of a frame    Medium   The reach is eval
                                                                                                                   one eye's grid reads about 2,600 cycles
                                                                                                                   past the other's at the start of a frame
                                                                                                                   and check words and counters
-S7   The second cache copy gets a pixel one or two    Medium   By reasoning: a row's first sample reads the       Not covered
-     cycles after the first, and a mirrored map reads          cache at least 18 cycles after the row starts,
-     a just-arrived row's last pixel first                     and a row counts as arrived only after its last
-                                                               beat
+S7   The second cache copy gets a pixel one or two    Medium   By reasoning: a row's first sample reads the       ``tb_rect_mirror_newest_small``,
+     cycles after the first, and a mirrored map reads          cache at least 18 cycles after the row starts,     ``_tall``, ``_mid`` and ``_wide`` (32 to
+     a just-arrived row's last pixel first                     and a row counts as arrived only after its last    160 columns, both eyes mirrored in u
+                                                               beat                                               with the reach at the newest row: the
+                                                                                                                  first two samples of each row read the
+                                                                                                                  last pixel of the row that just arrived,
+                                                                                                                  36 cycles after its last beat, bit-exact)
 S8   A line period that drops between frames (6,666   Medium   The specification now makes the lag promise only   ``tb_seam_period_change`` (1920 x 72,
      then 3,968) leaves the later frame's first rows           for a frame whose line period is that of the one   identity grids, 14,656 cycles of blanking:
      tens of thousands of cycles late at any                   before it                                          words, ``tready`` and each row against the

@@ -88,6 +88,8 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` (94,496) on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag as above, 49 cycles more before line 1 | at most 16 of the other line periods | 62,912 on every row | `make test ONLY=tb_lag_line1_gap` |
+| Row lag as above, 49 cycles more before each of lines 1 to 4 | none, the line period is not constant | 63,500 cycles on every row (P taken as 4,017) | `make test ONLY=tb_lag_lines1to4_gap` |
+| First rectified pixel of a row whose first samples read the last pixel of its newest source row (both eyes mirrored in u), 32 to 160 columns | | 36 cycles after that pixel's beat on every row, bit-exact | `make test ONLY='tb_rect_mirror_newest_small tb_rect_mirror_newest_tall tb_rect_mirror_newest_mid'` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
@@ -127,14 +129,13 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Lag of v = y + 4 | Target missed after two attempts | The rows from H - 17 on all need source row H - 1 through the census window and the vertical vote, and leave 2W apart once it is in, so the last row leaves 69,932 cycles after its source row against 63,488 at P = 3968. A look-ahead of 64 rows gave 70,336, one of min(320, W) rows 69,932. Meeting it needs rows that are behind to leave faster than one word every 2 cycles, and targets floored at the time their data can be ready. Tests `tb_lag_shift_down_future`, `pace_up4` |
 | Lag change ahead of rows at reach H - 1 | Target missed after two attempts | Where the look-ahead asks rows to leave earlier than their data allows, they leave when it is ready, two rows of a pair together, and their lags alternate by up to 128 cycles (v = y + 4 from row 1 on, one eye at v = y + 2 on five rows, rows ahead of a reach step of two). Tests `tb_lag_split_future`, `pace_split` |
 | Frame seam at 60 frames per second and P = 6666 | Target missed after two attempts | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so row 4 leaves 107,022 cycles after its source row against 106,656. `PACE_CONST = 6W + 4D + 1344` meets it, but then the top rows of v = y - 4 find their data late and move by 128 cycles, so the constant stays 7W. Test `pace_down4_seam_p6666` |
-| Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
+| Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. At 96 x 40 a map inside the envelope whose reach steps by two every five or six rows (the four rows above and below that the envelope allows admit a 20% shrink at that height) leaves rows 4, 10, 14 and 20 of each frame 119 to 122 cycles after their deadline (seed `rect_stress_mid_11` run by hand with the lag checks on), so the random grid maps hold the lag to the pacing rule only for maps without steps of two. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
 | Write gate at frame seams | Target missed | The gate holds a source row while it is inside the 63-row span of any unread row, and at a seam after v = y + 4 the earlier frame's last rows still span the rows the next frame overwrites (review S2). Back to back at P = 3968 `tready` is low for 4,503 cycles, and with v = y + 5 at P = 6666 for 227. Proposed: gate on each row's lowest source row, which the reach unit can give. Tests `tb_seam_down4_no_blank`, `tb_seam_down5_p6666` |
-| Grid underrun on one eye alone | Bug | When a row is an underrun on the left eye only, the rectifiers leave lockstep (`a_rect_lockstep`) about row 11 of frame 0. Not analysed in the RTL. Test `tb_rect_left_grid_underrun` |
+| Grid underrun on one eye alone | Bug | When a row is an underrun on one eye only, left or right, the rectifiers leave lockstep (`a_rect_lockstep`) in frame 0. Every seed of the random grid maps that holds one eye's grid reads fails this way at 64, 96 and 160 columns. Not analysed in the RTL. Tests `tb_rect_left_grid_underrun`, `tb_rect_stress_small_19` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven because `PACE_CONST` exceeds 4P at the proof size (design review Q5) |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 26 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 591 ps short with ideal clocks |
-| Second cache copy | Not tested | A row's last pixel reaches the second copy of the cache a cycle or two after the first; a row's first sample reads the cache at least 18 cycles after the row starts, which we only reasoned about (review S7) |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
 | CI time | Target missed | `.ci/run` takes about 21 minutes on 8 cores against the ten aimed at, most of it in the 1920-column top-level builds and runs |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
