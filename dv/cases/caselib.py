@@ -391,7 +391,8 @@ class Case:
         grids = [gsn_rect.grid_from_memory(self.memory, base, self.width, self.height)
                  for base in (frame.bank.grid_base_l, frame.bank.grid_base_r)]
         left_rows, right_rows = gsn_model.identity_rows(self.options, frame.tag)
-        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1], left_rows, right_rows)[0]
+        newest = self.options.grid_newest_rows.get(frame.tag, ({}, {}))
+        return gsn_rect.rectify_pair_float(left, right, grids[0], grids[1], left_rows, right_rows, newest)[0]
 
 
 def format_op(op):

@@ -19,6 +19,8 @@ class ModelOptions:
     grid_identity_rows: dict = field(default_factory=dict)
     # Frames, by tag, whose eyes differ: (left rows, right rows), in place of grid_identity_rows.
     grid_identity_eye_rows: dict = field(default_factory=dict)
+    # Late rows that take the newest grid row g of their frame, by frame tag: ({row: g}, {row: g}).
+    grid_newest_rows: dict = field(default_factory=dict)
     # Frames, by tag, whose previous-map words all arrive too late (no bonus, every pixel counted).
     prev_late_frames: tuple = ()
 
@@ -70,10 +72,11 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
         grid_left = gsn_rect.grid_from_memory(memory, bank.grid_base_l, width, height)
         grid_right = gsn_rect.grid_from_memory(memory, bank.grid_base_r, width, height)
         left_rows, right_rows = identity_rows(options, tag)
+        newest = options.grid_newest_rows.get(tag, ({}, {}))
         left, right, flags, reach = gsn_rect.rectify_pair(
-            left, right, grid_left, grid_right, left_rows, right_rows)
+            left, right, grid_left, grid_right, left_rows, right_rows, newest)
         # each eye counts its own late rows
-        grid_underruns = len(left_rows) + len(right_rows)
+        grid_underruns = len(left_rows) + len(right_rows) + len(newest[0]) + len(newest[1])
     else:
         flags = np.zeros((height, width), dtype=bool)
         reach = np.arange(height)

@@ -147,44 +147,64 @@ def _identity_masks(height, identity_rows, identity_rows_right):
     return masks
 
 
-def rectify_pair(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None):
+def _eye_map(grid, width, height, identity, newest):
+    """U, V and reach of one eye with its late rows.
+
+    identity marks rows that take the identity map. newest maps a late row to
+    the newest grid row g of the frame that had arrived, so that the row takes
+    grid rows min(j, g) and min(j + 1, g) in place of j and j + 1.
+    """
+    u, v = source_coordinates(grid, width, height)
+    reach = eye_reach(grid, width, height)
+    for row, newest_row in newest.items():
+        band, offset = row // 32, row % 32
+        pair = np.asarray(grid)[[min(band, newest_row), min(band + 1, newest_row)]]
+        pair_u, pair_v = source_coordinates(pair, width, 32)
+        u[row], v[row] = pair_u[offset], pair_v[offset]
+        reach[row] = eye_reach(pair, width, 32)[offset]
+    rows = np.arange(height)
+    ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, rows * ONE)
+    u = np.where(identity[:, None], ident_u, u)
+    v = np.where(identity[:, None], ident_v, v)
+    late = identity.copy()
+    late[list(newest)] = True
+    return u, v, np.where(identity, rows, reach), late
+
+
+def rectify_pair(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None,
+                 newest_rows=({}, {})):
     """Rectified left and right images, left clamp flags and the reach r(y).
 
     Rows in identity_rows had no grid row in time: they use the identity map,
     with reach y on that eye, and are flagged. identity_rows_right, when
-    given, lists the right eye's rows apart from the left eye's.
+    given, lists the right eye's rows apart from the left eye's. newest_rows
+    holds, per eye, the late rows that take the frame's newest grid row
+    ({row: g}), which are flagged too.
     """
     height, width = left.shape
     masks = _identity_masks(height, identity_rows, identity_rows_right)
-    rows = np.arange(height)
-    reach = np.maximum(np.where(masks[0], rows, eye_reach(grid_left, width, height)),
-                       np.where(masks[1], rows, eye_reach(grid_right, width, height)))
+    eyes = [_eye_map(grid, width, height, identity, newest)
+            for grid, identity, newest in zip((grid_left, grid_right), masks, newest_rows)]
+    reach = np.maximum(eyes[0][2], eyes[1][2])
 
     images, flags = [], []
-    for image, grid, identity in ((left, grid_left, masks[0]), (right, grid_right, masks[1])):
-        u, v = source_coordinates(grid, width, height)
-        ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
-        u = np.where(identity[:, None], ident_u, u)
-        v = np.where(identity[:, None], ident_v, v)
+    for image, (u, v, _, late) in zip((left, right), eyes):
         u, v, flag = limit_coordinates(u, v, reach, width, height)
-        flag |= identity[:, None]
+        flag |= late[:, None]
         images.append(sample(image, u, v))
         flags.append(flag)
     return images[0], images[1], flags[0], reach
 
 
-def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None):
+def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None,
+                       newest_rows=({}, {})):
     height, width = left.shape
     masks = _identity_masks(height, identity_rows, identity_rows_right)
-    rows = np.arange(height)
-    reach = np.maximum(np.where(masks[0], rows, eye_reach(grid_left, width, height)),
-                       np.where(masks[1], rows, eye_reach(grid_right, width, height)))
+    eyes = [_eye_map(grid, width, height, identity, newest)
+            for grid, identity, newest in zip((grid_left, grid_right), masks, newest_rows)]
+    reach = np.maximum(eyes[0][2], eyes[1][2])
     out = []
-    for image, grid, identity in ((left, grid_left, masks[0]), (right, grid_right, masks[1])):
-        u, v = source_coordinates(grid, width, height)
-        ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
-        u = np.where(identity[:, None], ident_u, u)
-        v = np.where(identity[:, None], ident_v, v)
+    for image, (u, v, _, _) in zip((left, right), eyes):
         u, v, _ = limit_coordinates(u, v, reach, width, height)
         out.append(sample_float(image, u, v))
     return out[0], out[1]

@@ -138,6 +138,29 @@ class SamplerTest(unittest.TestCase):
         for one, other in zip(both, apart):
             np.testing.assert_array_equal(one, other)
 
+    def test_newest_grid_row(self):
+        # Grid row 0 arrived and row 1 did not: late rows take row 0 for both, so every
+        # late row reads source row 2 (v of grid row 0), with that reach, flagged.
+        width, height = 64, 24
+        grid = gsn_rect.identity_grid(width, height)
+        grid[0, :, 1] += 2 * 16
+        image = np.tile(np.arange(height, dtype=np.int32)[:, None] * 10, (1, width))
+        late = {0: 0, 1: 0, 5: 0}
+        out_l, out_r, flags, reach = gsn_rect.rectify_pair(image, image, grid, grid, newest_rows=(late, late))
+        self.assertEqual(reach[[0, 1, 5]].tolist(), [2, 2, 2])
+        self.assertEqual(out_l[[0, 1, 5], 0].tolist(), [20, 20, 20])
+        self.assertEqual(out_r[[0, 1, 5], 0].tolist(), [20, 20, 20])
+        self.assertTrue(flags[[0, 1, 5]].all())
+        self.assertFalse(flags[[2, 3, 4, 6]].any())
+        # The rows in time interpolate between the two grid rows as usual.
+        self.assertEqual(int(reach[16]), 17)
+        # One eye late alone: r(y) takes the larger reach of the two eyes.
+        _, out_r, flags, reach = gsn_rect.rectify_pair(image, image, gsn_rect.identity_grid(width, height), grid,
+                                                       newest_rows=({}, {10: 0}))
+        self.assertEqual(int(reach[10]), 10)
+        self.assertEqual(int(out_r[10, 0]), 20)
+        self.assertFalse(flags[10].any())
+
 
 if __name__ == "__main__":
     unittest.main()
