@@ -186,6 +186,7 @@ package gsn_tb_pkg;
       cfg["out_hold_start"] = 0;
       cfg["out_hold_cycles"] = 0;
       cfg["axi_rd_hold_until"] = 0;
+      cfg["axi_rd_hold_from"] = 0;
       cfg["axi_r_interleave"] = 0;
       cfg["map_drops_expected"] = 0;
       cfg["reset_cuts_frame"] = 0;
@@ -997,6 +998,7 @@ package gsn_tb_pkg;
     bit r_shown;
     int r_hold_ids;
     longint r_hold_until;
+    int r_hold_from;
     bit r_interleave;
     int ar_count_id[4];
     int aw_count;
@@ -1176,7 +1178,8 @@ package gsn_tb_pkg;
         request.due = now + longint'(rd_latency);
         // A burst with a bad ARID is never answered; its shape error is reported above.
         id = (vif.arid >= 1 && vif.arid <= 3) ? int'(vif.arid) : 0;
-        if (r_hold_ids[id] && request.due < r_hold_until) request.due = r_hold_until;
+        if (r_hold_ids[id] && ar_count_id[id] >= r_hold_from && request.due < r_hold_until)
+          request.due = r_hold_until;
         r_queue[id].push_back(request);
         ar_count++;
         ar_count_id[id]++;
@@ -1472,6 +1475,7 @@ package gsn_tb_pkg;
       memory.rresp_error = run_case.get("axi_rresp_error");
       memory.r_hold_ids = run_case.get("axi_rd_hold_ids");
       memory.r_hold_until = longint'(run_case.get("axi_rd_hold_until"));
+      memory.r_hold_from = run_case.get("axi_rd_hold_from");
       memory.r_interleave = run_case.get("axi_r_interleave") != 0;
       memory.mem = run_case.memory_init;
 
