@@ -892,7 +892,7 @@ STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width
                     wide=dict(width=160, height=48, num_disp=32))
 STRESS_GRID_BASE = 0x00300000
 STRESS_NAME = re.compile(r"rect_stress_(small|mid|wide)_([0-9]+)$")
-STRESS_SEEDS = dict(small=(6, 12, 17, 19, 27, 33, 40), mid=(2, 9, 13), wide=(3, 8, 12))
+STRESS_SEEDS = dict(small=(6, 12, 17, 19, 27, 33, 40), mid=(2, 9, 13, 28), wide=(3, 5, 8, 12))
 ENVELOPE_ROWS = 4
 STALL_SPACING = 61
 
@@ -948,7 +948,8 @@ def reach_steps(c, left, right):
 
 def stress_case(size, number, outdir):
     """One seed of the family: maps, frames, AXI timing, backpressure, underruns and RRESP are drawn."""
-    rng = np.random.default_rng([number, 7, list(STRESS_SIZES).index(size)])
+    size_index = list(STRESS_SIZES).index(size)
+    rng = np.random.default_rng([number, 7, size_index])
     sizes = STRESS_SIZES[size]
     frames = int(rng.integers(2, 4))
     out_ready = int(rng.choice([100, 100, 100, 85, 60, 35]))
@@ -1007,13 +1008,21 @@ def stress_case(size, number, outdir):
     # whose source row is in by then are underruns for certain and the later ones are not.
     config = dict(late_config)
     held_rows = 0
+    newest = False
     if late_eyes != "none" and maps[0][2]:
         events = c.simulate().output_frames()[0].row_complete_times
         held_rows = int(rng.integers(1, c.height // 2 + 1))
         rows = tuple(range(held_rows))
         config["axi_rd_hold_until"] = int(events[held_rows - 1]) + c.line_period // 2
         config["axi_rd_hold_ids"] = dict(both=GRID_IDS, left=0b0010, right=0b0100)[late_eyes]
-        if late_eyes == "both":
+        # Half of the seeds with both eyes late let grid row 0 through, so the late rows
+        # take grid row 0 as the newest one in place of the identity. A separate draw keeps
+        # the other draws of a seed as they were.
+        newest = late_eyes == "both" and np.random.default_rng([number, 11, size_index]).random() < 0.5
+        if newest:
+            config["axi_rd_hold_from"] = -(-4 * gsn_rect.grid_shape(c.width, c.height)[0] // 64)
+            c.options.grid_newest_rows = {0: ({row: 0 for row in rows}, {row: 0 for row in rows})}
+        elif late_eyes == "both":
             c.options.grid_identity_rows = {0: rows}
         else:
             c.options.grid_identity_eye_rows = {0: (rows, ()) if late_eyes == "left" else ((), rows)}
@@ -1042,8 +1051,8 @@ def stress_case(size, number, outdir):
                       + (", mirrored u" if draw["mirror"] else "") + ("" if rect else ", RECT_EN clear")
                       for frame, (_, _, rect, draw, envelope) in enumerate(maps))
     late = "no grid read late" if late_eyes == "none" else (
-        f"grid reads of frame 0 late on {'both eyes' if late_eyes == 'both' else 'the ' + late_eyes + ' eye'} "
-        f"for rows 0 to {held_rows - 1}")
+        f"grid reads of frame 0{' after grid row 0' if newest else ''} late on "
+        f"{'both eyes' if late_eyes == 'both' else 'the ' + late_eyes + ' eye'} for rows 0 to {held_rows - 1}")
     checks = ("tready and the lag checked" if lag else "tready checked, reach steps of two" if ready and steps
               else "tready checked" if ready else "tready not checked")
     c.description = (f"Seed {number} of the random grid maps at {c.width} x {c.height}, {frames} frames ({kinds}), "
@@ -1076,6 +1085,7 @@ def lookup(name):
     if match:
         return lambda seed, outdir: stress_case(match.group(1), int(match.group(2)), outdir)
     return None
+
 
 # Review S7: a mirrored map whose first samples read the last pixel of the newest source row
 MIRROR_SIZES = dict(small=dict(width=64, height=24, num_disp=16), tall=TALL, mid=STRESS_SIZES["mid"],
@@ -1127,10 +1137,11 @@ def lag_lines1to4_gap(seed, outdir):
     # row is compared with it, and MAX_ROW_LAG with the measured lag.
     c = Case("lag_lines1to4_gap", "Identity grids at line period 3968 with 49 more cycles before each "
              "of lines 1 to 4: P is 4017 and L = 63,500. Words and tready are checked, and each row "
-             "against the pacing rule; the 16P limit and the 64-cycle step are promised only for a "
-             "constant line period and are not checked.", axi_rd_latency=400, **LAG)
+             "against the pacing rule. The 16P limit and the 64-cycle step are promised only for a "
+             "constant line period, so they are not checked.", axi_rd_latency=400, **LAG)
     grid = map_grid(c)
     set_grids(c, grid, grid)
+
     def edit(items):
         lines = lines_of(items)
         out = join(lines[:1])
