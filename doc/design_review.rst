@@ -75,9 +75,10 @@ C4   A late first grid fetch reuses the previous      Medium   A grid row from a
      source row H - 1                                          pixels are flagged and underruns counted            left (needs grid rectification). Seeds
                                                                                                                    of ``tb_rect_stress_*`` hold the grid
                                                                                                                    reads of frame 0 to the middle of a random
-                                                                                                                   line on both eyes, bit-exact. One eye
-                                                                                                                   alone fails (``tb_rect_stress_small_19``,
-                                                                                                                   known issue)
+                                                                                                                   line on both eyes, the late rows on the
+                                                                                                                   identity or on grid row 0, bit-exact. One
+                                                                                                                   eye alone fails
+                                                                                                                   (``tb_rect_stress_small_19``, known issue)
 C5   A start of frame between two register writes     Medium   Shadow registers reach a frame only through the     ``tb_shadow_split``, ``tb_shadow_mid_frame``
      takes half of a new setting                               set committed by a GO write
 ==== ================================================ ======== ================================================== ==========================================

@@ -88,8 +88,8 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` (94,496) on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag as above, 49 cycles more before line 1 | at most 16 of the other line periods | 62,912 on every row | `make test ONLY=tb_lag_line1_gap` |
-| Row lag as above, 49 cycles more before each of lines 1 to 4 | none, the line period is not constant | 63,500 cycles on every row (P taken as 4,017) | `make test ONLY=tb_lag_lines1to4_gap` |
-| First rectified pixel of a row whose first samples read the last pixel of its newest source row (both eyes mirrored in u), 32 to 160 columns | | 36 cycles after that pixel's beat on every row, bit-exact | `make test ONLY='tb_rect_mirror_newest_small tb_rect_mirror_newest_tall tb_rect_mirror_newest_mid'` |
+| Row lag as above, 49 cycles more before each of lines 1 to 4 | at most 16 of the other line periods (63,488 cycles), which the specification promises only for a constant line period | 63,500 cycles on every row (P taken as 4,017), 12 over | `make test ONLY=tb_lag_lines1to4_gap` |
+| First rectified pixel of a row whose first samples read the last pixel of its newest source row (both eyes mirrored in u), 32 to 160 columns | | 36 cycles after that pixel's beat on every row, bit-exact | `make test ONLY='tb_rect_mirror_newest_small tb_rect_mirror_newest_tall tb_rect_mirror_newest_mid tb_rect_mirror_newest_wide'` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
