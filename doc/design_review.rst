@@ -225,7 +225,9 @@ S7   The second cache copy gets a pixel one or two    Medium   By reasoning: a r
                                                                beat                                               with the reach at the newest row: the
                                                                                                                   first two samples of each row read the
                                                                                                                   last pixel of the row that just arrived,
-                                                                                                                  36 cycles after its last beat, bit-exact)
+                                                                                                                  and the row's first rectified pixel
+                                                                                                                  leaves 36 cycles after that beat.
+                                                                                                                  Bit-exact)
 S8   A line period that drops between frames (6,666   Medium   The specification now makes the lag promise only   ``tb_seam_period_change`` (1920 x 72,
      then 3,968) leaves the later frame's first rows           for a frame whose line period is that of the one   identity grids, 14,656 cycles of blanking:
      tens of thousands of cycles late at any                   before it                                          words, ``tready`` and each row against the
