@@ -20,5 +20,5 @@ KNOWN_FAILING += tb_seam_down4_no_blank
 KNOWN_FAILING += tb_seam_down5_p6666
 # A row that is a grid underrun on the left eye alone takes the rectifiers out of lockstep (a_rect_lockstep at cycle 10,339, about row 11 of frame 0), for every hold of the left grid that makes such a row. Not analysed in the RTL
 KNOWN_FAILING += tb_rect_left_grid_underrun
-# A grid underrun on the right eye alone takes the rectifiers out of lockstep as on the left (a_rect_lockstep at cycle 12,119, about row 2 of frame 0, with the right grid reads of frame 0 held to the middle of line 0). Every seed of the random family with one eye's grid reads late fails this way, on either eye and at every size tried
+# A grid underrun on the right eye alone takes the rectifiers out of lockstep as on the left (a_rect_lockstep at cycle 12,119, while source row 16 of frame 0 arrives, with the right grid reads of frame 0 held to the middle of line 0 so that row 0 alone is late, on the right eye). Every seed of the random family with one eye's grid reads late fails this way, on either eye and at every size tried
 KNOWN_FAILING += tb_rect_stress_small_19
