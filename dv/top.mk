@@ -15,7 +15,9 @@ TB_SIZE_lag := 1920 72 128
 TB_SIZE_band := 1920 128 128
 TB_SIZE_layout := 640 1200 32
 TB_SIZE_proof := 12 8 8
-TB_SIZES := small odd short tall full lag band layout proof
+TB_SIZE_mid := 96 40 32
+TB_SIZE_wide := 160 48 32
+TB_SIZES := small odd short tall full lag band layout proof mid wide
 
 tb_defines = -DGSN_IMG_WIDTH=$(word 1,$(TB_SIZE_$(1))) -DGSN_IMG_HEIGHT=$(word 2,$(TB_SIZE_$(1))) \
   -DGSN_NUM_DISP=$(word 3,$(TB_SIZE_$(1)))
@@ -58,6 +60,13 @@ TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_
 TB_OWN_band := lag_band_step_future
 TB_OWN_layout := lag_layout_identity lag_layout_shift_up_future lag_layout_stall_future
 TB_OWN_proof := lag_proof_identity
+
+# Random grid maps, a few seeds of each size, and the mirrored maps of review S7
+TB_OWN_small += $(addprefix rect_stress_small_,6 12 17 19 27 33 40) rect_mirror_newest_small
+TB_OWN_mid := $(addprefix rect_stress_mid_,2 9 13 28) rect_mirror_newest_mid
+TB_OWN_wide := $(addprefix rect_stress_wide_,3 5 8 12) rect_mirror_newest_wide
+TB_OWN_tall += rect_mirror_newest_tall
+TB_OWN_lag += lag_lines1to4_gap
 
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances, lag and input holds.

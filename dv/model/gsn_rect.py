@@ -88,18 +88,30 @@ def eye_floor(grid, width, height):
     return np.clip((vn // ONE).min(axis=1), 0, height - 1)
 
 
-def write_bound(grid, width, height, identity_rows=()):
+def write_bound(grid, width, height, identity_rows=(), newest=None):
     """B(y) = min(m(y), max(Rc(y) - 62, 0)) of one eye, the lowest source row that row y needs.
 
     Rows in identity_rows are underruns on the identity map, with floor and reach y.
+    newest maps a late row to the newest grid row g of the frame, whose grid rows
+    min(j, g) and min(j + 1, g) then give its floor and reach.
     """
     rows = np.arange(height)
     identity = np.zeros(height, dtype=bool)
     identity[list(identity_rows)] = True
-    floor = np.where(identity, rows, eye_floor(grid, width, height))
-    reach = np.where(identity, rows, eye_reach(grid, width, height))
-    newest = np.clip(reach, 0, height - 1)
-    return np.minimum(floor, np.maximum(newest - SPAN, 0))
+    floor = eye_floor(grid, width, height)
+    reach = eye_reach(grid, width, height)
+    for row, newest_row in (newest or {}).items():
+        band, offset = row // 32, row % 32
+        pair = np.asarray(grid, dtype=np.int64)[[min(band, newest_row), min(band + 1, newest_row)]]
+        last_node = (width - 1) // 32 + 1
+        v = pair[:, : last_node + 1, 1]
+        vn = 32 * ((32 - offset) * v[0] + offset * v[1])
+        floor[row] = np.clip((vn // ONE).min(), 0, height - 1)
+        reach[row] = _ceil_div(vn, ONE).max()
+    floor = np.where(identity, rows, floor)
+    reach = np.where(identity, rows, reach)
+    newest_source = np.clip(reach, 0, height - 1)
+    return np.minimum(floor, np.maximum(newest_source - SPAN, 0))
 
 
 def source_coordinates(grid, width, height):
@@ -162,45 +174,74 @@ def sample_float(image, u, v):
             + (1 - fu) * fv * _gather(image, v0 + 1, u0) + fu * fv * _gather(image, v0 + 1, u0 + 1))
 
 
-def rectify_pair(left, right, grid_left, grid_right, identity_rows=()):
+def _identity_masks(height, identity_rows, identity_rows_right):
+    """Rows of each eye that take the identity map; the right eye follows the left by default."""
+    masks = []
+    for rows in (identity_rows, identity_rows if identity_rows_right is None else identity_rows_right):
+        mask = np.zeros(height, dtype=bool)
+        mask[list(rows)] = True
+        masks.append(mask)
+    return masks
+
+
+def _eye_map(grid, width, height, identity, newest):
+    """U, V and reach of one eye with its late rows.
+
+    identity marks rows that take the identity map. newest maps a late row to
+    the newest grid row g of the frame that had arrived, so that the row takes
+    grid rows min(j, g) and min(j + 1, g) in place of j and j + 1.
+    """
+    u, v = source_coordinates(grid, width, height)
+    reach = eye_reach(grid, width, height)
+    for row, newest_row in newest.items():
+        band, offset = row // 32, row % 32
+        pair = np.asarray(grid)[[min(band, newest_row), min(band + 1, newest_row)]]
+        pair_u, pair_v = source_coordinates(pair, width, 32)
+        u[row], v[row] = pair_u[offset], pair_v[offset]
+        reach[row] = eye_reach(pair, width, 32)[offset]
+    rows = np.arange(height)
+    ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, rows * ONE)
+    u = np.where(identity[:, None], ident_u, u)
+    v = np.where(identity[:, None], ident_v, v)
+    late = identity.copy()
+    late[list(newest)] = True
+    return u, v, np.where(identity, rows, reach), late
+
+
+def rectify_pair(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None,
+                 newest_rows=({}, {})):
     """Rectified left and right images, left clamp flags and the reach r(y).
 
-    Rows in identity_rows had no grid row in time: they use the identity map
-    and are flagged.
+    Rows in identity_rows had no grid row in time: they use the identity map,
+    with reach y on that eye, and are flagged. identity_rows_right, when
+    given, lists the right eye's rows apart from the left eye's. newest_rows
+    holds, per eye, the late rows that take the frame's newest grid row
+    ({row: g}), which are flagged too.
     """
     height, width = left.shape
-    reach_left = eye_reach(grid_left, width, height)
-    reach_right = eye_reach(grid_right, width, height)
-    identity = np.zeros(height, dtype=bool)
-    identity[list(identity_rows)] = True
-    reach = np.maximum(reach_left, reach_right)
-    reach = np.where(identity, np.arange(height), reach)
+    masks = _identity_masks(height, identity_rows, identity_rows_right)
+    eyes = [_eye_map(grid, width, height, identity, newest)
+            for grid, identity, newest in zip((grid_left, grid_right), masks, newest_rows)]
+    reach = np.maximum(eyes[0][2], eyes[1][2])
 
     images, flags = [], []
-    for image, grid in ((left, grid_left), (right, grid_right)):
-        u, v = source_coordinates(grid, width, height)
-        ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
-        u = np.where(identity[:, None], ident_u, u)
-        v = np.where(identity[:, None], ident_v, v)
+    for image, (u, v, _, late) in zip((left, right), eyes):
         u, v, flag = limit_coordinates(u, v, reach, width, height)
-        flag |= identity[:, None]
+        flag |= late[:, None]
         images.append(sample(image, u, v))
         flags.append(flag)
     return images[0], images[1], flags[0], reach
 
 
-def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=()):
+def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None,
+                       newest_rows=({}, {})):
     height, width = left.shape
-    identity = np.zeros(height, dtype=bool)
-    identity[list(identity_rows)] = True
-    reach = np.maximum(eye_reach(grid_left, width, height), eye_reach(grid_right, width, height))
-    reach = np.where(identity, np.arange(height), reach)
+    masks = _identity_masks(height, identity_rows, identity_rows_right)
+    eyes = [_eye_map(grid, width, height, identity, newest)
+            for grid, identity, newest in zip((grid_left, grid_right), masks, newest_rows)]
+    reach = np.maximum(eyes[0][2], eyes[1][2])
     out = []
-    for image, grid in ((left, grid_left), (right, grid_right)):
-        u, v = source_coordinates(grid, width, height)
-        ident_u, ident_v = np.meshgrid(np.arange(width) * ONE, np.arange(height) * ONE)
-        u = np.where(identity[:, None], ident_u, u)
-        v = np.where(identity[:, None], ident_v, v)
+    for image, (u, v, _, _) in zip((left, right), eyes):
         u, v, _ = limit_coordinates(u, v, reach, width, height)
         out.append(sample_float(image, u, v))
     return out[0], out[1]

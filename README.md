@@ -94,6 +94,8 @@ generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
 | Row lag, 640 x 1200 x 32 (layout size), P = 1408, identity and both eyes at v = y - 4 | at most 22,528 cycles (16 rows) | 22,464 cycles on every row | `make test ONLY='tb_lag_layout_identity tb_lag_layout_shift_up_future'` |
 | Row lag, 640 x 1200 x 32, P = 1408, about 1% magnification (a reach stall about every 81 rows) | at most 22,528 cycles | 21,184 to 22,464 cycles, change at most 64 where the reach advances by one | `make test ONLY=tb_lag_layout_stall_future` |
 | Row lag, 12 x 8 x 8 (proof size), P = 152, three frames | at most 2,432 cycles (16 rows) | 2,368 cycles on every row | `make test ONLY=tb_lag_proof_identity` |
+| Row lag as above, 49 cycles more before each of lines 1 to 4 | at most 16 of the other line periods (63,488 cycles), which the specification promises only for a constant line period | 63,500 cycles on every row (P taken as 4,017), 12 over | `make test ONLY=tb_lag_lines1to4_gap` |
+| First rectified pixel of a row whose first samples read the last pixel of its newest source row (both eyes mirrored in u), 32 to 160 columns | | 36 cycles after that pixel's beat on every row, bit-exact | `make test ONLY='tb_rect_mirror_newest_small tb_rect_mirror_newest_tall tb_rect_mirror_newest_mid tb_rect_mirror_newest_wide'` |
 | Row lag, 1920 x 1200, identity, pacer on a stub datapath | at most 63,488 cycles | 62,912 cycles on every row | `make pace_identity_p3968` |
 | Row lag, 1920 x 1200, isolated reach stalls (reach `y - y // 61`), stub datapath | at most 63,488 cycles | 59,072 to 62,912 cycles | `make pace_stall` |
 | Row lag, both eyes at v = y - 4, and about 1% magnification, 1920 columns | at most 63,488 cycles | 62,912 cycles at most, no input beat refused | `make test ONLY='tb_lag_shift_up_future tb_lag_stall_future'` |
@@ -134,7 +136,7 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Lag of v = y + 4 | Target missed after two attempts | The rows from H - 17 on all need source row H - 1 through the census window and the vertical vote, and leave 2W apart once it is in, so the last row leaves 69,932 cycles after its source row against 63,488 at P = 3968. A look-ahead of 64 rows gave 70,336, one of min(320, W) rows 69,932. Meeting it needs rows that are behind to leave faster than one word every 2 cycles, and targets floored at the time their data can be ready. Tests `tb_lag_shift_down_future`, `pace_up4` |
 | Lag change ahead of rows at reach H - 1 | Target missed after two attempts | Where the look-ahead asks rows to leave earlier than their data allows, they leave when it is ready, two rows of a pair together, and their lags alternate by up to 128 cycles (v = y + 4 from row 1 on, one eye at v = y + 2 on five rows, rows ahead of a reach step of two). Tests `tb_lag_split_future`, `pace_split` |
 | Frame seam at 60 frames per second and P = 6666 | Target missed after two attempts | The seam from an identity frame into a v = y - 4 frame needs 1,166 cycles of vertical blanking and gets 800, so row 4 leaves 107,022 cycles after its source row against 106,656. `PACE_CONST = 6W + 4D + 1344` meets it, but then the top rows of v = y - 4 find their data late and move by 128 cycles, so the constant stays 7W. Test `pace_down4_seam_p6666` |
-| Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
+| Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. At 96 x 40 a map inside the envelope whose reach steps by two every five or six rows (the four rows above and below that the envelope allows admit a 20% shrink at that height) leaves rows 4, 10, 14 and 20 of each frame 119 to 122 cycles after their deadline (seed `rect_stress_mid_11` run by hand with the lag checks on), so the random grid maps hold the lag to the pacing rule only for maps without steps of two. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Write gate after a fallen floor | Weakness | Where a decided row's node floor is lower than that of the row before while the reach rises, the grid unit bounds every row from that one on by the head row's span floor until the head has passed the newest such row, so the input is held as with the old fixed span. The bound is checked against the specification by `rect_floor_fall`, but the extra holds are not measured at the top level |
 | Input hold check | Weakness | The rule of the specification for when `tready` may be low is checked at the ports by `check_case.py` (`check_hold`) on the output hold, seam, write gate and late-grid cases, from each eye's write bound in the model. It counts a row as not yet needed only once its last word has left the output, so a hold that outlasts the rectifier's read of a row by less than the rows inside the datapath is not caught. The late-grid cases run at 64 x 24, where the input is never held, so the hold that makes a row an underrun is not checked at the ports. The bound checker's `a_ready_needed` is kept for the rectifier's own source interface. It still uses span floors, because it does not see the grid, so it checks the gate loosely, and it has not fired in the tests run |
@@ -142,7 +144,6 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven, because the engine proof black-boxes the target engine and the datapath. It is simulated at the proof size (`tb_lag_proof_identity`) |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 26 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 591 ps short with ideal clocks |
-| Second cache copy | Not tested | A row's last pixel reaches the second copy of the cache a cycle or two after the first; a row's first sample reads the cache at least 18 cycles after the row starts, which we only reasoned about (review S7) |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
 | CI time | Target missed | `.ci/run` takes about 21 minutes on 8 cores against the ten aimed at, most of it in the 1920-column top-level builds and runs |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
