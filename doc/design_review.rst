@@ -265,71 +265,67 @@ lies inside the true span of an unread row, from the lowest source row the
 row's node columns reach to its reach. It was reviewed from the plan, the
 specification and the architecture, by working cases through its rules with a
 row-level schedule model of one eye's cache. The new top-level cases were run
-against the 63-row gate of today, and the ones that fail there are in the
-known-issues list.
+against the 63-row gate first and then against the gate as built, and the
+table gives each finding's disposition after that. The ones that fail are in
+the known-issues list.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-G1   The gate keeps the floors of the rows it tracks  High     Open. The gate is to bound every row it does not   ``tb_gate_floor_drop`` (32 x 160, one
-     (pending, walking, finishing and asked), so once          track yet by max(R(ya) - 62, m), with ya the asked pixel a cycle without blanking),
-     the input waits at the gate, a row after the              row and m the smallest of ya + 1 and the lowest v  ``tb_gate_floor_drop_backpressure`` (one
-     asked one whose floor is lower loses source               of the grid rows of the next three bands. A row's  pair every 2 cycles, output ready 5%),
-     rows. Both eyes with node column 1 pulled 60              floor is lowest at one of its band's two grid      both words and flags, and
-     rows up on grid rows 2 and 4 (32 x 160) keep the          rows, because each node column is linear in y.     ``tb_gate_seam_full_span_words`` (words of
-     reach at y, while the floor climbs to 32 at row           Past a frame's last band the bound is the next     the G2 seam). All three pass with the
-     32 and falls to 4 at row 64. With row 32 asked            frame's first row. The R(ya) - 62 term keeps a     63-row gate
-     the input can run to source row 95, and rows 33           node far above the image from holding the input    In the first two, every refused input beat
-     to 64 read rows 30 down to 5. Our schedule model          for good                                           is held to the specification's hold rule
-     counts 158 rows that read an overwritten row at                                                              (``check_hold``): 24,260 and 118,068
-     one pixel a cycle and 100 with the output ready                                                              refused cycles, smallest margin 0 rows,
-     5% of cycles, against 0 with the 63-row gate.                                                                none breaks it
+G1   The gate keeps the floors of the rows it tracks  High     Fixed. The grid unit keeps a bound below every     ``tb_gate_floor_drop`` (32 x 160, one
+     (pending, walking, finishing and asked), so once          source row that a row not yet started can read:    pixel a cycle without blanking) and
+     the input waits at the gate, a row after the              from the head row the larger of its span and node  ``tb_gate_floor_drop_backpressure`` (one
+     asked one whose floor is lower loses source               floors, for rows not decided the span floor of the pair every 2 cycles, output ready 5%):
+     rows. Both eyes with node column 1 pulled 60              last decided row, and while a decided row whose    words, flags and the hold rule
+     rows up on grid rows 2 and 4 (32 x 160) keep the          node floor fell is still ahead, the higher of the  (``check_hold``), 24,260 and 118,068
+     reach at y, while the floor climbs to 32 at row           head row's span floor and the bound from before    refused cycles, none against the rule.
+     32 and falls to 4 at row 64. With row 32 asked            the fall. The gate holds the lowest of that bound  ``tb_gate_seam_full_span_words`` (words of
+     the input can run to source row 95, and rows 33           and the floors of the rows in flight               the G2 seam). ``rect_floor_fall`` (40 x
+     to 64 read rows 30 down to 5. Our schedule model                                                             160): every bound the grid unit gives at
+     counts 158 rows that read an overwritten row at                                                              or below the floor of every row not
+     one pixel a cycle and 100 with the output ready                                                              started
+     5% of cycles, against 0 with the 63-row gate.
      The map of G2 does the same at a seam with the
      output ready
-G2   Rows at reach H - 1 that read nearly the whole   Medium   Open. The true span removes the hold for short     ``tb_gate_seam_full_span`` (1920 x 72,
-     span hold the input at a seam whatever the gate.          spans only (plain v = y + 8 is not held in our     P = 3,968, no vertical blanking, latency
-     With v = y + 8 and node column 0 of grid row 3            model). The back-to-back promise is to be limited  400: words and ``tready`` checked, known
-     raised by 322 rows (1920 x 72), rows 63 to 71             to maps whose rows at reach H - 1 read no source   issue), ``tb_gate_seam_full_span_words``
-     can start only after E(71), row 71 reads source           row older than about H - 59. With v = y + 4,       (the same frames, words only, passes),
-     row 9, and the next frame's row 1 overwrites row          inside the map envelope, our model holds the input ``tb_gate_seam_full_span_down4``
-     9 one line period later. Today's gate holds both          3,584 to 11,376 cycles when the last row reads row (v = y + 4 with row 71 reading row 9,
-     inputs for 12,183 cycles back to back at                  H - 63 and not at all at H - 59. Words stay exact  known issue, held 4,503 cycles today)
-     P = 3,968. The changed gate as planned lets row           either way                                         In all three the 24,366, 24,366 and 9,006
-     9 go instead (G1), and any gate that keeps it                                                                refused input cycles meet the
-     must hold                                                                                                    specification's hold rule
-                                                                                                                  (``check_hold``), smallest margin 9 rows.
-                                                                                                                  The rule counts rows not yet sent at the
-                                                                                                                  output, which the rectifier may have read
-                                                                                                                  already, so it is looser than the gate
-G3   The plan keeps the exception for a row whose     Medium   Open. The bound of G1 covers it, because a row     Not covered. Which rows become underruns
-     reach is below that of the row before, but lets           that may still become an identity underrun has     depends on memory timing, and the model
-     the input run to F(y - 1) + 63 instead of                 floor y. The specification is to name the rows     keeps every source row a row reads
-     R(y - 1) + 1. Such a row then loses rows that             such a row loses (those older than R(y - 1) - 62)
-     the 63-row gate keeps, so its words change with           so that the model can follow it
-     timing, which contradicts the plan's claim that
-     no word changes. An identity underrun row of a
-     v = y + 4 map is one: its reach y lies below the
+G2   Rows at reach H - 1 that read nearly the whole   Medium   A limit of the 64-row cache. The specification     ``tb_gate_seam_full_span`` (1920 x 72, P =
+     span hold the input at a seam whatever the gate.          says that a map whose last rows read tens of rows  3,968, no vertical blanking, latency 400)
+     With v = y + 8 and node column 0 of grid row 3            up can hold the input at a seam for any cache of   and ``tb_gate_seam_full_span_down4`` (v =
+     raised by 322 rows (1920 x 72), rows 63 to 71             64 rows. Words stay exact, and the tready figure   y + 4 with row 71 reading row 9): words
+     can start only after E(71), row 71 reads source           is listed as missed for such maps                  exact, ``tready`` low 12,183 and 4,503
+     row 9, and the next frame's row 1 overwrites row                                                             cycles per eye (known issues), every
+     9 one line period later. Today's gate holds both                                                             refused beat within the hold rule.
+     inputs for 12,183 cycles back to back at P =                                                                 ``tb_gate_seam_full_span_words`` (words
+     3,968. The changed gate as planned lets row 9 go                                                             only) passes
+     instead (G1), and any gate that keeps it must
+     hold
+G3   The plan keeps the exception for a row whose     Medium   Open. A row not decided yet is bounded by the span Not covered. Which rows become underruns
+     reach is below that of the row before, but lets           floor of the last decided row, which holds only    depends on memory timing
+     the input run to F(y - 1) + 63 instead of R(y -           while the larger reach of the two eyes does not
+     1) + 1. Such a row then loses rows that the               fall. The specification's exception names a row
+     63-row gate keeps, so its words change with               whose reach is below that of the row before, but
+     timing, which contradicts the plan's claim that           not the rows after it whose reach stays below an
+     no word changes. An identity underrun row of a v          earlier row's
+     = y + 4 map is one: its reach y lies below the
      row before (y + 3), and with the output held its
      source row y is overwritten, where today it is
      read
-G4   The plan gives the floor of identity rows only.  Medium   Open. The floor of such a row is taken from the    Not covered. The model has identity
-     An underrun row that falls back to grid rows              grid rows it uses, and the bound of G1 includes    underruns only
-     min(j, g) and min(j + 1, g) reads around grid             grid row g
+G4   The plan gives the floor of identity rows only.  Medium   Fixed in the rule. The specification takes the     The ``rect_stress_*`` seeds whose late
+     An underrun row that falls back to grid rows              floor of such a row from the grid rows it uses,    rows take grid row 0 (words and flags).
+     min(j, g) and min(j + 1, g) reads around grid             and the model's write bound does the same          The hold rule is not checked on them
      row g, and the next underrun row of the band has
      the same reach, so it is not the exception and
      must keep its rows
-G5   With the input held only at F + 63, it can lead  Low      To be checked in the design. The lag of every row  ``tb_gate_hold_lag`` (32 x 160, output
-     the row being read by up to 63 source rows                is still counted from its own source row           held 70 line periods: words, every row's
-     instead of about two. Every store sized by that                                                              lag and ``MAX_ROW_LAG``, passes with the
-     lead (row events for the lag and the targets,                                                                63-row gate)
-     the underrun rule on the eye's newest source                                                                 Its 26,948 refused input cycles meet the
-     row) must still be deep enough                                                                               specification's hold rule
-                                                                                                                  (``check_hold``), smallest margin 29 rows
-G6   With true floors, finishing row y frees the very Medium   The release is to follow the last sample's read of ``tb_gate_mirror_release`` (32 x 160, one
-     row its lowest sample read, and the input                 both cache copies, not the issue of its address    pixel a cycle without blanking: words and
-     waiting at the gate writes that cache slot at                                                                flags, passes with the 63-row gate, which
-     once. A mirrored map whose rows fall by 30                                                                   cannot show the race)
-     source rows to the right (32 x 160) reads column
+G5   With the input held only at F + 63, it can lead  Low      Checked. The lag of every row is still counted     ``tb_gate_hold_lag`` (32 x 160, output
+     the row being read by up to 63 source rows                from its own source row while the input runs the   held 120 line periods): words, every row's
+     instead of about two. Every store sized by that           full 63 rows ahead                                 lag and ``MAX_ROW_LAG``, 26,948 refused
+     lead (row events for the lag and the targets,                                                                cycles within the hold rule
+     the underrun rule on the eye's newest source
+     row) must still be deep enough
+G6   With true floors, finishing row y frees the very Medium   Kept as the architecture has it: the gate keeps    ``tb_gate_mirror_release`` (32 x 160, one
+     row its lowest sample read, and the input                 the floor of the row whose last samples are still  pixel a cycle without blanking): words and
+     waiting at the gate writes that cache slot at             in the sampler until the last one is done. That    flags, 17,356 refused cycles within the
+     once. A mirrored map whose rows fall by 30                this falls after the read of both cache copies was hold rule, smallest margin 0 rows
+     source rows to the right (32 x 160) reads column          not analysed in the RTL, only run
      0 of row y - 20, the row's floor, with its last
      sample, and the write of row y + 44 starts at
      column 0. The 63-row gate frees row y - 52 here,
