@@ -23,12 +23,23 @@ include tools/synth.mk
 # Verilator
 VERILATOR := verilator
 VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
-VERILATOR_BUILD_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
-  -CFLAGS -O2 -j $(NPROC) $(VERILATOR_LANGUAGE) $(WAIVERS)
+VERILATOR_BUILD_FLAGS := --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
+  -CFLAGS -O2 $(VERILATOR_LANGUAGE) $(WAIVERS)
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# Builds go through dv/verilator_build.sh, which compiles the C++ under this
+# make's job server, copies in the run-time library from VERILATOR_RUNTIME and
+# keeps only the binary. The library is built once per test run.
+VERILATOR_SCRIPT := dv/verilator_build.sh
+VERILATOR_RUNTIME ?= $(BUILD)/verilator_runtime
+
+$(VERILATOR_RUNTIME)/flags.txt: $(VERILATOR_SCRIPT)
+	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" bash $(VERILATOR_SCRIPT) --runtime $(VERILATOR_RUNTIME) \
+	  -- $(VERILATOR_BUILD_FLAGS)
+
 # $(call verilator_build,NAME,TOP,SOURCES)
-verilator_build = mkdir -p $(BUILD)/$(1) && $(VERILATOR) $(VERILATOR_BUILD_FLAGS) -Mdir $(BUILD)/$(1) -o sim --top-module $(2) $(3)
+verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) \
+  $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
 
 # $(call verilator_run,NAME,PLUSARGS)
 verilator_run = $(BUILD)/$(1)/sim $(VERILATOR_RUN_FLAGS) $(2) 2>&1 | tee $(BUILD)/$(1)/run.log
@@ -116,28 +127,85 @@ KNOWN_FAILING :=
 
 TEST_DIR := $(BUILD)/tests
 TEST_TIMEOUT ?= 600
+BUILD_TIMEOUT ?= 1800
 SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(TESTS))
 
-# A test pre-builds TEST_NEEDS_<name> when its makefile sets it, and otherwise
-# the shared builds of its unit, which sit in $(BUILD)/<first word of its name>.
+# A test needs TEST_NEEDS_<name> when its makefile sets it, and otherwise the
+# shared builds of its unit, which sit in $(BUILD)/<first word of its name>.
 test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))), \
   $(filter $(BUILD)/$(firstword $(subst _, ,$(1)))/%,$(TEST_BUILDS)),$(TEST_NEEDS_$(1)))
 SELECTED_BUILDS := $(sort $(foreach name,$(SELECTED_TESTS),$(call test_needs,$(name))))
 
-# Shared builds go first, so that tests running side by side never build one
-# folder twice. The tests then take the shared builds as they are (-o), so a
-# shared build that failed fails its tests without being rebuilt by each.
+# Start order
+# The tests of TEST_FIRST run for minutes, so they and their builds start
+# first, longest first, and the short tests fill the cores around them.
+TEST_FIRST := tb_lag_shift_down_future tb_seam_down4_no_blank tb_lag_band_step_future \
+  tb_seam_down5_p6666 tb_lag_identity_slow tb_seam_future tb_lag_split_future tb_lag_stall_future \
+  tb_lag_shift_up_future tb_temporal_seam_future tb_seam_period_change tb_seam_short_blank_future \
+  tb_lag_reach_step2 tb_lag_line1_gap tb_lag_identity tb_full_width_future tb_full_width \
+  pace_down4_seam pace_down4_seam_p6666 pace_identity_p6600 pace_stall_p6600 pace_identity_p3968 \
+  pace_identity_rows pace_identity_gap49 pace_up4 pace_split pace_stall pace_stall_rows
+ORDERED_TESTS := $(foreach name,$(TEST_FIRST),$(filter $(name),$(SELECTED_TESTS))) \
+  $(filter-out $(TEST_FIRST),$(SELECTED_TESTS))
+
+# Shared builds
+# Every shared build runs once, from this make, before the tests that need it
+# and while other tests run. Its output goes to its own log, and a test whose
+# build failed fails without running. The tests take the shared builds as they
+# are (-o), so none is built twice.
+TEST_BUILD_DIR := $(TEST_DIR)/builds
+build_name = $(subst /,.,$(patsubst $(BUILD)/%,%,$(1)))
+build_stamp = $(TEST_BUILD_DIR)/$(call build_name,$(1)).status
+build_log = $(TEST_BUILD_DIR)/$(call build_name,$(1)).log
+
+# $(call test_build_rule,BUILD)
+define test_build_rule
+$(call build_stamp,$(1)): | $(TEST_BUILD_DIR)/runtime.status
+	@echo "build $(1)"
+	@if timeout $(BUILD_TIMEOUT) $$(MAKE) --no-print-directory $(1) > $(call build_log,$(1)) 2>&1; then \
+	  echo pass > $$@; \
+	else \
+	  status=$$$$?; echo fail > $$@; \
+	  if [ $$$$status -eq 124 ]; then echo "timed out after $(BUILD_TIMEOUT) s" >> $(call build_log,$(1)); fi; \
+	fi
+endef
+
+# The run-time library is only a saving, so a failure here makes every build
+# compile its own and fails nothing.
+$(TEST_BUILD_DIR)/runtime.status:
+	@mkdir -p $(TEST_BUILD_DIR)
+	@if $(MAKE) --no-print-directory $(VERILATOR_RUNTIME)/flags.txt > $(TEST_BUILD_DIR)/runtime.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  echo fail > $@; rm -rf $(VERILATOR_RUNTIME); \
+	  echo "Verilator's run-time library did not build, so every build compiles its own," \
+	    "log in $(TEST_BUILD_DIR)/runtime.log"; \
+	fi
+
+$(foreach build,$(SELECTED_BUILDS),$(eval $(call test_build_rule,$(build))))
+$(foreach name,$(SELECTED_TESTS),$(eval $(TEST_DIR)/$(name).status: \
+  $(foreach build,$(call test_needs,$(name)),$(call build_stamp,$(build)))))
+
+# The summary runs even when the runs stop early, for example on a full disk,
+# and a test without a status counts as failed.
 test:
 	@rm -rf $(TEST_DIR)
-	@mkdir -p $(TEST_DIR)
+	@mkdir -p $(TEST_BUILD_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
-	@$(if $(strip $(SELECTED_BUILDS)),$(MAKE) --no-print-directory -k $(SELECTED_BUILDS) > $(TEST_DIR)/builds.log 2>&1 || true)
-	@$(MAKE) --no-print-directory $(SELECTED_TESTS:%=$(TEST_DIR)/%.status)
+	@$(MAKE) --no-print-directory $(ORDERED_TESTS:%=$(TEST_DIR)/%.status) \
+	  || echo "test: the test runs stopped early (make exited with $$?)"
 	@$(test_summary)
 
 $(TEST_DIR)/%.status:
 	@echo "run  $*"
-	@if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(addprefix -o ,$(TEST_BUILDS)) $* \
+	@failed_builds=""; \
+	for stamp in $(filter $(TEST_BUILD_DIR)/%,$^); do \
+	  if [ "$$(cat $$stamp 2>/dev/null)" != pass ]; then failed_builds="$$failed_builds $${stamp%.status}.log"; fi; \
+	done; \
+	if [ -n "$$failed_builds" ]; then \
+	  echo "$*: not run, because a build it needs failed (log in$$failed_builds)" > $(TEST_DIR)/$*.log; \
+	  echo fail > $@; \
+	elif timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(addprefix -o ,$(TEST_BUILDS)) $* \
 	  > $(TEST_DIR)/$*.log 2>&1; then \
 	  echo pass > $@; \
 	else \
@@ -149,20 +217,30 @@ $(TEST_DIR)/%.status:
 # that it can come off the list.
 define test_summary
 passed=0; failed=0; known_failed=0; unexpected=0; \
+for stamp in $(foreach build,$(SELECTED_BUILDS),$(call build_stamp,$(build))); do \
+  if [ "$$(cat $$stamp 2>/dev/null)" != pass ]; then \
+    unexpected=$$((unexpected + 1)); echo "FAIL build $$(basename $${stamp%.status}), log in $${stamp%.status}.log"; \
+    tail -n 25 $${stamp%.status}.log 2>/dev/null | sed 's/^/     /'; \
+  fi; \
+done; \
 for name in $(SELECTED_TESTS); do \
-  status=$$(cat $(TEST_DIR)/$$name.status 2>/dev/null || echo fail); \
+  status=$$(cat $(TEST_DIR)/$$name.status 2>/dev/null || echo none); \
   known=no; \
   if [[ " $(strip $(KNOWN_FAILING)) " == *" $$name "* ]]; then known=yes; fi; \
   if [ "$$status" = pass ] && [ $$known = yes ]; then \
     passed=$$((passed + 1)); echo "PASS $$name, a known issue that now passes"; \
   elif [ "$$status" = pass ]; then \
     passed=$$((passed + 1)); echo "PASS $$name"; \
-  elif [ $$known = yes ]; then \
+  elif [ "$$status" = fail ] && [ $$known = yes ]; then \
     known_failed=$$((known_failed + 1)); echo "FAIL $$name, a known issue"; \
   else \
     failed=$$((failed + 1)); unexpected=$$((unexpected + 1)); \
-    echo "FAIL $$name, log in $(TEST_DIR)/$$name.log"; \
-    tail -n 25 $(TEST_DIR)/$$name.log | sed 's/^/     /'; \
+    if [ "$$status" = none ]; then \
+      echo "FAIL $$name, which did not finish, log in $(TEST_DIR)/$$name.log"; \
+    else \
+      echo "FAIL $$name, log in $(TEST_DIR)/$$name.log"; \
+    fi; \
+    tail -n 25 $(TEST_DIR)/$$name.log 2>/dev/null | sed 's/^/     /'; \
   fi; \
 done; \
 for name in $(KNOWN_FAILING); do \

@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Verilator build of one testbench, keeping only the binary
+#
+#   verilator_build.sh DIR TOP RUNTIME -- VERILATOR_ARGUMENTS...
+#   verilator_build.sh --runtime RUNTIME -- VERILATOR_ARGUMENTS...
+#
+# The C++ is compiled by $MAKE. Under a make with a job server it takes its jobs
+# from there, and otherwise it runs one job per core.
+set -euo pipefail
+
+verilator="${VERILATOR:-verilator}"
+make_command="${MAKE:-make}"
+jobs=()
+case "${MAKEFLAGS:-}" in
+  *jobserver*) ;;
+  *) jobs=(-j "$(nproc)") ;;
+esac
+
+# Versions, switches and C++ flags that the library objects are compiled with
+flags_of() {
+  "$verilator" --version
+  "${CXX:-c++}" --version | head -n 1
+  grep -E '^(VERILATOR_ROOT|VM_[A-Z_0-9]+) = ' "$1/V$2.mk" "$1/V$2_classes.mk" | sed 's/^[^:]*://' \
+    | grep -v -e '^VM_PARALLEL_BUILDS' -e '^VM_PREFIX' -e '^VM_MODPREFIX'
+  sed -n '/^VM_USER_CFLAGS/,/^$/p' "$1/V$2.mk"
+}
+
+# Library objects that every executable links once
+globals_of() {
+  sed -n '/^VM_GLOBAL_[A-Z]* += /,/^$/p' "$1/V$2_classes.mk" | sed -n 's/^ *\([a-z_]*\) *\\$/\1.o/p'
+}
+
+# Run-time library
+# It is compiled from a module with one delay, so that timing is on, and
+# flags.txt is written last, so that a build only ever copies a complete set.
+if [ "$1" = --runtime ]; then
+  runtime=$2
+  shift 3
+  rm -rf "$runtime"
+  mkdir -p "$runtime"
+  printf 'module gsn_runtime;\n  initial #1 $finish;\nendmodule\n' > "$runtime/gsn_runtime.v"
+  "$verilator" "$@" -Mdir "$runtime" --top-module gsn_runtime "$runtime/gsn_runtime.v"
+  # shellcheck disable=SC2046
+  $make_command --no-print-directory -C "$runtime" -f Vgsn_runtime.mk "${jobs[@]}" \
+    $(globals_of "$runtime" gsn_runtime)
+  flags_of "$runtime" gsn_runtime > "$runtime/flags.tmp"
+  mv "$runtime/flags.tmp" "$runtime/flags.txt"
+  exit 0
+fi
+
+dir=$1
+top=$2
+runtime=$3
+shift 4
+
+mkdir -p "$dir"
+"$verilator" "$@" -Mdir "$dir" -o sim --top-module "$top"
+
+# A build verilated with other switches or C++ flags compiles its own library.
+# The copies are touched, so that they are newer than the makefile Verilator
+# has just written and are not compiled again.
+if [ -f "$runtime/flags.txt" ] && flags_of "$dir" "$top" | cmp -s - "$runtime/flags.txt"; then
+  for object in $(globals_of "$dir" "$top"); do
+    cp "$runtime/$object" "$dir/$object"
+    touch "$dir/$object"
+  done
+fi
+
+$make_command --no-print-directory -C "$dir" -f "V$top.mk" "${jobs[@]}" sim
+
+# The objects of all builds of a test run take several gigabytes.
+rm -f "$dir/V$top"* "$dir"/*.o "$dir"/*.d
