@@ -186,6 +186,11 @@ $(foreach build,$(SELECTED_BUILDS),$(eval $(call test_build_rule,$(build))))
 $(foreach name,$(SELECTED_TESTS),$(eval $(TEST_DIR)/$(name).status: \
   $(foreach build,$(call test_needs,$(name)),$(call build_stamp,$(build)))))
 
+# The selected tests, one a line, a known issue marked as such
+.PHONY: test-list
+test-list:
+	@$(foreach name,$(SELECTED_TESTS),echo "$(name)$(if $(filter $(name),$(KNOWN_FAILING)), known)";)
+
 # The summary runs even when the runs stop early, for example on a full disk,
 # and a test without a status counts as failed.
 test:
@@ -327,7 +332,7 @@ formal:
 MUTANT_JOBS ?= 4
 
 mutants:
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+	MAKE="$(MAKE)" python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 -include formal/mutants/mutants.mk
 

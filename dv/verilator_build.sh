@@ -31,15 +31,18 @@ globals_of() {
 }
 
 # Run-time library
-# It is compiled from a module with one delay, so that timing is on, and
-# flags.txt is written last, so that a build only ever copies a complete set.
+# It is compiled from a module with a delay, so that timing is on, and a call
+# of randomize(), which needs one more library file. flags.txt is written last,
+# so that a build only ever copies a complete set.
 if [ "$1" = --runtime ]; then
   runtime=$2
   shift 3
   rm -rf "$runtime"
   mkdir -p "$runtime"
-  printf 'module gsn_runtime;\n  initial #1 $finish;\nendmodule\n' > "$runtime/gsn_runtime.v"
-  "$verilator" "$@" -Mdir "$runtime" --top-module gsn_runtime "$runtime/gsn_runtime.v"
+  printf '%s\n' 'module gsn_runtime;' '  int value;' \
+    '  initial begin' '    void'"'"'(std::randomize(value));' '    #1 $finish;' '  end' 'endmodule' \
+    > "$runtime/gsn_runtime.sv"
+  "$verilator" "$@" -Mdir "$runtime" --top-module gsn_runtime "$runtime/gsn_runtime.sv"
   # shellcheck disable=SC2046
   $make_command --no-print-directory -C "$runtime" -f Vgsn_runtime.mk "${jobs[@]}" \
     $(globals_of "$runtime" gsn_runtime)
@@ -53,16 +56,22 @@ top=$2
 runtime=$3
 shift 4
 
+# The mutant runner tells a build that failed from a test that failed by this line.
+trap 'status=$?; if [ $status -ne 0 ]; then echo "verilator_build.sh: the build in $dir failed" >&2; fi' EXIT
+
 mkdir -p "$dir"
 "$verilator" "$@" -Mdir "$dir" -o sim --top-module "$top"
 
 # A build verilated with other switches or C++ flags compiles its own library.
 # The copies are touched, so that they are newer than the makefile Verilator
 # has just written and are not compiled again.
+# A library file that the module above does not need is compiled in the build.
 if [ -f "$runtime/flags.txt" ] && flags_of "$dir" "$top" | cmp -s - "$runtime/flags.txt"; then
   for object in $(globals_of "$dir" "$top"); do
-    cp "$runtime/$object" "$dir/$object"
-    touch "$dir/$object"
+    if [ -f "$runtime/$object" ]; then
+      cp "$runtime/$object" "$dir/$object"
+      touch "$dir/$object"
+    fi
   done
 fi
 

@@ -16,6 +16,7 @@ ENABLED = os.path.join(HERE, "enabled.txt")
 WAIVERS = os.path.join(HERE, "waivers.tsv")
 EQUIVALENT = os.path.join(HERE, "equivalent.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+RUNTIME = os.path.join(ROOT, "build", "verilator_runtime")
 
 
 def read_reasons(path):
@@ -25,10 +26,8 @@ def read_reasons(path):
         return {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
 
 
-def run_one(row, timeout):
-    tree = os.path.join(WORK, row["id"])
-    shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+def apply(row, tree):
+    """Writes the mutant's line into the copy, or says why it cannot."""
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -43,21 +42,41 @@ def run_one(row, timeout):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    log = os.path.join(WORK, row["id"] + ".log")
+    return None
+
+
+def run_one(row, timeout, keep):
+    tree = os.path.join(WORK, row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
     try:
-        with open(log, "w") as handle:
-            result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=tree,
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "survived (wall-clock time-out is no kill)"
-    if result.returncode == 0:
-        return "survived"
-    with open(log) as handle:
-        text = handle.read()
-    # A build error is no kill
-    if "Exiting due to" in text:
-        return "does not build"
-    return "killed"
+        problem = apply(row, tree)
+        if problem:
+            return problem
+        log = os.path.join(WORK, row["id"] + ".log")
+        # The copy links the run-time library of the tree's own test run when
+        # it is there, and takes its compile jobs from the job server of the
+        # make that started this script.
+        command = [os.environ.get("MAKE", "make"), "--no-print-directory", row["test"]]
+        if os.path.exists(os.path.join(RUNTIME, "flags.txt")):
+            command.append("VERILATOR_RUNTIME=" + RUNTIME)
+        try:
+            with open(log, "w") as handle:
+                result = subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "survived (wall-clock time-out is no kill)"
+        if result.returncode == 0:
+            return "survived"
+        with open(log) as handle:
+            text = handle.read()
+        # A build error, of Verilator or of the C++, is no kill
+        if "Exiting due to" in text or "verilator_build.sh: the build in" in text:
+            return "does not build"
+        return "killed"
+    finally:
+        if not keep:
+            shutil.rmtree(tree, ignore_errors=True)
 
 
 def main():
@@ -65,6 +84,8 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--keep", action="store_true",
+                        help="keep each mutant's copy of the tree, which is deleted after its run")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -87,17 +108,26 @@ def main():
 
     os.makedirs(WORK, exist_ok=True)
     bad = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), rows)
-        for row, outcome in outcomes:
-            if outcome == "survived" and row["id"] in proved:
-                outcome = "survived, proved equivalent (%s)" % proved[row["id"]]
-            elif outcome == "survived" and row["id"] in waived:
-                outcome = "survived, waived"
-            else:
-                bad += outcome != "killed"
-            print("%s %-12s %-28s %s" % (row["id"], row["unit"], row["test"], outcome), flush=True)
-    print("%d mutants, %d not killed without a waiver or a proof" % (len(rows), bad))
+    # The results also go to a file, because the caller's output may be held
+    # back until the run ends.
+    with open(os.path.join(WORK, "results.txt"), "w") as results:
+        def report(line):
+            print(line, flush=True)
+            results.write(line + "\n")
+            results.flush()
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            outcomes = pool.map(lambda row: (row, run_one(row, args.timeout, args.keep)), rows)
+            for row, outcome in outcomes:
+                if outcome == "survived" and row["id"] in proved:
+                    outcome = "survived, proved equivalent (%s)" % proved[row["id"]]
+                elif outcome == "survived" and row["id"] in waived:
+                    outcome = "survived, waived"
+                else:
+                    bad += outcome != "killed"
+                report("%s %-12s %-28s %s, log in %s" % (row["id"], row["unit"], row["test"], outcome,
+                                                         os.path.relpath(os.path.join(WORK, row["id"] + ".log"), ROOT)))
+        report("%d mutants, %d not killed without a waiver or a proof" % (len(rows), bad))
     return 1 if bad else 0
 
 
