@@ -23,8 +23,11 @@ include tools/synth.mk
 # Verilator
 VERILATOR := verilator
 VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
-VERILATOR_BUILD_FLAGS := --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
-  -CFLAGS -O2 $(VERILATOR_LANGUAGE) $(WAIVERS)
+# C++ optimization: a build whose tests run for seconds compiles faster at -O1
+# than its tests lose by it (VERILATOR_OPT set for that build).
+VERILATOR_OPT ?= -O2
+VERILATOR_BUILD_FLAGS = --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
+  -CFLAGS $(VERILATOR_OPT) $(VERILATOR_LANGUAGE) $(WAIVERS)
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this

@@ -25,6 +25,9 @@ TEST_BUILDS += $(foreach size,$(TB_SIZES),$(call tb_sim,$(size)))
 $(BUILD)/tb_sim_%/sim: $(TB_DEPENDS)
 	$(call verilator_build,tb_sim_$*,tb_gsn_top,$(call tb_sources,$*))
 
+# The cases of these sizes run for seconds each.
+$(foreach size,small odd short,$(eval $(call tb_sim,$(size)): VERILATOR_OPT := -O1))
+
 # Cases of the reference model, by build
 TB_CASES_small := regs random_texture planes steps slanted offset_mid offset_width offset_clamp \
   textureless no_paths uniq_off uniq_strict lrc_off lrc_tolerance0 subpix_off refine_off checks_off \

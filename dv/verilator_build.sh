@@ -16,13 +16,15 @@ case "${MAKEFLAGS:-}" in
   *) jobs=(-j "$(nproc)") ;;
 esac
 
-# Versions, switches and C++ flags that the library objects are compiled with
+# Versions, switches and C++ flags that the library objects are compiled with.
+# The optimization level is left out, because objects of different levels link
+# together.
 flags_of() {
   "$verilator" --version
   "${CXX:-c++}" --version | head -n 1
   grep -E '^(VERILATOR_ROOT|VM_[A-Z_0-9]+) = ' "$1/V$2.mk" "$1/V$2_classes.mk" | sed 's/^[^:]*://' \
     | grep -v -e '^VM_PARALLEL_BUILDS' -e '^VM_PREFIX' -e '^VM_MODPREFIX'
-  sed -n '/^VM_USER_CFLAGS/,/^$/p' "$1/V$2.mk"
+  sed -n '/^VM_USER_CFLAGS/,/^$/p' "$1/V$2.mk" | grep -v -E '^ *-O[0-9s]? *\\$'
 }
 
 # Library objects that every executable links once

@@ -17,6 +17,7 @@ WAIVERS = os.path.join(HERE, "waivers.tsv")
 EQUIVALENT = os.path.join(HERE, "equivalent.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 RUNTIME = os.path.join(ROOT, "build", "verilator_runtime")
+OPTIMIZATION = "-O1"
 
 
 def read_reasons(path):
@@ -56,8 +57,10 @@ def run_one(row, timeout, keep):
         log = os.path.join(WORK, row["id"] + ".log")
         # The copy links the run-time library of the tree's own test run when
         # it is there, and takes its compile jobs from the job server of the
-        # make that started this script.
-        command = [os.environ.get("MAKE", "make"), "--no-print-directory", row["test"]]
+        # make that started this script. Each build serves one test, so its C++
+        # is compiled at the lower level.
+        command = [os.environ.get("MAKE", "make"), "--no-print-directory", row["test"],
+                   "VERILATOR_OPT=" + OPTIMIZATION]
         if os.path.exists(os.path.join(RUNTIME, "flags.txt")):
             command.append("VERILATOR_RUNTIME=" + RUNTIME)
         try:
