@@ -24,10 +24,12 @@ include tools/synth.mk
 VERILATOR := verilator
 VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
 # C++ optimization: a build whose tests run for seconds compiles faster at -O1
-# than its tests lose by it (VERILATOR_OPT set for that build).
+# than its tests lose by it (VERILATOR_OPT set for that build). A checker
+# placed by another checker is found in dv/checkers by its module name, so a
+# unit's file list needs only the checkers it binds.
 VERILATOR_OPT ?= -O2
 VERILATOR_BUILD_FLAGS = --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
-  -CFLAGS $(VERILATOR_OPT) $(VERILATOR_LANGUAGE) $(WAIVERS)
+  -CFLAGS $(VERILATOR_OPT) $(VERILATOR_LANGUAGE) $(WAIVERS) -y dv/checkers
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this

@@ -58,9 +58,7 @@ module gsn_census_checker #(
   slot_t now;
   slot_t held;
   logic  started;
-  logic  last_strobe;
   logic  strobe_seen;
-  logic  last_slot_b;
 
   assign now = '{
           slot_b: m_slot_b,
@@ -79,33 +77,25 @@ module gsn_census_checker #(
           edge_flags: m_edge
       };
 
-  // Enabled-cycle history
+  // Slot order and cadence
+  gsn_slot_checker #(
+      .UNIT   ("gsn_census"),
+      .STREAM ("output"),
+      .CADENCE("every_second")
+  ) u_output_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pipe_en(pipe_en),
+      .strobe (m_strobe),
+      .slot_b (m_slot_b),
+      .started(started),
+      .seen   (strobe_seen)
+  );
+
+  // Slot of the last strobe
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      started     <= 1'b0;
-      last_strobe <= 1'b0;
-      strobe_seen <= 1'b0;
-      last_slot_b <= 1'b0;
-    end else if (pipe_en) begin
-      started     <= 1'b1;
-      last_strobe <= m_strobe;
-      if (m_strobe) begin
-        strobe_seen <= 1'b1;
-        last_slot_b <= m_slot_b;
-        held        <= now;
-      end
-    end
+    if (rst_n && pipe_en && m_strobe) held <= now;
   end
-
-  // Strobe cadence
-  a_strobe_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && started |-> m_strobe != last_strobe)
-  else $error("gsn_census %m: strobe not in every second enabled cycle");
-
-  a_slot_b_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && m_strobe && strobe_seen |-> m_slot_b != last_slot_b)
-  else $error("gsn_census %m: slot_b did not alternate");
 
   a_slot_steady :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -73,9 +73,7 @@ module gsn_cost_checker #(
   side_t side_out;
   side_t history       [LATENCY];
   int    enabled_count;
-  logic  last_strobe;
   logic  strobe_seen;
-  logic  last_slot_b;
   side_t held;
 
   assign side_in = '{
@@ -107,37 +105,34 @@ module gsn_cost_checker #(
           edge_flags: m_edge
       };
 
+  // Slot order and cadence
+  gsn_slot_checker #(
+      .UNIT   ("gsn_cost"),
+      .STREAM ("output"),
+      .CADENCE("every_second")
+  ) u_output_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pipe_en(pipe_en),
+      .strobe (m_strobe),
+      .slot_b (m_slot_b),
+      .started(),
+      .seen   (strobe_seen)
+  );
+
   // Enabled-cycle history
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enabled_count <= 0;
-      last_strobe   <= 1'b0;
-      strobe_seen   <= 1'b0;
-      last_slot_b   <= 1'b0;
     end else if (pipe_en) begin
       if (enabled_count <= LATENCY) enabled_count <= enabled_count + 1;
       history[0] <= side_in;
       for (int i = 1; i < LATENCY; i++) history[i] <= history[i-1];
-      last_strobe <= m_strobe;
-      if (m_strobe) begin
-        strobe_seen <= 1'b1;
-        last_slot_b <= m_slot_b;
-        held        <= side_out;
-      end
+      if (m_strobe) held <= side_out;
     end
   end
 
-  // Cadence and latency
-  a_strobe_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && enabled_count > 0 |-> m_strobe != last_strobe)
-  else $error("gsn_cost %m: strobe not in every second enabled cycle");
-
-  a_slot_b_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && m_strobe && strobe_seen |-> m_slot_b != last_slot_b)
-  else $error("gsn_cost %m: slot_b did not alternate");
-
+  // Second cycle of a slot
   a_slot_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && !m_strobe && strobe_seen && enabled_count > 0
@@ -145,6 +140,7 @@ module gsn_cost_checker #(
           && (!held.valid || side_out[SIDE_W-2:0] === held[SIDE_W-2:0]))
   else $error("gsn_cost %m: slot changed in its second cycle");
 
+  // Latency
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && enabled_count > LATENCY && history[LATENCY-1].strobe

@@ -62,44 +62,28 @@ module gsn_lrc_checker #(
     return tag ? int'(cfg_bank1[`GSN_CFG_OFFSET]) : int'(cfg_bank0[`GSN_CFG_OFFSET]);
   endfunction
 
-  // Streams alternate, bubbles included
-  logic m_slot_b_prev;
+  // Slot order
   logic m_strobe_seen;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_strobe_seen <= 1'b0;
-    end else if (pipe_en && m_strobe) begin
-      m_strobe_seen <= 1'b1;
-      m_slot_b_prev <= m_slot_b;
-    end
-  end
-
-  a_output_alternation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pipe_en && m_strobe && m_strobe_seen) |-> m_slot_b != m_slot_b_prev)
-  else $error("gsn_lrc %m: two output slots of stream %0d in a row", m_slot_b);
+  gsn_slot_checker #(
+      .UNIT   ("gsn_lrc"),
+      .STREAM ("output"),
+      .CADENCE("no_two")
+  ) u_output_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pipe_en(pipe_en),
+      .strobe (m_strobe),
+      .slot_b (m_slot_b),
+      .started(),
+      .seen   (m_strobe_seen)
+  );
 
   // No pixel before the first slot
   // A consumer that watches the level of valid would take a pixel here.
   a_no_valid_before_slot :
   assert property (@(posedge clk) disable iff (!rst_n) (!m_strobe_seen && !m_strobe) |-> !m_valid)
   else $error("gsn_lrc %m: valid before the first output slot");
-
-  // Strobe cadence
-  logic m_strobe_prev;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_strobe_prev <= 1'b0;
-    end else if (pipe_en) begin
-      m_strobe_prev <= m_strobe;
-    end
-  end
-
-  a_strobe_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n) (pipe_en && m_strobe) |-> !m_strobe_prev)
-  else $error("gsn_lrc %m: strobes in two enabled cycles in a row");
 
   // Output word
   a_invalid_word :

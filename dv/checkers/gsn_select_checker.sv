@@ -52,55 +52,34 @@ module gsn_select_checker #(
       );
   end
 
-  // Streams alternate, bubbles included
-  logic m_slot_b_prev;
-  logic m_strobe_seen;
+  // Slot order
+  gsn_slot_checker #(
+      .UNIT   ("gsn_select"),
+      .STREAM ("output"),
+      .CADENCE("no_two")
+  ) u_output_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pipe_en(pipe_en),
+      .strobe (m_strobe),
+      .slot_b (m_slot_b),
+      .started(),
+      .seen   ()
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_strobe_seen <= 1'b0;
-    end else if (pipe_en && m_strobe) begin
-      m_strobe_seen <= 1'b1;
-      m_slot_b_prev <= m_slot_b;
-    end
-  end
-
-  a_output_alternation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pipe_en && m_strobe && m_strobe_seen) |-> m_slot_b != m_slot_b_prev)
-  else $error("gsn_select %m: two output slots of stream %0d in a row", m_slot_b);
-
-  logic s_slot_b_prev;
-  logic s_strobe_seen;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s_strobe_seen <= 1'b0;
-    end else if (pipe_en && s_strobe) begin
-      s_strobe_seen <= 1'b1;
-      s_slot_b_prev <= s_slot_b;
-    end
-  end
-
-  a_input_alternation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pipe_en && s_strobe && s_strobe_seen) |-> s_slot_b != s_slot_b_prev)
-  else $error("gsn_select %m: two input slots of stream %0d in a row", s_slot_b);
-
-  // Strobe cadence
-  logic m_strobe_prev;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_strobe_prev <= 1'b0;
-    end else if (pipe_en) begin
-      m_strobe_prev <= m_strobe;
-    end
-  end
-
-  a_strobe_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n) (pipe_en && m_strobe) |-> !m_strobe_prev)
-  else $error("gsn_select %m: strobes in two enabled cycles in a row");
+  gsn_slot_checker #(
+      .UNIT   ("gsn_select"),
+      .STREAM ("input"),
+      .CADENCE("none")
+  ) u_input_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pipe_en(pipe_en),
+      .strobe (s_strobe),
+      .slot_b (s_slot_b),
+      .started(),
+      .seen   ()
+  );
 
   // Fraction range
   a_frac_range :

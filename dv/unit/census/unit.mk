@@ -18,6 +18,7 @@ CENSUS_SOURCES := \
 	dv/checkers/gsn_binds.sv \
 	dv/checkers/gsn_census_checker.sv \
 	dv/checkers/gsn_cost_checker.sv \
+	dv/checkers/gsn_slot_checker.sv \
 	dv/unit/cost/gsn_cost_harness.sv \
 	dv/unit/census/gsn_census_tb.sv
 

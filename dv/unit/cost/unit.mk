@@ -8,7 +8,7 @@ COST_SOURCES := \
 	rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v rtl/gsn_ram_1r1w.v \
 	rtl/gsn_cost_prefetch.v rtl/gsn_cost.v \
 	dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv \
-	dv/checkers/gsn_cost_checker.sv dv/checkers/gsn_binds.sv \
+	dv/checkers/gsn_cost_checker.sv dv/checkers/gsn_slot_checker.sv dv/checkers/gsn_binds.sv \
 	dv/unit/cost/gsn_cost_harness.sv dv/unit/cost/tb_gsn_cost.sv
 
 # Name, scenario, width, height, disparities, seed, percent of cycles with

@@ -9,7 +9,7 @@ SELECT_PYTHON ?= python3
 
 SELECT_FILES := rtl/gsn_defs.vh rtl/gsn_select.v rtl/gsn_select_merge.v rtl/gsn_lrc.v \
   rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v rtl/gsn_ram_1r1w.v dv/checkers/gsn_select_checker.sv \
-  dv/checkers/gsn_lrc_checker.sv dv/checkers/gsn_ram_sp_checker.sv \
+  dv/checkers/gsn_lrc_checker.sv dv/checkers/gsn_slot_checker.sv dv/checkers/gsn_ram_sp_checker.sv \
   dv/checkers/gsn_ram_1r1w_checker.sv dv/checkers/gsn_binds.sv $(SELECT_DIR)/gsn_select_tb.sv
 SELECT_SOURCES := +incdir+rtl $(filter-out %.vh,$(SELECT_FILES))
 
