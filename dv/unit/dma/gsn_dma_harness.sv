@@ -5,7 +5,7 @@ module gsn_dma_harness #(
     parameter int IMG_WIDTH  = 40,
     parameter int IMG_HEIGHT = 3
 ) (
-    input  logic                                     clk,
+    output logic                                     clk,
     input  logic                                     rst_n,
     input  logic [              `GSN_RD_CLIENTS-1:0] rd_req_valid,
     output logic [              `GSN_RD_CLIENTS-1:0] rd_req_ready,
@@ -172,15 +172,18 @@ module gsn_dma_harness #(
       .rd_beat_index(rd_beat_index)
   );
 
+  // Clock and cycle count of the testbench
   int errors = 0;
   int cycle = 0;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle++;
 
   function automatic void fail(input string text);
     errors++;
     $display("FAIL %0t %s", $time, text);
   endfunction
-
-  always @(posedge clk) cycle++;
 
   // Read data
   // Every word carries its own address, and the top nibble the ID it was read

@@ -9,9 +9,8 @@ module tb_gsn_dma;
   localparam logic [31:0] Base0 = 32'h0001_0000;
   localparam logic [31:0] Base1 = 32'h0004_0000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  always #1 clk = ~clk;
 
   gsn_dma_harness #(
       .IMG_WIDTH (Width),

@@ -18,9 +18,8 @@ module tb_gsn_dma_read #(
   localparam logic [31:0] ClientBase[Clients] = '{32'h1000_0000, 32'h2000_0000, 32'h3000_0000};
   localparam logic [3:0] ClientId[Clients] = '{`GSN_AXI_ID_GRID_L, `GSN_AXI_ID_GRID_R, `GSN_AXI_ID_PREV};
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  always #1 clk = ~clk;
 
   logic [Clients-1:0] rd_req_valid;
   logic [Clients-1:0] rd_req_ready;
@@ -42,10 +41,6 @@ module tb_gsn_dma_read #(
       .rd_beat_data (rd_beat_data),
       .rd_beat_index(rd_beat_index)
   );
-
-  int cycle = 0;
-
-  always @(posedge clk) cycle++;
 
   // Read clients
   // A client reserves room for a burst before it raises its request, and frees
@@ -129,7 +124,7 @@ module tb_gsn_dma_read #(
               client_beat[client] = 0;
               void'(expected_addr[client].pop_front());
               completed[client]++;
-              free_at[client].push_back(cycle + int'($urandom_range(40)));
+              free_at[client].push_back(bench.cycle + int'($urandom_range(40)));
             end else begin
               client_beat[client]++;
             end
@@ -137,7 +132,7 @@ module tb_gsn_dma_read #(
         end
 
         // Room comes back once the client has used a burst
-        while (free_at[client].size() > 0 && free_at[client][0] <= cycle) begin
+        while (free_at[client].size() > 0 && free_at[client][0] <= bench.cycle) begin
           void'(free_at[client].pop_front());
           reserved[client]--;
         end

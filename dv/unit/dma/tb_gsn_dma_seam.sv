@@ -23,9 +23,8 @@ module tb_gsn_dma_seam #(
   localparam logic [31:0] GridBase[2] = '{32'h1000_0000, 32'h2000_0000};
   localparam logic [3:0] PrevId = `GSN_AXI_ID_PREV;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  always #1 clk = ~clk;
 
   logic [Clients-1:0] rd_req_valid;
   logic [Clients-1:0] rd_req_ready;
@@ -88,9 +87,6 @@ module tb_gsn_dma_seam #(
       .take_beat      (take_beat)
   );
 
-  int cycle = 0;
-  always @(posedge clk) cycle++;
-
   // Grid clients
   // At every acceptance each eye asks for GRID_BURSTS bursts, back to back,
   // with at most GridCapacity of them outstanding as in the rectifier.
@@ -139,11 +135,11 @@ module tb_gsn_dma_seam #(
         end
       end
       if (grid_back[0] >= TwoRowBursts && grid_back[1] >= TwoRowBursts && grid_first_rows == 0) begin
-        grid_first_rows = cycle - grid_start;
+        grid_first_rows = bench.cycle - grid_start;
         if (grid_first_rows > grid_first_rows_max) grid_first_rows_max = grid_first_rows;
       end
       if (grid_back[0] + grid_back[1] == 2 * GRID_BURSTS && grid_start != 0) begin
-        if (cycle - grid_start > grid_done_max) grid_done_max = cycle - grid_start;
+        if (bench.cycle - grid_start > grid_done_max) grid_done_max = bench.cycle - grid_start;
         grid_start = 0;
       end
     end
@@ -158,7 +154,7 @@ module tb_gsn_dma_seam #(
     if (rst_n) begin
       if (rd_req_valid[Prev] && rd_req_ready[Prev]) prev_addr_queue.push_back(rd_req_addr[Prev*32+:32]);
       if (rd_beat_valid[Prev]) begin
-        arrival[prev_addr_queue[0]+32'(16*prev_beat)] = cycle;
+        arrival[prev_addr_queue[0]+32'(16*prev_beat)] = bench.cycle;
         prev_beat = (prev_beat + 1) % 4;
         if (prev_beat == 0) void'(prev_addr_queue.pop_front());
       end
@@ -189,7 +185,7 @@ module tb_gsn_dma_seam #(
         hits++;
         beat_addr = {take_addr[31:4], 4'd0};
         if (!arrival.exists(beat_addr)) bench.fail($sformatf("hit at %h before its beat", take_addr));
-        else if (cycle - arrival[beat_addr] < margin_min) margin_min = cycle - arrival[beat_addr];
+        else if (bench.cycle - arrival[beat_addr] < margin_min) margin_min = bench.cycle - arrival[beat_addr];
         check_pending <= 1'b1;
         check_addr <= take_addr;
       end
@@ -222,7 +218,7 @@ module tb_gsn_dma_seam #(
     accept_tag <= 1'(frame % 2);
     @(posedge clk);
     frame_accept <= 1'b0;
-    grid_start = cycle;
+    grid_start = bench.cycle;
     grid_first_rows = 0;
     grid_back = '{0, 0};
     grid_quota = '{GRID_BURSTS, GRID_BURSTS};
