@@ -165,7 +165,7 @@ build_log = $(TEST_BUILD_DIR)/$(call build_name,$(1)).log
 
 # $(call test_build_rule,BUILD)
 define test_build_rule
-$(call build_stamp,$(1)): | $(TEST_BUILD_DIR)/runtime.status
+$(call build_stamp,$(1)):
 	@echo "build $(1)"
 	@if timeout $(BUILD_TIMEOUT) $$(MAKE) --no-print-directory $(1) > $(call build_log,$(1)) 2>&1; then \
 	  echo pass > $$@; \
@@ -175,8 +175,9 @@ $(call build_stamp,$(1)): | $(TEST_BUILD_DIR)/runtime.status
 	fi
 endef
 
-# The run-time library is only a saving, so a failure here makes every build
-# compile its own and fails nothing.
+# The run-time library is built before any test starts, so that the first
+# builds find it and the start order above holds. It is only a saving, so a
+# failure here makes every build compile its own and fails nothing.
 $(TEST_BUILD_DIR)/runtime.status:
 	@mkdir -p $(TEST_BUILD_DIR)
 	@if $(MAKE) --no-print-directory $(VERILATOR_RUNTIME)/flags.txt > $(TEST_BUILD_DIR)/runtime.log 2>&1; then \
@@ -202,6 +203,7 @@ test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_BUILD_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
+	@$(MAKE) --no-print-directory $(TEST_BUILD_DIR)/runtime.status
 	@$(MAKE) --no-print-directory $(ORDERED_TESTS:%=$(TEST_DIR)/%.status) \
 	  || echo "test: the test runs stopped early (make exited with $$?)"
 	@$(test_summary)
