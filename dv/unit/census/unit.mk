@@ -1,9 +1,7 @@
 # Census and cost unit test
 
-CENSUS_BUILD ?= build/census
-CENSUS_VERILATOR ?= verilator
+CENSUS_BUILD := $(BUILD)/census
 CENSUS_PYTHON ?= python3
-CENSUS_JOBS ?= 4
 
 CENSUS_SOURCES := \
 	rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
@@ -37,18 +35,16 @@ census_unit_$(1): $(CENSUS_SOURCES) $(CENSUS_GOLDEN) rtl/gsn_defs.vh
 	$(CENSUS_PYTHON) $(CENSUS_GOLDEN) stimulus --width $(2) --height $(3) --disp $(4) \
 		--frames $(6) --seed $(5) \
 		--pixels $(CENSUS_BUILD)/$(1)/pixels.hex --cfg $(CENSUS_BUILD)/$(1)/cfg.hex
-	$(CENSUS_VERILATOR) --binary --timing --assert -j $(CENSUS_JOBS) \
-		--x-assign unique --x-initial unique \
-		-Irtl --top-module gsn_census_tb \
-		-GIMG_WIDTH=$(2) -GIMG_HEIGHT=$(3) -GNUM_DISP=$(4) \
-		-Mdir $(CENSUS_BUILD)/$(1)/obj -o tb $(CENSUS_SOURCES)
-	$(CENSUS_BUILD)/$(1)/obj/tb +verilator+rand+reset+2 +verilator+seed+$(5) \
+	$$(call verilator_build,census/$(1)/obj,gsn_census_tb,-Irtl \
+		-GIMG_WIDTH=$(2) -GIMG_HEIGHT=$(3) -GNUM_DISP=$(4) $(CENSUS_SOURCES))
+	$(CENSUS_BUILD)/$(1)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(5) \
 		+pixels=$(CENSUS_BUILD)/$(1)/pixels.hex +cfg=$(CENSUS_BUILD)/$(1)/cfg.hex \
 		+log=$(CENSUS_BUILD)/$(1)/sim.log +frames=$(6)
 	$(CENSUS_PYTHON) $(CENSUS_GOLDEN) check --width $(2) --height $(3) --disp $(4) \
 		--frames $(6) --seed $(5) --log $(CENSUS_BUILD)/$(1)/sim.log
 
 .PHONY: census_unit_$(1)
+census_unit_$(1): VERILATOR_OPT := -O1
 TESTS += census_unit_$(1)
 endef
 
