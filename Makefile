@@ -142,16 +142,31 @@ test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))), \
 SELECTED_BUILDS := $(sort $(foreach name,$(SELECTED_TESTS),$(call test_needs,$(name))))
 
 # Start order
-# The tests of TEST_FIRST run for minutes, so they and their builds start
-# first, longest first, and the short tests fill the cores around them.
+# The tests on the 1920-column builds run for minutes, so they and their builds
+# go to a make of their own, which starts at once and runs them in the order of
+# TEST_FIRST, longest first. A second make runs the rest at the same time, and
+# both take their jobs from this make's job server. One make going through its
+# targets in order would start the later builds first whenever it waits for a
+# job, and the long tests would start last.
+TEST_FIRST_BUILDS := $(BUILD)/tb_sim_lag/sim $(BUILD)/tb_sim_band/sim $(BUILD)/tb_sim_full/sim \
+  $(BUILD)/pace/sim
 TEST_FIRST := tb_lag_shift_down_future tb_seam_down4_no_blank tb_lag_band_step_future \
   tb_seam_down5_p6666 tb_lag_identity_slow tb_seam_future tb_lag_split_future tb_lag_stall_future \
   tb_lag_shift_up_future tb_temporal_seam_future tb_seam_period_change tb_seam_short_blank_future \
   tb_lag_reach_step2 tb_lag_line1_gap tb_lag_identity tb_full_width_future tb_full_width \
   pace_down4_seam pace_down4_seam_p6666 pace_identity_p6600 pace_stall_p6600 pace_identity_p3968 \
   pace_identity_rows pace_identity_gap49 pace_up4 pace_split pace_stall pace_stall_rows
-ORDERED_TESTS := $(foreach name,$(TEST_FIRST),$(filter $(name),$(SELECTED_TESTS))) \
-  $(filter-out $(TEST_FIRST),$(SELECTED_TESTS))
+LONG_TESTS := $(foreach name,$(SELECTED_TESTS),$(if $(filter $(TEST_FIRST_BUILDS),$(call test_needs,$(name))),$(name)))
+SHORT_TESTS := $(filter-out $(LONG_TESTS),$(SELECTED_TESTS))
+ORDERED_LONG_TESTS := $(foreach name,$(TEST_FIRST),$(filter $(name),$(LONG_TESTS))) \
+  $(filter-out $(TEST_FIRST),$(LONG_TESTS))
+
+# No build may be needed by both makes, or both would build it.
+TEST_BOTH_BUILDS := $(filter $(sort $(foreach name,$(LONG_TESTS),$(call test_needs,$(name)))), \
+  $(sort $(foreach name,$(SHORT_TESTS),$(call test_needs,$(name)))))
+ifneq ($(strip $(TEST_BOTH_BUILDS)),)
+$(error Builds needed by long and short tests alike: $(TEST_BOTH_BUILDS))
+endif
 
 # Shared builds
 # Every shared build runs once, from this make, before the tests that need it
@@ -204,9 +219,18 @@ test:
 	@mkdir -p $(TEST_BUILD_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
 	@$(MAKE) --no-print-directory $(TEST_BUILD_DIR)/runtime.status
-	@$(MAKE) --no-print-directory $(ORDERED_TESTS:%=$(TEST_DIR)/%.status) \
-	  || echo "test: the test runs stopped early (make exited with $$?)"
+	@$(MAKE) --no-print-directory test-long test-short
 	@$(test_summary)
+
+# Each exits 0 even when a run stopped early, so that the other goes on.
+.PHONY: test-long test-short
+test-long:
+	@$(if $(strip $(LONG_TESTS)),$(MAKE) --no-print-directory $(ORDERED_LONG_TESTS:%=$(TEST_DIR)/%.status) \
+	  || echo "test: the long test runs stopped early (make exited with $$?)")
+
+test-short:
+	@$(if $(strip $(SHORT_TESTS)),$(MAKE) --no-print-directory $(SHORT_TESTS:%=$(TEST_DIR)/%.status) \
+	  || echo "test: the short test runs stopped early (make exited with $$?)")
 
 $(TEST_DIR)/%.status:
 	@echo "run  $*"
