@@ -26,7 +26,7 @@ endef
 # Sources take the words that simulators share (-F, -y, -D, +incdir+).
 define sim_run
 mkdir -p $(BUILD)/$(1) && \
-$(SIM_TOOL) sim --top $(2) --seed $(SEED) $(3) $(4) 2>&1 | tee $(BUILD)/$(1)/run.log
+$(SIM_TOOL) sim --top $(2) --seed $(SEED) $(CHECKER_LIBRARY) $(3) $(4) 2>&1 | tee $(BUILD)/$(1)/run.log
 endef
 
 .PHONY: tool-versions
