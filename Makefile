@@ -13,8 +13,12 @@ SEED ?= 1
 TOP := gsn_top
 
 # Sources
+# Both simulators look up a checker that another checker places in
+# dv/checkers by its module name, so a unit's file list needs only the
+# checkers it binds.
 MODELS := syn/models
 CHECKERS := $(sort $(wildcard dv/checkers/*_checker.sv)) dv/checkers/gsn_binds.sv
+CHECKER_LIBRARY := -y dv/checkers
 WAIVERS := rtl/lint.vlt
 
 include tools/flow.mk
@@ -24,12 +28,10 @@ include tools/synth.mk
 VERILATOR := verilator
 VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
 # C++ optimization: a build whose tests run for seconds compiles faster at -O1
-# than its tests lose by it (VERILATOR_OPT set for that build). A checker
-# placed by another checker is found in dv/checkers by its module name, so a
-# unit's file list needs only the checkers it binds.
+# than its tests lose by it (VERILATOR_OPT set for that build).
 VERILATOR_OPT ?= -O2
 VERILATOR_BUILD_FLAGS = --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
-  -CFLAGS $(VERILATOR_OPT) $(VERILATOR_LANGUAGE) $(WAIVERS) -y dv/checkers
+  -CFLAGS $(VERILATOR_OPT) $(VERILATOR_LANGUAGE) $(WAIVERS) $(CHECKER_LIBRARY)
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this
