@@ -76,10 +76,28 @@ with the step each one runs.
 | `make mutant-proofs` | The equivalence proofs of the mutants M16 and M19, which no test can kill, about half an hour |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
-`make test`, `make elab` and `make mutants`. A run on a clean clone takes about
-21 minutes on 8 cores. Top-level tests take their stimulus
-and expected words from the NumPy reference model in `dv/model`, through the case
-generator in `dv/cases`. `make test ONLY=tb_planes` runs one of them.
+`make test`, `make elab` and `make mutants`. It first checks that the disk holds
+4 GB for the build folder and 1 GB in TMPDIR, and stops with a plain message
+otherwise (`CI_BUILD_GB` and `CI_TMP_GB` change the figures). A run on a clean
+clone peaked at 1.4 GB in the build folder, sampled every 15 s, where the
+earlier flow already held 7.6 GB when its `make test` was stopped part way. A
+step that fails names the builds and tests that failed and their logs.
+
+A run of `.ci/run` on a clean clone took 30 minutes on 8 cores that other jobs
+shared (load average 10 to 45), with 111 minutes of user time: 16 s of lint,
+18 minutes of `make test`, 2 s of `make elab` and 12 minutes of `make mutants`.
+The earlier flow took 21 to 23 minutes with 149 to 163 minutes of user time on
+a quieter machine, and on the busy one its `make test` did not finish within
+the step's 45 minutes.
+
+Top-level tests take their stimulus and expected words from the NumPy
+reference model in `dv/model`, through the case generator in `dv/cases`.
+`make test ONLY=tb_planes` runs one of them. `make test` builds each shared
+build once, keeps only its binary and starts the tests on the 1920-column
+builds first, in a make of their own beside the make of the other tests.
+Verilator's C++ is compiled under the job server of the calling make, and the
+run-time library is compiled once per run. The logs are in `build/tests`, those
+of the shared builds in `build/tests/builds`.
 
 ## Measured results
 
@@ -136,5 +154,5 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Timing margin | Weakness | `make synth` meets 2083 ps with 26 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 591 ps short with ideal clocks |
 | Second cache copy | Not tested | A row's last pixel reaches the second copy of the cache a cycle or two after the first; a row's first sample reads the cache at least 18 cycles after the row starts, which we only reasoned about (review S7) |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
-| CI time | Target missed | `.ci/run` takes about 21 minutes on 8 cores against the ten aimed at, most of it in the 1920-column top-level builds and runs |
+| CI time | Target missed | `.ci/run` took 30 minutes on 8 busy cores against the ten aimed at. Its 111 minutes of user time alone fill 8 cores for 14 minutes, most of it in the top-level builds, the 1920-column runs and the mutant builds |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
