@@ -160,10 +160,6 @@ TEST_FIRST := tb_lag_shift_down_future tb_seam_down4_no_blank tb_lag_band_step_f
   pace_identity_rows pace_identity_gap49 pace_up4 pace_split pace_stall pace_stall_rows
 LONG_TESTS := $(foreach name,$(SELECTED_TESTS),$(if $(filter $(TEST_FIRST_BUILDS),$(call test_needs,$(name))),$(name)))
 SHORT_TESTS := $(filter-out $(LONG_TESTS),$(SELECTED_TESTS))
-
-# Of the other tests, those on the top-level builds go first, because those
-# builds take the longest to compile.
-ORDERED_SHORT_TESTS := $(filter tb_% top_%,$(SHORT_TESTS)) $(filter-out tb_% top_%,$(SHORT_TESTS))
 ORDERED_LONG_TESTS := $(foreach name,$(TEST_FIRST),$(filter $(name),$(LONG_TESTS))) \
   $(filter-out $(TEST_FIRST),$(LONG_TESTS))
 
@@ -235,7 +231,7 @@ test-long:
 	  || echo "test: the long test runs stopped early (make exited with $$?)")
 
 test-short:
-	@$(if $(strip $(SHORT_TESTS)),$(MAKE) --no-print-directory $(ORDERED_SHORT_TESTS:%=$(TEST_DIR)/%.status) \
+	@$(if $(strip $(SHORT_TESTS)),$(MAKE) --no-print-directory $(SHORT_TESTS:%=$(TEST_DIR)/%.status) \
 	  || echo "test: the short test runs stopped early (make exited with $$?)")
 
 $(TEST_DIR)/%.status:
