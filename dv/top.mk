@@ -30,7 +30,7 @@ $(BUILD)/tb_sim_%/sim: $(TB_DEPENDS)
 	$(call verilator_build,tb_sim_$*,tb_gsn_top,$(call tb_sources,$*))
 
 # The cases of these sizes run for seconds each.
-$(foreach size,small odd short,$(eval $(call tb_sim,$(size)): VERILATOR_OPT := -O1))
+$(foreach size,small odd short proof mid wide,$(eval $(call tb_sim,$(size)): VERILATOR_OPT := -O1))
 
 # Cases of the reference model, by build
 TB_CASES_small := regs random_texture planes steps slanted offset_mid offset_width offset_clamp \
