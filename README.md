@@ -109,8 +109,9 @@ of the shared builds in `build/tests/builds`.
 | Row lag, 1920 columns, 72 rows, identity grid, P = 3968, AXI read latency 400 with AR and R backpressure | at most 63,488 cycles (16 rows) | 62,912 cycles on every row | `make test ONLY=tb_lag_identity` |
 | Row lag as above, P about 6600 | at most 16P | `12P + PACE_CONST` (94,496) on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag as above, 49 cycles more before line 1 | at most 16 of the other line periods | 62,912 on every row | `make test ONLY=tb_lag_line1_gap` |
-| Row lag, 640 x 1200 x 32 (layout size), P = 1408, identity and both eyes at v = y - 4 | at most 22,528 cycles (16 rows) | 22,464 cycles on every row | `make test ONLY='tb_lag_layout_identity tb_lag_layout_shift_up_future'` |
-| Row lag, 640 x 1200 x 32, P = 1408, about 1% magnification (a reach stall about every 81 rows) | at most 22,528 cycles | 21,184 to 22,464 cycles, change at most 64 where the reach advances by one | `make test ONLY=tb_lag_layout_stall_future` |
+| Row lag, 640 x 1200 x 32 (layout size), P = 1408, identity | at most 22,528 cycles (16 rows) | 22,464 cycles on every row | `make test ONLY=tb_lag_layout_identity` |
+| Row lag, 640 x 1200 x 32, P = 1408, both eyes at v = y - 4 | at most 22,528 cycles | 22,464 cycles on every row with the fixed-span write gate; with the true-span gate the run stops on the bound checker (see Known issues) | `make test ONLY=tb_lag_layout_shift_up_future` |
+| Row lag, 640 x 1200 x 32, P = 1408, about 1% magnification (a reach stall about every 81 rows) | at most 22,528 cycles | 21,184 to 22,464 cycles, change at most 64 where the reach advances by one, with the fixed-span write gate; with the true-span gate the run stops on the bound checker (see Known issues) | `make test ONLY=tb_lag_layout_stall_future` |
 | Row lag, 12 x 8 x 8 (proof size), P = 152, three frames | at most 2,432 cycles (16 rows) | 2,368 cycles on every row | `make test ONLY=tb_lag_proof_identity` |
 | Row lag as above, 49 cycles more before each of lines 1 to 4 | at most 16 of the other line periods (63,488 cycles), which the specification promises only for a constant line period | 63,500 cycles on every row (P taken as 4,017), 12 over | `make test ONLY=tb_lag_lines1to4_gap` |
 | First rectified pixel of a row whose first samples read the last pixel of its newest source row (both eyes mirrored in u), 32 to 160 columns | | 36 cycles after that pixel's beat on every row, bit-exact | `make test ONLY='tb_rect_mirror_newest_small tb_rect_mirror_newest_tall tb_rect_mirror_newest_mid tb_rect_mirror_newest_wide'` |
@@ -134,8 +135,8 @@ of the shared builds in `build/tests/builds`.
 | Previous-map words late across three frame seams, 1920 columns, read latency 400, 96 grid bursts per seam | none | none of 92,160, at least 504 cycles early | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Previous-map words late across a frame seam at the top level, 1920 columns, grids and previous map at read latency 400 | none | none | `make test ONLY=tb_temporal_seam_future` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
-| Timing, full size, slow corner | 2083 ps | met, +26 ps estimated after layout. Before repair, with ideal clocks, the worst path is 591 ps short. Latest path: a product of the right rectifier's coordinate walk | `make synth` |
-| Cells and area, full size | | 597,165 cells (144,070 registers), 1,029,530 um2 of which 950 macros take 939,579 | `make synth` |
+| Timing, full size, slow corner | 2083 ps | met, +14 ps estimated after layout. Before repair, with ideal clocks, the worst path is 699 ps short. Latest path: the reset input to an enable of the right rectifier's reach ring | `make synth` |
+| Cells and area, full size | | 600,601 cells (145,251 registers), 1,030,178 um2 of which 950 macros take 939,579 | `make synth` |
 | Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing, skew buffer and path-row words, frame marks and the deadline rule at the engine's ports | | all proven (k-induction or PDR); that no pixel leaves before both eyes sent its row is bounded to 30 steps | `make formal` |
 | Mutants (deliberate test bugs) | 30 killed, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants`, `make mutant-proofs` |
 
@@ -158,10 +159,11 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Write gate after a fallen floor | Weakness | Where a decided row's node floor is lower than that of the row before while the reach rises, the grid unit bounds every row from that one on by the head row's span floor until the head has passed the newest such row, so the input is held as with the old fixed span. The bound is checked against the specification by `rect_floor_fall`, but the extra holds are not measured at the top level |
 | Input hold check | Weakness | The rule of the specification for when `tready` may be low is checked at the ports by `check_case.py` (`check_hold`) on the output hold, seam, write gate and late-grid cases, from each eye's write bound in the model. It counts a row as not yet needed only once its last word has left the output, so a hold that outlasts the rectifier's read of a row by less than the rows inside the datapath is not caught. The late-grid cases run at 64 x 24, where the input is never held, so the hold that makes a row an underrun is not checked at the ports. The bound checker's `a_ready_needed` is kept for the rectifier's own source interface. It still uses span floors, because it does not see the grid, so it checks the gate loosely, and it has not fired in the tests run |
+| Write gate at the layout size | Bug | At 640 x 1200 x 32 with both eyes at v = y - 4, and with about 1% magnification, the true-span gate holds the input while the next source row would overwrite no row that the fixed 63-row span still needs, and the bound checker's `a_ready_needed` stops the run (row 542 at cycle 1,528,057, row 547 at 1,542,137). The same cases passed with the fixed-span gate. Cause not found yet. Tests `tb_lag_layout_shift_up_future`, `tb_lag_layout_stall_future` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven, because the engine proof black-boxes the target engine and the datapath. It is simulated at the proof size (`tb_lag_proof_identity`) |
-| Timing margin | Weakness | `make synth` meets 2083 ps with 26 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 591 ps short with ideal clocks |
+| Timing margin | Weakness | `make synth` meets 2083 ps with 14 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 699 ps short with ideal clocks |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
 | CI time | Target missed | `.ci/run` took 30 minutes on 8 busy cores against the ten aimed at. Its 111 minutes of user time alone fill 8 cores for 14 minutes, most of it in the top-level builds, the 1920-column runs and the mutant builds |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
