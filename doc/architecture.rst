@@ -231,9 +231,13 @@ Line cache and sampler (``gsn_rect``)
   lowest floor of the pending row, the walking row, the row whose last
   samples are still reading the cache and the grid unit's bound for the rows
   not started, which it raises to the span floor of the row the sequencer
-  asks about. Every row after that one has at least that span floor, and
-  without the raise a row whose node floor lies far below its reach could
-  never get its own source rows in.
+  asks about, from the larger reach of the two eyes. Every row after that one
+  has at least that span floor, and without the raise a row whose node floor
+  lies far below its reach could never get its own source rows in. The gate
+  keeps that floor after the row has started, because the grid unit's bound
+  comes from the eye's own reach, which can lie far below the pair's, and then
+  the gate would hold the input where the 63-row gate does not
+  (``make test ONLY=tb_lag_layout_left_fall_future``).
   The grid unit sees a row start only when the walk takes the row, because
   it frees the grid rows below that row's top then.
 

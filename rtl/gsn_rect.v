@@ -452,12 +452,37 @@ module gsn_rect #(
   wire [ROW_NUM_W-1:0] gate_floor = (reading && floor_below(held_floor, rest_gate_reg)) ? held_floor
                                                                                       : rest_gate_reg;
 
-  // The bound may sit below the span of the row the sequencer asks about,
-  // which is the head of the grid unit's rows. We raise it to that span
-  // floor, which no later row goes below, so that the row's own source rows
-  // can come in.
-  wire [ROW_NUM_W-1:0] rest_gate = (reach_valid && floor_below(rest_floor, pair_floor)) ? pair_floor
-                                                                                        : rest_floor;
+  // Span floor of the last row asked about
+  // The grid unit's bound comes from this eye's reach alone, which can lie
+  // far below the pair's, so we keep the pair span floor of the last row the
+  // sequencer asked about as a second bound. No row after it reaches lower.
+  // The compare is a cycle old, so it may pick the lower of the two for a
+  // cycle, which is still a bound. A cancel drops the second bound at once.
+  reg ask_valid_reg;
+  reg [ROW_NUM_W-1:0] ask_floor_reg;
+  reg ask_above_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_cancel) begin
+      ask_valid_reg <= 1'b0;
+    end else if (reach_valid) begin
+      ask_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reach_valid) begin
+      ask_floor_reg <= pair_floor;
+    end
+    ask_above_reg <= ask_valid_reg && floor_below(rest_floor, ask_floor_reg);
+  end
+
+  wire [ROW_NUM_W-1:0] rest_ask = (ask_valid_reg && ask_above_reg) ? ask_floor_reg : rest_floor;
+
+  // While the sequencer asks, we raise the bound to the span floor of that
+  // row, so that the row's own source rows can come in.
+  wire [ROW_NUM_W-1:0] rest_gate = (reach_valid && floor_below(rest_ask, pair_floor)) ? pair_floor
+                                                                                      : rest_ask;
   wire [ROW_NUM_W-1:0] gate_lead = write_row - gate_floor_reg;
   wire gate_behind = gate_lead[ROW_NUM_W-1];
   wire lead_ok = gate_behind || (gate_lead[ROW_NUM_W-2:6] == {(ROW_NUM_W - 7) {1'b0}});
