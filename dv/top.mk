@@ -61,7 +61,8 @@ TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_
   seam_down4_no_blank seam_down5_p6666 lag_reach_step2 seam_period_change gate_seam_full_span \
   gate_seam_full_span_words gate_seam_full_span_down4
 TB_OWN_band := lag_band_step_future
-TB_OWN_layout := lag_layout_identity lag_layout_shift_up_future lag_layout_stall_future
+TB_OWN_layout := lag_layout_identity lag_layout_shift_up_future lag_layout_stall_future \
+  lag_layout_left_fall_future
 TB_OWN_proof := lag_proof_identity
 
 # Random grid maps, a few seeds of each size, and the mirrored maps of review S7

@@ -546,10 +546,28 @@ def shift_grid(c, rows):
     return map_grid(c, offset=rows)
 
 
+def place_grid(c, grid, base):
+    """Write a grid at base, refusing one that would overwrite memory the case already holds."""
+    words = gsn_rect.grid_memory(grid, base, c.width)
+    taken = sorted(set(words) & set(c.memory))
+    if taken:
+        raise ValueError(f"{c.name}: the grid at {base:#x} overlaps memory at {taken[0]:#x}")
+    c.memory.update(words)
+
+
+def right_grid_base(c):
+    """GRID_BASE_R, or the first 4 KB boundary past the left grid where that grid runs beyond it."""
+    rows = gsn_rect.grid_shape(c.width, c.height)[1]
+    end = GRID_BASE_L + rows * gsn_rect.grid_pitch(c.width)
+    return max(GRID_BASE_R, -(-end // 0x1000) * 0x1000)
+
+
 def set_grids(c, left, right, enable=RECT_ENABLE, **registers):
-    c.memory.update(gsn_rect.grid_memory(left, GRID_BASE_L, c.width))
-    c.memory.update(gsn_rect.grid_memory(right, GRID_BASE_R, c.width))
-    today(c, ENABLE=enable, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R, **registers)
+    # At 640 x 1200 the left grid takes 39 rows of 128 bytes, more than the 4 KB below GRID_BASE_R.
+    base_r = right_grid_base(c)
+    place_grid(c, left, GRID_BASE_L)
+    place_grid(c, right, base_r)
+    today(c, ENABLE=enable, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=base_r, **registers)
 
 
 def model_reach(c, left, right):
@@ -733,6 +751,25 @@ def lag_layout_stall_future(seed, outdir):
              line_blank=128, axi_rd_latency=400, **LAYOUT)
     grid = map_grid(c, scale=1 / 1.0125)
     set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    info = c.build(outdir)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=grid_bursts(c), **LAG_AXI)
+    return info
+
+
+@case("lag_layout_left_fall_future")
+def lag_layout_left_fall_future(seed, outdir):
+    # The left grid's rows 32 to 38 repeat rows 0 to 6, so the left reach falls by about 31 rows a row
+    # from row 992 and restarts near row 0 at row 1024, while the pair's reach, the right eye's, rises.
+    c = Case("lag_layout_left_fall_future", "640 x 1200 x 32 at line period 1408 with AXI read latency 400, "
+             "the right eye at v = y - 4 and the left eye alike up to row 991 and then far above it: the "
+             "left write gate holds the input no more than the pair's span floors need, and every row "
+             "leaves within 16 line periods (needs the rectifier).", future=True, line_blank=128,
+             axi_rd_latency=400, **LAYOUT)
+    right = map_grid(c, offset=-4.0)
+    left = right.copy()
+    left[32:] = right[:left.shape[0] - 32]
+    set_grids(c, left, right)
     c.add_scene(random_scene(c, seed))
     info = c.build(outdir)
     add_config(outdir, lag_register_slack=0, min_read_bursts=grid_bursts(c), **LAG_AXI)
