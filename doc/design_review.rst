@@ -330,6 +330,15 @@ G6   With true floors, finishing row y frees the very Medium   Kept as the archi
      sample, and the write of row y + 44 starts at
      column 0. The 63-row gate frees row y - 52 here,
      which no sample reads
+G7   The grid unit bounds the rows not started from   High     Fixed. The gate also keeps the pair span floor of  ``tb_lag_layout_left_fall_future`` (640 x
+     the eye's own reach, which can lie far below the          the last row the sequencer asked about, which no   1200, the right eye at v = y - 4 and the
+     pair's. In the layout cases the right grid was            later row goes below, and holds to the higher of   left grid's rows 32 to 38 repeating rows
+     written over the left grid's rows 32 to 38, so            that floor and the grid unit's bound. The case     0 to 6): words, lags and the bound
+     the left reach falls by about 31 rows a row from          generator now places the right grid past the left  checker. ``tb_lag_layout_shift_up_future``
+     row 992 while the right one rises. Once those             one and refuses a grid that overlaps memory        and ``tb_lag_layout_stall_future`` with
+     rows were decided, the left gate held source row          already written                                    the grids apart
+     542 with rows 541 to 545 next, which the 63-row
+     gate lets in, and ``a_ready_needed`` fired
 ==== ================================================ ======== ================================================== ==========================================
 
 Some cases held. The floor of a row, the smallest ``floor(Vn / 16384)`` over

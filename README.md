@@ -157,7 +157,7 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Reach plateaus and steps inside a frame | Target missed | A band from v = y to v = y - 4 over 32 rows (design review Q3) leaves rows up to 68,024 cycles after their source row against 63,488, and the rows ahead of a reach step of two rows (review S9) find their data late, so the lag moves by 128 cycles. At 96 x 40 a map inside the envelope whose reach steps by two every five or six rows (the four rows above and below that the envelope allows admit a 20% shrink at that height) leaves rows 4, 10, 14 and 20 of each frame 119 to 122 cycles after their deadline (seed `rect_stress_mid_11` run by hand with the lag checks on), so the random grid maps hold the lag to the pacing rule only for maps without steps of two. Tests `tb_lag_band_step_future`, `tb_lag_reach_step2` |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Write gate after a fallen floor | Weakness | Where a decided row's node floor is lower than that of the row before while the reach rises, the grid unit bounds every row from that one on by the head row's span floor until the head has passed the newest such row, so the input is held as with the old fixed span. The bound is checked against the specification by `rect_floor_fall`, but the extra holds are not measured at the top level |
-| Input hold check | Weakness | The rule of the specification for when `tready` may be low is checked at the ports by `check_case.py` (`check_hold`) on the output hold, seam, write gate and late-grid cases, from each eye's write bound in the model. It counts a row as not yet needed only once its last word has left the output, so a hold that outlasts the rectifier's read of a row by less than the rows inside the datapath is not caught. The late-grid cases run at 64 x 24, where the input is never held, so the hold that makes a row an underrun is not checked at the ports. The bound checker's `a_ready_needed` is kept for the rectifier's own source interface. It still uses span floors, because it does not see the grid, so it checks the gate loosely, and it has not fired in the tests run |
+| Input hold check | Weakness | The rule of the specification for when `tready` may be low is checked at the ports by `check_case.py` (`check_hold`) on the output hold, seam, write gate and late-grid cases, from each eye's write bound in the model. It counts a row as not yet needed only once its last word has left the output, so a hold that outlasts the rectifier's read of a row by less than the rows inside the datapath is not caught. The late-grid cases run at 64 x 24, where the input is never held, so the hold that makes a row an underrun is not checked at the ports. The bound checker's `a_ready_needed` is kept for the rectifier's own source interface. It still uses span floors, because it does not see the grid, so it checks the gate loosely. It fired on the layout cases, where the left grid overlapped the right one in the case's memory and the gate held the input on the left eye's own reach (design review G7, fixed) |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven, because the engine proof black-boxes the target engine and the datapath. It is simulated at the proof size (`tb_lag_proof_identity`) |
