@@ -135,8 +135,8 @@ of the shared builds in `build/tests/builds`.
 | Previous-map words late across three frame seams, 1920 columns, read latency 400, 96 grid bursts per seam | none | none of 92,160, at least 504 cycles early | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Previous-map words late across a frame seam at the top level, 1920 columns, grids and previous map at read latency 400 | none | none | `make test ONLY=tb_temporal_seam_future` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll, at most 0.5 LSB in the rectifier's unit tests | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
-| Timing, full size, slow corner | 2083 ps | met, +14 ps estimated after layout. Before repair, with ideal clocks, the worst path is 699 ps short. Latest path: the reset input to an enable of the right rectifier's reach ring | `make synth` |
-| Cells and area, full size | | 600,601 cells (145,251 registers), 1,030,178 um2 of which 950 macros take 939,579 | `make synth` |
+| Timing, full size, slow corner | 2083 ps | met, +5 ps estimated after layout. Before repair, with ideal clocks, the worst path is 590 ps short. Latest path: a product of the left rectifier's coordinate walk | `make synth` |
+| Cells and area, full size | | 601,750 cells (145,287 registers), 1,030,228 um2 of which 950 macros take 939,579 | `make synth` |
 | Proofs: output pacer, map write and read paths, census ring, run-length lines, aggregation result timing, skew buffer and path-row words, frame marks and the deadline rule at the engine's ports | | all proven (k-induction or PDR); that no pixel leaves before both eyes sent its row is bounded to 30 steps | `make formal` |
 | Mutants (deliberate test bugs) | 30 killed, at most two waived | 30 rows: 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants`, `make mutant-proofs` |
 
@@ -163,7 +163,7 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven, because the engine proof black-boxes the target engine and the datapath. It is simulated at the proof size (`tb_lag_proof_identity`) |
-| Timing margin | Weakness | `make synth` meets 2083 ps with 14 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 699 ps short with ideal clocks |
+| Timing margin | Weakness | `make synth` meets 2083 ps with 5 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 590 ps short with ideal clocks |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
 | CI time | Target missed | `.ci/run` took 30 minutes on 8 busy cores against the ten aimed at. Its 111 minutes of user time alone fill 8 cores for 14 minutes, most of it in the top-level builds, the 1920-column runs and the mutant builds |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
