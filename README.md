@@ -86,12 +86,10 @@ clone peaked at 1.4 GB in the build folder, sampled every 15 s, where the
 earlier flow already held 7.6 GB when its `make test` was stopped part way. A
 step that fails names the builds and tests that failed and their logs.
 
-A run of `.ci/run` on a clean clone took 30 minutes on 8 cores that other jobs
-shared (load average 10 to 45), with 111 minutes of user time: 16 s of lint,
-18 minutes of `make test`, 2 s of `make elab` and 12 minutes of `make mutants`.
-The earlier flow took 21 to 23 minutes with 149 to 163 minutes of user time on
-a quieter machine, and on the busy one its `make test` did not finish within
-the step's 45 minutes.
+The last run of `.ci/run` on a clean clone, with an empty HOME, took 25
+minutes on 8 cores with 165 minutes of user time: 19 s of lint, 20 minutes of
+`make test` (288 tests), 1 s of `make elab` and 4 minutes of `make mutants`.
+Part of that time the cores were shared with a synthesis run.
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/cases`.
@@ -165,5 +163,5 @@ Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 | Proofs | Not closed | At the engine's ports, that no pixel leaves before both eyes sent its row is bounded to 30 steps, one word per pixel through the datapath is assumed of the black boxes, and the 16-line limit is not proven, because the engine proof black-boxes the target engine and the datapath. It is simulated at the proof size (`tb_lag_proof_identity`) |
 | Timing margin | Weakness | `make synth` meets 2083 ps with 5 ps of estimated slack after layout, short of the 100 ps we aim for. Before repair the worst paths are fan-out from single registers to RAM tiles and the reset input, 590 ps short with ideal clocks |
 | Mutant table | Weakness | 19 of the 30 drawn mutants are in control logic and 11 in data logic, not half and half. M34 to M36 were drawn from data lines. |
-| CI time | Target missed | `.ci/run` took 30 minutes on 8 busy cores against the ten aimed at. Its 111 minutes of user time alone fill 8 cores for 14 minutes, most of it in the top-level builds, the 1920-column runs and the mutant builds |
+| CI time | Target missed | `.ci/run` took 25 minutes on 8 cores against the ten aimed at. Its 165 minutes of user time alone fill 8 cores for 21 minutes, most of it in the top-level builds, the 1920-column runs and the mutant builds |
 | Layout (`make pnr`), equivalence of the netlists, coverage | Not run | They join at closure |
