@@ -603,7 +603,7 @@ inside the span this never happens. The one exception is a row whose reach is lo
 than that of the row before it. Source rows that the cache overwrote before
 such a row started count as outside its span.
 
-A verifier can check the hold at the ports. Write
+The hold can be checked at the ports. Write
 ``B(y) = min(m(y), max(Rc(y) - 62, 0))`` for the eye, with m and Rc taken from
 the eye's own map. Apart from the padding of short lines and frames and from
 seven starts of frame waiting in the input FIFO, an eye's ``tready`` is low
