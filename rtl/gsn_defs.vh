@@ -76,6 +76,10 @@
 `define GSN_PERIOD_ROWS(height) \
     (((height) > `GSN_PERIOD_LINES) ? `GSN_PERIOD_LINES : (height) - 1)
 
+// Wrap-around order of two counters of one width: a comes before b when
+// a - b, taken modulo 2^width, has its top bit set
+`define GSN_WRAP_BEFORE(a, b, width) (|(((a) - (b)) >> ((width) - 1)))
+
 // Active bank fields, one vector per bank
 `define GSN_CFG_RECT_EN 0
 `define GSN_CFG_TEMPORAL_EN 1
