@@ -24,6 +24,7 @@ module gsn_refine_ring #(
     input  wire [                             2:0] jobs_done,
     input  wire [           $clog2(IMG_WIDTH)-1:0] cols_done,
     output wire [                             2:0] jobs_emitted,
+    output wire                                    emit_job_end,
     output wire [         $clog2(4*IMG_WIDTH)-1:0] vote_read_addr,
     input  wire [          2*$clog2(NUM_DISP)+3:0] vote_read_data,
     input  wire                                    refine_en_bank0,
@@ -141,6 +142,7 @@ module gsn_refine_ring #(
   assign read_addr = read_addr_reg;
   assign vote_read_addr = vote_addr_reg;
   assign jobs_emitted = job_reg;
+  assign emit_job_end = (state_reg == ST_READ) && job_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin

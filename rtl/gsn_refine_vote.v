@@ -5,8 +5,10 @@
 // works on that column: the pair's horizontal votes go into run-length lines
 // and luma rows, and a job votes output rows y and y + 1 (y = A - 8) from the
 // 16 closed lines above the pair, decoded in parallel, and from the pair
-// itself, which reaches the vote uncompressed. After a frame's last pair the
-// ticks run tail jobs for its bottom rows, which stay ahead of the next frame.
+// itself, which reaches the vote uncompressed. After a frame's last pair, tail
+// jobs vote its bottom rows at one column a cycle, each starting only once the
+// output has room for its rows. The vote stages never freeze, so a tail keeps
+// going while the pipeline waits for it.
 module gsn_refine_vote #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -29,6 +31,8 @@ module gsn_refine_vote #(
     input  wire                           in_vote_valid,
     input  wire [   $clog2(NUM_DISP)-1:0] in_vote,
     input  wire [                    2:0] jobs_emitted,
+    input  wire                           emit_job_end,
+    input  wire                           out_row_room,
     output wire                           hold,
     output wire                           run_overflow,
     output wire                           vote_wr_en,
@@ -172,22 +176,44 @@ module gsn_refine_vote #(
   end
 
   // Tail jobs
-  // They start on the tick after the frame's last pair and take one column a
-  // tick, so they are never behind the next frame's first four pairs, which
-  // reuse the lines of the tail's rows only as those rows are done.
-  reg              tail_active_reg;
-  reg [ COL_W-1:0] tail_col_reg;
-  reg [ ROW_W-1:0] tail_top_reg;
-  reg [PAIR_W-1:0] tail_pair_reg;
-  reg              tail_tag_reg;
+  // A job takes one column a cycle, and starts once the output has room for
+  // the row being written and one more, and the rows refine already holds are
+  // down to the last row of the newest job. The output then takes each tail
+  // row in turn, so the tail keeps the output's pace and holds no more rows
+  // than a job in the middle of a frame.
+  reg               tail_active_reg;
+  reg  [ COL_W-1:0] tail_col_reg;
+  reg  [ ROW_W-1:0] tail_top_reg;
+  reg  [PAIR_W-1:0] tail_pair_reg;
+  reg               tail_tag_reg;
+  reg               room_reg;
+  reg               tail_start_ok_reg;
+  reg  [ JOB_W-1:0] jobs_started_reg;
+
+  wire [ JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
+  wire              jobs_clear = (jobs_waiting == {JOB_W{1'b0}}) ||
+      (jobs_waiting == {{(JOB_W - 1) {1'b0}}, 1'b1} && emit_job_end);
+  wire              tail_begin = tail_col_reg == {COL_W{1'b0}};
+  wire              tail_step = tail_active_reg & (~tail_begin | tail_start_ok_reg);
+  wire              tail_row_end = tail_step & (tail_col_reg == LAST_COL);
+  wire              tail_end = tail_row_end & ({1'b0, tail_top_reg} + PAIR_ROWS >= HEIGHT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_reg          <= 1'b0;
+      tail_start_ok_reg <= 1'b0;
+    end else begin
+      room_reg          <= out_row_room;
+      tail_start_ok_reg <= room_reg & jobs_clear & ~tail_step;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tail_active_reg <= 1'b0;
     end else if (frame_end) begin
       tail_active_reg <= 1'b1;
-    end else if (tick && tail_active_reg && tail_col_reg == LAST_COL &&
-                 {1'b0, tail_top_reg} + PAIR_ROWS >= HEIGHT) begin
+    end else if (tail_end) begin
       tail_active_reg <= 1'b0;
     end
   end
@@ -198,7 +224,7 @@ module gsn_refine_vote #(
       tail_top_reg  <= event_row - TAIL_LEAD;
       tail_pair_reg <= next_pair(event_pair);
       tail_tag_reg  <= event_tag;
-    end else if (tick && tail_active_reg) begin
+    end else if (tail_step) begin
       if (tail_col_reg == LAST_COL) begin
         tail_col_reg  <= {COL_W{1'b0}};
         tail_top_reg  <= tail_top_reg + NEXT_TOP;
@@ -209,16 +235,50 @@ module gsn_refine_vote #(
     end
   end
 
-  // Job of this tick: output rows top and top + 1 at one column
-  wire              job_tail = tick & tail_active_reg;
+  // Lines of the tail
+  // The next frame's pair k writes the lines that tail jobs 1 to k read, and
+  // its last pair starts a tail of its own. We hold the pipeline while such a
+  // pair is next in the skew delay, which is four enabled cycles or more
+  // before its first event, and let it go once those jobs have decoded their
+  // last column.
+  reg              tail_owed_reg;
+  reg  [JOB_W-1:0] tail_freed_reg;
+  reg  [      1:0] tail_done_pipe_reg;
+
+  wire             next_pair_first = delay_present_reg[SKEW-1] & delay_first_reg[SKEW-1] &
+      (delay_tag_reg[SKEW-1] != tail_tag_reg);
+  wire [ROW_W-1:0] next_pair_row = delay_row_reg[SKEW-1];
+  wire [ROW_W-1:0] tail_freed_rows = {{(ROW_W - JOB_W - 1) {1'b0}}, tail_freed_reg, 1'b0};
+  wire             lines_hold = tail_owed_reg & next_pair_first &
+      ((next_pair_row > tail_freed_rows) | delay_bottom_reg[SKEW-1]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_owed_reg      <= 1'b0;
+      tail_freed_reg     <= {JOB_W{1'b0}};
+      tail_done_pipe_reg <= 2'b00;
+    end else begin
+      tail_done_pipe_reg <= {tail_done_pipe_reg[0], tail_row_end};
+      if (frame_end) begin
+        tail_owed_reg  <= 1'b1;
+        tail_freed_reg <= {JOB_W{1'b0}};
+      end else if (tail_done_pipe_reg[1]) begin
+        tail_freed_reg <= tail_freed_reg + 1'b1;
+        if (!tail_active_reg) begin
+          tail_owed_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Job of this cycle: output rows top and top + 1 at one column
+  wire              job_tail = tail_step;
   wire              job_valid = event_job | job_tail;
   wire [ COL_W-1:0] job_col = event_job ? event_col : tail_col_reg;
   wire [ ROW_W-1:0] job_top = event_job ? event_row - TOP_LEAD : tail_top_reg;
   wire [PAIR_W-1:0] job_pair = event_job ? event_pair : tail_pair_reg;
   wire              job_tag = event_job ? event_tag : tail_tag_reg;
-  wire              job_first = event_job ? event_first : (tail_col_reg == {COL_W{1'b0}});
-
-  reg  [ JOB_W-1:0] jobs_started_reg;
+  wire              job_first = event_job ? event_first : tail_begin;
   wire [       1:0] job_slot = job_first ? jobs_started_reg[1:0] : jobs_started_reg[1:0] - 1'b1;
 
   always @(posedge clk) begin
@@ -230,9 +290,8 @@ module gsn_refine_vote #(
   end
 
   // A fifth job would reuse the vote slot of one not yet emitted. The hold
-  // reaches pipe_en within two cycles, and jobs start a row apart.
-  wire [JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
-  assign hold = jobs_waiting >= JOB_LIMIT;
+  // reaches pipe_en within two cycles, and pair jobs start a row apart.
+  assign hold = (jobs_waiting >= JOB_LIMIT) | lines_hold;
 
   // Line ports
   wire [        LINES-1:0] enc_tick;
@@ -244,7 +303,7 @@ module gsn_refine_vote #(
   wire [ LINES*LUMA_W-1:0] luma_rd_data;
   wire [        LINES-1:0] line_active;
 
-  // Stage 0: the job registered off the tick
+  // Stage 0: the job registered
   // The lines a job decodes are found here, so the decoders and the luma
   // reads start from registers.
   wire [        LINES-1:0] line_decode_next;
@@ -263,31 +322,30 @@ module gsn_refine_vote #(
     if (!rst_n) begin
       s0_valid_reg  <= 1'b0;
       s0_decode_reg <= {LINES{1'b0}};
-    end else if (pipe_en) begin
+    end else begin
       s0_valid_reg  <= job_valid;
       s0_decode_reg <= line_decode_next;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      s0_col_reg         <= job_col;
-      s0_top_reg         <= job_top;
-      s0_pair_reg        <= job_pair;
-      s0_tag_reg         <= job_tag;
-      s0_job_reg         <= job_slot;
-      s0_luma_reg[0]     <= delay_luma_reg[SKEW];
-      s0_luma_reg[1]     <= in_luma;
-      s0_value_reg[0]    <= delay_value_reg[SKEW];
-      s0_value_reg[1]    <= in_value;
-      s0_overflow_reg[0] <= |(enc_overflow & enc_tick &{PAIRS{2'b01}});
-      s0_overflow_reg[1] <= |(enc_overflow & enc_tick &{PAIRS{2'b10}});
-    end
+    s0_col_reg         <= job_col;
+    s0_top_reg         <= job_top;
+    s0_pair_reg        <= job_pair;
+    s0_tag_reg         <= job_tag;
+    s0_job_reg         <= job_slot;
+    s0_luma_reg[0]     <= delay_luma_reg[SKEW];
+    s0_luma_reg[1]     <= in_luma;
+    s0_value_reg[0]    <= delay_value_reg[SKEW];
+    s0_value_reg[1]    <= in_value;
+    s0_overflow_reg[0] <= |(enc_overflow & enc_tick &{PAIRS{2'b01}});
+    s0_overflow_reg[1] <= |(enc_overflow & enc_tick &{PAIRS{2'b10}});
   end
 
   // Lines
   // Line 2q + b holds row b of the pair in slot q. A job at slot pair p reads
-  // the eight slot pairs after p, oldest first, as positions 0 to 15.
+  // the eight slot pairs after p, oldest first, as positions 0 to 15. The
+  // decoders run in every cycle out of reset, like the stages after them.
 
   generate
     for (g = 0; g < LINES; g = g + 1) begin : g_line
@@ -314,7 +372,7 @@ module gsn_refine_vote #(
       ) u_rlc (
           .clk               (clk),
           .rst_n             (rst_n),
-          .enable            (pipe_en),
+          .enable            (rst_n),
           .enc_tick          (enc_tick[g]),
           .enc_col           (event_col),
           .enc_value         ((STREAM == 0) ? delay_value_reg[SKEW] : in_value),
@@ -335,7 +393,7 @@ module gsn_refine_vote #(
           .wr_en  (enc_tick[g]),
           .wr_addr(event_col),
           .wr_data((STREAM == 0) ? delay_luma_reg[SKEW] : in_luma),
-          .rd_en  (pipe_en & dec_tick[g]),
+          .rd_en  (rst_n & dec_tick[g]),
           .rd_addr(s0_col_reg),
           .rd_data(luma_rd_data[g*LUMA_W+:LUMA_W])
       );
@@ -378,25 +436,23 @@ module gsn_refine_vote #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
-    end else if (pipe_en) begin
+    end else begin
       s1_valid_reg <= s0_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      s1_col_reg         <= s0_col_reg;
-      s1_top_reg         <= s0_top_reg;
-      s1_pair_reg        <= s0_pair_reg;
-      s1_tag_reg         <= s0_tag_reg;
-      s1_job_reg         <= s0_job_reg;
-      s1_luma_reg[0]     <= s0_luma_reg[0];
-      s1_luma_reg[1]     <= s0_luma_reg[1];
-      s1_value_reg[0]    <= s0_value_reg[0];
-      s1_value_reg[1]    <= s0_value_reg[1];
-      s1_overflow_reg[0] <= s0_overflow_reg[0];
-      s1_overflow_reg[1] <= s0_overflow_reg[1];
-    end
+    s1_col_reg         <= s0_col_reg;
+    s1_top_reg         <= s0_top_reg;
+    s1_pair_reg        <= s0_pair_reg;
+    s1_tag_reg         <= s0_tag_reg;
+    s1_job_reg         <= s0_job_reg;
+    s1_luma_reg[0]     <= s0_luma_reg[0];
+    s1_luma_reg[1]     <= s0_luma_reg[1];
+    s1_value_reg[0]    <= s0_value_reg[0];
+    s1_value_reg[1]    <= s0_value_reg[1];
+    s1_overflow_reg[0] <= s0_overflow_reg[0];
+    s1_overflow_reg[1] <= s0_overflow_reg[1];
   end
 
   // Stage 2: lines turned into positions, top row first
@@ -458,21 +514,19 @@ module gsn_refine_vote #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
-    end else if (pipe_en) begin
+    end else begin
       s2_valid_reg <= s1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      s2_col_reg      <= s1_col_reg;
-      s2_tag_reg      <= s1_tag_reg;
-      s2_job_reg      <= s1_job_reg;
-      s2_luma_reg     <= position_luma;
-      s2_value_reg    <= position_value;
-      s2_overflow_reg <= position_overflow;
-      s2_inside_reg   <= position_inside;
-    end
+    s2_col_reg      <= s1_col_reg;
+    s2_tag_reg      <= s1_tag_reg;
+    s2_job_reg      <= s1_job_reg;
+    s2_luma_reg     <= position_luma;
+    s2_value_reg    <= position_value;
+    s2_overflow_reg <= position_overflow;
+    s2_inside_reg   <= position_inside;
   end
 
   // Stage 3: arm steps of both rows, centers at positions 8 and 9
@@ -506,20 +560,18 @@ module gsn_refine_vote #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
-    end else if (pipe_en) begin
+    end else begin
       s3_valid_reg <= s2_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      s3_col_reg      <= s2_col_reg;
-      s3_job_reg      <= s2_job_reg;
-      s3_value_reg    <= s2_value_reg;
-      s3_overflow_reg <= s2_overflow_reg;
-      s3_step_reg[0]  <= step_next[0];
-      s3_step_reg[1]  <= step_next[1];
-    end
+    s3_col_reg      <= s2_col_reg;
+    s3_job_reg      <= s2_job_reg;
+    s3_value_reg    <= s2_value_reg;
+    s3_overflow_reg <= s2_overflow_reg;
+    s3_step_reg[0]  <= step_next[0];
+    s3_step_reg[1]  <= step_next[1];
   end
 
   // Stage 4: segments, voters and the overflow rule
@@ -569,20 +621,18 @@ module gsn_refine_vote #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s4_valid_reg <= 1'b0;
-    end else if (pipe_en) begin
+    end else begin
       s4_valid_reg <= s3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      s4_col_reg       <= s3_col_reg;
-      s4_addr_reg      <= slot_base + {{(VADDR_W - COL_W) {1'b0}}, s3_col_reg};
-      s4_member_reg[0] <= member_next[0];
-      s4_member_reg[1] <= member_next[1];
-      s4_index_reg     <= s4_index_next;
-      s4_touched_reg   <= touched_next;
-    end
+    s4_col_reg       <= s3_col_reg;
+    s4_addr_reg      <= slot_base + {{(VADDR_W - COL_W) {1'b0}}, s3_col_reg};
+    s4_member_reg[0] <= member_next[0];
+    s4_member_reg[1] <= member_next[1];
+    s4_index_reg     <= s4_index_next;
+    s4_touched_reg   <= touched_next;
   end
 
   // Stage 5 on: modes of both rows
@@ -596,7 +646,7 @@ module gsn_refine_vote #(
           .VALUE_W(IDX_W)
       ) u_mode (
           .clk       (clk),
-          .enable    (pipe_en),
+          .enable    (1'b1),
           .value     (s4_index_reg[g*IDX_W+:TAPS*IDX_W]),
           .member    (s4_member_reg[g]),
           .vote_valid(mode_valid[g]),
@@ -614,22 +664,20 @@ module gsn_refine_vote #(
   always @(posedge clk) begin
     if (!rst_n) begin
       mode_pipe_valid_reg <= {MODE_LATENCY{1'b0}};
-    end else if (pipe_en) begin
+    end else begin
       mode_pipe_valid_reg <= {mode_pipe_valid_reg[MODE_LATENCY-2:0], s4_valid_reg};
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      mode_last_reg <= {mode_last_reg[MODE_LATENCY-2:0], s4_col_reg == LAST_COL};
-      mode_next_col_reg[0] <= s4_col_reg + 1'b1;
-      mode_addr_reg[0] <= s4_addr_reg;
-      mode_touched_reg[0] <= s4_touched_reg;
-      for (i = 1; i < MODE_LATENCY; i = i + 1) begin
-        mode_next_col_reg[i] <= mode_next_col_reg[i-1];
-        mode_addr_reg[i]    <= mode_addr_reg[i-1];
-        mode_touched_reg[i] <= mode_touched_reg[i-1];
-      end
+    mode_last_reg <= {mode_last_reg[MODE_LATENCY-2:0], s4_col_reg == LAST_COL};
+    mode_next_col_reg[0] <= s4_col_reg + 1'b1;
+    mode_addr_reg[0] <= s4_addr_reg;
+    mode_touched_reg[0] <= s4_touched_reg;
+    for (i = 1; i < MODE_LATENCY; i = i + 1) begin
+      mode_next_col_reg[i] <= mode_next_col_reg[i-1];
+      mode_addr_reg[i]    <= mode_addr_reg[i-1];
+      mode_touched_reg[i] <= mode_touched_reg[i-1];
     end
   end
 
@@ -638,7 +686,7 @@ module gsn_refine_vote #(
   // ring still holds, so the read-out makes that choice.
   wire       done_last = mode_last_reg[MODE_LATENCY-1];
   wire [1:0] done_touched = mode_touched_reg[MODE_LATENCY-1];
-  wire       done_write = pipe_en & mode_pipe_valid_reg[MODE_LATENCY-1];
+  wire       done_write = mode_pipe_valid_reg[MODE_LATENCY-1];
 
   // Vote RAM write
   // The write goes out a cycle late from registers loaded every cycle, because

@@ -904,6 +904,8 @@ module gsn_top #(
   wire [COL_W-1:0] out_col;
   wire out_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Output room for a refine tail row, driven by the pacer
+  wire out_row_room = 1'b1;
 
   gsn_refine #(
       .IMG_WIDTH (IMG_WIDTH),
@@ -934,6 +936,7 @@ module gsn_top #(
       .run_overflow(run_overflow),
       .m_out_valid (out_valid),
       .m_out_ready (out_ready),
+      .out_row_room(out_row_room),
       .m_out_word  (out_word),
       .m_out_row   (out_row),
       .m_out_col   (out_col),

@@ -275,7 +275,12 @@ module gsn_refine_vote_checker #(
     input logic [$clog2(IMG_WIDTH)-1:0] event_col,
     input logic [                 11:0] event_row,
     input logic                         event_job,
+    input logic                         event_first,
+    input logic                         event_tag,
+    input logic                         frame_end,
     input logic                         job_tail,
+    input logic [$clog2(IMG_WIDTH)-1:0] job_col,
+    input logic                         out_row_room,
     input logic [            LINES-1:0] enc_tick,
     input logic [            LINES-1:0] dec_tick,
     input logic [                  2:0] jobs_waiting
@@ -304,6 +309,48 @@ module gsn_refine_vote_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pipe_en |-> (enc_tick & dec_tick) == '0)
   else $error("gsn_refine %m: lines %b written and decoded at once", enc_tick & dec_tick);
 
+  // A tail job starts only when the output has had room for it. The room is
+  // taken through a register and judged a cycle later.
+  a_tail_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_tail && job_col == '0 |-> $past(out_row_room, 2))
+  else $error("gsn_refine %m: tail job started without output room");
+
+  // The next frame's pair k writes the lines of tail jobs 1 to k, so its first
+  // event must follow their last decoded column
+  int  tail_jobs_done;
+  bit  tail_open;
+  bit  tail_tag;
+  int  tail_last_job_col;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_open <= 1'b0;
+      tail_jobs_done <= 0;
+      tail_last_job_col <= 0;
+    end else begin
+      tail_last_job_col <= (job_tail && int'(job_col) == IMG_WIDTH - 1) ? 1 : 0;
+      if (frame_end) begin
+        tail_open <= 1'b1;
+        tail_tag <= event_tag;
+        tail_jobs_done <= 0;
+      end else if (tail_last_job_col != 0) begin
+        tail_jobs_done <= tail_jobs_done + 1;
+        if (tail_jobs_done == 3) tail_open <= 1'b0;
+      end
+      if (tail_open && event_valid && event_first && event_tag != tail_tag) begin
+        a_tail_lines :
+        assert (int'(event_row) / 2 <= tail_jobs_done)
+        else
+          $error(
+              "gsn_refine %m: row %0d of the next frame reached the lines with %0d tail jobs done",
+              event_row,
+              tail_jobs_done
+          );
+      end
+    end
+  end
+
   // Four vote slots
   a_vote_slots :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_waiting <= 3'd4)
@@ -326,7 +373,12 @@ bind gsn_refine_vote gsn_refine_vote_checker #(
     .event_col   (event_col),
     .event_row   (event_row),
     .event_job   (event_job),
+    .event_first (event_first),
+    .event_tag   (event_tag),
+    .frame_end   (frame_end),
     .job_tail    (job_tail),
+    .job_col     (job_col),
+    .out_row_room(out_row_room),
     .enc_tick    (enc_tick),
     .dec_tick    (dec_tick),
     .jobs_waiting(jobs_waiting)

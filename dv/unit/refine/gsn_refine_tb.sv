@@ -26,6 +26,9 @@ module gsn_refine_tb #(
   int    hold_delay;
   int    min_hold;
   int    max_cycles;
+  int    room_mode;
+  int    max_hold;
+  int    tail_max;
 
   logic [40:0] stim_mem[MAX_FRAMES*PIXELS];
   logic [31:0] expect_mem[MAX_FRAMES*PIXELS];
@@ -71,6 +74,7 @@ module gsn_refine_tb #(
   logic                  run_overflow;
   logic                  m_out_valid;
   logic                  m_out_ready;
+  logic                  out_row_room;
   logic [          31:0] m_out_word;
   logic [          11:0] m_out_row;
   logic [          11:0] m_out_col;
@@ -110,6 +114,7 @@ module gsn_refine_tb #(
       .run_overflow(run_overflow),
       .m_out_valid (m_out_valid),
       .m_out_ready (m_out_ready),
+      .out_row_room(out_row_room),
       .m_out_word  (m_out_word),
       .m_out_row   (m_out_row),
       .m_out_col   (m_out_col),
@@ -289,6 +294,9 @@ module gsn_refine_tb #(
   int lag_min;
   int lag_max;
   int overflows;
+  int tail_min;
+  int tail_worst;
+  int tail_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -316,6 +324,39 @@ module gsn_refine_tb #(
     end
   end
 
+  // Output room for tail rows, as the pacer gives it: always, in random
+  // stretches, or withheld for a long while from each frame's last row on
+  int room_left;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_row_room <= 1'b0;
+      room_left <= 0;
+    end else begin
+      case (room_mode)
+        0: out_row_room <= 1'b1;
+        1: begin
+          if (room_left > 0) begin
+            room_left <= room_left - 1;
+          end else begin
+            out_row_room <= !out_row_room;
+            room_left <= 1 + pick(out_row_room ? 400 : 100);
+          end
+        end
+        default: begin
+          if (pipe_en && s_strobe && s_valid && s_first && int'(s_row) == IMG_HEIGHT - 1) begin
+            out_row_room <= 1'b0;
+            room_left <= 1000 + pick(4000);
+          end else if (room_left > 0) begin
+            room_left <= room_left - 1;
+          end else begin
+            out_row_room <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_index <= 0;
@@ -324,6 +365,9 @@ module gsn_refine_tb #(
       lag_min <= 1 << 30;
       lag_max <= 0;
       overflows <= 0;
+      tail_min <= 1 << 30;
+      tail_worst <= 0;
+      tail_last <= 0;
     end else begin
       if (run_overflow) overflows <= overflows + 1;
       if (m_out_valid && m_out_ready) begin
@@ -353,6 +397,20 @@ module gsn_refine_tb #(
           lag_min <= (cycle - in_time[frames_out][need] < lag_min) ? cycle - in_time[frames_out][need] : lag_min;
           lag_max <= (cycle - in_time[frames_out][need] > lag_max) ? cycle - in_time[frames_out][need] : lag_max;
         end
+        // Tail: the frame's last word against its last input pixel. Only the
+        // last frame has no next frame writing the ring meanwhile, which
+        // leaves the ring's port every other cycle for the output.
+        if (out_index == PIXELS - 1 && ready_mode == 0 && room_mode == 0) begin
+          automatic int tail = cycle - in_time[frames_out][IMG_HEIGHT-1];
+          tail_min <= (tail < tail_min) ? tail : tail_min;
+          tail_worst <= (tail > tail_worst) ? tail : tail_worst;
+          if (frames_out == frames - 1) tail_last <= tail;
+          if (tail_max > 0 && frames_out == frames - 1 && tail > tail_max) begin
+            $display("SLOW TAIL frame %0d: last word %0d cycles after the last pixel, at most %0d",
+                     frames_out, tail, tail_max);
+            errors <= errors + 1;
+          end
+        end
         if (out_index == PIXELS - 1) begin
           out_index  <= 0;
           frames_out <= frames_out + 1;
@@ -377,6 +435,9 @@ module gsn_refine_tb #(
     if (!$value$plusargs("hold_delay=%d", hold_delay)) hold_delay = 1;
     if (!$value$plusargs("min_hold=%d", min_hold)) min_hold = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("room=%d", room_mode)) room_mode = 0;
+    if (!$value$plusargs("max_hold=%d", max_hold)) max_hold = -1;
+    if (!$value$plusargs("tail_max=%d", tail_max)) tail_max = 0;
     rand_state = 32'h9E37_79B9 ^ seed;
     foreach (stim_mem[n]) stim_mem[n] = 'x;
     foreach (expect_mem[n]) expect_mem[n] = 'x;
@@ -427,13 +488,19 @@ module gsn_refine_tb #(
     if (hold_cycles < min_hold) begin
       $fatal(1, "hold was high %0d cycles, the test needs at least %0d", hold_cycles, min_hold);
     end
+    if (max_hold >= 0 && hold_cycles > max_hold) begin
+      $fatal(1, "hold was high %0d cycles, the test allows %0d", hold_cycles, max_hold);
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (overflows != int'(overflow_mem[0])) begin
       $fatal(1, "run_overflow counted %0d rows, expected %0d", overflows, overflow_mem[0]);
     end
-    $display("PASS %0d frames of %0dx%0d, %0d cycles, hold %0d cycles, %0d run overflows%s", frames,
-             IMG_WIDTH, IMG_HEIGHT, cycle, hold_cycles, overflows, ready_mode == 0 ? $sformatf
-             (", row end after row y + 8 ends %0d to %0d cycles", lag_min, lag_max) : "");
+    $display("PASS %0d frames of %0dx%0d, %0d cycles, hold %0d cycles, %0d run overflows%s%s",
+             frames, IMG_WIDTH, IMG_HEIGHT, cycle, hold_cycles, overflows, ready_mode == 0 ?
+             $sformatf(", row end after row y + 8 ends %0d to %0d cycles", lag_min, lag_max) : "",
+             ready_mode == 0 && room_mode == 0 ? $sformatf(
+             ", last word after last pixel %0d to %0d cycles, %0d in the last frame", tail_min,
+             tail_worst, tail_last) : "");
     $finish;
   end
 

@@ -25,21 +25,33 @@ REFINE_w24_h11 := 24 11 128 8 14 1 0
 REFINE_FOUR_STATE := w48_h13
 
 # Runs: output ready (always, random, long stalls), bubble slot pairs between
-# pairs, random freezes in percent, cycles from hold to the freeze, and rows
-# sent back to back in each stream
-REFINE_RUNS := smooth random stall stall1 packed
+# pairs, random freezes in percent, cycles from hold to the freeze, rows sent
+# back to back in each stream (so the next frame arrives during the tail), and
+# output room for tail rows (always, random stretches, withheld for a while
+# from each frame's last row on)
+REFINE_RUNS := smooth random stall stall1 packed tail_room tail_busy tail_packed
 REFINE_smooth := +ready=0 +gap=0
 REFINE_random := +ready=1 +gap=3 +freeze=10
 REFINE_stall := +ready=2 +gap=1 +hold_delay=2
 REFINE_stall1 := +ready=2 +gap=0 +hold_delay=1 +freeze=5
 REFINE_packed := +ready=2 +gap=0 +pack=1 +hold_delay=2
+REFINE_tail_room := +ready=0 +gap=0 +pack=1 +room=2 +hold_delay=2
+REFINE_tail_busy := +ready=1 +gap=0 +pack=1 +room=1 +freeze=5
+REFINE_tail_packed := +ready=0 +gap=0 +pack=1
+
+# With the output always ready, a frame's last word must leave within the
+# words of row H-9 and of the eight tail rows at one a cycle, plus the
+# pipeline, which the tail at one column every four cycles would not meet. The
+# same runs must never hold the pipeline, so a tail never slows the next frame.
+refine_tail_max = $(shell echo $$((9 * $(call refine_word,$(1),1) + 256)))
 
 refine_word = $(word $(2),$(REFINE_$(1)))
 refine_params = -GIMG_WIDTH=$(call refine_word,$(1),1) -GIMG_HEIGHT=$(call refine_word,$(1),2) \
   -GNUM_DISP=$(call refine_word,$(1),3) \
   $(if $(filter 1,$(call refine_word,$(1),7)),-DGSN_MACROS $(MACRO_MODELS))
 refine_plusargs = +dir=$(REFINE_BUILD)/$(1)/data +frames=$(call refine_word,$(1),4) +seed=$(SEED) \
-  $(REFINE_$(2)) $(if $(filter stall%,$(2)),+min_hold=$(call refine_word,$(1),6))
+  $(REFINE_$(2)) $(if $(filter stall%,$(2)),+min_hold=$(call refine_word,$(1),6)) \
+  $(if $(filter smooth tail_packed,$(2)),+tail_max=$(call refine_tail_max,$(1)) +max_hold=0)
 
 define REFINE_SIZE
 $(REFINE_BUILD)/$(1)/data/expect.hex: $(REFINE_GOLDEN) dv/model/gsn_refine.py
