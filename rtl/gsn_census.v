@@ -5,11 +5,13 @@
 // behind A, and emits A in the first slot of each slot pair and B in the
 // second. A free-running phase keeps the slots going between pairs and gives
 // each slot pair a left read and a right read of the ring, while the ring
-// takes a rectified pixel in any enabled cycle. A step whose column the
-// rectifiers have not written yet is held back, and its slot pair goes out as
-// bubbles. Ring rows are counted rather
-// than looked up by row number, so every frame must deliver exactly H rows in
-// order, starting at row 0 after reset.
+// takes a rectified pixel in any enabled cycle. The next pair of a frame
+// starts reading as soon as the current one has read its last column, so
+// back-to-back pairs start their A rows exactly 4W cycles apart while the
+// earlier B row finishes. A step whose column the rectifiers have not written
+// yet is held back, and its slot pair goes out as bubbles. Ring rows are
+// counted rather than looked up by row number, so every frame must deliver
+// exactly H rows in order, starting at row 0 after reset.
 module gsn_census #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -73,6 +75,8 @@ module gsn_census #(
   localparam WIN_ROWS = 8;
   localparam SKEW = `GSN_SKEW;
   localparam PREFILL = 4;
+  localparam REACH = 4;
+  localparam REACH_W = 3;
   localparam integer LAST_STEP = IMG_WIDTH + SKEW + PREFILL - 1;
   localparam STEP_W = COL_W;
   localparam SIGNED_ROW_W = ROW_W + 2;
@@ -82,17 +86,16 @@ module gsn_census #(
   localparam integer HEIGHT_LAST = IMG_HEIGHT - 1;
   localparam integer A_LAST = IMG_WIDTH + PREFILL - 1;
   localparam integer FRAME_ROWS_INT = IMG_HEIGHT;
+  localparam integer WIDTH_INT = IMG_WIDTH;
   localparam [ADDR_W-1:0] LAST_ADDR = WIDTH_LAST[ADDR_W-1:0];
-  localparam [STEP_W-1:0] STEP_ADDR_LAST = WIDTH_LAST[STEP_W-1:0];
-  localparam [SIGNED_COL_W-1:0] RIGHT_ADDR_LAST = WIDTH_LAST[SIGNED_COL_W-1:0];
-  localparam [COL_W-1:0] COL_A_DELAY = PREFILL;
-  localparam [COL_W-1:0] COL_B_DELAY = PREFILL + SKEW;
+  localparam [SIGNED_COL_W-1:0] COL_LAST = WIDTH_LAST[SIGNED_COL_W-1:0];
   localparam [STEP_W-1:0] STEP_LAST = LAST_STEP[STEP_W-1:0];
+  localparam [STEP_W-1:0] STEP_READ_END = WIDTH_INT[STEP_W-1:0];
   localparam [STEP_W-1:0] STEP_A_FIRST = PREFILL;
   localparam [STEP_W-1:0] STEP_A_LAST = A_LAST[STEP_W-1:0];
   localparam [STEP_W-1:0] STEP_B_FIRST = PREFILL + SKEW;
-  localparam [SIGNED_COL_W-1:0] RIGHT_A_FIRST = PREFILL;
-  localparam [SIGNED_COL_W-1:0] RIGHT_B_FIRST = PREFILL + SKEW;
+  localparam [SIGNED_COL_W-1:0] A_DELAY = PREFILL;
+  localparam [SIGNED_COL_W-1:0] B_DELAY = PREFILL + SKEW;
   localparam [SIGNED_ROW_W-1:0] LAST_ROW = HEIGHT_LAST[SIGNED_ROW_W-1:0];
   localparam [SIGNED_ROW_W-1:0] FRAME_ROWS = FRAME_ROWS_INT[SIGNED_ROW_W-1:0];
   localparam [SIGNED_ROW_W-1:0] ROW_TWO = 2;
@@ -103,13 +106,22 @@ module gsn_census #(
   localparam [1:0] PH_RIGHT = 2'd1;
   localparam [1:0] PH_SHIFT = 2'd3;
 
-  // Pair states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_LOAD = 3'd1;
-  localparam [2:0] ST_CLAMP = 3'd2;
-  localparam [2:0] ST_MAP = 3'd3;
-  localparam [2:0] ST_WAIT = 3'd4;
-  localparam [2:0] ST_RUN = 3'd5;
+  // Set-up states
+  localparam [1:0] SETUP_IDLE = 2'd0;
+  localparam [1:0] SETUP_LOAD = 2'd1;
+  localparam [1:0] SETUP_CLAMP = 2'd2;
+  localparam [1:0] SETUP_READY = 2'd3;
+
+  // Columns a window tap may reach past the pixel, at most REACH, so that a
+  // tap beyond the row repeats the row's end column
+  function [REACH_W-1:0] reach_to;
+    input [SIGNED_COL_W-1:0] distance;
+    begin
+      if (distance[SIGNED_COL_W-1]) reach_to = {REACH_W{1'b0}};
+      else if (distance > REACH) reach_to = REACH;
+      else reach_to = distance[REACH_W-1:0];
+    end
+  endfunction
 
   // Phase
   // The phase and the strobe stages leave reset part way through a slot, so
@@ -130,14 +142,14 @@ module gsn_census #(
   reg             start_pending_reg;
   reg [ROW_W-1:0] start_index_reg;
   reg             start_tag_reg;
-  reg [      2:0] state_reg;
+  reg [      1:0] setup_state_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       start_pending_reg <= 1'b0;
     end else if (pair_start) begin
       start_pending_reg <= 1'b1;
-    end else if (pipe_en && state_reg == ST_IDLE) begin
+    end else if (pipe_en && setup_state_reg == SETUP_IDLE) begin
       start_pending_reg <= 1'b0;
     end
   end
@@ -149,121 +161,98 @@ module gsn_census #(
     end
   end
 
-  assign idle = (state_reg == ST_IDLE) && !start_pending_reg;
+  assign idle = (setup_state_reg == SETUP_IDLE) && !start_pending_reg;
 
-  // Ring
-  wire [          SEQ_W-1:0] received_seq;
-  wire [          SEQ_W-1:0] written_seq;
-  wire [         ADDR_W-1:0] written_col;
-  wire [WIN_ROWS*LUMA_W-1:0] column_left;
-  wire [WIN_ROWS*LUMA_W-1:0] column_right;
-  wire [                1:0] column_clamp;
+  // Running pairs
+  // The current pair reads the ring for its steps 0 to W-1. Once it is past
+  // them the next pair may take over, and the current one carries on as the
+  // previous pair for its last twelve steps, which emit A to column W-1 and
+  // B, eight columns behind, to its end. Both pairs step together and share
+  // the window, whose border taps keep each pixel on its own pair's columns.
+  reg                         cur_active_reg;
+  reg  [          STEP_W-1:0] cur_step_reg;
+  reg  [    SIGNED_COL_W-1:0] cur_right_reg;
+  reg  [WIN_ROWS*SLOT_W-1:0] cur_slot_reg;
+  reg  [           SEQ_W-1:0] cur_top_seq_reg;
+  reg  [           SEQ_W-1:0] cur_low_next_reg;
+  reg  [           ROW_W-1:0] cur_row_a_reg;
+  reg                         cur_tag_reg;
+  reg                         cur_has_b_reg;
+  reg                         cur_last_pair_reg;
+  reg                         cur_last_row_a_reg;
+  reg                         cur_last_row_b_reg;
+  reg                         cur_up_a_reg;
 
-  reg  [WIN_ROWS*SLOT_W-1:0] slot_reg;
-  reg  [         ADDR_W-1:0] addr_left_reg;
-  reg  [         ADDR_W-1:0] addr_right_reg;
-  reg                        fetch_reg;
-  wire                       step;
+  reg                         prev_active_reg;
+  reg  [          STEP_W-1:0] prev_step_reg;
+  reg  [    SIGNED_COL_W-1:0] prev_right_reg;
+  reg  [WIN_ROWS*SLOT_W-1:0] prev_slot_reg;
+  reg  [           SEQ_W-1:0] prev_low_next_reg;
+  reg  [           ROW_W-1:0] prev_row_a_reg;
+  reg                         prev_tag_reg;
+  reg                         prev_has_b_reg;
+  reg                         prev_last_pair_reg;
+  reg                         prev_last_row_a_reg;
+  reg                         prev_last_row_b_reg;
+  reg                         prev_up_a_reg;
 
-  gsn_census_ring #(
-      .IMG_WIDTH(IMG_WIDTH)
-  ) u_ring (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pipe_en       (pipe_en),
-      .s_rect_valid  (s_rect_valid),
-      .s_rect_luma_l (s_rect_luma_l),
-      .s_rect_luma_r (s_rect_luma_r),
-      .s_rect_clamp_l(s_rect_clamp_l),
-      .s_rect_col    (s_rect_col),
-      .read_left     (step),
-      .read_right    (fetch_reg && phase_reg == PH_RIGHT),
-      .read_addr     (phase_reg[0] ? addr_right_reg : addr_left_reg),
-      .read_slots    (slot_reg),
-      .column_left   (column_left),
-      .column_right  (column_right),
-      .column_clamp  (column_clamp),
-      .received_seq  (received_seq),
-      .written_seq   (written_seq),
-      .written_col   (written_col)
-  );
+  reg  [           SEQ_W-1:0] low_reg;
+  reg  [           SEQ_W-1:0] frame_base_reg;
+  reg                         avail_reg;
+  reg                         fetch_reg;
+  reg                         right_prev_reg;
+  reg                         right_read_reg;
+  wire                        step;
 
-  // Pair set-up
-  reg [ROW_W-1:0] pair_reg;
-  reg tag_reg;
-  wire [SIGNED_ROW_W-1:0] window_row[0:WIN_ROWS-1];
-  reg [SEQ_W-1:0] base_reg;
-  reg [SEQ_W-1:0] frame_base_reg;
-  reg [SEQ_W-1:0] top_seq_reg;
-  reg [SEQ_W-1:0] low_reg;
-  reg [SEQ_W-1:0] low_next_reg;
-  reg [OFFSET_W-1:0] offset_reg;
-  reg [ROW_W-1:0] row_a_reg;
-  reg has_b_reg;
-  reg last_pair_reg;
-  reg last_row_a_reg;
-  reg last_row_b_reg;
-  reg up_a_reg;
-  reg [STEP_W-1:0] step_reg;
-  reg [SIGNED_COL_W-1:0] right_reg;
-  reg avail_reg;
+  wire                        take;
 
-  wire [SIGNED_ROW_W-1:0] pair_row = {1'b0, pair_reg, 1'b0};
-  wire [    OFFSET_W-1:0] offset_pair =
-      tag_reg ? cfg_bank1[`GSN_CFG_OFFSET] : cfg_bank0[`GSN_CFG_OFFSET];
+  // Set-up of the next pair
+  reg  [           ROW_W-1:0] setup_pair_reg;
+  reg                         setup_tag_reg;
+  reg  [        OFFSET_W-1:0] setup_offset_reg;
+  reg                         setup_has_b_reg;
+  reg                         setup_last_pair_reg;
+  reg                         setup_last_row_a_reg;
+  reg                         setup_last_row_b_reg;
+  reg                         setup_up_a_reg;
+  wire [    SIGNED_ROW_W-1:0] window_row                                           [0:WIN_ROWS-1];
+
+  wire [    SIGNED_ROW_W-1:0] pair_row = {1'b0, setup_pair_reg, 1'b0};
+  wire [        OFFSET_W-1:0] offset_pair =
+      setup_tag_reg ? cfg_bank1[`GSN_CFG_OFFSET] : cfg_bank0[`GSN_CFG_OFFSET];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      low_reg        <= {SEQ_W{1'b0}};
-      frame_base_reg <= {SEQ_W{1'b0}};
+      setup_state_reg <= SETUP_IDLE;
     end else if (pipe_en) begin
-      case (state_reg)
-        ST_IDLE:  if (start_pending_reg) state_reg <= ST_LOAD;
-        ST_LOAD:  state_reg <= ST_CLAMP;
-        ST_CLAMP: state_reg <= ST_MAP;
-        ST_MAP:   state_reg <= ST_WAIT;
-        ST_WAIT:  state_reg <= ST_RUN;
-        ST_RUN: begin
-          if (step && step_reg == STEP_LAST) begin
-            state_reg <= ST_IDLE;
-            low_reg   <= low_next_reg;
-            if (last_pair_reg) begin
-              frame_base_reg <= low_next_reg;
-            end
-          end
-        end
-        default:  state_reg <= ST_IDLE;
+      case (setup_state_reg)
+        SETUP_IDLE:  if (start_pending_reg) setup_state_reg <= SETUP_LOAD;
+        SETUP_LOAD:  setup_state_reg <= SETUP_CLAMP;
+        SETUP_CLAMP: setup_state_reg <= SETUP_READY;
+        default:     if (take) setup_state_reg <= SETUP_IDLE;
       endcase
     end
   end
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      if (state_reg == ST_IDLE && start_pending_reg) begin
-        pair_reg <= start_index_reg;
-        tag_reg  <= start_tag_reg;
+      if (setup_state_reg == SETUP_IDLE && start_pending_reg) begin
+        setup_pair_reg <= start_index_reg;
+        setup_tag_reg  <= start_tag_reg;
       end
 
-      if (state_reg == ST_LOAD) begin
-        base_reg       <= frame_base_reg;
-        offset_reg     <= offset_pair;
-        row_a_reg      <= pair_row[ROW_W-1:0];
-        has_b_reg      <= pair_row < LAST_ROW;
-        last_pair_reg  <= pair_row + ROW_TWO > LAST_ROW;
-        last_row_a_reg <= pair_row == LAST_ROW;
-        last_row_b_reg <= pair_row + 1'b1 == LAST_ROW;
-        up_a_reg       <= pair_reg != {ROW_W{1'b0}};
-      end
-
-      if (state_reg == ST_MAP) begin
-        top_seq_reg <= base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
-        low_next_reg <= base_reg + (last_pair_reg ? FRAME_ROWS[SEQ_W-1:0] : window_row[2][SEQ_W-1:0]);
+      if (setup_state_reg == SETUP_LOAD) begin
+        setup_offset_reg     <= offset_pair;
+        setup_has_b_reg      <= pair_row < LAST_ROW;
+        setup_last_pair_reg  <= pair_row + ROW_TWO > LAST_ROW;
+        setup_last_row_a_reg <= pair_row == LAST_ROW;
+        setup_last_row_b_reg <= pair_row + 1'b1 == LAST_ROW;
+        setup_up_a_reg       <= setup_pair_reg != {ROW_W{1'b0}};
       end
     end
   end
 
-  // Window rows, clamped to the frame, and their banks
+  // Window rows of the next pair, clamped to the frame
   genvar win;
   generate
     for (win = 0; win < WIN_ROWS; win = win + 1) begin : g_row
@@ -275,10 +264,10 @@ module gsn_census #(
 
       always @(posedge clk) begin
         if (pipe_en) begin
-          if (state_reg == ST_LOAD) begin
+          if (setup_state_reg == SETUP_LOAD) begin
             raw_reg <= pair_row + ROW_STEP - ROW_BACK;
           end
-          if (state_reg == ST_CLAMP) begin
+          if (setup_state_reg == SETUP_CLAMP) begin
             if (raw_reg[SIGNED_ROW_W-1]) begin
               row_reg <= {SIGNED_ROW_W{1'b0}};
             end else if (raw_reg > LAST_ROW) begin
@@ -287,9 +276,6 @@ module gsn_census #(
               row_reg <= raw_reg;
             end
           end
-          if (state_reg == ST_MAP) begin
-            slot_reg[win*SLOT_W+:SLOT_W] <= base_reg[SLOT_W-1:0] + row_reg[SLOT_W-1:0];
-          end
         end
       end
 
@@ -297,30 +283,167 @@ module gsn_census #(
     end
   endgenerate
 
-  // Steps
-  // Both counters move together, right_reg being the step less the offset.
-  assign step = pipe_en && state_reg == ST_RUN && phase_reg == PH_LEFT && avail_reg;
+  // Hand-over
+  // The next pair takes over in the right-read phase, so that its addresses
+  // and its column check are settled by its first step. A pair of the next
+  // frame waits for both pairs to end, because the frame's last pair moves the
+  // ring base and a new bank may bring another search offset.
+  wire reads_done = cur_step_reg >= STEP_READ_END;
+  wire same_frame = cur_tag_reg == setup_tag_reg;
+  wire can_take = !prev_active_reg && (!cur_active_reg || (reads_done && same_frame));
+  assign take = pipe_en && phase_reg == PH_RIGHT && setup_state_reg == SETUP_READY && can_take;
+
+  wire [SIGNED_ROW_W-1:0] low_next_row = setup_last_pair_reg ? FRAME_ROWS : window_row[2];
+  wire [WIN_ROWS*SLOT_W-1:0] setup_slots;
+
+  generate
+    for (win = 0; win < WIN_ROWS; win = win + 1) begin : g_slot
+      assign setup_slots[win*SLOT_W+:SLOT_W] = frame_base_reg[SLOT_W-1:0] +
+          window_row[win][SLOT_W-1:0];
+    end
+  endgenerate
+
+  wire cur_end = step && cur_active_reg && cur_step_reg == STEP_LAST;
+  wire prev_end = step && prev_active_reg && prev_step_reg == STEP_LAST;
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      if (state_reg == ST_LOAD) begin
-        step_reg <= {STEP_W{1'b0}};
-      end else if (step) begin
-        step_reg <= step_reg + 1'b1;
+    if (!rst_n) begin
+      cur_active_reg  <= 1'b0;
+      prev_active_reg <= 1'b0;
+      low_reg         <= {SEQ_W{1'b0}};
+      frame_base_reg  <= {SEQ_W{1'b0}};
+    end else if (take) begin
+      cur_active_reg  <= 1'b1;
+      prev_active_reg <= cur_active_reg;
+    end else begin
+      if (cur_end) begin
+        cur_active_reg <= 1'b0;
+        low_reg <= cur_low_next_reg;
+        if (cur_last_pair_reg) begin
+          frame_base_reg <= cur_low_next_reg;
+        end
       end
-
-      if (state_reg == ST_CLAMP) begin
-        right_reg <= {SIGNED_COL_W{1'b0}} - {{(SIGNED_COL_W - OFFSET_W) {1'b0}}, offset_reg};
-      end else if (step) begin
-        right_reg <= right_reg + 1'b1;
+      if (prev_end) begin
+        prev_active_reg <= 1'b0;
+        low_reg <= prev_low_next_reg;
+        if (prev_last_pair_reg) begin
+          frame_base_reg <= prev_low_next_reg;
+        end
       end
     end
   end
 
-  // Read addresses and column availability
+  always @(posedge clk) begin
+    if (take) begin
+      prev_step_reg       <= cur_step_reg;
+      prev_right_reg      <= cur_right_reg;
+      prev_slot_reg       <= cur_slot_reg;
+      prev_low_next_reg   <= cur_low_next_reg;
+      prev_row_a_reg      <= cur_row_a_reg;
+      prev_tag_reg        <= cur_tag_reg;
+      prev_has_b_reg      <= cur_has_b_reg;
+      prev_last_pair_reg  <= cur_last_pair_reg;
+      prev_last_row_a_reg <= cur_last_row_a_reg;
+      prev_last_row_b_reg <= cur_last_row_b_reg;
+      prev_up_a_reg       <= cur_up_a_reg;
+
+      cur_step_reg        <= {STEP_W{1'b0}};
+      cur_right_reg       <= {SIGNED_COL_W{1'b0}} -
+          {{(SIGNED_COL_W - OFFSET_W) {1'b0}}, setup_offset_reg};
+      cur_slot_reg        <= setup_slots;
+      cur_top_seq_reg     <= frame_base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
+      cur_low_next_reg    <= frame_base_reg + low_next_row[SEQ_W-1:0];
+      cur_row_a_reg       <= pair_row[ROW_W-1:0];
+      cur_tag_reg         <= setup_tag_reg;
+      cur_has_b_reg       <= setup_has_b_reg;
+      cur_last_pair_reg   <= setup_last_pair_reg;
+      cur_last_row_a_reg  <= setup_last_row_a_reg;
+      cur_last_row_b_reg  <= setup_last_row_b_reg;
+      cur_up_a_reg        <= setup_up_a_reg;
+    end else if (step) begin
+      cur_step_reg   <= cur_step_reg + 1'b1;
+      cur_right_reg  <= cur_right_reg + 1'b1;
+      prev_step_reg  <= prev_step_reg + 1'b1;
+      prev_right_reg <= prev_right_reg + 1'b1;
+    end
+  end
+
+  // Steps
+  // Every running pair steps in the left phase once the current pair's
+  // column is in the ring.
+  assign step = pipe_en && phase_reg == PH_LEFT && avail_reg && (cur_active_reg || prev_active_reg);
+
+  // Ring reads
+  // The current pair reads its left column for steps 0 to W-1. One right
+  // column is read per step: the previous pair's while its window still needs
+  // columns of the row, else the current pair's from its column 0 on. Within
+  // a frame the two never want the same step.
+  wire [SEQ_W-1:0] received_seq;
+  wire [SEQ_W-1:0] written_seq;
+  wire [ADDR_W-1:0] written_col;
+  wire [WIN_ROWS*LUMA_W-1:0] column_left;
+  wire [WIN_ROWS*LUMA_W-1:0] column_right;
+  wire [1:0] column_clamp;
+  reg [ADDR_W-1:0] addr_left_reg;
+  reg [ADDR_W-1:0] addr_right_reg;
+  reg reading_reg;
+
+  wire cur_reading = cur_active_reg && !reads_done;
+  wire cur_right_in = cur_active_reg && !cur_right_reg[SIGNED_COL_W-1] && cur_right_reg <= COL_LAST;
+  wire prev_right_in = prev_active_reg && prev_step_reg <= STEP_A_LAST &&
+      !prev_right_reg[SIGNED_COL_W-1] && prev_right_reg <= COL_LAST;
+  wire right_prev = prev_right_in && !cur_right_in;
+  wire [SIGNED_COL_W-1:0] right_column = right_prev ? prev_right_reg : cur_right_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_reg <= 1'b0;
+      right_read_reg <= 1'b0;
+    end else if (pipe_en && phase_reg == PH_LEFT) begin
+      fetch_reg <= step;
+      right_read_reg <= step && (cur_right_in || prev_right_in);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      addr_left_reg <= reads_done ? LAST_ADDR : cur_step_reg[ADDR_W-1:0];
+      reading_reg   <= cur_reading;
+      if (phase_reg == PH_LEFT) begin
+        right_prev_reg <= right_prev;
+        addr_right_reg <= right_column[ADDR_W-1:0];
+      end
+    end
+  end
+
+  gsn_census_ring #(
+      .IMG_WIDTH(IMG_WIDTH)
+  ) u_ring (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pipe_en           (pipe_en),
+      .s_rect_valid      (s_rect_valid),
+      .s_rect_luma_l     (s_rect_luma_l),
+      .s_rect_luma_r     (s_rect_luma_r),
+      .s_rect_clamp_l    (s_rect_clamp_l),
+      .s_rect_col        (s_rect_col),
+      .read_left         (step && cur_reading),
+      .read_right        (right_read_reg && phase_reg == PH_RIGHT),
+      .read_addr         (phase_reg[0] ? addr_right_reg : addr_left_reg),
+      .read_slots_left   (cur_slot_reg),
+      .read_slots_right  (right_prev_reg ? prev_slot_reg : cur_slot_reg),
+      .column_left       (column_left),
+      .column_right      (column_right),
+      .column_clamp      (column_clamp),
+      .received_seq      (received_seq),
+      .written_seq       (written_seq),
+      .written_col       (written_col)
+  );
+
+  // Column availability
   // Rows are written in order, so the window is ready once its newest row
   // holds the column.
-  wire [SEQ_W-1:0] top_lag = written_seq - top_seq_reg;
+  wire [SEQ_W-1:0] top_lag = written_seq - cur_top_seq_reg;
   wire             top_done = top_lag != {SEQ_W{1'b0}} && !top_lag[SEQ_W-1];
   wire             top_ready = top_lag == {SEQ_W{1'b0}} && written_col >= addr_left_reg;
 
@@ -328,20 +451,7 @@ module gsn_census #(
     if (!rst_n) begin
       avail_reg <= 1'b0;
     end else if (pipe_en) begin
-      avail_reg <= top_done || top_ready;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pipe_en) begin
-      addr_left_reg <= step_reg > STEP_ADDR_LAST ? LAST_ADDR : step_reg[ADDR_W-1:0];
-      if (right_reg[SIGNED_COL_W-1]) begin
-        addr_right_reg <= {ADDR_W{1'b0}};
-      end else if (right_reg > RIGHT_ADDR_LAST) begin
-        addr_right_reg <= LAST_ADDR;
-      end else begin
-        addr_right_reg <= right_reg[ADDR_W-1:0];
-      end
+      avail_reg <= !reading_reg || top_done || top_ready;
     end
   end
 
@@ -353,49 +463,68 @@ module gsn_census #(
   assign row_free = free_distance < RING_ROWS;
 
   // Fetch
-  reg             fetch_fill_reg;
-  reg             fetch_a_valid_reg;
-  reg             fetch_b_valid_reg;
-  reg [COL_W-1:0] fetch_col_a_reg;
-  reg [COL_W-1:0] fetch_col_b_reg;
-  reg             fetch_first_a_reg;
-  reg             fetch_first_b_reg;
-  reg             fetch_last_a_reg;
-  reg             fetch_last_b_reg;
-  reg             fetch_right_a_reg;
-  reg             fetch_right_b_reg;
-  reg [ROW_W-1:0] fetch_row_reg;
-  reg             fetch_tag_reg;
-  reg             fetch_last_row_a_reg;
-  reg             fetch_last_row_b_reg;
-  reg             fetch_up_a_reg;
+  // The previous pair owns the A slot to its step W+3 and the B slot to its
+  // end. A pixel's reach into the window is cut at the row's ends.
+  wire                    a_prev = prev_active_reg && prev_step_reg <= STEP_A_LAST;
+  wire [      STEP_W-1:0] step_a = a_prev ? prev_step_reg : cur_step_reg;
+  wire [      STEP_W-1:0] step_b = prev_active_reg ? prev_step_reg : cur_step_reg;
+  wire [SIGNED_COL_W-1:0] right_a = a_prev ? prev_right_reg : cur_right_reg;
+  wire [SIGNED_COL_W-1:0] right_b = prev_active_reg ? prev_right_reg : cur_right_reg;
+  wire                    has_b = prev_active_reg ? prev_has_b_reg : cur_has_b_reg;
+  wire [SIGNED_COL_W-1:0] col_a = {2'b00, step_a} - A_DELAY;
+  wire [SIGNED_COL_W-1:0] col_b = {2'b00, step_b} - B_DELAY;
+  wire [SIGNED_COL_W-1:0] right_col_a = right_a - A_DELAY;
+  wire [SIGNED_COL_W-1:0] right_col_b = right_b - B_DELAY;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_reg <= 1'b0;
-    end else if (pipe_en && phase_reg == PH_LEFT) begin
-      fetch_reg <= step;
-    end
-  end
+  reg                     fetch_a_valid_reg;
+  reg                     fetch_b_valid_reg;
+  reg  [       COL_W-1:0] fetch_col_a_reg;
+  reg  [       COL_W-1:0] fetch_col_b_reg;
+  reg                     fetch_first_a_reg;
+  reg                     fetch_first_b_reg;
+  reg                     fetch_last_a_reg;
+  reg                     fetch_last_b_reg;
+  reg                     fetch_right_a_reg;
+  reg                     fetch_right_b_reg;
+  reg  [       ROW_W-1:0] fetch_row_a_reg;
+  reg  [       ROW_W-1:0] fetch_row_b_reg;
+  reg                     fetch_tag_a_reg;
+  reg                     fetch_tag_b_reg;
+  reg                     fetch_last_row_a_reg;
+  reg                     fetch_last_row_b_reg;
+  reg                     fetch_up_a_reg;
+  reg  [4*REACH_W-1:0]    fetch_reach_a_reg;
+  reg  [4*REACH_W-1:0]    fetch_reach_b_reg;
 
   always @(posedge clk) begin
     if (pipe_en && phase_reg == PH_LEFT) begin
-      fetch_fill_reg       <= step_reg == {STEP_W{1'b0}};
-      fetch_a_valid_reg    <= step_reg >= STEP_A_FIRST && step_reg <= STEP_A_LAST;
-      fetch_b_valid_reg    <= step_reg >= STEP_B_FIRST && has_b_reg;
-      fetch_col_a_reg      <= step_reg - COL_A_DELAY;
-      fetch_col_b_reg      <= step_reg - COL_B_DELAY;
-      fetch_first_a_reg    <= step_reg == STEP_A_FIRST;
-      fetch_first_b_reg    <= step_reg == STEP_B_FIRST;
-      fetch_last_a_reg     <= step_reg == STEP_A_LAST;
-      fetch_last_b_reg     <= step_reg == STEP_LAST;
-      fetch_right_a_reg    <= !right_reg[SIGNED_COL_W-1] && right_reg >= RIGHT_A_FIRST;
-      fetch_right_b_reg    <= !right_reg[SIGNED_COL_W-1] && right_reg >= RIGHT_B_FIRST;
-      fetch_row_reg        <= row_a_reg;
-      fetch_tag_reg        <= tag_reg;
-      fetch_last_row_a_reg <= last_row_a_reg;
-      fetch_last_row_b_reg <= last_row_b_reg;
-      fetch_up_a_reg       <= up_a_reg;
+      fetch_a_valid_reg    <= (a_prev || cur_active_reg) && step_a >= STEP_A_FIRST &&
+          step_a <= STEP_A_LAST;
+      fetch_b_valid_reg    <= (prev_active_reg || cur_active_reg) && step_b >= STEP_B_FIRST &&
+          has_b;
+      fetch_col_a_reg      <= col_a[COL_W-1:0];
+      fetch_col_b_reg      <= col_b[COL_W-1:0];
+      fetch_first_a_reg    <= step_a == STEP_A_FIRST;
+      fetch_first_b_reg    <= step_b == STEP_B_FIRST;
+      fetch_last_a_reg     <= step_a == STEP_A_LAST;
+      fetch_last_b_reg     <= step_b == STEP_LAST;
+      fetch_right_a_reg    <= !right_col_a[SIGNED_COL_W-1];
+      fetch_right_b_reg    <= !right_col_b[SIGNED_COL_W-1];
+      fetch_row_a_reg      <= a_prev ? prev_row_a_reg : cur_row_a_reg;
+      fetch_row_b_reg      <= prev_active_reg ? prev_row_a_reg : cur_row_a_reg;
+      fetch_tag_a_reg      <= a_prev ? prev_tag_reg : cur_tag_reg;
+      fetch_tag_b_reg      <= prev_active_reg ? prev_tag_reg : cur_tag_reg;
+      fetch_last_row_a_reg <= a_prev ? prev_last_row_a_reg : cur_last_row_a_reg;
+      fetch_last_row_b_reg <= prev_active_reg ? prev_last_row_b_reg : cur_last_row_b_reg;
+      fetch_up_a_reg       <= a_prev ? prev_up_a_reg : cur_up_a_reg;
+      fetch_reach_a_reg    <= {
+        reach_to(col_a), reach_to(COL_LAST - col_a),
+        reach_to(right_col_a), reach_to(COL_LAST - right_col_a)
+      };
+      fetch_reach_b_reg    <= {
+        reach_to(col_b), reach_to(COL_LAST - col_b),
+        reach_to(right_col_b), reach_to(COL_LAST - right_col_b)
+      };
     end
   end
 
@@ -405,16 +534,20 @@ module gsn_census #(
   wire [ `GSN_LUMA8_W-1:0] window_luma8;
   wire                     window_clamp;
   wire [EDGE_W*LUMA_W-1:0] window_steps;
+  reg  [  4*REACH_W-1:0] emit_reach_a_reg;
+  reg  [  4*REACH_W-1:0] emit_reach_b_reg;
+  wire [  4*REACH_W-1:0] slot_reach = phase_reg[1] ? emit_reach_b_reg : emit_reach_a_reg;
 
   gsn_census_window u_window (
       .clk         (clk),
       .pipe_en     (pipe_en),
       .shift       (fetch_reg && phase_reg == PH_SHIFT),
-      .fill        (fetch_fill_reg),
       .column_left (column_left),
       .column_right(column_right),
       .column_clamp(column_clamp),
       .select_b    (phase_reg[1]),
+      .reach_left  (slot_reach[4*REACH_W-1-:2*REACH_W]),
+      .reach_right (slot_reach[2*REACH_W-1:0]),
       .sig_left    (window_sig_left),
       .sig_right   (window_sig_right),
       .luma8       (window_luma8),
@@ -435,8 +568,10 @@ module gsn_census #(
   reg             emit_last_b_reg;
   reg             emit_right_a_reg;
   reg             emit_right_b_reg;
-  reg [ROW_W-1:0] emit_row_reg;
-  reg             emit_tag_reg;
+  reg [ROW_W-1:0] emit_row_a_reg;
+  reg [ROW_W-1:0] emit_row_b_reg;
+  reg             emit_tag_a_reg;
+  reg             emit_tag_b_reg;
   reg             emit_last_row_a_reg;
   reg             emit_last_row_b_reg;
   reg             emit_up_a_reg;
@@ -461,11 +596,15 @@ module gsn_census #(
       emit_last_b_reg     <= fetch_last_b_reg;
       emit_right_a_reg    <= fetch_right_a_reg;
       emit_right_b_reg    <= fetch_right_b_reg;
-      emit_row_reg        <= fetch_row_reg;
-      emit_tag_reg        <= fetch_tag_reg;
+      emit_row_a_reg      <= fetch_row_a_reg;
+      emit_row_b_reg      <= fetch_row_b_reg;
+      emit_tag_a_reg      <= fetch_tag_a_reg;
+      emit_tag_b_reg      <= fetch_tag_b_reg;
       emit_last_row_a_reg <= fetch_last_row_a_reg;
       emit_last_row_b_reg <= fetch_last_row_b_reg;
       emit_up_a_reg       <= fetch_up_a_reg;
+      emit_reach_a_reg    <= fetch_reach_a_reg;
+      emit_reach_b_reg    <= fetch_reach_b_reg;
     end
   end
 
@@ -508,9 +647,10 @@ module gsn_census #(
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      row1_reg                       <= emit_row_reg | {{(ROW_W - 1) {1'b0}}, slot_b};
+      row1_reg                       <= slot_b ? (emit_row_b_reg | {{(ROW_W - 1) {1'b0}}, 1'b1}) :
+          emit_row_a_reg;
       col1_reg                       <= slot_b ? emit_col_b_reg : emit_col_a_reg;
-      tag1_reg                       <= emit_tag_reg;
+      tag1_reg                       <= slot_b ? emit_tag_b_reg : emit_tag_a_reg;
       right1_reg                     <= slot_b ? emit_right_b_reg : emit_right_a_reg;
       exists1_reg[`GSN_PATH_LEFT]    <= !slot_first;
       exists1_reg[`GSN_PATH_UPLEFT]  <= !slot_first && slot_up;

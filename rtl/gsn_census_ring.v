@@ -21,7 +21,8 @@ module gsn_census_ring #(
     input  wire                         read_left,
     input  wire                         read_right,
     input  wire [$clog2(IMG_WIDTH)-1:0] read_addr,
-    input  wire [              8*4-1:0] read_slots,
+    input  wire [              8*4-1:0] read_slots_left,
+    input  wire [              8*4-1:0] read_slots_right,
     output reg  [    8*`GSN_LUMA_W-1:0] column_left,
     output reg  [    8*`GSN_LUMA_W-1:0] column_right,
     output reg  [                  1:0] column_clamp,
@@ -91,10 +92,13 @@ module gsn_census_ring #(
   end
 
   // Banks
-  // Only the window rows are read. The one row that can be written at the
-  // same time is the newest, and the census reads a column of it only once
-  // written_col has passed it, so a read never meets a write of its address.
+  // Only the window rows are read, those of the left read or those of the
+  // right read, which may belong to another pair. The one row that can be
+  // written at the same time is the newest, and the census reads a column of
+  // it only once written_col has passed it, so a read never meets a write of
+  // its address.
   wire              reading = pipe_en && (read_left || read_right);
+  wire [   8*4-1:0] read_slots = read_left ? read_slots_left : read_slots_right;
   wire [DATA_W-1:0] bank_data                                      [0:BANKS-1];
 
   genvar bank;
@@ -128,10 +132,22 @@ module gsn_census_ring #(
   endgenerate
 
   // Column capture
-  // The read data is taken in the enabled cycle right after the read.
-  reg     left_read_reg;
-  reg     right_read_reg;
-  integer row;
+  // The read data is taken in the enabled cycle right after the read, with
+  // the rows of the read.
+  reg             left_read_reg;
+  reg             right_read_reg;
+  reg     [31:0]  left_slots_reg;
+  reg     [31:0]  right_slots_reg;
+  integer         row;
+
+  always @(posedge clk) begin
+    if (pipe_en && read_left) begin
+      left_slots_reg <= read_slots_left;
+    end
+    if (pipe_en && read_right) begin
+      right_slots_reg <= read_slots_right;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -146,14 +162,14 @@ module gsn_census_ring #(
   always @(posedge clk) begin
     if (pipe_en && left_read_reg) begin
       for (row = 0; row < WIN_ROWS; row = row + 1) begin
-        column_left[row*LUMA_W+:LUMA_W] <= bank_data[read_slots[row*SLOT_W+:SLOT_W]][LUMA_W-1:0];
+        column_left[row*LUMA_W+:LUMA_W] <= bank_data[left_slots_reg[row*SLOT_W+:SLOT_W]][LUMA_W-1:0];
       end
-      column_clamp[0] <= bank_data[read_slots[CENTRE_A*SLOT_W+:SLOT_W]][CLAMP_BIT];
-      column_clamp[1] <= bank_data[read_slots[CENTRE_B*SLOT_W+:SLOT_W]][CLAMP_BIT];
+      column_clamp[0] <= bank_data[left_slots_reg[CENTRE_A*SLOT_W+:SLOT_W]][CLAMP_BIT];
+      column_clamp[1] <= bank_data[left_slots_reg[CENTRE_B*SLOT_W+:SLOT_W]][CLAMP_BIT];
     end
     if (pipe_en && right_read_reg) begin
       for (row = 0; row < WIN_ROWS; row = row + 1) begin
-        column_right[row*LUMA_W+:LUMA_W] <= bank_data[read_slots[row*SLOT_W+:SLOT_W]][RIGHT_LSB+:LUMA_W];
+        column_right[row*LUMA_W+:LUMA_W] <= bank_data[right_slots_reg[row*SLOT_W+:SLOT_W]][RIGHT_LSB+:LUMA_W];
       end
     end
   end

@@ -157,10 +157,13 @@ module gsn_census_checker #(
           && m_col < 12'(IMG_WIDTH) && m_row < 12'(IMG_HEIGHT))
   else $error("gsn_census %m: bad position flags at row %0d column %0d", m_row, m_col);
 
+  // B runs eight columns behind its own A row, and the next pair's A row
+  // starts no earlier than right after its A row ends
   a_b_trails_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && m_strobe && m_slot_b && m_valid && pair_a_valid
-      |-> m_col + 12'(SKEW) == pair_a_col && m_row == pair_a_row + 12'd1)
+      |-> m_row == pair_a_row + 12'd1 ? m_col + 12'(SKEW) == pair_a_col
+          : m_row + 12'd1 == pair_a_row && m_col + 12'(SKEW) >= pair_a_col + 12'(IMG_WIDTH))
   else $error("gsn_census %m: B column %0d does not trail A column %0d", m_col, pair_a_col);
 
   // Inputs

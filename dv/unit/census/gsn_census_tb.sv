@@ -136,6 +136,9 @@ module gsn_census_tb #(
   int                      census_count     [       MAX_FRAMES];
   int                      ring_waits = 0;
   int                      column_waits = 0;
+  longint                  enabled_cycles = 0;
+  longint                  row_done_at      [MAX_FRAMES][IMG_HEIGHT];
+  longint                  pair_start_at    [MAX_FRAMES][PAIRS];
   int                      freeze_percent;
   string                   pixels_path;
   string                   cfg_path;
@@ -155,6 +158,8 @@ module gsn_census_tb #(
     if (bench.log_file == 0) $fatal(1, "cannot open %s", log_path);
     foreach (rows_started[i]) rows_started[i] = 0;
     foreach (census_count[i]) census_count[i] = 0;
+    foreach (row_done_at[i, j]) row_done_at[i][j] = 64'h7FFF_FFFF_FFFF_FFFF;
+    foreach (pair_start_at[i, j]) pair_start_at[i][j] = 64'h7FFF_FFFF_FFFF_FFFF;
     cfg_bank[0] = cfg_mem[0];
     cfg_bank[1] = cfg_mem[0];
     repeat (6) @(posedge clk);
@@ -222,6 +227,7 @@ module gsn_census_tb #(
       end
       @(negedge clk);
       s_rect_valid = 1'b0;
+      row_done_at[frame][row] = enabled_cycles;
     end
   end
 
@@ -243,6 +249,7 @@ module gsn_census_tb #(
         do bench.enabled_edge(); while (!(rows_started[frame] > need && idle));
         repeat ($urandom_range(pair_hold[frame], 0)) @(posedge clk);
         pair_start <= 1'b1;
+        pair_start_at[frame][pair] = enabled_cycles;
         pair_index <= 12'(pair);
         pair_tag   <= 1'(frame % 2);
         @(posedge clk);
@@ -255,7 +262,7 @@ module gsn_census_tb #(
   // Census log
   always @(posedge clk) begin
     if (rst_n && pipe_en) begin
-      if (u_census.state_reg == 3'd5 && u_census.phase_reg == 2'd0 && !u_census.avail_reg) begin
+      if (u_census.reading_reg && u_census.phase_reg == 2'd0 && !u_census.avail_reg) begin
         column_waits++;
       end
       if (census_strobe && census_valid) begin
@@ -264,6 +271,53 @@ module gsn_census_tb #(
                   census_first, census_last, census_last_row, census_luma8, census_clamp,
                   census_left_sig, census_right_sig, census_right_valid, census_edge);
         census_count[bench.frame_of_tag[census_tag]]++;
+      end
+    end
+  end
+
+  // Pair pitch
+  // Back-to-back pairs start their A rows exactly 4W enabled cycles apart,
+  // the next pair's first A slot right after the previous pair's last. A
+  // pair is due back to back when its start was given, and its newest row
+  // was in, at least a step and its set-up before the slot pair that would
+  // then carry its first ring read. No two pairs may come closer.
+  localparam int PITCH = 4 * IMG_WIDTH;
+  localparam longint EARLIEST = longint'(PITCH) - 64;
+  int     pitch_pairs = 0;
+  int     pitch_exact = 0;
+  int     pitch_due = 0;
+  int     pitch_min = 1 << 30;
+  int     pitch_errors = 0;
+  longint a_first_at;
+  int     a_first_frame = -1;
+  int     a_first_row;
+
+  always @(posedge clk) begin
+    if (rst_n && pipe_en) begin
+      enabled_cycles <= enabled_cycles + 1;
+      if (census_strobe && census_valid && !census_slot_b && census_first) begin
+        automatic int frame = bench.frame_of_tag[census_tag];
+        automatic int row = int'(census_row);
+        if (frame == a_first_frame && row == a_first_row + 2) begin
+          automatic int pitch = int'(enabled_cycles - a_first_at);
+          automatic int pair = row / 2;
+          automatic int top = (row + 4 < IMG_HEIGHT - 1) ? row + 4 : IMG_HEIGHT - 1;
+          automatic longint due_by = a_first_at + EARLIEST;
+          automatic bit due = pair_start_at[frame][pair] <= due_by &&
+              row_done_at[frame][top] <= due_by;
+          pitch_pairs++;
+          if (pitch < pitch_min) pitch_min = pitch;
+          if (pitch == PITCH) pitch_exact++;
+          if (due) pitch_due++;
+          if (pitch < PITCH || (due && pitch != PITCH)) begin
+            pitch_errors++;
+            $display("PITCH frame %0d pair %0d: A row began %0d enabled cycles after the pair before, %0s %0d",
+                     frame, pair, pitch, due ? "due back to back at" : "at least", PITCH);
+          end
+        end
+        a_first_at <= enabled_cycles;
+        a_first_frame <= frame;
+        a_first_row <= row;
       end
     end
   end
@@ -285,6 +339,10 @@ module gsn_census_tb #(
     end
     $fdisplay(bench.log_file, "END %0d", bench.cycle);
     $fclose(bench.log_file);
+    $display("gsn_census_tb: pair pitch at least %0d enabled cycles over %0d pairs, %0d of them %0d, %0d due back to back",
+             pitch_min, pitch_pairs, pitch_exact, PITCH, pitch_due);
+    if (pitch_errors != 0) $fatal(1, "%0d pairs off the pitch", pitch_errors);
+    if (pitch_due == 0) $fatal(1, "no pair was due back to back, so the pitch was not measured");
     $display(
         "gsn_census_tb: %0d frames in %0d cycles, %0d rows held for a ring row, %0d steps held for a column",
         frames, bench.cycle, ring_waits, column_waits);
