@@ -13,8 +13,8 @@ module gsn_formal_census_checker #(
     input logic [11:0] s_rect_col,
     input logic        pair_start,
     input logic [11:0] pair_index,
-    input logic [ 2:0] state_reg,
-    input logic        start_pending_reg,
+    input logic        take,
+    input logic        read_prev,
     input logic        read_left,
     input logic        read_right,
     input logic [$clog2(IMG_WIDTH)-1:0] read_addr,
@@ -63,6 +63,8 @@ module gsn_formal_census_checker #(
   logic [5:0] issued_base;
   logic [11:0] run_pair;
   logic [5:0] run_base;
+  logic [11:0] prev_pair;
+  logic [5:0] prev_base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,12 +76,15 @@ module gsn_formal_census_checker #(
       issued_pair <= pair_index;
       issued_base <= next_base;
     end
-    if (pipe_en && state_reg == 3'd0 && start_pending_reg) begin
-      run_pair <= issued_pair;
-      run_base <= issued_base;
+    if (take) begin
+      run_pair  <= issued_pair;
+      run_base  <= issued_base;
+      prev_pair <= run_pair;
+      prev_base <= run_base;
     end
   end
 
+  // A right read may still serve the previous pair
   logic [5:0] intended[WinRows];
 
   int frame_row;
@@ -87,10 +92,10 @@ module gsn_formal_census_checker #(
   always_comb begin
     frame_row = 0;
     for (int row = 0; row < WinRows; row++) begin
-      frame_row = 2 * int'(run_pair) + row - 3;
+      frame_row = 2 * (read_prev ? int'(prev_pair) : int'(run_pair)) + row - 3;
       if (frame_row < 0) frame_row = 0;
       if (frame_row > IMG_HEIGHT - 1) frame_row = IMG_HEIGHT - 1;
-      intended[row] = run_base + 6'(frame_row);
+      intended[row] = (read_prev ? prev_base : run_base) + 6'(frame_row);
     end
   end
 
@@ -155,8 +160,8 @@ bind gsn_census gsn_formal_census_checker #(
     .s_rect_col       (s_rect_col),
     .pair_start       (pair_start),
     .pair_index       (pair_index),
-    .state_reg        (state_reg),
-    .start_pending_reg(start_pending_reg),
+    .take             (take),
+    .read_prev        (u_ring.read_right && right_prev_reg),
     .read_left        (u_ring.read_left),
     .read_right       (u_ring.read_right),
     .read_addr        (u_ring.read_addr),
