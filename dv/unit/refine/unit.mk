@@ -24,6 +24,10 @@ REFINE_w12_h8 := 12 8 8 10 13 0 0
 REFINE_w24_h11 := 24 11 128 8 14 1 0
 REFINE_FOUR_STATE := w48_h13
 
+# One full-width size, run with the output always ready, for the tail time
+REFINE_WIDE_SIZES := w1920_h12
+REFINE_w1920_h12 := 1920 12 128 3 15 0 0
+
 # Runs: output ready (always, random, long stalls), bubble slot pairs between
 # pairs, random freezes in percent, cycles from hold to the freeze, rows sent
 # back to back in each stream (so the next frame arrives during the tail), and
@@ -89,6 +93,7 @@ refine_$(1)_4state: $(REFINE_FILES) $(REFINE_BUILD)/$(1)/data/expect.hex
 TESTS += refine_$(1)_4state
 endef
 
-$(foreach size,$(REFINE_SIZES),$(eval $(call REFINE_SIZE,$(size))))
+$(foreach size,$(REFINE_SIZES) $(REFINE_WIDE_SIZES),$(eval $(call REFINE_SIZE,$(size))))
 $(foreach size,$(REFINE_SIZES),$(foreach run,$(REFINE_RUNS),$(eval $(call REFINE_RUN,$(size),$(run)))))
+$(foreach size,$(REFINE_WIDE_SIZES),$(eval $(call REFINE_RUN,$(size),smooth)))
 $(foreach size,$(REFINE_FOUR_STATE),$(eval $(call REFINE_FOUR_STATE_SIZE,$(size))))
