@@ -16,6 +16,7 @@ CFG_W = 217
 PATHS = ["left", "upper-left", "upper", "upper-right"]
 SUM_W = 10
 
+PITCH_SCENARIOS = ["pitch"]
 SCENARIOS = ["random", "extremes", "ties", "invalid", "bubbles", "path_en", "freeze", "narrow",
              "path_mix", "tall", "tall_stalls"]
 # Checker message expected for each fault; "none" is the same run without one
@@ -214,6 +215,14 @@ def scenario_plan(name, disp, width, rng):
             frames.append(Frame(index % 2, rows, p1, p2, path_en=rng.randrange(16),
                                 costs="mixed", extra_invalid=0.05, offset=index))
         return Plan(frames, width, gaps=(0, 4), stall_rate=0.08, freeze_rate=0.15)
+    if name == "pitch":
+        # Pairs back to back, each A row right after the one before, so the
+        # check can require a pitch of exactly 4W
+        frames = []
+        for index, rows in enumerate([10, 7, 12]):
+            p1, p2 = random_bank()
+            frames.append(Frame(index % 2, rows, p1, p2, costs="mixed", edge_rate=0.3))
+        return Plan(frames, width, gaps=(0, 0), overlap=True)
     raise ValueError("unknown scenario %s" % name)
 
 
@@ -454,8 +463,22 @@ def compare(slots, outputs, expected, disp, latency):
     return passed, failed, messages
 
 
+def measure_pitch(outputs, pitch):
+    """Enabled cycles between the first A slots of consecutive pairs at the output"""
+    pitches = []
+    off = 0
+    last = None
+    for out in outputs:
+        if out["valid"] == 1 and out["slot_b"] == 0 and out["first"] == 1:
+            if last is not None:
+                pitches.append(out["enabled"] - last)
+                off += out["enabled"] - last != pitch
+            last = out["enabled"]
+    return pitches, off
+
+
 def stimulus_command(args):
-    rng = random.Random(args.seed * 1000 + SCENARIOS.index(args.scenario))
+    rng = random.Random(args.seed * 1000 + (SCENARIOS + PITCH_SCENARIOS).index(args.scenario))
     plan = scenario_plan(args.scenario, args.disp, args.width, rng)
     write_stimulus(plan, args.disp, rng, args.stim)
     return 0
@@ -477,6 +500,13 @@ def check_command(args):
         print("  " + message)
     valid = sum(slot["valid"] for slot in slots)
     print("%s %d slots, %d pixels" % (label, len(slots), valid))
+    if args.pitch:
+        pitches, off = measure_pitch(read_outputs(args.out), args.pitch)
+        print("%s %d pairs after another, pitch %s enabled cycles" % (
+            label, len(pitches), "/".join(str(p) for p in sorted(set(pitches))) or "none"))
+        if off or not pitches:
+            print("%s %d pairs off the pitch of %d" % (label, off, args.pitch))
+            failed += max(off, 1)
     print("%s %d passed, %d failed" % (label, passed, failed))
     return 0 if failed == 0 and passed > 0 else 1
 
@@ -566,7 +596,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
 
     stimulus = commands.add_parser("stimulus", help="write the stimulus of a scenario")
-    stimulus.add_argument("--scenario", choices=SCENARIOS, required=True)
+    stimulus.add_argument("--scenario", choices=SCENARIOS + PITCH_SCENARIOS, required=True)
     stimulus.set_defaults(run=stimulus_command)
 
     check = commands.add_parser("check", help="compare a run with the reference model")
@@ -574,6 +604,8 @@ def main():
     check.add_argument("--log", required=True)
     check.add_argument("--latency", type=int, required=True)
     check.add_argument("--label", required=True)
+    check.add_argument("--pitch", type=int, default=0,
+                       help="enabled cycles from one A row start to the next, 0 for any")
     check.set_defaults(run=check_command)
 
     fault = commands.add_parser("fault", help="write a stimulus and plusargs with one fault")

@@ -13,8 +13,10 @@ AGG_FILES := rtl/gsn_defs.vh rtl/gsn_agg.v rtl/gsn_agg_path.v rtl/gsn_agg_sum.v 
   dv/checkers/gsn_agg_checker.sv dv/checkers/gsn_formal_agg_checker.sv $(AGG_DIR)/tb_gsn_agg.sv
 AGG_SOURCES := +incdir+rtl $(filter-out %.vh,$(AGG_FILES))
 
+# The pitch scenario sends pairs back to back and requires the A rows to
+# start exactly 4W enabled cycles apart at the output.
 AGG_SCENARIOS := random extremes ties invalid bubbles path_en freeze narrow path_mix tall \
-  tall_stalls
+  tall_stalls pitch
 AGG_FAULTS := none bound bound_upper_left bound_upper bound_upper_right ram_clash ram_unwritten \
   ram_unread ram_overwrite skew_stale path_late sum lost order hold cadence out_cadence \
   alternate invalid_cost
@@ -54,9 +56,10 @@ $(call agg_name,$(1),$(3)): $(if $(filter verilator,$(3)),$(call agg_sim,$(1)),$
 	    echo "d$(1)_$$$$scenario: the simulation exited with $$$$code, see $$$$base.log"; \
 	    tail -n 5 $$$$base.log; status=1; \
 	  fi; \
+	  pitch=0; if [ $$$$scenario = pitch ]; then pitch=$$$$((4 * $(2))); fi; \
 	  $(AGG_PYTHON) $(AGG_TEST) check --stim $$$$base.stim --out $$$$base.out \
 	    --log $$$$base.log --disp $(1) --latency $(AGG_LATENCY) --label d$(1)_$$$$scenario \
-	    || status=1; \
+	    --pitch $$$$pitch || status=1; \
 	done; \
 	exit $$$$status
 
