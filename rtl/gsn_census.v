@@ -205,6 +205,9 @@ module gsn_census #(
   wire                        step;
 
   wire                        take;
+  wire [           SEQ_W-1:0] received_seq;
+  wire [           SEQ_W-1:0] written_seq;
+  wire [          ADDR_W-1:0] written_col;
 
   // Set-up of the next pair
   reg  [           ROW_W-1:0] setup_pair_reg;
@@ -285,12 +288,20 @@ module gsn_census #(
 
   // Hand-over
   // The next pair takes over in the right-read phase, so that its addresses
-  // and its column check are settled by its first step. A pair of the next
-  // frame waits for both pairs to end, because the frame's last pair moves the
-  // ring base and a new bank may bring another search offset.
+  // and its column check are settled by its first step. It takes over from a
+  // running pair only once its newest row is complete, because a step held
+  // for a column would also hold the other pair, and the bubbles in the
+  // middle of its rows would outrun the left-right check's delay line. A
+  // pair of the next frame waits for both pairs to end, because the frame's
+  // last pair moves the ring base and a new bank may bring another search
+  // offset.
+  wire [SEQ_W-1:0] setup_top_seq = frame_base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
+  wire [SEQ_W-1:0] setup_top_lag = written_seq - setup_top_seq;
+  wire setup_top_in = setup_top_lag != {SEQ_W{1'b0}} && !setup_top_lag[SEQ_W-1];
   wire reads_done = cur_step_reg >= STEP_READ_END;
   wire same_frame = cur_tag_reg == setup_tag_reg;
-  wire can_take = !prev_active_reg && (!cur_active_reg || (reads_done && same_frame));
+  wire can_take = !prev_active_reg &&
+      (!cur_active_reg || (reads_done && same_frame && setup_top_in));
   assign take = pipe_en && phase_reg == PH_RIGHT && setup_state_reg == SETUP_READY && can_take;
 
   wire [SIGNED_ROW_W-1:0] low_next_row = setup_last_pair_reg ? FRAME_ROWS : window_row[2];
@@ -378,9 +389,6 @@ module gsn_census #(
   // column is read per step: the previous pair's while its window still needs
   // columns of the row, else the current pair's from its column 0 on. Within
   // a frame the two never want the same step.
-  wire [SEQ_W-1:0] received_seq;
-  wire [SEQ_W-1:0] written_seq;
-  wire [ADDR_W-1:0] written_col;
   wire [WIN_ROWS*LUMA_W-1:0] column_left;
   wire [WIN_ROWS*LUMA_W-1:0] column_right;
   wire [1:0] column_clamp;
