@@ -170,10 +170,19 @@ module gsn_select #(
     end
   end
 
-  // The stream's minima stay put for at least eight slots of the stream after
-  // its last pixel, which is longer than the selection latency, so the tail
-  // is read straight from them.
-  assign m_rv_tail = run_index_reg[m_slot_b];
+  // Tail of each stream
+  // The stream's next row may start in the slot after its last pixel, so
+  // the minima at the end of a row are kept apart until its tail leaves.
+  reg  [NUM_DISP*INDEX_W-1:0] tail_index_reg                                                [0:1];
+  wire                        first_last = side_reg[0][`GSN_LUMA8_W+2];
+
+  always @(posedge clk) begin
+    if (pipe_en && run_update && first_last) begin
+      tail_index_reg[first_slot_b] <= run_index_next;
+    end
+  end
+
+  assign m_rv_tail = tail_index_reg[m_slot_b];
 
   // Sideband with the closed right column
   always @(posedge clk) begin
