@@ -297,7 +297,8 @@ module gsn_census #(
   // offset.
   wire [SEQ_W-1:0] setup_top_seq = frame_base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
   wire [SEQ_W-1:0] setup_top_lag = written_seq - setup_top_seq;
-  wire setup_top_in = setup_top_lag != {SEQ_W{1'b0}} && !setup_top_lag[SEQ_W-1];
+  wire setup_top_in = (setup_top_lag != {SEQ_W{1'b0}} && !setup_top_lag[SEQ_W-1]) ||
+      (setup_top_lag == {SEQ_W{1'b0}} && written_col == LAST_ADDR);
   wire reads_done = cur_step_reg >= STEP_READ_END;
   wire same_frame = cur_tag_reg == setup_tag_reg;
   wire can_take = !prev_active_reg &&
