@@ -305,7 +305,8 @@ module gsn_census #(
       (!cur_active_reg || (reads_done && same_frame && setup_top_in));
   assign take = pipe_en && phase_reg == PH_RIGHT && setup_state_reg == SETUP_READY && can_take;
 
-  wire [SIGNED_ROW_W-1:0] low_next_row = setup_last_pair_reg ? FRAME_ROWS : window_row[2];
+  wire [SEQ_W-1:0] low_next_row = setup_last_pair_reg ? FRAME_ROWS[SEQ_W-1:0] :
+      window_row[2][SEQ_W-1:0];
   wire [WIN_ROWS*SLOT_W-1:0] setup_slots;
 
   generate
@@ -364,7 +365,7 @@ module gsn_census #(
           {{(SIGNED_COL_W - OFFSET_W) {1'b0}}, setup_offset_reg};
       cur_slot_reg        <= setup_slots;
       cur_top_seq_reg     <= frame_base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
-      cur_low_next_reg    <= frame_base_reg + low_next_row[SEQ_W-1:0];
+      cur_low_next_reg    <= frame_base_reg + low_next_row;
       cur_row_a_reg       <= pair_row[ROW_W-1:0];
       cur_tag_reg         <= setup_tag_reg;
       cur_has_b_reg       <= setup_has_b_reg;
@@ -402,7 +403,8 @@ module gsn_census #(
   wire prev_right_in = prev_active_reg && prev_step_reg <= STEP_A_LAST &&
       !prev_right_reg[SIGNED_COL_W-1] && prev_right_reg <= COL_LAST;
   wire right_prev = prev_right_in && !cur_right_in;
-  wire [SIGNED_COL_W-1:0] right_column = right_prev ? prev_right_reg : cur_right_reg;
+  wire [ADDR_W-1:0] right_column = right_prev ? prev_right_reg[ADDR_W-1:0] :
+      cur_right_reg[ADDR_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -420,7 +422,7 @@ module gsn_census #(
       reading_reg   <= cur_reading;
       if (phase_reg == PH_LEFT) begin
         right_prev_reg <= right_prev;
-        addr_right_reg <= right_column[ADDR_W-1:0];
+        addr_right_reg <= right_column;
       end
     end
   end
