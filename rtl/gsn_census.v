@@ -169,58 +169,58 @@ module gsn_census #(
   // previous pair for its last twelve steps, which emit A to column W-1 and
   // B, eight columns behind, to its end. Both pairs step together and share
   // the window, whose border taps keep each pixel on its own pair's columns.
-  reg                         cur_active_reg;
-  reg  [          STEP_W-1:0] cur_step_reg;
-  reg  [    SIGNED_COL_W-1:0] cur_right_reg;
-  reg  [WIN_ROWS*SLOT_W-1:0] cur_slot_reg;
-  reg  [           SEQ_W-1:0] cur_top_seq_reg;
-  reg  [           SEQ_W-1:0] cur_low_next_reg;
-  reg  [           ROW_W-1:0] cur_row_a_reg;
-  reg                         cur_tag_reg;
-  reg                         cur_has_b_reg;
-  reg                         cur_last_pair_reg;
-  reg                         cur_last_row_a_reg;
-  reg                         cur_last_row_b_reg;
-  reg                         cur_up_a_reg;
+  reg cur_active_reg;
+  reg [STEP_W-1:0] cur_step_reg;
+  reg [SIGNED_COL_W-1:0] cur_right_reg;
+  reg [WIN_ROWS*SLOT_W-1:0] cur_slot_reg;
+  reg [SEQ_W-1:0] cur_top_seq_reg;
+  reg [SEQ_W-1:0] cur_low_next_reg;
+  reg [ROW_W-1:0] cur_row_a_reg;
+  reg cur_tag_reg;
+  reg cur_has_b_reg;
+  reg cur_last_pair_reg;
+  reg cur_last_row_a_reg;
+  reg cur_last_row_b_reg;
+  reg cur_up_a_reg;
 
-  reg                         prev_active_reg;
-  reg  [          STEP_W-1:0] prev_step_reg;
-  reg  [    SIGNED_COL_W-1:0] prev_right_reg;
-  reg  [WIN_ROWS*SLOT_W-1:0] prev_slot_reg;
-  reg  [           SEQ_W-1:0] prev_low_next_reg;
-  reg  [           ROW_W-1:0] prev_row_a_reg;
-  reg                         prev_tag_reg;
-  reg                         prev_has_b_reg;
-  reg                         prev_last_pair_reg;
-  reg                         prev_last_row_a_reg;
-  reg                         prev_last_row_b_reg;
-  reg                         prev_up_a_reg;
+  reg prev_active_reg;
+  reg [STEP_W-1:0] prev_step_reg;
+  reg [SIGNED_COL_W-1:0] prev_right_reg;
+  reg [WIN_ROWS*SLOT_W-1:0] prev_slot_reg;
+  reg [SEQ_W-1:0] prev_low_next_reg;
+  reg [ROW_W-1:0] prev_row_a_reg;
+  reg prev_tag_reg;
+  reg prev_has_b_reg;
+  reg prev_last_pair_reg;
+  reg prev_last_row_a_reg;
+  reg prev_last_row_b_reg;
+  reg prev_up_a_reg;
 
-  reg  [           SEQ_W-1:0] low_reg;
-  reg  [           SEQ_W-1:0] frame_base_reg;
-  reg                         avail_reg;
-  reg                         fetch_reg;
-  reg                         right_prev_reg;
-  reg                         right_read_reg;
-  wire                        step;
+  reg [SEQ_W-1:0] low_reg;
+  reg [SEQ_W-1:0] frame_base_reg;
+  reg avail_reg;
+  reg fetch_reg;
+  reg right_prev_reg;
+  reg right_read_reg;
+  wire step;
 
-  wire                        take;
-  wire [           SEQ_W-1:0] received_seq;
-  wire [           SEQ_W-1:0] written_seq;
-  wire [          ADDR_W-1:0] written_col;
+  wire take;
+  wire [SEQ_W-1:0] received_seq;
+  wire [SEQ_W-1:0] written_seq;
+  wire [ADDR_W-1:0] written_col;
 
   // Set-up of the next pair
-  reg  [           ROW_W-1:0] setup_pair_reg;
-  reg                         setup_tag_reg;
-  reg  [        OFFSET_W-1:0] setup_offset_reg;
-  reg                         setup_has_b_reg;
-  reg                         setup_last_pair_reg;
-  reg                         setup_last_row_a_reg;
-  reg                         setup_last_row_b_reg;
-  reg                         setup_up_a_reg;
-  wire [    SIGNED_ROW_W-1:0] window_row                                           [0:WIN_ROWS-1];
+  reg [ROW_W-1:0] setup_pair_reg;
+  reg setup_tag_reg;
+  reg [OFFSET_W-1:0] setup_offset_reg;
+  reg setup_has_b_reg;
+  reg setup_last_pair_reg;
+  reg setup_last_row_a_reg;
+  reg setup_last_row_b_reg;
+  reg setup_up_a_reg;
+  wire [SIGNED_ROW_W-1:0] window_row[0:WIN_ROWS-1];
 
-  wire [    SIGNED_ROW_W-1:0] pair_row = {1'b0, setup_pair_reg, 1'b0};
+  wire [SIGNED_ROW_W-1:0] pair_row = {1'b0, setup_pair_reg, 1'b0};
   wire [        OFFSET_W-1:0] offset_pair =
       setup_tag_reg ? cfg_bank1[`GSN_CFG_OFFSET] : cfg_bank0[`GSN_CFG_OFFSET];
 
@@ -348,31 +348,31 @@ module gsn_census #(
 
   always @(posedge clk) begin
     if (take) begin
-      prev_step_reg       <= cur_step_reg;
-      prev_right_reg      <= cur_right_reg;
-      prev_slot_reg       <= cur_slot_reg;
-      prev_low_next_reg   <= cur_low_next_reg;
-      prev_row_a_reg      <= cur_row_a_reg;
-      prev_tag_reg        <= cur_tag_reg;
-      prev_has_b_reg      <= cur_has_b_reg;
-      prev_last_pair_reg  <= cur_last_pair_reg;
+      prev_step_reg <= cur_step_reg;
+      prev_right_reg <= cur_right_reg;
+      prev_slot_reg <= cur_slot_reg;
+      prev_low_next_reg <= cur_low_next_reg;
+      prev_row_a_reg <= cur_row_a_reg;
+      prev_tag_reg <= cur_tag_reg;
+      prev_has_b_reg <= cur_has_b_reg;
+      prev_last_pair_reg <= cur_last_pair_reg;
       prev_last_row_a_reg <= cur_last_row_a_reg;
       prev_last_row_b_reg <= cur_last_row_b_reg;
-      prev_up_a_reg       <= cur_up_a_reg;
+      prev_up_a_reg <= cur_up_a_reg;
 
-      cur_step_reg        <= {STEP_W{1'b0}};
+      cur_step_reg <= {STEP_W{1'b0}};
       cur_right_reg       <= {SIGNED_COL_W{1'b0}} -
           {{(SIGNED_COL_W - OFFSET_W) {1'b0}}, setup_offset_reg};
-      cur_slot_reg        <= setup_slots;
-      cur_top_seq_reg     <= frame_base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
-      cur_low_next_reg    <= frame_base_reg + low_next_row;
-      cur_row_a_reg       <= pair_row[ROW_W-1:0];
-      cur_tag_reg         <= setup_tag_reg;
-      cur_has_b_reg       <= setup_has_b_reg;
-      cur_last_pair_reg   <= setup_last_pair_reg;
-      cur_last_row_a_reg  <= setup_last_row_a_reg;
-      cur_last_row_b_reg  <= setup_last_row_b_reg;
-      cur_up_a_reg        <= setup_up_a_reg;
+      cur_slot_reg <= setup_slots;
+      cur_top_seq_reg <= frame_base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
+      cur_low_next_reg <= frame_base_reg + low_next_row;
+      cur_row_a_reg <= pair_row[ROW_W-1:0];
+      cur_tag_reg <= setup_tag_reg;
+      cur_has_b_reg <= setup_has_b_reg;
+      cur_last_pair_reg <= setup_last_pair_reg;
+      cur_last_row_a_reg <= setup_last_row_a_reg;
+      cur_last_row_b_reg <= setup_last_row_b_reg;
+      cur_up_a_reg <= setup_up_a_reg;
     end else if (step) begin
       cur_step_reg   <= cur_step_reg + 1'b1;
       cur_right_reg  <= cur_right_reg + 1'b1;
@@ -430,25 +430,25 @@ module gsn_census #(
   gsn_census_ring #(
       .IMG_WIDTH(IMG_WIDTH)
   ) u_ring (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .pipe_en           (pipe_en),
-      .s_rect_valid      (s_rect_valid),
-      .s_rect_luma_l     (s_rect_luma_l),
-      .s_rect_luma_r     (s_rect_luma_r),
-      .s_rect_clamp_l    (s_rect_clamp_l),
-      .s_rect_col        (s_rect_col),
-      .read_left         (step && cur_reading),
-      .read_right        (right_read_reg && phase_reg == PH_RIGHT),
-      .read_addr         (phase_reg[0] ? addr_right_reg : addr_left_reg),
-      .read_slots_left   (cur_slot_reg),
-      .read_slots_right  (right_prev_reg ? prev_slot_reg : cur_slot_reg),
-      .column_left       (column_left),
-      .column_right      (column_right),
-      .column_clamp      (column_clamp),
-      .received_seq      (received_seq),
-      .written_seq       (written_seq),
-      .written_col       (written_col)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .s_rect_valid    (s_rect_valid),
+      .s_rect_luma_l   (s_rect_luma_l),
+      .s_rect_luma_r   (s_rect_luma_r),
+      .s_rect_clamp_l  (s_rect_clamp_l),
+      .s_rect_col      (s_rect_col),
+      .read_left       (step && cur_reading),
+      .read_right      (right_read_reg && phase_reg == PH_RIGHT),
+      .read_addr       (phase_reg[0] ? addr_right_reg : addr_left_reg),
+      .read_slots_left (cur_slot_reg),
+      .read_slots_right(right_prev_reg ? prev_slot_reg : cur_slot_reg),
+      .column_left     (column_left),
+      .column_right    (column_right),
+      .column_clamp    (column_clamp),
+      .received_seq    (received_seq),
+      .written_seq     (written_seq),
+      .written_col     (written_col)
   );
 
   // Column availability
@@ -504,37 +504,40 @@ module gsn_census #(
   reg                     fetch_last_row_a_reg;
   reg                     fetch_last_row_b_reg;
   reg                     fetch_up_a_reg;
-  reg  [4*REACH_W-1:0]    fetch_reach_a_reg;
-  reg  [4*REACH_W-1:0]    fetch_reach_b_reg;
+  reg  [   4*REACH_W-1:0] fetch_reach_a_reg;
+  reg  [   4*REACH_W-1:0] fetch_reach_b_reg;
 
   always @(posedge clk) begin
     if (pipe_en && phase_reg == PH_LEFT) begin
       fetch_a_valid_reg    <= (a_prev || cur_active_reg) && step_a >= STEP_A_FIRST &&
           step_a <= STEP_A_LAST;
-      fetch_b_valid_reg    <= (prev_active_reg || cur_active_reg) && step_b >= STEP_B_FIRST &&
-          has_b;
-      fetch_col_a_reg      <= col_a[COL_W-1:0];
-      fetch_col_b_reg      <= col_b[COL_W-1:0];
-      fetch_first_a_reg    <= step_a == STEP_A_FIRST;
-      fetch_first_b_reg    <= step_b == STEP_B_FIRST;
-      fetch_last_a_reg     <= step_a == STEP_A_LAST;
-      fetch_last_b_reg     <= step_b == STEP_LAST;
-      fetch_right_a_reg    <= !right_col_a[SIGNED_COL_W-1];
-      fetch_right_b_reg    <= !right_col_b[SIGNED_COL_W-1];
-      fetch_row_a_reg      <= a_prev ? prev_row_a_reg : cur_row_a_reg;
-      fetch_row_b_reg      <= prev_active_reg ? prev_row_a_reg : cur_row_a_reg;
-      fetch_tag_a_reg      <= a_prev ? prev_tag_reg : cur_tag_reg;
-      fetch_tag_b_reg      <= prev_active_reg ? prev_tag_reg : cur_tag_reg;
+      fetch_b_valid_reg <= (prev_active_reg || cur_active_reg) && step_b >= STEP_B_FIRST && has_b;
+      fetch_col_a_reg <= col_a[COL_W-1:0];
+      fetch_col_b_reg <= col_b[COL_W-1:0];
+      fetch_first_a_reg <= step_a == STEP_A_FIRST;
+      fetch_first_b_reg <= step_b == STEP_B_FIRST;
+      fetch_last_a_reg <= step_a == STEP_A_LAST;
+      fetch_last_b_reg <= step_b == STEP_LAST;
+      fetch_right_a_reg <= !right_col_a[SIGNED_COL_W-1];
+      fetch_right_b_reg <= !right_col_b[SIGNED_COL_W-1];
+      fetch_row_a_reg <= a_prev ? prev_row_a_reg : cur_row_a_reg;
+      fetch_row_b_reg <= prev_active_reg ? prev_row_a_reg : cur_row_a_reg;
+      fetch_tag_a_reg <= a_prev ? prev_tag_reg : cur_tag_reg;
+      fetch_tag_b_reg <= prev_active_reg ? prev_tag_reg : cur_tag_reg;
       fetch_last_row_a_reg <= a_prev ? prev_last_row_a_reg : cur_last_row_a_reg;
       fetch_last_row_b_reg <= prev_active_reg ? prev_last_row_b_reg : cur_last_row_b_reg;
-      fetch_up_a_reg       <= a_prev ? prev_up_a_reg : cur_up_a_reg;
-      fetch_reach_a_reg    <= {
-        reach_to(col_a), reach_to(COL_LAST - col_a),
-        reach_to(right_col_a), reach_to(COL_LAST - right_col_a)
+      fetch_up_a_reg <= a_prev ? prev_up_a_reg : cur_up_a_reg;
+      fetch_reach_a_reg <= {
+        reach_to(col_a),
+        reach_to(COL_LAST - col_a),
+        reach_to(right_col_a),
+        reach_to(COL_LAST - right_col_a)
       };
-      fetch_reach_b_reg    <= {
-        reach_to(col_b), reach_to(COL_LAST - col_b),
-        reach_to(right_col_b), reach_to(COL_LAST - right_col_b)
+      fetch_reach_b_reg <= {
+        reach_to(col_b),
+        reach_to(COL_LAST - col_b),
+        reach_to(right_col_b),
+        reach_to(COL_LAST - right_col_b)
       };
     end
   end
@@ -545,9 +548,9 @@ module gsn_census #(
   wire [ `GSN_LUMA8_W-1:0] window_luma8;
   wire                     window_clamp;
   wire [EDGE_W*LUMA_W-1:0] window_steps;
-  reg  [  4*REACH_W-1:0] emit_reach_a_reg;
-  reg  [  4*REACH_W-1:0] emit_reach_b_reg;
-  wire [  4*REACH_W-1:0] slot_reach = phase_reg[1] ? emit_reach_b_reg : emit_reach_a_reg;
+  reg  [    4*REACH_W-1:0] emit_reach_a_reg;
+  reg  [    4*REACH_W-1:0] emit_reach_b_reg;
+  wire [    4*REACH_W-1:0] slot_reach = phase_reg[1] ? emit_reach_b_reg : emit_reach_a_reg;
 
   gsn_census_window u_window (
       .clk         (clk),
@@ -658,14 +661,13 @@ module gsn_census #(
 
   always @(posedge clk) begin
     if (pipe_en) begin
-      row1_reg                       <= slot_b ? (emit_row_b_reg | {{(ROW_W - 1) {1'b0}}, 1'b1}) :
-          emit_row_a_reg;
-      col1_reg                       <= slot_b ? emit_col_b_reg : emit_col_a_reg;
-      tag1_reg                       <= slot_b ? emit_tag_b_reg : emit_tag_a_reg;
-      right1_reg                     <= slot_b ? emit_right_b_reg : emit_right_a_reg;
-      exists1_reg[`GSN_PATH_LEFT]    <= !slot_first;
-      exists1_reg[`GSN_PATH_UPLEFT]  <= !slot_first && slot_up;
-      exists1_reg[`GSN_PATH_UP]      <= slot_up;
+      row1_reg <= slot_b ? (emit_row_b_reg | {{(ROW_W - 1) {1'b0}}, 1'b1}) : emit_row_a_reg;
+      col1_reg <= slot_b ? emit_col_b_reg : emit_col_a_reg;
+      tag1_reg <= slot_b ? emit_tag_b_reg : emit_tag_a_reg;
+      right1_reg <= slot_b ? emit_right_b_reg : emit_right_a_reg;
+      exists1_reg[`GSN_PATH_LEFT] <= !slot_first;
+      exists1_reg[`GSN_PATH_UPLEFT] <= !slot_first && slot_up;
+      exists1_reg[`GSN_PATH_UP] <= slot_up;
       exists1_reg[`GSN_PATH_UPRIGHT] <= !slot_last && slot_up;
     end
   end

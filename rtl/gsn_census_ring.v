@@ -99,7 +99,7 @@ module gsn_census_ring #(
   // its address.
   wire              reading = pipe_en && (read_left || read_right);
   wire [   8*4-1:0] read_slots = read_left ? read_slots_left : read_slots_right;
-  wire [DATA_W-1:0] bank_data                                      [0:BANKS-1];
+  wire [DATA_W-1:0] bank_data                                                   [0:BANKS-1];
 
   genvar bank;
   generate
@@ -134,11 +134,11 @@ module gsn_census_ring #(
   // Column capture
   // The read data is taken in the enabled cycle right after the read, with
   // the rows of the read.
-  reg             left_read_reg;
-  reg             right_read_reg;
-  reg     [31:0]  left_slots_reg;
-  reg     [31:0]  right_slots_reg;
-  integer         row;
+  reg            left_read_reg;
+  reg            right_read_reg;
+  reg     [31:0] left_slots_reg;
+  reg     [31:0] right_slots_reg;
+  integer        row;
 
   always @(posedge clk) begin
     if (pipe_en && read_left) begin

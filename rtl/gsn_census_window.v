@@ -15,8 +15,8 @@ module gsn_census_window (
     input  wire [          8*`GSN_LUMA_W-1:0] column_right,
     input  wire [                        1:0] column_clamp,
     input  wire                               select_b,
-    input  wire [                          5:0] reach_left,
-    input  wire [                          5:0] reach_right,
+    input  wire [                        5:0] reach_left,
+    input  wire [                        5:0] reach_right,
     output reg  [             `GSN_SIG_W-1:0] sig_left,
     output reg  [             `GSN_SIG_W-1:0] sig_right,
     output reg  [           `GSN_LUMA8_W-1:0] luma8,
@@ -69,12 +69,12 @@ module gsn_census_window (
   // Signature bits
   // The reach of each eye is {left, right}, the columns from 0 to 4 that the
   // slot's pixel has in the row on either side.
-  wire [     2:0] left_before = reach_left[5:3];
-  wire [     2:0] left_after = reach_left[2:0];
-  wire [     2:0] right_before = reach_right[5:3];
-  wire [     2:0] right_after = reach_right[2:0];
-  wire [SIG_W-1:0] sig_left_next;
-  wire [SIG_W-1:0] sig_right_next;
+  wire [       2:0] left_before = reach_left[5:3];
+  wire [       2:0] left_after = reach_left[2:0];
+  wire [       2:0] right_before = reach_right[5:3];
+  wire [       2:0] right_after = reach_right[2:0];
+  wire [ SIG_W-1:0] sig_left_next;
+  wire [ SIG_W-1:0] sig_right_next;
 
   genvar pos;
   generate

@@ -126,10 +126,10 @@ module gsn_refine_vote #(
 
   always @(posedge clk) begin
     if (a_shift) begin
-      delay_col_reg[0]   <= in_col;
-      delay_row_reg[0]   <= in_row;
-      delay_tag_reg[0]   <= in_tag;
-      delay_luma_reg[0]  <= in_luma;
+      delay_col_reg[0] <= in_col;
+      delay_row_reg[0] <= in_row;
+      delay_tag_reg[0] <= in_tag;
+      delay_luma_reg[0] <= in_luma;
       delay_value_reg[0] <= in_value;
       delay_first_reg[0] <= (in_col == {COL_W{1'b0}});
       delay_last_reg[0] <= (in_col == LAST_COL);
@@ -181,22 +181,22 @@ module gsn_refine_vote #(
   // down to the last row of the newest job. The output then takes each tail
   // row in turn, so the tail keeps the output's pace and holds no more rows
   // than a job in the middle of a frame.
-  reg               tail_active_reg;
-  reg  [ COL_W-1:0] tail_col_reg;
-  reg  [ ROW_W-1:0] tail_top_reg;
-  reg  [PAIR_W-1:0] tail_pair_reg;
-  reg               tail_tag_reg;
-  reg               room_reg;
-  reg               tail_start_ok_reg;
-  reg  [ JOB_W-1:0] jobs_started_reg;
+  reg tail_active_reg;
+  reg [COL_W-1:0] tail_col_reg;
+  reg [ROW_W-1:0] tail_top_reg;
+  reg [PAIR_W-1:0] tail_pair_reg;
+  reg tail_tag_reg;
+  reg room_reg;
+  reg tail_start_ok_reg;
+  reg [JOB_W-1:0] jobs_started_reg;
 
-  wire [ JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
+  wire [JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
   wire              jobs_clear = (jobs_waiting == {JOB_W{1'b0}}) ||
       (jobs_waiting == {{(JOB_W - 1) {1'b0}}, 1'b1} && emit_job_end);
-  wire              tail_begin = tail_col_reg == {COL_W{1'b0}};
-  wire              tail_step = tail_active_reg & (~tail_begin | tail_start_ok_reg);
-  wire              tail_row_end = tail_step & (tail_col_reg == LAST_COL);
-  wire              tail_end = tail_row_end & ({1'b0, tail_top_reg} + PAIR_ROWS >= HEIGHT);
+  wire tail_begin = tail_col_reg == {COL_W{1'b0}};
+  wire tail_step = tail_active_reg & (~tail_begin | tail_start_ok_reg);
+  wire tail_row_end = tail_step & (tail_col_reg == LAST_COL);
+  wire tail_end = tail_row_end & ({1'b0, tail_top_reg} + PAIR_ROWS >= HEIGHT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -241,9 +241,9 @@ module gsn_refine_vote #(
   // pair is next in the skew delay, which is four enabled cycles or more
   // before its first event, and let it go once those jobs have decoded their
   // last column.
-  reg              tail_owed_reg;
-  reg  [JOB_W-1:0] tail_freed_reg;
-  reg  [      1:0] tail_done_pipe_reg;
+  reg tail_owed_reg;
+  reg [JOB_W-1:0] tail_freed_reg;
+  reg [1:0] tail_done_pipe_reg;
 
   wire             next_pair_first = delay_present_reg[SKEW-1] & delay_first_reg[SKEW-1] &
       (delay_tag_reg[SKEW-1] != tail_tag_reg);
@@ -684,9 +684,9 @@ module gsn_refine_vote #(
   // Vote words, {touched, valid, vote} for each row
   // A touched column takes the pixel's horizontal vote, which only the record
   // ring still holds, so the read-out makes that choice.
-  wire       done_last = mode_last_reg[MODE_LATENCY-1];
-  wire [1:0] done_touched = mode_touched_reg[MODE_LATENCY-1];
-  wire       done_write = mode_pipe_valid_reg[MODE_LATENCY-1];
+  wire               done_last = mode_last_reg[MODE_LATENCY-1];
+  wire [        1:0] done_touched = mode_touched_reg[MODE_LATENCY-1];
+  wire               done_write = mode_pipe_valid_reg[MODE_LATENCY-1];
 
   // Vote RAM write
   // The write goes out a cycle late from registers loaded every cycle, because
@@ -694,9 +694,9 @@ module gsn_refine_vote #(
   // registers also hold their own value. Progress below still counts the
   // column at once. The read-out judges readiness through a register, so a
   // counted column is read two cycles later at the earliest.
-  reg                 vote_write_reg;
-  reg [    VADDR_W-1:0] vote_addr_reg;
-  reg [    2*IDX_W+3:0] vote_word_reg;
+  reg                vote_write_reg;
+  reg  [VADDR_W-1:0] vote_addr_reg;
+  reg  [2*IDX_W+3:0] vote_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

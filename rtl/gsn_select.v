@@ -173,7 +173,7 @@ module gsn_select #(
   // Tail of each stream
   // The stream's next row may start in the slot after its last pixel, so
   // the minima at the end of a row are kept apart until its tail leaves.
-  reg  [NUM_DISP*INDEX_W-1:0] tail_index_reg                                                [0:1];
+  reg  [NUM_DISP*INDEX_W-1:0] tail_index_reg                           [0:1];
   wire                        first_last = side_reg[0][`GSN_LUMA8_W+2];
 
   always @(posedge clk) begin
