@@ -368,72 +368,96 @@ Every row is paced to the lag target ``L = 12P + PACE_CONST``, with::
 
     PACE_CONST = min(7W + 4D + 1344, 8W + 448)
 
-P is the frame's line period, taken as the
-smallest of its first line periods ``E(k) - E(k - 1)`` for k from 1 to
-``min(4, H - 1)``, so one late line does not raise L for the whole frame. The
-same P gives the virtual row events past the frame's last row. Write
-``Rc(y) = min(max(r(y), 0), H - 1)``. At full size with P = 3968,
-L = 47,616 + 15,296 = 62,912 cycles, against the limit of 16 line periods
-(63,488 cycles).
+P is the frame's line period, taken as the smallest of its first line periods
+``E(k) - E(k - 1)`` for k from 1 to ``min(4, H - 1)``, so one late line does
+not raise L for the whole frame. The same P gives the virtual row events past
+the frame's last row. Write ``Rc(y) = min(max(r(y), 0), H - 1)`` and
+``Ev(y) = E(Rc(y))``. At full size with P = 3968, L = 47,616 + 15,296 =
+62,912 cycles, against the limit of 16 line periods (63,488 cycles).
 
-The second term is four line periods of the sensors' fastest line,
-``2W + 128``, less 64 cycles. It keeps L at least 64 cycles inside 16 line
-periods at every size and line period the sensors can deliver, and it is the
-smaller term whenever W is below ``4D + 896``. At full size the first term
+The second term of PACE_CONST is four line periods of the sensors' fastest
+line, ``2W + 128``, less 64 cycles. It keeps L at least 64 cycles inside 16
+line periods at every size and line period the sensors can deliver, and it is
+the smaller term whenever W is below ``4D + 896``. At full size the first term
 applies (15,296 against 15,808). At the layout size (640 columns, 32
 disparities) PACE_CONST is 5,568, so L = 22,464 against 16P = 22,528 at
 P = 1,408, and at the proof size (12 columns, 8 disparities) it is 544, so
-L = 2,368 against 2,432 at P = 152 (``make test ONLY='tb_lag_layout_identity
-tb_lag_proof_identity'``).
+L = 2,368 against 2,432 at P = 152.
 
-The last word of row y is ready about ``4W + 4D + 240`` cycles after source
-row ``Rc(y) + 12`` is in, and the rows ahead of an isolated stall leave up to
-``2W - 64`` cycles early. At full size PACE_CONST covers both with about
-3,000 cycles to spare. Under the cap the spare is smaller, about 1,400 cycles
-at the layout size, where a map with a reach stall about every 81 rows still
-leaves every row at its paced lag (``make test
-ONLY=tb_lag_layout_stall_future``, lags 21,184 to 22,464). Every cycle of
-PACE_CONST is also a cycle more of vertical blanking at a seam (see Frame
-seams). A constant of 6W + 4D + 1344 meets the seam at the slowest
-line period, but then the top rows of a v = y - 4 frame find their data late
-and the lag moves by 128 cycles between them (``make test
-ONLY=tb_lag_shift_up_future``), so we keep 7W.
+A row normally leaves at one pixel every 2 cycles and ends on its deadline.
+A row that is behind that line, because its data or the output was late or
+because its deadline follows the previous row by less than 2W, leaves at one
+pixel per cycle until it is back on it. So rows that share one reach can leave
+W apart.
+
+Floor
+^^^^^
+
+The words of row y are ready about ``2W + 4D + 240`` cycles after source row
+``Rc(y + 12)`` is in, because the pair that votes row y starts with rectified
+row y + 12, which streams behind its newest source row, and then takes 4W.
+The schedule never asks a row to leave before this floor::
+
+    PACE_FLOOR = 2W + 4D + 512
+    F(y) = Ev(y) + max(Rc(min(y + 12, H - 1)) - Rc(y), 0) * P + PACE_FLOOR
+
+At full size PACE_FLOOR is 4,864, so with the identity map the floor lies
+12P + 4,864 after a row's source row, 10,432 cycles inside L at P = 3968. A
+reach step of two inside the rows y to y + 12 raises the floor by P.
+
+Targets
+^^^^^^^
 
 The target of output row y is found over a look-ahead of
-``A = min(PACE_AHEAD_MAX, W)`` rows, with ``PACE_AHEAD_MAX = 320``. With
-``n = min(y + A - 1, H - 1)``, set ``B(n) = E(Rc(n)) + L`` and, for i from
-n - 1 down to y::
+``A = min(PACE_AHEAD_MAX, W)`` rows, with ``PACE_AHEAD_MAX = 320``. Let
+``n = min(y + A - 1, H - 1)``, and say that the reach advances by one at row
+i + 1 when ``Rc(i + 1) = Rc(i) + 1``. Starting from ``U(n) = Ev(n) + L`` and
+``Lo(n) = F(n)``, for i from n - 1 down to y::
 
-    B(i) = min(E(Rc(i)) + L,
-               B(i+1) - 2W,
-               B(i+1) - E(Rc(i+1)) + E(Rc(i)) + 64)   the last term only where Rc(i+1) = Rc(i) + 1
-    target(y) = B(y)
+    U(i)  = min(Ev(i) + L,
+                U(i+1) - W,
+                U(i+1) - Ev(i+1) + Ev(i) + 64)      last term only where the reach advances by one at i + 1
+    Lo(i) = max(F(i),
+                Lo(i+1) - Ev(i+1) + Ev(i) - 64)     last term only where the reach advances by one at i + 1
+    target(y) = max(U(y), Lo(y))
 
-Within the look-ahead of one row, each row's lag is at most L, rows are at
-least 2W cycles apart, and where the reach advances by exactly one the lag
-changes by at most 64 cycles. The look-ahead moves on by one row per row, so
-these hold between the targets of consecutive rows only for the maps of the
-envelope below. Rows
-ahead of a stall (rows that share one reach) leave early by up to 64 cycles
-more per row, so that the last row of the stall still meets L.
+U is the latest schedule with lag at most L, rows at least W apart and a lag
+that falls by at most 64 cycles a row where the reach advances by one, so the
+rows ahead of a group of rows that share one reach leave early, 64 cycles more
+per row, and the group then leaves W apart and its last row meets L. Lo is the
+earliest schedule that keeps every row at or after its floor and lets the lag
+rise by at most 64 cycles a row where the reach advances by one, so the rows
+ahead of a rising floor raise their lag in time. Where the two cross, the
+floor wins.
+
+Deadlines
+^^^^^^^^^
 
 The deadline of row y, the cycle in which its last pixel is to leave, is::
 
-    deadline(y) = max(target(y), leave(y-1) + 2W)
+    deadline(y) = max(target(y), leave(y-1) + W, K(y))
+    K(y) = min(leave(y-1) - Ev(y-1) + Ev(y) - 64, Ev(y) + 16P)
+                                                     where y > 0 and the reach advances by one at y
+    K(y) = minus infinity                            otherwise
 
-where ``leave(y-1)`` is the cycle in which the last pixel of the row before it
-left, the last row of the previous frame for y = 0, and minus infinity for the
-first row after reset. Pixel k of the row (0 to W-1) is not sent before
-``deadline(y) - 2(W - 1 - k)``, and consecutive pixels leave at least 2
-cycles apart. A pixel leaves in the first cycle that allows it, in which its
-word is ready and ``m_axis_out_tready`` is high. A row whose data or output is
-late therefore leaves as soon as it can, and the rule continues from the cycle
-its last pixel actually left.
+``leave(y-1)`` is the cycle in which the last pixel of the row before it left,
+the last row of the previous frame for y = 0, and minus infinity for the first
+row after reset. K holds the lag of the rows after a late row (at a seam, or
+behind a group whose data was late) so that it falls by at most 64 cycles a
+row where the reach advances by one, without holding any row past 16P.
+
+Pixel k of the row (0 to W - 1) leaves in the first cycle that is no earlier
+than ``deadline(y) - 2(W - 1 - k)`` and later than the cycle in which pixel
+k - 1 left, in which its word is ready and ``m_axis_out_tready`` is high. A
+row whose data is ready in time therefore ends exactly on its deadline, and a
+row whose data or output is late leaves as soon as it can, at up to one pixel
+per cycle, and the rule continues from the cycle its last pixel actually
+left.
 
 The engine computes the target of row y once source row ``Rc(y)`` has
-arrived, the look-ahead has offered rows up to n, and the events that P is
-taken from, up to ``E(min(4, H - 1))``, are in. It waits for all three. It
-predicts E of source rows that have not arrived yet as
+arrived, the look-ahead has offered rows up to ``min(n + 12, H - 1)``, and the
+events that P is taken from, up to ``E(min(4, H - 1))``, are in. It waits for
+all three. It predicts E of source rows that have not arrived yet as
 ``E(a) + (s - a) * P``, with a the newest row of the frame that has arrived,
 which is exact when the line period is constant. The lag promise is made for a
 constant line period within a frame, the same for a frame and the one before
@@ -442,94 +466,102 @@ offered only once the eye holds its source row (see Rectification), so the
 rows before it may wait for their targets, and a frame with grid underruns has
 no lag promise.
 
-The row lag of row y is the cycle its last pixel leaves minus ``E(Rc(y))``.
+The row lag of row y is the cycle its last pixel leaves minus ``Ev(y)``.
 ``MAX_ROW_LAG`` holds the largest. With the identity map and a constant line
 period every row's lag is L.
 
 Output backpressure holds the output and, once the engine's buffers are full,
 the whole pipeline, and finally the inputs. It never loses or reorders data.
+With ``m_axis_out_tready`` high and a map inside the envelope below, the
+pipeline is never held by the output.
 
 Map envelope
 ~~~~~~~~~~~~
 
 The limit of 16 line periods is promised, with the output ready and a constant
-line period, for maps inside an envelope:
+line period, for maps that meet three conditions, each computed from the
+reach and P:
 
-- the first row reaches no more than 4 rows above the image and the last row
-  no more than 4 rows below it,
-- the reach advances on average by at least 2W/P rows per output row (0.968 at
-  full size with P = 3968), which allows a magnification of about 3%.
+- Ends. The first row reaches no more than 4 rows above the image
+  (``r(0) >= -4``) and the last row no more than 4 rows below it
+  (``r(H - 1) <= H + 3``).
+- Backlog. Each rectified row costs the pair schedule 2W cycles and each new
+  source row gives it P. The backlog ``X(0) = 0``,
+  ``X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P)`` measures how far
+  the data falls behind its floor, and must stay at or below
+  ``4P - PACE_FLOOR`` on every row (11,008 cycles at full size with
+  P = 3968).
+- Cone. No row's floor may lie past the limit:
+  ``(Rc(min(y + 12, H - 1)) - Rc(y)) * P + PACE_FLOOR <= 16P`` on every row.
+  At full size with P = 3968 this allows a reach that gains at most 14 rows
+  over any 12, that is, at most two steps of two in any 13 rows.
 
-The 64-cycle promise between rows whose reach advances by exactly one needs,
-in addition, reach stalls (two rows with the same reach) at least 61 rows
-apart, which is a magnification of about 1.6%. Steps of two rows are allowed
-anywhere. For example, a reach of ``y - y // 61`` keeps every lag within L and
-moves it by at most 64 cycles where the reach advances by one. With stalls
-exactly 60 rows apart the look-ahead of a row sees the next stall while the
-rows ahead still make up for the last one, and the lag moves by 128 cycles.
+A steady magnification of up to 3% stays inside (at P = 3968 the backlog then
+never grows), and so do reach stalls at least 31 rows apart, which add 2W to
+the backlog that the 30 rows in between work off at 128 cycles each. A band of
+32 rows that moves from v = y to v = y - 4 builds a backlog of 11,776 cycles
+at P = 3968, so it is outside.
 
-The look-ahead spreads up to ``(A - 1) * 64`` cycles (20,416 at full size)
-over the rows ahead of a stall, so a group of rows that share the last source
-row is seen in time. Such a group is then limited by its data instead. With
-v = y + 4 the last five rows share source row H - 1, and the 17 rows from
-H - 17 on all need it through the census window and the vertical vote. They
-leave 2W apart from the time the first of them is ready, so at P = 3968 the
-last row leaves 69,959 cycles after its source row, against the limit of
-63,488 (``make pace_up4``). Rows that the look-ahead asks to leave earlier
-than their data allows leave when it is ready, two rows of a pair together,
-so their lags alternate by 128 cycles.
+The 64-cycle promise between consecutive rows whose reach advances by one is
+made for maps inside the envelope whose reach stalls at most once in 60 rows
+and steps by two nowhere in the 16 rows above a group of rows that share
+source row H - 1, where the floor of the step and the ramp ahead of the group
+cannot both be met. For example, a reach of ``y - y // 61`` keeps every lag
+within L and moves it by at most 64 cycles where the reach advances by one.
 
-With the left eye at v = y - 2 and the right one at v = y + 2 the last three
-rows share source row H - 1 and every lag stays within L, but the rows
-ahead of them are to leave up to 4W early, more than their data allows. Four
-rows find their data late, and the lag moves by up to 159 cycles where
-the reach advances by one (``make pace_split``).
+At the top and bottom of a frame the groups are limited by their data. With
+both eyes at v = y - 4, rows 0 to 4 share source row 0, and the pairs run
+back to back until they have caught up with the source rows. With both eyes at
+v = y + 4, rows H - 5 to H - 1 share source row H - 1, and the 17 rows from
+H - 17 on all need it through the census window and the vertical vote. The
+rows ahead of that group leave up to 4W early, at 64 cycles a row, so that
+the group can leave W apart and its last row meets L.
 
 Frame seams
 ~~~~~~~~~~~
 
-The schedule runs across frames, so the first rows of a frame can wait for
-the last pairs of the one before. The worst seam is a frame with the identity
-map followed by one at v = y - 4, whose rows 0 to 4 all wait for source row 0
-and then run back to back. The last row of the earlier frame leaves at
-``E(H-1) + L``, and row 4 of the later one leaves at least 10W after it. The
-limit holds at the seam when the vertical blanking, from ``E(H-1) + P`` of the
-earlier frame to ``E(0)`` of the later one, is at least
-``PACE_CONST + 10W - 5P``, which is ``34,496 - 5P`` cycles at full size. At 60
-frames per second and 1200 lines the blanking is ``8,000,000 - 1200P``
-cycles:
+The schedule runs across frames, so the first rows of a frame can follow the
+last rows of the one before. The worst seam is a frame with the identity map
+followed by one at v = y - 4, whose rows 0 to 4 all wait for source row 0.
+The last row of the earlier frame leaves at ``E(H-1) + L``, and rows 0 to 4
+of the later one then leave W apart behind it. With the vertical blanking V
+counted from ``E(H-1) + P`` of the earlier frame to ``E(0)`` of the later one,
+row 4 leaves at ``L + 5W - P - V`` after its source row, so it keeps the limit
+when ``V >= PACE_CONST + 5W - 5P``, which is ``24,896 - 5P`` cycles at full
+size. At 60 frames per second and 1200 lines the blanking is
+``8,000,000 - 1200P`` cycles:
 
 ==================  ==============  =====================
 Line period P       Seam needs      60 fps leaves
 ==================  ==============  =====================
-3,968               14,656          3,238,400
-5,000               9,496           2,000,000
-6,000               4,496           800,000
-6,600               1,496           80,000
-6,666               1,166           800
+3,968               5,056           3,238,400
+5,000               none            2,000,000
+6,000               none            800,000
+6,666               none            800
 ==================  ==============  =====================
 
-So 60 frames per second cover the seam for every line period from 3,968 to
-6,665 cycles. At 6,666 cycles they leave 366 cycles too few, and row 4 of a
-v = y - 4 frame after an identity frame leaves 107,022 cycles after its source
-row, 366 over 16P = 106,656. The seam figures come from the schedule model of the pacing test
-(``dv/unit/top/pace_golden.py``), which assumes a rectifier of one pixel per
-cycle per eye. ``make pace_down4_seam`` and ``make pace_down4_seam_p6666`` run
-the pacer on the first and last rows of the table.
+So 60 frames per second cover the seam at every line period the sensors can
+use. Where row 4 leaves after its target, K brings the rows after it back to
+their targets at 64 cycles a row. At P = 6,666 and 800 cycles of blanking, row
+4 leaves at L + 2,134, and the lag is back at L by row 38.
 
 Beyond the envelope
 ~~~~~~~~~~~~~~~~~~~
 
 A map that magnifies more asks for source rows faster than the pairs can use
-them. Its lag then grows until the frame ends, and the next frame starts from
-the cycle the last row actually left. No data is lost, because the input is
-held rather than a source row overwritten while it is still needed. Frames
-sent back to back without vertical blanking stay bit-exact and keep ``tready``
-high while the output is ready, but without a lag promise. At such a seam the
-earlier frame's last rows are still unread while the next frame's first rows
-come in, and they hold the input only where their floors reach that far up
-(the rule in Rectification). With v = y + 4 the floor of row y is y + 4, so
-nothing is held (``make test ONLY=tb_seam_down4_no_blank``), and likewise
+them. Its rows then find their data late, the backlog grows until the frame
+ends, and each late row leaves as soon as its data is ready. The next frame
+starts from the cycle the last row actually left, and K lets the lag fall by
+64 cycles a row from there, within 16P. No data is lost, because the input is
+held rather than a source row overwritten while it is still needed. A row
+whose cone breaks the bound leaves after its floor, past the limit.
+
+Frames sent back to back without vertical blanking stay bit-exact and keep
+``tready`` high while the output is ready, but without a lag promise. At such
+a seam the earlier frame's last rows are still unread while the next frame's
+first rows come in, and they hold the input only where their floors reach that
+far up (the rule in Rectification). With v = y + 4 the floor of row y is y + 4,
+so nothing is held (``make test ONLY=tb_seam_down4_no_blank``), and likewise
 with v = y + 5 at P = 6,666 and 800 cycles of blanking (``make test
 ONLY=tb_seam_down5_p6666``). A map whose last rows read tens of rows up, for
 example through one node column that looks far up, can hold the input at the
