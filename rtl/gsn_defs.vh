@@ -53,7 +53,7 @@
 `define GSN_SPAN_ROWS 63
 `define GSN_LOOK_ROWS 12
 `define GSN_PACE_MARGIN 1344
-`define GSN_OUT_BUFFER_ROWS 3
+`define GSN_OUT_BUFFER_ROWS 4
 // The pacer looks ahead min(GSN_PACE_AHEAD_MAX, width) rows
 `define GSN_PACE_AHEAD_MAX 320
 `define GSN_LAG_STEP 64
@@ -70,6 +70,12 @@
 `define GSN_PACE_CONST(width, disp) \
     ((`GSN_PACE_NEED(width, disp) < `GSN_PACE_CAP(width)) ? `GSN_PACE_NEED(width, disp) : \
     `GSN_PACE_CAP(width))
+
+// Data-ready floor of a row past the source row of its cone. The margin over
+// 2W + 4D covers the pipeline from the pair's last column to the pacer, and is
+// calibrated on the pacing tests.
+`define GSN_PACE_FLOOR_MARGIN 512
+`define GSN_PACE_FLOOR(width, disp) (2 * (width) + 4 * (disp) + `GSN_PACE_FLOOR_MARGIN)
 
 // P is the shortest of a frame's first min(4, H - 1) line periods
 `define GSN_PERIOD_LINES 4

@@ -102,6 +102,7 @@ module gsn_top #(
   localparam QUEUE_W = 1 + ROW_W + REACH_W;
   localparam QUEUE_DEPTH = 64;
   localparam TARGET_W = 1 + ROW_W + 2 * TIME_W;
+  localparam LATE_W = 1 + 2 * TIME_W;
 
   // Registers
   wire go;
@@ -897,6 +898,7 @@ module gsn_top #(
   wire out_valid;
   wire out_ready;
   wire [WORD_W-1:0] out_word;
+  wire out_row_room;
   // The buffer fills in raster order, so the position of a word is counted in
   // the pacer and the checker compares it with these.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -957,6 +959,7 @@ module gsn_top #(
   wire target_pop;
   wire target_empty;
   wire [TARGET_W-1:0] target_data;
+  wire [LATE_W-1:0] target_late;
 
   gsn_top_target #(
       .IMG_WIDTH (IMG_WIDTH),
@@ -984,7 +987,8 @@ module gsn_top #(
       .ring_rd_data (ring_rd_data),
       .target_pop   (target_pop),
       .target_empty (target_empty),
-      .target_data  (target_data)
+      .target_data  (target_data),
+      .target_late  (target_late)
   );
 
   // Output pacer
@@ -1004,6 +1008,7 @@ module gsn_top #(
       .s_out_valid      (out_valid),
       .s_out_ready      (out_ready),
       .s_out_word       (out_word),
+      .out_row_room     (out_row_room),
       .queue_empty      (queue_empty),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_data[QUEUE_W-1]),
@@ -1012,6 +1017,7 @@ module gsn_top #(
       .target_empty     (target_empty),
       .target_pop       (target_pop),
       .target_data      (target_data),
+      .target_late      (target_late),
       .m_axis_out_tdata (m_axis_out_tdata),
       .m_axis_out_tvalid(m_axis_out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
@@ -1137,6 +1143,6 @@ module gsn_top #(
     end
   end
 
-  wire unused_ok = &{1'b0, paired_tag, ahead_row_right, ahead_tag_right};
+  wire unused_ok = &{1'b0, paired_tag, ahead_row_right, ahead_tag_right, out_row_room};
 
 endmodule

@@ -1,10 +1,11 @@
 `include "gsn_defs.vh"
 
-// Output buffer and pacer. Words from gsn_refine fill a buffer of a few rows
-// in raster order. Each row takes its lag target B(y) from gsn_top_target and
-// lets its first pixel go no earlier than B(y) - 2 (W - 1). Pixels then leave
-// at most one every two cycles, so an on-time row ends exactly at its target
-// and a late one follows the previous row back to back.
+// Output buffer and pacer. Words from gsn_refine fill a buffer of four rows in
+// raster order. Each row gets its deadline from the target of gsn_top_target
+// and from the row before it, and pixel k of the row may leave from its line
+// time, deadline - 2 (W - 1 - k), on. A row on its line leaves one pixel every
+// two cycles and ends on its deadline, and a row behind it leaves one pixel a
+// cycle until it is back on it.
 module gsn_top_pacer #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
@@ -17,6 +18,7 @@ module gsn_top_pacer #(
     input                    s_out_valid,
     output                   s_out_ready,
     input  [`GSN_WORD_W-1:0] s_out_word,
+    output                   out_row_room,
 
     input                          queue_empty,
     output                         queue_pop,
@@ -27,6 +29,7 @@ module gsn_top_pacer #(
     input                                   target_empty,
     output                                  target_pop,
     input  [1+`GSN_ROW_W+2*`GSN_TIME_W-1:0] target_data,
+    input  [         1+2*`GSN_TIME_W-1:0] target_late,
 
     output [`GSN_WORD_W-1:0] m_axis_out_tdata,
     output                   m_axis_out_tvalid,
@@ -55,27 +58,27 @@ module gsn_top_pacer #(
   localparam COUNT_W = $clog2(BUFFER_WORDS + 1);
   localparam [ADDR_W-1:0] LAST_ADDR = BUFFER_WORDS - 1;
   localparam [COUNT_W-1:0] FULL_COUNT = BUFFER_WORDS;
+  localparam [COUNT_W-1:0] ROOM_LIMIT = BUFFER_WORDS - IMG_WIDTH;
+  localparam [COUNT_W-1:0] ROW_WORDS = IMG_WIDTH;
   localparam [COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
 
-  // We keep the first pixel's cycle minus two, B(y) - 2W, because the compare
-  // is registered and tvalid is too.
-  localparam [TIME_W-1:0] START_OFFSET = 2 * IMG_WIDTH;
+  // Words between the buffer and the port, enough for one a cycle
+  localparam SKID_W = 2;
+  localparam SKID_WORDS = 1 << SKID_W;
+  localparam [SKID_W:0] SKID_FULL = SKID_WORDS;
 
-  function cycle_before;
-    input [TIME_W-1:0] now;
-    input [TIME_W-1:0] mark;
-    reg [TIME_W-1:0] difference;
-    begin
-      difference   = now - mark;
-      cycle_before = difference[TIME_W-1];
-    end
-  endfunction
+  // We keep each line time less one, its lead, because tvalid is registered.
+  // The first pixel's lead is deadline - 2 (W - 1) - 1.
+  localparam [TIME_W-1:0] LEAD_OFFSET = 2 * IMG_WIDTH - 1;
+  localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
+  localparam [TIME_W-1:0] PIXEL_TIME = 2;
 
   // Buffer fill
   // An accepted word is written a cycle later from a register, because the
   // write data reaches every tile of the buffer. count_reg counts it from
-  // acceptance, for the ready, and stored_reg from its write, for the reads.
+  // acceptance to its beat, for the ready, and stored_reg from its write to
+  // its read, for the reads.
   // Both addresses also reach every tile, so each is loaded from a counter one
   // word ahead, which alone carries the increment and the wrap compare.
   reg [ADDR_W-1:0] wr_addr_reg;
@@ -87,16 +90,28 @@ module gsn_top_pacer #(
   reg [COUNT_W-1:0] stored_reg;
   reg write_reg;
   reg [WORD_W-1:0] write_word_reg;
-  reg loaded_reg;
+  reg [COL_W-1:0] fill_col_reg;
+  reg [COUNT_W-1:0] to_come_reg;
+  reg room_reg;
+
+  // Words read or in the skid buffer
+  reg [SKID_W:0] skid_used_reg;
+  reg [SKID_W:0] skid_count_reg;
+  reg [SKID_W-1:0] skid_wr_reg;
+  reg [SKID_W-1:0] skid_rd_reg;
+  reg [WORD_W-1:0] skid_word_reg[0:SKID_WORDS-1];
+  reg landing_reg;
 
   wire fill = s_out_valid & s_out_ready;
+  wire handshake;
 
   // No write in reset, where write_reg still holds what it had before it
   wire buffer_write = rst_n & write_reg;
-  wire read_word = rst_n & ~loaded_reg & (stored_reg != {COUNT_W{1'b0}});
+  wire read_word = rst_n & (skid_used_reg != SKID_FULL) & (stored_reg != {COUNT_W{1'b0}});
   wire [WORD_W-1:0] buffer_word;
 
-  assign s_out_ready = rst_n & (count_reg != FULL_COUNT);
+  assign s_out_ready  = rst_n & (count_reg != FULL_COUNT);
+  assign out_row_room = room_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -107,6 +122,9 @@ module gsn_top_pacer #(
       count_reg    <= {COUNT_W{1'b0}};
       stored_reg   <= {COUNT_W{1'b0}};
       write_reg    <= 1'b0;
+      fill_col_reg <= {COL_W{1'b0}};
+      to_come_reg  <= {COUNT_W{1'b0}};
+      room_reg     <= 1'b0;
     end else begin
       write_reg <= fill;
       if (write_reg) begin
@@ -117,14 +135,23 @@ module gsn_top_pacer #(
         rd_addr_reg  <= rd_ahead_reg;
         rd_ahead_reg <= (rd_ahead_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : rd_ahead_reg + 1'b1;
       end
-      count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, fill} - {{(COUNT_W - 1) {1'b0}}, read_word};
+      count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, fill} - {{(COUNT_W - 1) {1'b0}}, handshake};
       stored_reg <= stored_reg + {{(COUNT_W - 1) {1'b0}}, write_reg} -
           {{(COUNT_W - 1) {1'b0}}, read_word};
+
+      // Words still to come of the row being filled
+      if (fill) begin
+        fill_col_reg <= (fill_col_reg == LAST_COL) ? {COL_W{1'b0}} : fill_col_reg + 1'b1;
+        to_come_reg  <= (fill_col_reg == {COL_W{1'b0}}) ? ROW_WORDS - 1'b1 : to_come_reg - 1'b1;
+      end
+
+      // Room for the rest of that row and one whole row more, a cycle late
+      room_reg <= ({1'b0, count_reg} + {1'b0, to_come_reg} <= {1'b0, ROOM_LIMIT});
     end
     if (fill) write_word_reg <= s_out_word;
   end
 
-  // The read data holds the word being offered, so it drives tdata directly.
+  // The read data is held until the next read, so it lands a cycle after it
   gsn_ram_1r1w #(
       .DEPTH(BUFFER_WORDS),
       .WIDTH(WORD_W)
@@ -138,102 +165,207 @@ module gsn_top_pacer #(
       .rd_data(buffer_word)
   );
 
+  // Skid buffer
+  // Four words cover the read cycle and the landing cycle, so words can leave
+  // one a cycle.
+  wire [SKID_W:0] skid_count_next = skid_count_reg + {{SKID_W{1'b0}}, landing_reg} -
+      {{SKID_W{1'b0}}, handshake};
+  wire word_next = (skid_count_next != {(SKID_W + 1) {1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      landing_reg    <= 1'b0;
+      skid_used_reg  <= {(SKID_W + 1) {1'b0}};
+      skid_count_reg <= {(SKID_W + 1) {1'b0}};
+      skid_wr_reg    <= {SKID_W{1'b0}};
+      skid_rd_reg    <= {SKID_W{1'b0}};
+    end else begin
+      landing_reg <= read_word;
+      skid_used_reg <= skid_used_reg + {{SKID_W{1'b0}}, read_word} - {{SKID_W{1'b0}}, handshake};
+      skid_count_reg <= skid_count_next;
+      if (landing_reg) skid_wr_reg <= skid_wr_reg + 1'b1;
+      if (handshake) skid_rd_reg <= skid_rd_reg + 1'b1;
+    end
+    if (landing_reg) skid_word_reg[skid_wr_reg] <= buffer_word;
+  end
+
   // Row schedule
   // The started row from the reach queue and its target come out together,
-  // one cycle after the pop.
+  // one cycle after the pop. The next cycle turns them into leads.
   reg take_reg;
+  reg derive_reg;
   reg sched_valid_reg;
   reg sched_tag_reg;
   reg [ROW_W-1:0] sched_row_reg;
-  reg [TIME_W-1:0] sched_start_reg;
+  reg [TIME_W-1:0] sched_target_reg;
   reg [TIME_W-1:0] sched_lag_base_reg;
-  reg start_ok_reg;
+  reg sched_step_one_reg;
+  reg [TIME_W-1:0] sched_gap_reg;
+  reg [TIME_W-1:0] sched_cap_reg;
+  reg [TIME_W-1:0] row_lead_reg;
+  reg [TIME_W-1:0] row_lead2_reg;
+  reg [TIME_W-1:0] late_gap_reg;
+  reg [TIME_W-1:0] late_cap_reg;
 
   wire [TIME_W-1:0] target_time = target_data[2*TIME_W-1:TIME_W];
   wire [TIME_W-1:0] target_base = target_data[TIME_W-1:0];
+  wire target_step_one = target_late[2*TIME_W];
+  wire [TIME_W-1:0] target_gap = target_late[2*TIME_W-1:TIME_W];
+  wire [TIME_W-1:0] target_cap = target_late[TIME_W-1:0];
 
-  assign queue_pop  = rst_n & ~take_reg & ~sched_valid_reg & ~queue_empty & ~target_empty;
+  wire row_start;
+
+  assign queue_pop  = rst_n & ~take_reg & ~derive_reg & ~sched_valid_reg & ~queue_empty &
+      ~target_empty;
   assign target_pop = queue_pop;
 
   always @(posedge clk) begin
-    if (!rst_n) take_reg <= 1'b0;
-    else take_reg <= queue_pop;
+    if (!rst_n) begin
+      take_reg <= 1'b0;
+      derive_reg <= 1'b0;
+      sched_valid_reg <= 1'b0;
+    end else begin
+      take_reg <= queue_pop;
+      derive_reg <= take_reg;
+      if (derive_reg) sched_valid_reg <= 1'b1;
+      else if (row_start) sched_valid_reg <= 1'b0;
+    end
 
     if (take_reg) begin
       sched_tag_reg      <= queue_tag;
       sched_row_reg      <= queue_row;
-      sched_start_reg    <= target_time - START_OFFSET;
+      sched_target_reg   <= target_time;
       sched_lag_base_reg <= target_base;
+      sched_step_one_reg <= target_step_one;
+      sched_gap_reg      <= target_gap;
+      sched_cap_reg      <= target_cap;
+    end
+    if (derive_reg) begin
+      late_gap_reg  <= sched_gap_reg - LAG_STEP - LEAD_OFFSET;
+      late_cap_reg  <= sched_cap_reg - LEAD_OFFSET;
+    end
+  end
+
+  // Late-row rule
+  // Where the reach advances by one from the previous row, the first pixel
+  // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). That is at
+  // least P - 2W - 62 cycles after the previous row, so we have time to find
+  // it after the previous row's last pixel has left.
+  localparam LATE_IDLE = 3'd0;
+  localparam LATE_SUM = 3'd1;
+  localparam LATE_MIN = 3'd2;
+  localparam LATE_MAX = 3'd3;
+  localparam LATE_STEP = 3'd4;
+  localparam LATE_DONE = 3'd5;
+
+  reg [2:0] late_state_reg;
+  reg [TIME_W-1:0] leave_reg;
+  reg [TIME_W-1:0] late_lead_reg;
+
+  reg [COL_W-1:0] col_reg;
+  wire col_first = (col_reg == {COL_W{1'b0}});
+  wire col_last = (col_reg == LAST_COL);
+  wire row_end = handshake & col_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_state_reg <= LATE_IDLE;
+    end else begin
+      case (late_state_reg)
+        LATE_IDLE:
+        if (sched_valid_reg && sched_step_one_reg && col_first && !handshake)
+          late_state_reg <= LATE_SUM;
+        LATE_SUM: late_state_reg <= LATE_MIN;
+        LATE_MIN: late_state_reg <= LATE_MAX;
+        LATE_MAX: late_state_reg <= LATE_STEP;
+        LATE_STEP: late_state_reg <= LATE_DONE;
+        LATE_DONE: if (row_start) late_state_reg <= LATE_IDLE;
+        default: late_state_reg <= LATE_IDLE;
+      endcase
+    end
+
+    if (row_end) leave_reg <= cycle;
+    case (late_state_reg)
+      LATE_SUM: late_lead_reg <= leave_reg + late_gap_reg;
+      LATE_MIN:
+      if (`GSN_WRAP_BEFORE(late_cap_reg, late_lead_reg, TIME_W)) late_lead_reg <= late_cap_reg;
+      LATE_MAX:
+      if (`GSN_WRAP_BEFORE(late_lead_reg, row_lead_reg, TIME_W)) late_lead_reg <= row_lead_reg;
+      default: ;
+    endcase
+
+    // Leads of the row's first two pixels, raised by the late-row term
+    if (derive_reg) begin
+      row_lead_reg  <= sched_target_reg - LEAD_OFFSET;
+      row_lead2_reg <= sched_target_reg - LEAD_OFFSET + PIXEL_TIME;
+    end else if (late_state_reg == LATE_STEP) begin
+      row_lead_reg  <= late_lead_reg;
+      row_lead2_reg <= late_lead_reg + PIXEL_TIME;
     end
   end
 
   // Drain
+  // A pixel is offered from the cycle after its lead, once its word is in
+  // the skid buffer. The next pixel's lead is two cycles on, so a pixel that
+  // left on its line holds the next one back a cycle, and one that left
+  // behind it does not.
   reg tvalid_reg;
-  reg tuser_reg;
-  reg tlast_reg;
-  reg [COL_W-1:0] col_reg;
-  reg [ROW_W-1:0] out_row_reg;
-  reg out_tag_reg;
-  reg cur_tag_reg;
   reg [ROW_W-1:0] cur_row_reg;
+  reg cur_tag_reg;
   reg [TIME_W-1:0] cur_lag_base_reg;
+  reg [TIME_W-1:0] head_lead_reg;
+  reg [TIME_W-1:0] head_lead2_reg;
 
-  wire handshake = tvalid_reg & m_axis_out_tready;
-  wire col_first = (col_reg == {COL_W{1'b0}});
-  wire col_last = (col_reg == LAST_COL);
-  wire first_ok = sched_valid_reg & start_ok_reg;
-  wire word_ready = loaded_reg | read_word;
-  wire offer = ~tvalid_reg & word_ready & (~col_first | first_ok);
-  wire take_sched = handshake & col_first;
+  wire row_ready = sched_valid_reg & (~sched_step_one_reg | (late_state_reg == LATE_DONE));
+  wire [TIME_W-1:0] lead_now = col_first ? row_lead_reg : head_lead_reg;
+  wire [TIME_W-1:0] lead_after = col_first ? row_lead2_reg : head_lead2_reg;
+  wire due_now = ~`GSN_WRAP_BEFORE(cycle, lead_now, TIME_W);
+  wire due_after = ~`GSN_WRAP_BEFORE(cycle, lead_after, TIME_W);
+  wire due_row = ~`GSN_WRAP_BEFORE(cycle, row_lead_reg, TIME_W);
+
+  // The next row's first pixel may follow the last one at once only where it
+  // has no late-row term, which never allows that.
+  wire offer_after = col_last ? (sched_valid_reg & ~sched_step_one_reg & due_row) : due_after;
+  wire offer_now = col_first ? (row_ready & due_now) : due_now;
+
+  assign handshake = tvalid_reg & m_axis_out_tready;
+  assign row_start = handshake & col_first;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sched_valid_reg <= 1'b0;
-      start_ok_reg <= 1'b0;
-      loaded_reg <= 1'b0;
       tvalid_reg <= 1'b0;
       col_reg <= {COL_W{1'b0}};
     end else begin
-      if (take_reg) sched_valid_reg <= 1'b1;
-      else if (take_sched) sched_valid_reg <= 1'b0;
-
-      start_ok_reg <= sched_valid_reg & ~take_sched & ~cycle_before(cycle, sched_start_reg);
-
-      if (handshake) loaded_reg <= 1'b0;
-      else if (read_word) loaded_reg <= 1'b1;
-
-      // One idle cycle after every beat sets the two-cycle pixel period
-      if (handshake) tvalid_reg <= 1'b0;
-      else if (offer) tvalid_reg <= 1'b1;
+      if (handshake) tvalid_reg <= word_next & offer_after;
+      else if (!tvalid_reg) tvalid_reg <= word_next & offer_now;
 
       if (handshake) col_reg <= col_last ? {COL_W{1'b0}} : col_reg + 1'b1;
     end
-  end
 
-  always @(posedge clk) begin
-    if (offer) begin
-      tuser_reg   <= col_first & (sched_row_reg == {ROW_W{1'b0}});
-      tlast_reg   <= col_last;
-      out_row_reg <= col_first ? sched_row_reg : cur_row_reg;
-      out_tag_reg <= col_first ? sched_tag_reg : cur_tag_reg;
+    if (handshake) begin
+      head_lead_reg  <= lead_after;
+      head_lead2_reg <= lead_after + PIXEL_TIME;
     end
-    if (take_sched) begin
+    if (row_start) begin
       cur_tag_reg <= sched_tag_reg;
       cur_row_reg <= sched_row_reg;
       cur_lag_base_reg <= sched_lag_base_reg;
     end
   end
 
-  assign m_axis_out_tdata = buffer_word;
+  wire [ROW_W-1:0] out_row = col_first ? sched_row_reg : cur_row_reg;
+  wire out_tag = col_first ? sched_tag_reg : cur_tag_reg;
+
+  assign m_axis_out_tdata = skid_word_reg[skid_rd_reg];
   assign m_axis_out_tvalid = tvalid_reg & rst_n;
-  assign m_axis_out_tuser = tuser_reg;
-  assign m_axis_out_tlast = tlast_reg;
+  assign m_axis_out_tuser = col_first & (out_row == {ROW_W{1'b0}});
+  assign m_axis_out_tlast = col_last;
 
   assign map_valid = handshake;
-  assign map_word = buffer_word;
-  assign map_row = out_row_reg;
+  assign map_word = m_axis_out_tdata;
+  assign map_row = out_row;
   assign map_col = col_reg;
-  assign map_tag = out_tag_reg;
+  assign map_tag = out_tag;
 
   // Row lag and frame end
   // The lag is cycle - base, split at bit 16 over two cycles. The low half is
@@ -242,8 +374,6 @@ module gsn_top_pacer #(
   // last beat. Its bits 17:16 are the signed carry, -1 to 1, into the high
   // half.
   localparam HALF_W = TIME_W / 2;
-
-  wire row_end = handshake & col_last;
 
   reg [HALF_W+1:0] lag_low_reg;
   reg [TIME_W-HALF_W-1:0] lag_high_reg;

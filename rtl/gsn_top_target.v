@@ -2,10 +2,12 @@
 
 // Lag target engine of the output pacer. The clamped reach of every offered
 // row waits in a look-ahead buffer. Once the source row of output row y and
-// the rows up to min(y + A - 1, H - 1) are in, we walk that window back to y,
-// one row a cycle, with E of rows not yet in predicted from the newest row
-// event and the line period. Each finished row leaves its target B(y) and
-// E(Rc(y)) in a small queue for the pacer.
+// the rows up to min(y + A - 1 + 12, H - 1) are in, we walk that window back
+// to y, one row a cycle, with E of rows not yet in predicted from the newest
+// row event and the line period. Two bounds run side by side, the latest
+// schedule under L and the earliest one over the data-ready floors, and the
+// target is the later of the two. Each finished row leaves its target, E(Rc(y))
+// and what the pacer needs for the late-row rule in a small queue.
 module gsn_top_target #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -36,29 +38,36 @@ module gsn_top_target #(
 
     input                                   target_pop,
     output                                  target_empty,
-    output [1+`GSN_ROW_W+2*`GSN_TIME_W-1:0] target_data
+    output [1+`GSN_ROW_W+2*`GSN_TIME_W-1:0] target_data,
+    output [         1+2*`GSN_TIME_W-1:0] target_late
 );
 
   localparam ROW_W = `GSN_ROW_W;
   localparam TIME_W = `GSN_TIME_W;
   localparam REACH_W = ROW_W + 1;
   localparam AHEAD = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
+  localparam CONE = `GSN_LOOK_ROWS;
 
-  // Room for a whole window and for the offers that come in while it is walked
-  localparam DEPTH = 1 << $clog2(2 * AHEAD + 16);
+  // Room for a whole window with its cones and for the offers that come in
+  // while it is walked
+  localparam DEPTH = 1 << $clog2(2 * (AHEAD + CONE) + 16);
   localparam ADDR_W = $clog2(DEPTH);
   localparam ENTRY_W = 1 + 2 * ROW_W;
-  localparam RESULT_W = 1 + ROW_W + 2 * TIME_W;
+  localparam TARGET_W = 1 + ROW_W + 2 * TIME_W;
+  localparam LATE_W = 1 + 2 * TIME_W;
+  localparam RESULT_W = TARGET_W + LATE_W;
   localparam RESULT_DEPTH = 4;
   localparam HALF_W = ROW_W / 2;
 
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam signed [REACH_W-1:0] LAST_REACH = IMG_HEIGHT - 1;
   localparam [ROW_W-1:0] LAST_STEP = AHEAD - 1;
+  localparam [ROW_W-1:0] LAST_EXTENT = AHEAD - 1 + CONE;
   localparam [ROW_W-1:0] PERIOD_ROWS = `GSN_PERIOD_ROWS(IMG_HEIGHT);
   localparam [ADDR_W:0] FULL_COUNT = DEPTH;
   localparam [TIME_W-1:0] PACE_CONST = `GSN_PACE_CONST(IMG_WIDTH, NUM_DISP);
-  localparam [TIME_W-1:0] ROW_TIME = 2 * IMG_WIDTH;
+  localparam [TIME_W-1:0] PACE_FLOOR = `GSN_PACE_FLOOR(IMG_WIDTH, NUM_DISP);
+  localparam [TIME_W-1:0] ROW_TIME = IMG_WIDTH;
   localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
 
   // Look-ahead buffer
@@ -130,20 +139,22 @@ module gsn_top_target #(
   wire [ROW_W-1:0] entry_reach = entry_data[ROW_W-1:0];
 
   // Walk control
-  localparam WALK_IDLE = 3'd0;
-  localparam WALK_HEAD = 3'd1;
-  localparam WALK_WAIT = 3'd2;
-  localparam WALK_LOAD = 3'd3;
-  localparam WALK_STEP = 3'd4;
-  localparam WALK_DRAIN = 3'd5;
-  localparam WALK_SUM = 3'd6;
-  localparam WALK_DONE = 3'd7;
+  localparam WALK_IDLE = 4'd0;
+  localparam WALK_HEAD = 4'd1;
+  localparam WALK_WAIT = 4'd2;
+  localparam WALK_LOAD = 4'd3;
+  localparam WALK_STEP = 4'd4;
+  localparam WALK_DRAIN = 4'd5;
+  localparam WALK_PICK = 4'd6;
+  localparam WALK_SUM = 4'd7;
+  localparam WALK_DONE = 4'd8;
 
   localparam STAGES = 6;
 
-  reg [2:0] walk_state_reg;
+  reg [3:0] walk_state_reg;
   reg [ROW_W-1:0] step_reg;
   reg [ROW_W-1:0] span_reg;
+  reg [ROW_W-1:0] extent_reg;
   reg row_tag_reg;
   reg [ROW_W-1:0] row_index_reg;
   reg [ROW_W-1:0] row_reach_reg;
@@ -157,7 +168,7 @@ module gsn_top_target #(
   wire [ROW_W-1:0] row_rows_done = row_tag_reg ? rows_done1 : rows_done0;
   wire [ROW_W-1:0] rows_to_end = LAST_ROW - entry_row;
   wire [ROW_W-1:0] rows_held = {{(ROW_W - ADDR_W - 1) {1'b0}}, count_reg};
-  wire walk_ready = (rows_held > span_reg) & (row_rows_done > row_reach_reg) &
+  wire walk_ready = (rows_held > extent_reg) & (row_rows_done > row_reach_reg) &
       (row_rows_done > PERIOD_ROWS);
   wire issue = (walk_state_reg == WALK_STEP);
   wire last_issue = issue & (step_reg == {ROW_W{1'b0}});
@@ -179,7 +190,8 @@ module gsn_top_target #(
         WALK_WAIT: if (walk_ready) walk_state_reg <= WALK_LOAD;
         WALK_LOAD: walk_state_reg <= WALK_STEP;
         WALK_STEP: if (last_issue) walk_state_reg <= WALK_DRAIN;
-        WALK_DRAIN: if (stage_valid_reg == {STAGES{1'b0}}) walk_state_reg <= WALK_SUM;
+        WALK_DRAIN: if (stage_valid_reg == {STAGES{1'b0}}) walk_state_reg <= WALK_PICK;
+        WALK_PICK: walk_state_reg <= WALK_SUM;
         WALK_SUM: walk_state_reg <= WALK_DONE;
         default: walk_state_reg <= WALK_IDLE;
       endcase
@@ -193,6 +205,7 @@ module gsn_top_target #(
       row_index_reg <= entry_row;
       row_reach_reg <= entry_reach;
       span_reg      <= (rows_to_end > LAST_STEP) ? LAST_STEP : rows_to_end;
+      extent_reg    <= (rows_to_end > LAST_EXTENT) ? LAST_EXTENT : rows_to_end;
     end
     if (walk_state_reg == WALK_WAIT) begin
       newest_row_reg <= row_rows_done - 1'b1;
@@ -201,20 +214,60 @@ module gsn_top_target #(
     end
     if (walk_state_reg == WALK_LOAD) begin
       lag_reg  <= {period_reg[TIME_W-4:0], 3'b000} + {period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
-      step_reg <= span_reg;
+      step_reg <= extent_reg;
     end
     if (issue) step_reg <= step_reg - 1'b1;
   end
 
+  // The floor's offset from L, F(i) - E(Rc(i)) - L less its cone term, is
+  // settled long before the first row reaches the stage that adds it.
+  reg [TIME_W-1:0] floor_offset_reg;
+  always @(posedge clk) floor_offset_reg <= PACE_FLOOR - lag_reg;
+
+  // Cone rows
+  // The walk starts up to CONE rows below the window, so that the reach of
+  // row i + 12 has been read when row i is. Those first rows only fill the
+  // cone register. Past the frame's end the cone is the last row, which is
+  // then the first row read.
+  reg read_valid_reg;
+  reg read_first_reg;
+  reg [3:0] reads_reg;
+  reg [ROW_W-1:0] bottom_reach_reg;
+  reg [ROW_W-1:0] cone_reach_reg[0:CONE-1];
+
+  wire [ROW_W-1:0] cone_reach = read_first_reg ? entry_reach :
+      (reads_reg >= CONE) ? cone_reach_reg[CONE-1] : bottom_reach_reg;
+
+  integer cone_index;
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_cancel) read_valid_reg <= 1'b0;
+    else read_valid_reg <= issue;
+    read_first_reg <= (step_reg == extent_reg);
+    if (read_valid_reg) begin
+      cone_reach_reg[0] <= entry_reach;
+      for (cone_index = 1; cone_index < CONE; cone_index = cone_index + 1)
+        cone_reach_reg[cone_index] <= cone_reach_reg[cone_index-1];
+      if (read_first_reg) begin
+        bottom_reach_reg <= entry_reach;
+        reads_reg <= 4'd1;
+      end else if (reads_reg < CONE) begin
+        reads_reg <= reads_reg + 1'b1;
+      end
+    end
+  end
+
   // Step pipeline
-  // We carry B(i) as its offset from E(Rc(i)) + L, which is never positive.
-  // Then each step is one add and a clamp at zero, which fits one cycle.
-  // Stage 1 has the reach of row i and reads the ring, stage 2 the ring word
-  // or the two partial products of the prediction, stage 3 E(Rc(i)), stage 4
-  // the gap to row i + 1, stage 5 the step term and stage 6 the offset.
+  // We carry both bounds as offsets from E(Rc(i)) + L. The upper one is never
+  // positive, so each step is one add and a clamp at zero. The lower one
+  // starts from the floor and may fall by LAG_STEP a row where the reach
+  // advances by one. Stage 1 has the reach of row i and reads the ring, stage
+  // 2 the ring word or the two partial products of the prediction and of the
+  // floor's cone term, stage 3 E(Rc(i)) and the cone term, stage 4 the gap to
+  // row i + 1 and the floor, stage 5 the step term and stage 6 both offsets.
   always @(posedge clk) begin
     if (!rst_n || frame_cancel) stage_valid_reg <= {STAGES{1'b0}};
-    else stage_valid_reg <= {stage_valid_reg[STAGES-2:0], issue};
+    else stage_valid_reg <= {stage_valid_reg[STAGES-2:0], issue & (step_reg <= span_reg)};
   end
 
   reg [ROW_W-1:0] reach1_reg;
@@ -238,12 +291,24 @@ module gsn_top_target #(
   reg first5_reg;
   reg [TIME_W-1:0] offset_reg;
   reg [TIME_W-1:0] target_reg;
+  reg [ROW_W-1:0] cone1_reg;
+  reg [TIME_W-1:0] floor_low_reg;
+  reg [TIME_W-HALF_W-1:0] floor_high_reg;
+  reg [TIME_W-1:0] cone3_reg;
+  reg [TIME_W-1:0] floor4_reg;
+  reg [TIME_W-1:0] floor5_reg;
+  reg [TIME_W-1:0] floor5_up_reg;
+  reg advance5_reg;
+  reg [TIME_W-1:0] lower_reg;
+  reg [TIME_W-1:0] pick_reg;
 
   wire arrived = (entry_reach <= newest_row_reg);
   wire [TIME_W-1:0] predicted = newest_time_reg + low_product_reg +
       {high_product_reg, {HALF_W{1'b0}}};
   wire capped = advance4_reg & ($signed(spaced4_reg) > $signed(LAG_STEP));
   wire [TIME_W-1:0] offset_sum = offset_reg + term5_reg;
+  wire [TIME_W-1:0] lower_down = lower_reg - LAG_STEP;
+  wire keep_floor = first5_reg | ~advance5_reg | ($signed(floor5_up_reg) > $signed(lower_reg));
 
   assign ring_rd_en  = stage_valid_reg[0] & arrived;
   assign ring_rd_tag = row_tag_reg;
@@ -254,6 +319,7 @@ module gsn_top_target #(
       reach1_reg   <= entry_reach;
       arrived1_reg <= arrived;
       ahead1_reg   <= entry_reach - newest_row_reg;
+      cone1_reg    <= (cone_reach > entry_reach) ? cone_reach - entry_reach : {ROW_W{1'b0}};
     end
     if (stage_valid_reg[1]) begin
       reach2_reg <= reach1_reg;
@@ -262,10 +328,14 @@ module gsn_top_target #(
       low_product_reg <= {{(TIME_W - HALF_W) {1'b0}}, ahead1_reg[HALF_W-1:0]} * period_reg;
       high_product_reg <= {{(TIME_W - 2 * HALF_W) {1'b0}}, ahead1_reg[ROW_W-1:HALF_W]} *
           period_reg[TIME_W-HALF_W-1:0];
+      floor_low_reg <= {{(TIME_W - HALF_W) {1'b0}}, cone1_reg[HALF_W-1:0]} * period_reg;
+      floor_high_reg <= {{(TIME_W - 2 * HALF_W) {1'b0}}, cone1_reg[ROW_W-1:HALF_W]} *
+          period_reg[TIME_W-HALF_W-1:0];
     end
     if (stage_valid_reg[2]) begin
       reach3_reg <= reach2_reg;
       event3_reg <= arrived2_reg ? ring2_reg : predicted;
+      cone3_reg  <= floor_low_reg + {floor_high_reg, {HALF_W{1'b0}}};
     end
 
     // Row i against row i + 1, which the previous step left behind
@@ -278,15 +348,53 @@ module gsn_top_target #(
       reach_next_reg <= reach3_reg;
       event_next_reg <= event3_reg;
       have_next_reg  <= 1'b1;
+      floor4_reg     <= cone3_reg + floor_offset_reg;
     end
     if (stage_valid_reg[4]) begin
-      term5_reg  <= capped ? LAG_STEP : spaced4_reg;
-      first5_reg <= first4_reg;
+      term5_reg     <= capped ? LAG_STEP : spaced4_reg;
+      first5_reg    <= first4_reg;
+      advance5_reg  <= advance4_reg;
+      floor5_reg    <= floor4_reg;
+      floor5_up_reg <= floor4_reg + LAG_STEP;
     end
     if (stage_valid_reg[5]) begin
       offset_reg <= (first5_reg || !offset_sum[TIME_W-1]) ? {TIME_W{1'b0}} : offset_sum;
+      lower_reg  <= keep_floor ? floor5_reg : lower_down;
     end
-    if (walk_state_reg == WALK_SUM) target_reg <= own_reg + offset_reg;
+    if (walk_state_reg == WALK_PICK)
+      pick_reg <= ($signed(lower_reg) > $signed(offset_reg)) ? lower_reg : offset_reg;
+    if (walk_state_reg == WALK_SUM) target_reg <= own_reg + pick_reg;
+  end
+
+  // Late-row rule
+  // The pacer lets the lag of row y fall by at most LAG_STEP below that of
+  // row y - 1 where the reach advances by one, and no further than 16P, so it
+  // gets E(Rc(y)) - E(Rc(y-1)) and E(Rc(y)) + 16P. Row 0 of a frame has no
+  // such row.
+  reg prev_valid_reg;
+  reg prev_tag_reg;
+  reg [ROW_W-1:0] prev_row_reg;
+  reg [ROW_W-1:0] prev_reach_reg;
+  reg [TIME_W-1:0] prev_base_reg;
+  reg step_one_reg;
+  reg [TIME_W-1:0] gap_reg;
+  reg [TIME_W-1:0] cap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_cancel) prev_valid_reg <= 1'b0;
+    else if (free_head) prev_valid_reg <= 1'b1;
+    if (free_head) begin
+      prev_tag_reg   <= row_tag_reg;
+      prev_row_reg   <= row_index_reg;
+      prev_reach_reg <= row_reach_reg;
+      prev_base_reg  <= event_next_reg;
+    end
+    if (walk_state_reg == WALK_SUM) begin
+      step_one_reg <= prev_valid_reg & (prev_tag_reg == row_tag_reg) &
+          (row_index_reg == prev_row_reg + 1'b1) & (row_reach_reg == prev_reach_reg + 1'b1);
+      gap_reg <= event_next_reg - prev_base_reg;
+      cap_reg <= event_next_reg + {period_reg[TIME_W-5:0], 4'b0000};
+    end
   end
 
   // Results in row order
@@ -299,10 +407,11 @@ module gsn_top_target #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (result_push),
-      .push_data({row_tag_reg, row_index_reg, target_reg, event_next_reg}),
+      .push_data({step_one_reg, gap_reg, cap_reg, row_tag_reg, row_index_reg, target_reg,
+                  event_next_reg}),
       .full     (result_full),
       .pop      (target_pop),
-      .pop_data (target_data),
+      .pop_data ({target_late, target_data}),
       .empty    (target_empty)
   );
 

@@ -64,10 +64,36 @@ module gsn_top_checker #(
     input logic        out_tag,
 
     input logic frame_paired,
-    input logic frame_done
+    input logic frame_done,
+    input logic refine_hold
 );
 
   localparam int FRAME_PIXELS = IMG_WIDTH * IMG_HEIGHT;
+
+  // Output never held back
+  // Until the output first refuses a beat, gsn_refine may hold the pipeline
+  // only while the output buffer is full, or for two rows' time after, while
+  // its record ring hands on the row that waited for the room.
+  localparam int FULL_GRACE = 2 * IMG_WIDTH;
+
+  logic refused_seen;
+  int   since_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refused_seen <= 1'b0;
+      since_full   <= FULL_GRACE;
+    end else begin
+      if (m_axis_out_tvalid && !m_axis_out_tready) refused_seen <= 1'b1;
+      if (!out_ready) since_full <= 0;
+      else if (since_full < FULL_GRACE) since_full <= since_full + 1;
+    end
+  end
+
+  a_no_freeze_output_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !refused_seen && since_full >= FULL_GRACE |-> !refine_hold)
+  else $error("gsn_top: pipeline held with the output ready and the output buffer not full");
 
   // Reset
   a_left_ready_reset :
@@ -310,20 +336,23 @@ module gsn_top_checker #(
 
 endmodule
 
-// Output buffer bounds of the pacer, and its two schedule entries, which
-// must belong to the same row
+// Output buffer bounds of the pacer, its two schedule entries, which must
+// belong to the same row, and the pixel rate against the line of each row
 module gsn_top_pacer_checker #(
     parameter IMG_WIDTH  = 12,
     parameter IMG_HEIGHT = 8
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic [31:0] cycle,
     input logic [12:0] count_reg,
     input logic        s_out_valid,
     input logic        s_out_ready,
-    input logic        read_word,
-    input logic        loaded_reg,
+    input logic [ 2:0] skid_count_reg,
     input logic        tvalid_reg,
+    input logic        handshake,
+    input logic        col_last,
+    input logic [31:0] lead_now,
     input logic        take_reg,
     input logic        queue_tag,
     input logic [11:0] queue_row,
@@ -342,8 +371,38 @@ module gsn_top_pacer_checker #(
   else $error("gsn_top_pacer: write into a full output buffer");
 
   a_word_behind_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid_reg |-> loaded_reg && !read_word)
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid_reg |-> skid_count_reg != 3'd0)
   else $error("gsn_top_pacer: output offered without its word");
+
+  // A pixel never leaves before its line time, which is its lead plus one
+  logic [31:0] line_now;
+  assign line_now = lead_now + 32'd1;
+
+  a_pixel_on_line :
+  assert property (@(posedge clk) disable iff (!rst_n) handshake |-> $signed(cycle - line_now) >= 0)
+  else $error("gsn_top_pacer: pixel left at %0d before its line time %0d", cycle, line_now);
+
+  // Catch-up is one pixel a cycle at most, and a pixel that left on its line
+  // keeps the next pixel of the row two cycles behind
+  a_on_line_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && !col_last && cycle == line_now |=> !handshake)
+  else $error("gsn_top_pacer: a row on its line sent two pixels in consecutive cycles");
+
+  // Rows end at least W cycles apart, so no row left faster than a pixel a cycle
+  logic [31:0] row_end_cycle;
+  logic row_end_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) row_end_seen <= 1'b0;
+    else if (handshake && col_last) row_end_seen <= 1'b1;
+    if (handshake && col_last) row_end_cycle <= cycle;
+  end
+
+  a_catch_up_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && col_last && row_end_seen |-> cycle - row_end_cycle >= 32'(IMG_WIDTH))
+  else $error("gsn_top_pacer: row ended %0d cycles after the one before", cycle - row_end_cycle);
 
   a_target_row :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -451,25 +510,29 @@ bind gsn_top gsn_top_checker #(
     .out_col            (out_col),
     .out_tag            (out_tag),
     .frame_paired       (frame_paired),
-    .frame_done         (frame_done)
+    .frame_done         (frame_done),
+    .refine_hold        (refine_hold)
 );
 
 bind gsn_top_pacer gsn_top_pacer_checker #(
     .IMG_WIDTH (IMG_WIDTH),
     .IMG_HEIGHT(IMG_HEIGHT)
 ) u_pacer_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count_reg  (13'(count_reg)),
-    .s_out_valid(s_out_valid),
-    .s_out_ready(s_out_ready),
-    .read_word  (read_word),
-    .loaded_reg (loaded_reg),
-    .tvalid_reg (tvalid_reg),
-    .take_reg   (take_reg),
-    .queue_tag  (queue_tag),
-    .queue_row  (queue_row),
-    .target_data(target_data)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .count_reg     (13'(count_reg)),
+    .s_out_valid   (s_out_valid),
+    .s_out_ready   (s_out_ready),
+    .skid_count_reg(skid_count_reg),
+    .tvalid_reg    (tvalid_reg),
+    .handshake     (handshake),
+    .col_last      (col_last),
+    .lead_now      (lead_now),
+    .take_reg      (take_reg),
+    .queue_tag     (queue_tag),
+    .queue_row     (queue_row),
+    .target_data   (target_data)
 );
 
 bind gsn_top_target gsn_top_target_checker #(

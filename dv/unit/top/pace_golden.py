@@ -14,10 +14,14 @@ from pathlib import Path
 
 LAG_STEP = 64
 AHEAD_MAX = 320
+CONE_ROWS = 12
+FLOOR_MARGIN = 512      # PACE_FLOOR = 2W + 4D + FLOOR_MARGIN
 FRAMER_LATENCY = 4      # a row pulse comes this long after its last beat at the ports
 SEQ_LATENCY = 8         # row event to the start of a rectified row
 PIPE_LATENCY = 712      # census, aggregation, select, left-right delay and refine
 REFINE_LATENCY = 100    # a pixel's entry into gsn_refine to its vote
+TAIL_CYCLES = 2         # cycles a column of a tail job after the frame's last pair
+TAIL_ROWS = 8           # output rows voted by tail jobs, two a job
 LATE_SLACK = 8          # pacer latency from a word's arrival to its beat
 
 
@@ -33,6 +37,14 @@ def reach_of(kind, row):
         return max(row - 2, row + 2)
     if kind == "stall":
         return row - row // 61
+    if kind == "stall31":
+        return row - row // 31
+    if kind == "mag3":
+        # About 3% magnification, v = 0.97 y
+        return (97 * row + 99) // 100
+    if kind == "step2":
+        # v = y down to row 1023, then steps of two every 44 rows to v = y + 4
+        return row if row <= 1023 else row + (row - 1023 + 43) // 44
     raise SystemExit(f"unknown map {kind}")
 
 
@@ -42,10 +54,14 @@ def clamp(value, height):
 
 class Datapath:
     """Row starts and refine output times of the datapath, from the schedule
-    of the architecture: rows start once their clamped reach is in, pairs
-    start once row 2p + 4 has started (or, past the frame, once the event of
-    source row Rc(2p) + 4 has passed) and take 4 (W + 12) + 8 cycles, and a
-    word of row y is voted once row y + 8 has passed its column."""
+    of the architecture: rows stream behind their newest source row, so they
+    start 2W before it is in and end no earlier than it, at one pixel a cycle
+    otherwise. Pairs start once row 2p + 4 has started (or, past the frame,
+    once the event of source row Rc(2p) + 4 has passed) and issue 4W apart. A
+    word of row y is voted once row y + 8 has passed its column, and the last
+    eight rows are voted by tail jobs of two rows after the last pair, at
+    TAIL_CYCLES a column, each started only when the output buffer has room
+    (the testbench holds the job back until then)."""
 
     def __init__(self, width, height, rect_cycles):
         self.width = width
@@ -58,10 +74,11 @@ class Datapath:
         width, height = self.width, self.height
         starts = []
         for row in range(height):
-            start = max(events[clamp(reaches[row], height)] + SEQ_LATENCY, self.rect_free)
+            source = events[clamp(reaches[row], height)]
+            start = max(source - 2 * width + SEQ_LATENCY, self.rect_free)
             starts.append(start)
-            self.rect_free = start + width * self.rect_cycles
-        pair_time = 4 * (width + 12) + 8
+            self.rect_free = max(start + width * self.rect_cycles, source + SEQ_LATENCY)
+        pair_time = 4 * width
         pairs = []
         for pair in range((height + 1) // 2):
             ahead = 2 * pair + 4
@@ -83,14 +100,24 @@ class Datapath:
         def column_time(row, col):
             return pairs[row // 2] + 16 + 4 * col + (32 if row % 2 else 0) + PIPE_LATENCY
 
-        # First word, word spacing and the cycle the row takes a row of the
-        # record ring of gsn_refine. Rows y and y + 1 are voted column by
-        # column while the pair of row y + 8 goes by.
+        # First word, word spacing, the cycle the row takes a row of the
+        # record ring of gsn_refine, and for the tail rows the cycle its job
+        # may start and whether it is the job's first row. Rows y and y + 1
+        # are voted column by column while the pair of row y + 8 goes by.
         words = []
+        tail_first = height - TAIL_ROWS
+        tail_start = column_time(height - 1, width - 1) - REFINE_LATENCY + 4
         for row in range(height):
-            need = min(row + 8, height - 1)
             reserve = column_time(row, 0) - REFINE_LATENCY
-            words.append((column_time(need, 0), 4, reserve))
+            if row < tail_first:
+                words.append((column_time(row + 8, 0), 4, reserve, -1, 0))
+                continue
+            job = (row - tail_first) // 2
+            start = tail_start + job * TAIL_CYCLES * width
+            if (row - tail_first) % 2 == 0:
+                words.append((start + REFINE_LATENCY, TAIL_CYCLES, reserve, start, 1))
+            else:
+                words.append((start + REFINE_LATENCY + TAIL_CYCLES * width, 1, reserve, start, 2))
         return starts, words
 
 
@@ -133,24 +160,31 @@ def line_period(events):
 
 
 def targets(frame, width, disp):
-    """B(y) of every row of one frame, from the recursion of the specification."""
+    """target(y) of every row of one frame, from the recursion of the
+    specification: the later of the upper bound U and the floor bound Lo."""
     height = len(frame["reaches"])
     events = frame["events"]
     period = line_period(events)
     lag = 12 * period + min(7 * width + 4 * disp + 1344, 8 * width + 448)
+    pace_floor = 2 * width + 4 * disp + FLOOR_MARGIN
     reach = [clamp(r, height) for r in frame["reaches"]]
     event = [events[r] for r in reach]
+    floor = [event[i] + max(reach[min(i + CONE_ROWS, height - 1)] - reach[i], 0) * period + pace_floor
+             for i in range(height)]
     result = []
     ahead = min(AHEAD_MAX, width)
     for y in range(height):
         last = min(y + ahead - 1, height - 1)
-        bound = event[last] + lag
+        upper = event[last] + lag
+        lower = floor[last]
         for i in range(last - 1, y - 1, -1):
-            candidates = [event[i] + lag, bound - 2 * width]
-            if reach[i + 1] == reach[i] + 1:
-                candidates.append(bound - event[i + 1] + event[i] + LAG_STEP)
-            bound = min(candidates)
-        result.append(bound)
+            step_one = reach[i + 1] == reach[i] + 1
+            candidates = [event[i] + lag, upper - width]
+            if step_one:
+                candidates.append(upper - event[i + 1] + event[i] + LAG_STEP)
+            upper = min(candidates)
+            lower = max(floor[i], lower - event[i + 1] + event[i] - LAG_STEP) if step_one else floor[i]
+        result.append(max(upper, lower))
     return result, lag, reach
 
 
@@ -161,6 +195,7 @@ def check(args):
     lags = {}
     freezes = None
     extra = []
+    shifts = {}
     with open(Path(args.out) / "rows.log") as log:
         for line in log:
             fields = line.split()
@@ -170,6 +205,8 @@ def check(args):
                 lags[frame, row] = lag
             elif fields[0] == "freezes":
                 freezes = int(fields[1])
+            elif fields[0] == "shift":
+                shifts[int(fields[1]), int(fields[2])] = int(fields[3])
             else:
                 extra.append(" ".join(fields))
     failures = []
@@ -188,18 +225,20 @@ def check(args):
         target, lag_target, reach = targets(frame, width, disp)
         limit = 16 * frame["period"]
         frame_lags = []
-        # The 64-cycle promise holds for maps whose stalls are 61 rows apart or
-        # more. The rows that share the last source row are left out here, so
-        # that we see whether the look-ahead covers them.
-        stalls = [y for y in range(1, height) if reach[y] == reach[y - 1] and reach[y] != height - 1]
-        steady = all(later - earlier >= 61 for earlier, later in zip(stalls, stalls[1:]))
+        events = frame["events"]
         for y in range(height):
             if (index, y) not in leaves:
                 break
             leave = leaves[index, y]
-            deadline = target[y] if previous_leave is None else max(target[y], previous_leave + 2 * width)
+            deadline = target[y]
+            if previous_leave is not None:
+                deadline = max(deadline, previous_leave + width)
+                if y > 0 and reach[y] == reach[y - 1] + 1:
+                    late = min(previous_leave - events[reach[y - 1]] + events[reach[y]] - LAG_STEP,
+                               events[reach[y]] + limit)
+                    deadline = max(deadline, late)
             first_word, step = rows[index * height + y][2:4]
-            data_end = first_word + step * (width - 1) + LATE_SLACK
+            data_end = first_word + step * (width - 1) + LATE_SLACK + shifts.get((index, y), 0)
             lag = leave - frame["events"][reach[y]]
             frame_lags.append(lag)
             if lags[index, y] != lag:
@@ -215,8 +254,7 @@ def check(args):
                                     f"deadline {deadline}, data in by {data_end}")
             if lag > limit:
                 failures.append(f"frame {index} row {y}: lag {lag} over 16P = {limit}")
-            if (steady and y > 0 and reach[y] == reach[y - 1] + 1 and
-                    abs(lag - frame_lags[y - 1]) > LAG_STEP):
+            if y > 0 and reach[y] == reach[y - 1] + 1 and abs(lag - frame_lags[y - 1]) > LAG_STEP:
                 failures.append(f"frame {index} row {y}: lag changes by {lag - frame_lags[y - 1]}")
             previous_leave = leave
         if frame_lags:
@@ -224,8 +262,7 @@ def check(args):
                      if reach[y] == reach[y - 1] + 1]
             summary.append(f"frame {index}: P {frame['period']}, L {lag_target}, lag "
                            f"{min(frame_lags)} to {max(frame_lags)}, limit {limit}, largest change "
-                           f"{max(steps, default=0)} where the reach advances by one"
-                           + ("" if steady else " (stalls closer than 61 rows, not checked)"))
+                           f"{max(steps, default=0)} where the reach advances by one")
     for line in summary:
         print("pace_golden: " + line)
     print(f"pace_golden: {late_rows} rows with late data, worst by {worst_late} cycles")
@@ -253,9 +290,9 @@ def generate(args):
             handle.write(f"{cycle} {tag} {row} {reach}\n")
         handle.write("-1 0 0 0\n")
     with open(out / "words.txt", "w") as handle:
-        for tag, row, first_word, step, reserve in rows:
-            handle.write(f"{tag} {row} {first_word} {step} {reserve}\n")
-        handle.write("-1 0 0 0 0\n")
+        for tag, row, first_word, step, reserve, job, gate in rows:
+            handle.write(f"{tag} {row} {first_word} {step} {reserve} {job} {gate}\n")
+        handle.write("-1 0 0 0 0 0 0\n")
     last = rows[-1][2] + 4 * args.width + 40 * args.period
     with open(out / "plusargs", "w") as handle:
         handle.write(f"+rows={len(rows)} +end={last}\n")
@@ -271,7 +308,8 @@ def main():
     parser.add_argument("--height", type=int, required=True)
     parser.add_argument("--disp", type=int, required=True)
     parser.add_argument("--period", type=int, required=True)
-    parser.add_argument("--maps", required=True, help="one map a frame: identity, down4, up4, split, stall")
+    parser.add_argument("--maps", required=True,
+                        help="one map a frame: identity, down4, up4, split, stall, stall31, mag3, step2")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
     parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
     parser.add_argument("--rect-cycles", type=int, default=1)

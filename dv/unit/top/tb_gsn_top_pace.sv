@@ -11,6 +11,7 @@ module tb_gsn_top_pace;
   localparam int TIME_W = `GSN_TIME_W;
   localparam int QUEUE_W = 1 + ROW_W + ROW_W + 1;
   localparam int TARGET_W = 1 + ROW_W + 2 * TIME_W;
+  localparam int LATE_W = 1 + 2 * TIME_W;
   localparam int RESET_CYCLES = 8;
 
   logic clk = 1'b0;
@@ -18,6 +19,7 @@ module tb_gsn_top_pace;
   always #1 clk = ~clk;
 
   string dir;
+  int log_file;
   int total_rows;
   int end_cycle;
   int failures = 0;
@@ -91,6 +93,7 @@ module tb_gsn_top_pace;
   logic signed [ROW_W:0] ahead_reach = '0;
   logic target_pop, target_empty;
   logic [TARGET_W-1:0] target_data;
+  logic [LATE_W-1:0] target_late;
 
   gsn_top_target #(
       .IMG_WIDTH (W),
@@ -118,12 +121,14 @@ module tb_gsn_top_pace;
       .ring_rd_data (ring_rd_data),
       .target_pop   (target_pop),
       .target_empty (target_empty),
-      .target_data  (target_data)
+      .target_data  (target_data),
+      .target_late  (target_late)
   );
 
   // Pacer
   logic out_valid = 1'b0;
   logic out_ready;
+  logic out_row_room;
   logic [31:0] out_word = '0;
   logic [31:0] tdata;
   logic tvalid, tuser, tlast;
@@ -143,6 +148,7 @@ module tb_gsn_top_pace;
       .s_out_valid      (out_valid),
       .s_out_ready      (out_ready),
       .s_out_word       (out_word),
+      .out_row_room     (out_row_room),
       .queue_empty      (queue_empty),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_data[QUEUE_W-1]),
@@ -151,6 +157,7 @@ module tb_gsn_top_pace;
       .target_empty     (target_empty),
       .target_pop       (target_pop),
       .target_data      (target_data),
+      .target_late      (target_late),
       .m_axis_out_tdata (tdata),
       .m_axis_out_tvalid(tvalid),
       .m_axis_out_tready(1'b1),
@@ -176,9 +183,10 @@ module tb_gsn_top_pace;
   int sched_when[$], sched_kind[$], sched_tag[$], sched_row[$], sched_reach[$];
   int ahead_when[$], ahead_tag_list[$], ahead_row_list[$], ahead_reach_list[$];
   int word_tag[$], word_row[$], word_first[$], word_step[$], word_reserve[$];
+  int word_job[$], word_gate[$];
 
   task automatic load_stimulus();
-    int file, when, kind, tag, row, reach, first, step, reserve;
+    int file, when, kind, tag, row, reach, first, step, reserve, job, gate;
     file = $fopen({dir, "/schedule.txt"}, "r");
     if (file == 0) $fatal(1, "tb_gsn_top_pace: cannot open the schedule");
     forever begin
@@ -207,9 +215,11 @@ module tb_gsn_top_pace;
     file = $fopen({dir, "/words.txt"}, "r");
     if (file == 0) $fatal(1, "tb_gsn_top_pace: cannot open the word schedule");
     forever begin
-      if ($fscanf(file, "%d %d %d %d %d", tag, row, first, step, reserve) != 5)
+      if ($fscanf(file, "%d %d %d %d %d %d %d", tag, row, first, step, reserve, job, gate) != 7)
         $fatal(1, "bad word line");
       if (tag < 0) break;
+      word_job.push_back(job);
+      word_gate.push_back(gate);
       word_tag.push_back(tag);
       word_row.push_back(row);
       word_first.push_back(first);
@@ -291,7 +301,10 @@ module tb_gsn_top_pace;
   // holds a row of the record ring of gsn_refine from its reserve cycle until
   // its last word is in the buffer, and gsn_refine freezes the pipeline when
   // more than RING_ROWS rows are held. Cycles in which a word waits on the
-  // buffer are counted as well, but only the freeze fails the test.
+  // buffer are counted as well, but only the freeze fails the test. A tail
+  // job of two rows starts no earlier than its cycle and only while
+  // out_row_room is high, as gsn_refine starts it, and every later tail job
+  // of the frame is held back as long.
   localparam int RING_ROWS = 16;
 
   int waits = 0;
@@ -300,15 +313,20 @@ module tb_gsn_top_pace;
   int word_index = 0;
   int word_col = 0;
   int reserved = 0;
+  int tail_shift = 0;
+  int tail_frame = -1;
+  int job_started = -1;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      int index, col, held;
+      int index, col, held, shift;
       index = word_index;
       col = word_col;
       if (out_valid && !out_ready) waits++;
       if (out_valid && out_ready) begin
         if (col == W - 1) begin
+          if (word_gate[index] != 0)
+            $fdisplay(log_file, "shift %0d %0d %0d", index / H, word_row[index], tail_shift);
           col = 0;
           index++;
         end else begin
@@ -318,7 +336,22 @@ module tb_gsn_top_pace;
       word_index <= index;
       word_col <= col;
       if (index < word_tag.size()) begin
-        out_valid <= word_first[index] + word_step[index] * col <= int'(cycle) + 1;
+        shift = 0;
+        if (word_gate[index] != 0) begin
+          if (tail_frame != index / H) begin
+            tail_frame = index / H;
+            tail_shift = 0;
+          end
+          if (word_gate[index] == 1 && job_started != index && col == 0) begin
+            if (word_job[index] + tail_shift <= int'(cycle) + 1) begin
+              if (out_row_room) job_started = index;
+              else tail_shift++;
+            end
+          end
+          shift = tail_shift;
+        end
+        out_valid <= (word_gate[index] != 1 || job_started == index || col != 0) &&
+            word_first[index] + shift + word_step[index] * col <= int'(cycle) + 1;
         out_word <= word_of(word_tag[index], word_row[index], col);
       end else begin
         out_valid <= 1'b0;
@@ -332,7 +365,6 @@ module tb_gsn_top_pace;
   end
 
   // Output order, frame marks, and the leave cycle and lag of every row
-  int log_file;
   int beats = 0;
   int rows_out = 0;
   int frame_out = 0;
