@@ -398,12 +398,13 @@ The words of row y are ready about ``2W + 4D + 240`` cycles after source row
 row y + 12, which streams behind its newest source row, and then takes 4W.
 The schedule never asks a row to leave before this floor::
 
-    PACE_FLOOR = 2W + 4D + 512
+    PACE_FLOOR = 2W + 4D + 384
     F(y) = Ev(y) + max(Rc(min(y + 12, H - 1)) - Rc(y), 0) * P + PACE_FLOOR
 
-At full size PACE_FLOOR is 4,864, so with the identity map the floor lies
-12P + 4,864 after a row's source row, 10,432 cycles inside L at P = 3968. A
-reach step of two inside the rows y to y + 12 raises the floor by P.
+At full size PACE_FLOOR is 4,736, so with the identity map the floor lies
+12P + 4,736 after a row's source row, 10,560 cycles inside L at P = 3968. A
+reach step of two inside the rows y to y + 12 raises the floor by P. At the
+proof size PACE_FLOOR is 440, still 104 cycles inside PACE_CONST.
 
 Targets
 ^^^^^^^
@@ -489,7 +490,7 @@ reach and P:
   source row gives it P. The backlog ``X(0) = 0``,
   ``X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P)`` measures how far
   the data falls behind its floor, and must stay at or below
-  ``4P - PACE_FLOOR`` on every row (11,008 cycles at full size with
+  ``4P - PACE_FLOOR`` on every row (11,136 cycles at full size with
   P = 3968).
 - Cone. No row's floor may lie past the limit:
   ``(Rc(min(y + 12, H - 1)) - Rc(y)) * P + PACE_FLOOR <= 16P`` on every row.
@@ -499,8 +500,8 @@ reach and P:
 A steady magnification of up to 3% stays inside (at P = 3968 the backlog then
 never grows), and so do reach stalls at least 31 rows apart, which add 2W to
 the backlog that the 30 rows in between work off at 128 cycles each. A band of
-32 rows that moves from v = y to v = y - 4 builds a backlog of 11,776 cycles
-at P = 3968, so it is outside.
+32 rows that moves from v = y to v = y - 4 has four stalls in 32 rows and
+builds a backlog of about 12,000 cycles at P = 3968, so it is outside.
 
 The 64-cycle promise between consecutive rows whose reach advances by one is
 made for maps inside the envelope whose reach stalls at most once in 60 rows

@@ -74,7 +74,7 @@
 // Data-ready floor of a row past the source row of its cone. The margin over
 // 2W + 4D covers the pipeline from the pair's last column to the pacer, and is
 // calibrated on the pacing tests.
-`define GSN_PACE_FLOOR_MARGIN 512
+`define GSN_PACE_FLOOR_MARGIN 384
 `define GSN_PACE_FLOOR(width, disp) (2 * (width) + 4 * (disp) + `GSN_PACE_FLOOR_MARGIN)
 
 // P is the shortest of a frame's first min(4, H - 1) line periods

@@ -15,7 +15,7 @@ from pathlib import Path
 LAG_STEP = 64
 AHEAD_MAX = 320
 CONE_ROWS = 12
-FLOOR_MARGIN = 512      # PACE_FLOOR = 2W + 4D + FLOOR_MARGIN
+FLOOR_MARGIN = 384      # PACE_FLOOR = 2W + 4D + FLOOR_MARGIN
 FRAMER_LATENCY = 4      # a row pulse comes this long after its last beat at the ports
 SEQ_LATENCY = 8         # row event to the start of a rectified row
 PIPE_LATENCY = 712      # census, aggregation, select, left-right delay and refine
@@ -45,6 +45,11 @@ def reach_of(kind, row):
     if kind == "step2":
         # v = y down to row 1023, then steps of two every 44 rows to v = y + 4
         return row if row <= 1023 else row + (row - 1023 + 43) // 44
+    if kind == "floor":
+        # Steps of two at rows 590 and 595, then rows 599 to 601 share one
+        # reach, so the floors of the rows above the group lie over the ramp
+        # ahead of it
+        return row + (row >= 590) + (row >= 595) - (row >= 600) - (row >= 601)
     raise SystemExit(f"unknown map {kind}")
 
 
@@ -220,6 +225,7 @@ def check(args):
     previous_leave = None
     late_rows = 0
     worst_late = 0
+    tightest = None
     summary = []
     for index, frame in enumerate(frames):
         target, lag_target, reach = targets(frame, width, disp)
@@ -243,6 +249,8 @@ def check(args):
             frame_lags.append(lag)
             if lags[index, y] != lag:
                 failures.append(f"frame {index} row {y}: ROW_LAG {lags[index, y]}, expected {lag}")
+            if tightest is None or deadline - data_end < tightest[0]:
+                tightest = (deadline - data_end, index, y)
             if data_end <= deadline:
                 if leave != deadline:
                     failures.append(f"frame {index} row {y}: left at {leave}, deadline {deadline}")
@@ -266,6 +274,9 @@ def check(args):
     for line in summary:
         print("pace_golden: " + line)
     print(f"pace_golden: {late_rows} rows with late data, worst by {worst_late} cycles")
+    if tightest is not None:
+        print(f"pace_golden: tightest row frame {tightest[1]} row {tightest[2]}, data in "
+              f"{tightest[0]} cycles before its deadline")
     print(f"pace_golden: freeze cycles {freezes}, " + ", ".join(extra))
     for line in failures[:20]:
         print("pace_golden: " + line)
@@ -309,7 +320,7 @@ def main():
     parser.add_argument("--disp", type=int, required=True)
     parser.add_argument("--period", type=int, required=True)
     parser.add_argument("--maps", required=True,
-                        help="one map a frame: identity, down4, up4, split, stall, stall31, mag3, step2")
+                        help="one map a frame: identity, down4, up4, split, stall, stall31, mag3, step2, floor")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
     parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
     parser.add_argument("--rect-cycles", type=int, default=1)
