@@ -491,7 +491,9 @@ reach and P:
   ``X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P)`` measures how far
   the data falls behind its floor, and must stay at or below
   ``4P - PACE_FLOOR`` on every row (11,136 cycles at full size with
-  P = 3968).
+  P = 3968). A row that shares source row 0 or source row H - 1 with the row
+  before it leaves X unchanged, because the first condition covers those
+  groups.
 - Cone. No row's floor may lie past the limit:
   ``(Rc(min(y + 12, H - 1)) - Rc(y)) * P + PACE_FLOOR <= 16P`` on every row.
   At full size with P = 3968 this allows a reach that gains at most 14 rows
@@ -504,11 +506,13 @@ the backlog that the 30 rows in between work off at 128 cycles each. A band of
 builds a backlog of about 12,000 cycles at P = 3968, so it is outside.
 
 The 64-cycle promise between consecutive rows whose reach advances by one is
-made for maps inside the envelope whose reach stalls at most once in 60 rows
-and steps by two nowhere in the 16 rows above a group of rows that share
-source row H - 1, where the floor of the step and the ramp ahead of the group
-cannot both be met. For example, a reach of ``y - y // 61`` keeps every lag
-within L and moves it by at most 64 cycles where the reach advances by one.
+made for maps inside the envelope whose reach stalls (two rows with one reach
+inside the image) at least 31 rows apart, and steps by two nowhere in the 16
+rows above a group of rows that share source row H - 1, where the floor of
+the step and the ramp ahead of the group cannot both be met. A stall costs
+the rows ahead of it W, which 30 rows at 64 cycles make up. For example, a
+reach of ``y - y // 31`` keeps every lag within L and moves it by at most 64
+cycles where the reach advances by one.
 
 At the top and bottom of a frame the groups are limited by their data. With
 both eyes at v = y - 4, rows 0 to 4 share source row 0, and the pairs run
@@ -544,7 +548,19 @@ Line period P       Seam needs      60 fps leaves
 So 60 frames per second cover the seam at every line period the sensors can
 use. Where row 4 leaves after its target, K brings the rows after it back to
 their targets at 64 cycles a row. At P = 6,666 and 800 cycles of blanking, row
-4 leaves at L + 2,134, and the lag is back at L by row 38.
+4 leaves at L + 2,134, and the lag is back at L by row 38 (``make
+pace_down4_seam_p6666``).
+
+The earlier frame's bottom matters as well. Its last two pairs wait for the
+virtual events of source rows ``Rc(H-4) + 4`` and ``Rc(H-2) + 4``, and the
+later frame's pairs follow them. After a frame whose last rows reach 4 rows
+below the image, the pairs run until about ``E(H-1) + 4P + 8W``, and the
+later frame's row 0 is ready about ``3P + 28W + 4D + 250 - V`` cycles after
+its source row. Where the later frame starts at v = y this is past L unless
+V is at least about ``28W + 4D + 250 - 9P - PACE_CONST``, 3,500 cycles at full
+size with P = 3968. The map of ``make pace_step2`` (v = y at the top, v = y + 4
+at the bottom) keeps the limit and the 64-cycle rule with four line periods of
+blanking.
 
 Beyond the envelope
 ~~~~~~~~~~~~~~~~~~~

@@ -45,11 +45,10 @@ def reach_of(kind, row):
     if kind == "step2":
         # v = y down to row 1023, then steps of two every 44 rows to v = y + 4
         return row if row <= 1023 else row + (row - 1023 + 43) // 44
-    if kind == "floor":
-        # Steps of two at rows 590 and 595, then rows 599 to 601 share one
-        # reach, so the floors of the rows above the group lie over the ramp
-        # ahead of it
-        return row + (row >= 590) + (row >= 595) - (row >= 600) - (row >= 601)
+    if kind == "crowd":
+        # Steps of two at rows 604, 608 and 612, so the cone of row 600 gains
+        # 15 rows: outside the envelope, with floors past L
+        return row + (row >= 604) + (row >= 608) + (row >= 612)
     raise SystemExit(f"unknown map {kind}")
 
 
@@ -193,6 +192,44 @@ def targets(frame, width, disp):
     return result, lag, reach
 
 
+def envelope(frame, width, disp):
+    """Whether a frame's map lies inside the envelope of the specification,
+    and whether the 64-cycle promise is made for it."""
+    height = len(frame["reaches"])
+    period = line_period(frame["events"])
+    pace_floor = 2 * width + 4 * disp + FLOOR_MARGIN
+    raw = frame["reaches"]
+    reach = [clamp(r, height) for r in raw]
+    notes = []
+    if raw[0] < -4 or raw[-1] > height + 3:
+        notes.append("ends reach more than 4 rows past the image")
+    backlog = 0
+    worst = 0
+    for y in range(1, height):
+        # The groups at the ends, which share source row 0 or H - 1, leave it unchanged
+        if reach[y] == reach[y - 1] and reach[y] in (0, height - 1):
+            continue
+        backlog = max(0, backlog + 2 * width - (reach[y] - reach[y - 1]) * period)
+        worst = max(worst, backlog)
+    if worst > 4 * period - pace_floor:
+        notes.append(f"backlog {worst} over {4 * period - pace_floor}")
+    cone = max(reach[min(y + CONE_ROWS, height - 1)] - reach[y] for y in range(height))
+    if cone * period + pace_floor > 16 * period:
+        notes.append(f"a cone gains {cone} rows")
+    inside = not notes
+    stalls = [y for y in range(1, height) if reach[y] == reach[y - 1] and 0 < reach[y] < height - 1]
+    group = min((y for y in range(height) if reach[y] == height - 1), default=height)
+    steps = [y for y in range(1, height) if reach[y] - reach[y - 1] >= 2]
+    promise = inside
+    if any(later - earlier < 31 for earlier, later in zip(stalls, stalls[1:])):
+        notes.append("reach stalls closer than 31 rows")
+        promise = False
+    if any(group - 16 <= y < group for y in steps):
+        notes.append("a step of two in the 16 rows above the last group")
+        promise = False
+    return inside, promise, notes
+
+
 def check(args):
     schedule, ahead, rows, frames = make_case(args)
     width, disp = args.width, args.disp
@@ -232,6 +269,10 @@ def check(args):
         limit = 16 * frame["period"]
         frame_lags = []
         events = frame["events"]
+        inside, promise, notes = envelope(frame, width, disp)
+        if notes:
+            summary.append(f"frame {index}: " + ", ".join(notes) + (
+                "" if inside else ", outside the envelope, limits not checked"))
         for y in range(height):
             if (index, y) not in leaves:
                 break
@@ -260,9 +301,10 @@ def check(args):
                 if leave < deadline or leave > data_end:
                     failures.append(f"frame {index} row {y}: late row left at {leave}, "
                                     f"deadline {deadline}, data in by {data_end}")
-            if lag > limit:
+            if inside and lag > limit:
                 failures.append(f"frame {index} row {y}: lag {lag} over 16P = {limit}")
-            if y > 0 and reach[y] == reach[y - 1] + 1 and abs(lag - frame_lags[y - 1]) > LAG_STEP:
+            if (promise and y > 0 and reach[y] == reach[y - 1] + 1 and
+                    abs(lag - frame_lags[y - 1]) > LAG_STEP):
                 failures.append(f"frame {index} row {y}: lag changes by {lag - frame_lags[y - 1]}")
             previous_leave = leave
         if frame_lags:
@@ -320,7 +362,7 @@ def main():
     parser.add_argument("--disp", type=int, required=True)
     parser.add_argument("--period", type=int, required=True)
     parser.add_argument("--maps", required=True,
-                        help="one map a frame: identity, down4, up4, split, stall, stall31, mag3, step2, floor")
+                        help="one map a frame: identity, down4, up4, split, stall, stall31, mag3, step2, crowd")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
     parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
     parser.add_argument("--rect-cycles", type=int, default=1)
