@@ -248,9 +248,11 @@ module gsn_top_pacer #(
 
   // Late-row rule
   // Where the reach advances by one from the previous row, the first pixel
-  // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). That is at
-  // least P - 2W - 62 cycles after the previous row, so we have time to find
-  // it after the previous row's last pixel has left.
+  // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). The first
+  // term is at least P - 2W - 62 cycles after the previous row, so we have
+  // time to find it after the previous row's last pixel has left. Once the
+  // cap has passed, the term no longer holds the row, which then need not
+  // wait for the sum.
   localparam LATE_IDLE = 3'd0;
   localparam LATE_SUM = 3'd1;
   localparam LATE_MIN = 3'd2;
@@ -270,6 +272,8 @@ module gsn_top_pacer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       late_state_reg <= LATE_IDLE;
+    end else if (row_start) begin
+      late_state_reg <= LATE_IDLE;
     end else begin
       case (late_state_reg)
         LATE_IDLE:
@@ -279,7 +283,7 @@ module gsn_top_pacer #(
         LATE_MIN: late_state_reg <= LATE_MAX;
         LATE_MAX: late_state_reg <= LATE_STEP;
         LATE_STEP: late_state_reg <= LATE_DONE;
-        LATE_DONE: if (row_start) late_state_reg <= LATE_IDLE;
+        LATE_DONE: ;
         default: late_state_reg <= LATE_IDLE;
       endcase
     end
@@ -298,7 +302,7 @@ module gsn_top_pacer #(
     if (derive_reg) begin
       row_lead_reg  <= sched_target_reg - LEAD_OFFSET;
       row_lead2_reg <= sched_target_reg - LEAD_OFFSET + PIXEL_TIME;
-    end else if (late_state_reg == LATE_STEP) begin
+    end else if (late_state_reg == LATE_STEP && !row_start) begin
       row_lead_reg  <= late_lead_reg;
       row_lead2_reg <= late_lead_reg + PIXEL_TIME;
     end
@@ -316,16 +320,18 @@ module gsn_top_pacer #(
   reg [TIME_W-1:0] head_lead_reg;
   reg [TIME_W-1:0] head_lead2_reg;
 
-  wire row_ready = sched_valid_reg & (~sched_step_one_reg | (late_state_reg == LATE_DONE));
+  wire cap_passed = ~`GSN_WRAP_BEFORE(cycle, late_cap_reg, TIME_W);
+  wire late_clear = ~sched_step_one_reg | cap_passed;
+  wire row_ready = sched_valid_reg & (late_clear | (late_state_reg == LATE_DONE));
   wire [TIME_W-1:0] lead_now = col_first ? row_lead_reg : head_lead_reg;
   wire [TIME_W-1:0] lead_after = col_first ? row_lead2_reg : head_lead2_reg;
   wire due_now = ~`GSN_WRAP_BEFORE(cycle, lead_now, TIME_W);
   wire due_after = ~`GSN_WRAP_BEFORE(cycle, lead_after, TIME_W);
   wire due_row = ~`GSN_WRAP_BEFORE(cycle, row_lead_reg, TIME_W);
 
-  // The next row's first pixel may follow the last one at once only where it
-  // has no late-row term, which never allows that.
-  wire offer_after = col_last ? (sched_valid_reg & ~sched_step_one_reg & due_row) : due_after;
+  // The next row's first pixel may follow the last one at once only where its
+  // late-row term, if any, is held at the cap, which has passed.
+  wire offer_after = col_last ? (sched_valid_reg & late_clear & due_row) : due_after;
   wire offer_now = col_first ? (row_ready & due_now) : due_now;
 
   assign handshake = tvalid_reg & m_axis_out_tready;
