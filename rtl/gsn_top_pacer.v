@@ -191,9 +191,10 @@ module gsn_top_pacer #(
 
   // Row schedule
   // The started row from the reach queue and its target come out together,
-  // one cycle after the pop. The next cycle turns them into leads.
+  // one cycle after the pop. The next two cycles turn them into leads.
   reg take_reg;
   reg derive_reg;
+  reg cap_derive_reg;
   reg sched_valid_reg;
   reg sched_tag_reg;
   reg [ROW_W-1:0] sched_row_reg;
@@ -206,6 +207,8 @@ module gsn_top_pacer #(
   reg [TIME_W-1:0] row_lead2_reg;
   reg [TIME_W-1:0] late_gap_reg;
   reg [TIME_W-1:0] late_cap_reg;
+  reg [TIME_W-1:0] capped_lead_reg;
+  reg [TIME_W-1:0] capped_lead2_reg;
 
   wire [TIME_W-1:0] target_time = target_data[2*TIME_W-1:TIME_W];
   wire [TIME_W-1:0] target_base = target_data[TIME_W-1:0];
@@ -215,19 +218,21 @@ module gsn_top_pacer #(
 
   wire row_start;
 
-  assign queue_pop  = rst_n & ~take_reg & ~derive_reg & ~sched_valid_reg & ~queue_empty &
-      ~target_empty;
+  assign queue_pop  = rst_n & ~take_reg & ~derive_reg & ~cap_derive_reg & ~sched_valid_reg &
+      ~queue_empty & ~target_empty;
   assign target_pop = queue_pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       take_reg <= 1'b0;
       derive_reg <= 1'b0;
+      cap_derive_reg <= 1'b0;
       sched_valid_reg <= 1'b0;
     end else begin
       take_reg <= queue_pop;
       derive_reg <= take_reg;
-      if (derive_reg) sched_valid_reg <= 1'b1;
+      cap_derive_reg <= derive_reg;
+      if (cap_derive_reg) sched_valid_reg <= 1'b1;
       else if (row_start) sched_valid_reg <= 1'b0;
     end
 
@@ -246,13 +251,26 @@ module gsn_top_pacer #(
     end
   end
 
+  // Leads of a row whose late-row term is held at the cap
+  always @(posedge clk) begin
+    if (cap_derive_reg) begin
+      if (`GSN_WRAP_BEFORE(late_cap_reg, row_lead_reg, TIME_W)) begin
+        capped_lead_reg  <= row_lead_reg;
+        capped_lead2_reg <= row_lead2_reg;
+      end else begin
+        capped_lead_reg  <= late_cap_reg;
+        capped_lead2_reg <= late_cap_reg + PIXEL_TIME;
+      end
+    end
+  end
+
   // Late-row rule
   // Where the reach advances by one from the previous row, the first pixel
   // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). The first
   // term is at least P - 2W - 62 cycles after the previous row, so we have
-  // time to find it after the previous row's last pixel has left. Once the
-  // cap has passed, the term no longer holds the row, which then need not
-  // wait for the sum.
+  // time to find it after the previous row's last pixel has left. A cap that
+  // passes before then is the smaller term, so the row may go on the leads
+  // of max(target, cap) without waiting for the sum.
   localparam LATE_IDLE = 3'd0;
   localparam LATE_SUM = 3'd1;
   localparam LATE_MIN = 3'd2;
@@ -320,14 +338,18 @@ module gsn_top_pacer #(
   reg [TIME_W-1:0] head_lead_reg;
   reg [TIME_W-1:0] head_lead2_reg;
 
+  wire late_done = (late_state_reg == LATE_DONE);
+  wire use_cap = sched_step_one_reg & ~late_done;
   wire cap_passed = ~`GSN_WRAP_BEFORE(cycle, late_cap_reg, TIME_W);
   wire late_clear = ~sched_step_one_reg | cap_passed;
-  wire row_ready = sched_valid_reg & (late_clear | (late_state_reg == LATE_DONE));
-  wire [TIME_W-1:0] lead_now = col_first ? row_lead_reg : head_lead_reg;
-  wire [TIME_W-1:0] lead_after = col_first ? row_lead2_reg : head_lead2_reg;
+  wire row_ready = sched_valid_reg & (late_clear | late_done);
+  wire [TIME_W-1:0] first_lead = use_cap ? capped_lead_reg : row_lead_reg;
+  wire [TIME_W-1:0] first_lead2 = use_cap ? capped_lead2_reg : row_lead2_reg;
+  wire [TIME_W-1:0] lead_now = col_first ? first_lead : head_lead_reg;
+  wire [TIME_W-1:0] lead_after = col_first ? first_lead2 : head_lead2_reg;
   wire due_now = ~`GSN_WRAP_BEFORE(cycle, lead_now, TIME_W);
   wire due_after = ~`GSN_WRAP_BEFORE(cycle, lead_after, TIME_W);
-  wire due_row = ~`GSN_WRAP_BEFORE(cycle, row_lead_reg, TIME_W);
+  wire due_row = ~`GSN_WRAP_BEFORE(cycle, first_lead, TIME_W);
 
   // The next row's first pixel may follow the last one at once only where its
   // late-row term, if any, is held at the cap, which has passed.
