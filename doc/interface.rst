@@ -501,7 +501,9 @@ reach and P:
 
 A steady magnification of up to 3% stays inside (at P = 3968 the backlog then
 never grows), and so do reach stalls at least 31 rows apart, which add 2W to
-the backlog that the 30 rows in between work off at 128 cycles each. A band of
+the backlog that the 30 rows in between work off at 128 cycles each. Both keep
+every lag between 60,992 and 62,912 cycles at full size (``make pace_mag3
+pace_stall31``). A band of
 32 rows that moves from v = y to v = y - 4 has four stalls in 32 rows and
 builds a backlog of about 12,000 cycles at P = 3968, so it is outside.
 
@@ -520,7 +522,10 @@ back to back until they have caught up with the source rows. With both eyes at
 v = y + 4, rows H - 5 to H - 1 share source row H - 1, and the 17 rows from
 H - 17 on all need it through the census window and the vertical vote. The
 rows ahead of that group leave up to 4W early, at 64 cycles a row, so that
-the group can leave W apart and its last row meets L.
+the group can leave W apart and its last row meets L. At full size with
+P = 3968 the lags then lie between 55,232 and 62,912 cycles (``make
+pace_up4``), and with the left eye at v = y - 2 and the right one at
+v = y + 2 between 59,072 and 62,912 (``make pace_split``).
 
 Frame seams
 ~~~~~~~~~~~
@@ -571,7 +576,11 @@ ends, and each late row leaves as soon as its data is ready. The next frame
 starts from the cycle the last row actually left, and K lets the lag fall by
 64 cycles a row from there, within 16P. No data is lost, because the input is
 held rather than a source row overwritten while it is still needed. A row
-whose cone breaks the bound leaves after its floor, past the limit.
+whose cone breaks the bound leaves on its floor, past the limit, and the rows
+ahead of it raise their lag by 64 cycles a row to meet it. With steps of two
+at rows 604, 608 and 612, row 600 depends on source row 615 and leaves
+15P + PACE_FLOOR = 64,256 cycles after its source row at full size with
+P = 3968 (``make pace_crowd``).
 
 Frames sent back to back without vertical blanking stay bit-exact and keep
 ``tready`` high while the output is ready, but without a lag promise. At such
