@@ -7,8 +7,10 @@
 // out the reach of every row ahead of the sequencer. A started row waits in
 // one pending slot until the coordinate walk of the row before issues its last
 // column, and then walks its source coordinates through the bilinear sampler,
-// one pixel every enabled cycle. The write side stalls only when its next row
-// would evict a row that an unread row needs.
+// one pixel every enabled cycle. A row can start while its newest source row
+// is still coming in, and the walk of both eyes waits for a pixel of that row
+// that is not written yet. The write side stalls only when its next row would
+// evict a row that an unread row needs.
 module gsn_rect #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -44,6 +46,9 @@ module gsn_rect #(
     input  wire                          peer_reach_valid,
     input  wire signed [   `GSN_ROW_W:0] peer_reach,
     output wire                          row_busy,
+    output wire                          source_begun,
+    output wire                          walk_stall,
+    input  wire                          peer_walk_stall,
     output wire                          m_rect_valid,
     output wire        [`GSN_LUMA_W-1:0] m_rect_luma,
     output wire                          m_rect_clamp,
@@ -109,6 +114,20 @@ module gsn_rect #(
       src_open_reg <= 1'b0;
     end else if (src_take) begin
       src_open_reg <= !src_row_end;
+    end
+  end
+
+  // Pixels of the newest row taken so far
+  // Until the first pixel of the next row is in, its cache slot still holds
+  // the whole row 64 back, which rows may read, so no sample waits then.
+  reg [COL_W-1:0] write_count_reg;
+  wire [COL_W-1:0] write_count = src_open_reg ? write_count_reg : {COL_W{1'b1}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_count_reg <= {COL_W{1'b0}};
+    end else if (src_take) begin
+      write_count_reg <= src_row_end ? {COL_W{1'b0}} : s_src_col + 1'b1;
     end
   end
 
@@ -298,6 +317,21 @@ module gsn_rect #(
   wire [ROW_NUM_W-1:0] pair_floor = q4_base_reg
                                   + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_span};
 
+  // Newest source row of the pair begun on this eye
+  // The sequencer starts a row once both eyes have taken a pixel of the row
+  // at its pair reach. The answer trails the reach by two cycles, as the
+  // sequencer's own compare stages do.
+  reg [ROW_NUM_W-1:0] newest_row_reg;
+  reg begun_reg;
+  wire [ROW_NUM_W-1:0] write_rows = write_row + {{(ROW_NUM_W - 1) {1'b0}}, src_open_reg};
+
+  always @(posedge clk) begin
+    newest_row_reg <= q4_base_reg + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_newest};
+    begun_reg <= `GSN_WRAP_BEFORE(newest_row_reg, write_rows, ROW_NUM_W);
+  end
+
+  assign source_begun = begun_reg;
+
   // The row reads nothing below its node floor either
   wire [ROW_NUM_W-1:0] row_floor = floor_below(pair_floor, q4_floor_reg) ? q4_floor_reg
                                                                          : pair_floor;
@@ -333,8 +367,9 @@ module gsn_rect #(
   reg [2:0] setup_reg;
   wire sample_last;
   wire coord_ready;
+  wire walk_en;
   wire pend_ready = pend_valid_reg & (setup_reg == 3'b000);
-  wire coord_go = pipe_en & pend_ready & coord_ready;
+  wire coord_go = walk_en & pend_ready & coord_ready;
   wire walk_done = sample_last & !tail_valid_reg;
   wire tail_done = sample_last & tail_valid_reg;
   wire reading = pend_valid_reg | walk_valid_reg;
@@ -485,6 +520,9 @@ module gsn_rect #(
                                                                                       : rest_ask;
   wire [ROW_NUM_W-1:0] gate_lead = write_row - gate_floor_reg;
   wire gate_behind = gate_lead[ROW_NUM_W-1];
+  // A row once begun is written to its end. Every row that starts after that
+  // counts the row 64 back as evicted, and the walk may wait for the rest of
+  // the row, so holding it in mid-row would save nothing and could deadlock.
   wire lead_ok = gate_behind || (gate_lead[ROW_NUM_W-2:6] == {(ROW_NUM_W - 7) {1'b0}});
   wire lead_next_ok = lead_ok && (gate_behind || (gate_lead[5:0] != 6'd63));
 
@@ -508,7 +546,7 @@ module gsn_rect #(
     end else begin
       gate_floor_reg <= gate_floor;
       rest_gate_reg  <= rest_gate;
-      src_ready_reg  <= src_row_end ? lead_next_ok : lead_ok;
+      src_ready_reg  <= src_row_end ? lead_next_ok : (lead_ok | src_take | src_open_reg);
     end
   end
 
@@ -539,7 +577,7 @@ module gsn_rect #(
   ) u_coord (
       .clk              (clk),
       .rst_n            (rst_n),
-      .pipe_en          (pipe_en),
+      .pipe_en          (walk_en),
       .start            (coord_go),
       .next_valid       (pend_valid_reg),
       .start_row        (row_index_reg),
@@ -585,6 +623,11 @@ module gsn_rect #(
       .s_col      (coord_col),
       .s_tag      (coord_tag),
       .s_last     (coord_last),
+      .wr_slot    (write_row[5:0]),
+      .wr_count   (write_count),
+      .peer_stall (peer_walk_stall),
+      .stall      (walk_stall),
+      .walk_en    (walk_en),
       .rd_en      (read_en),
       .rd_addr    (read_addr),
       .rd_data    (bank_rdata),

@@ -6,7 +6,10 @@
 // each of the four banks of one cache copy. Samples take the two copies in
 // turn, so a sample can come every enabled cycle and every bank still has a
 // free cycle in two for the writer. We interpolate horizontally and then
-// vertically with exact products and round once, at the output.
+// vertically with exact products and round once, at the output. A sample that
+// needs a pixel of the newest source row that is not written yet waits in the
+// second stage, together with the other eye's sampler, and the stages ahead of
+// it and the coordinate walk wait with it.
 module gsn_rect_sampler #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -25,6 +28,11 @@ module gsn_rect_sampler #(
     input  wire [           `GSN_COL_W-1:0] s_col,
     input  wire                             s_tag,
     input  wire                             s_last,
+    input  wire [                      5:0] wr_slot,
+    input  wire [           `GSN_COL_W-1:0] wr_count,
+    input  wire                             peer_stall,
+    output wire                             stall,
+    output wire                             walk_en,
     output wire [                      7:0] rd_en,
     output wire [4*$clog2(8*IMG_WIDTH)-1:0] rd_addr,
     input  wire [       16*`GSN_LUMA_W-1:0] rd_data,
@@ -88,13 +96,13 @@ module gsn_rect_sampler #(
   always @(posedge clk) begin
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
-    end else if (pipe_en) begin
+    end else if (walk_en) begin
       a_valid_reg <= s_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
+    if (walk_en) begin
       a_u_reg <= u_below ? {U_POS_W{1'b0}} : (u_above ? U_LIMIT[U_POS_W-1:0] : s_u[U_POS_W-1:0]);
       a_v_reg <= v_below ? {V_POS_W{1'b0}} : (v_above ? V_LIMIT[V_POS_W-1:0] : s_v[V_POS_W-1:0]);
       a_clamp_reg <= s_clamp | u_below | u_above | v_below | v_above;
@@ -126,16 +134,46 @@ module gsn_rect_sampler #(
   reg b_tag_reg;
   reg b_last_reg;
 
+  // Pixels the sample needs from the newest source row
+  // The rightmost column read and the cache slots of both rows are found
+  // here, so that the wait below is a compare of registers. A word of the
+  // cache is written once its second pixel is in, so we wait for the column
+  // with bit 1 set.
+  wire a_fu_zero = (a_u_reg[FRAC_W-1:0] == {FRAC_W{1'b0}});
+  wire a_fv_zero = span_below | (a_v_reg[FRAC_W-1:0] == {FRAC_W{1'b0}});
+  wire [5:0] a_top_slot = a_slot_reg + (span_below ? span_slot : a_v_row[5:0]);
+  wire [U_INT_W-1:0] a_last_col = a_u_reg[U_POS_W-1:FRAC_W] + {{(U_INT_W - 1) {1'b0}}, !a_fu_zero};
+
+  reg [5:0] b_top_slot_reg;
+  reg [5:0] b_bottom_slot_reg;
+  reg b_two_rows_reg;
+  reg [COL_W-1:0] b_need_col_reg;
+
+  always @(posedge clk) begin
+    if (walk_en) begin
+      b_top_slot_reg    <= a_top_slot;
+      b_bottom_slot_reg <= a_top_slot + 6'd1;
+      b_two_rows_reg    <= !a_fv_zero;
+      b_need_col_reg    <= {{(COL_W - U_INT_W) {1'b0}}, a_last_col | {{(U_INT_W - 2) {1'b0}}, 2'b10}};
+    end
+  end
+
+  // Wait for the writer
+  wire b_newest = (b_top_slot_reg == wr_slot) | (b_two_rows_reg & (b_bottom_slot_reg == wr_slot));
+  assign stall = b_valid_reg & b_newest & (wr_count <= b_need_col_reg);
+  wire hold = stall | peer_stall;
+  assign walk_en = pipe_en & !hold;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
-    end else if (pipe_en) begin
+    end else if (walk_en) begin
       b_valid_reg <= a_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
+    if (walk_en) begin
       b_u0_reg    <= a_u_reg[U_POS_W-1:FRAC_W];
       b_fu_reg    <= a_u_reg[FRAC_W-1:0];
       b_v0_reg    <= span_below ? span_slot : a_v_row[5:0];
@@ -177,7 +215,7 @@ module gsn_rect_sampler #(
     if (!rst_n) begin
       c_valid_reg <= 1'b0;
     end else if (pipe_en) begin
-      c_valid_reg <= b_valid_reg;
+      c_valid_reg <= b_valid_reg & !hold;
     end
   end
 

@@ -378,6 +378,10 @@ module gsn_top #(
   wire reach_valid_right;
   wire signed [REACH_W-1:0] reach_right;
   wire row_busy_right;
+  wire source_begun_left;
+  wire source_begun_right;
+  wire walk_stall_left;
+  wire walk_stall_right;
   wire census_row_free;
   wire census_idle;
   wire pair_start;
@@ -408,9 +412,11 @@ module gsn_top #(
       .reach_valid_left (reach_valid_left),
       .reach_left       (reach_left),
       .row_busy_left    (row_busy_left),
+      .source_begun_left(source_begun_left),
       .reach_valid_right(reach_valid_right),
       .reach_right      (reach_right),
       .row_busy_right   (row_busy_right),
+      .source_begun_right(source_begun_right),
       .row_start        (row_start),
       .row_index        (row_index),
       .row_tag          (row_tag),
@@ -501,6 +507,9 @@ module gsn_top #(
       .peer_reach_valid(reach_valid_right),
       .peer_reach      (reach_right),
       .row_busy     (row_busy_left),
+      .source_begun (source_begun_left),
+      .walk_stall   (walk_stall_left),
+      .peer_walk_stall(walk_stall_right),
       .m_rect_valid (rect_valid),
       .m_rect_luma  (rect_luma_left),
       .m_rect_clamp (rect_clamp_left),
@@ -564,6 +573,9 @@ module gsn_top #(
       .peer_reach_valid(reach_valid_left),
       .peer_reach      (reach_left),
       .row_busy     (row_busy_right),
+      .source_begun (source_begun_right),
+      .walk_stall   (walk_stall_right),
+      .peer_walk_stall(walk_stall_left),
       .m_rect_valid (rect_right_valid),
       .m_rect_luma  (rect_luma_right),
       .m_rect_clamp (rect_right_clamp),

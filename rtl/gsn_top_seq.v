@@ -1,7 +1,9 @@
 `include "gsn_defs.vh"
 
-// Row sequencer. Rectified rows start one at a time once both eyes hold the
-// source row of their reach and the census has a free ring row, and pairs
+// Row sequencer. Rectified rows start one at a time once their reach is known
+// on both eyes, both eyes have begun the source row of the pair reach, and the
+// census has a free ring row. The rectifiers answer the reach only for rows
+// decided from their own grid rows or fallen back as underruns. Pairs
 // start once their look-ahead row has started and the census is idle. Pairs
 // whose look-ahead row lies past the frame also wait for the event of source
 // row Rc(2p) + 4, which is virtual past the frame and then counted from the
@@ -28,9 +30,11 @@ module gsn_top_seq #(
     input                          reach_valid_left,
     input  signed [  `GSN_ROW_W:0] reach_left,
     input                          row_busy_left,
+    input                          source_begun_left,
     input                          reach_valid_right,
     input  signed [  `GSN_ROW_W:0] reach_right,
     input                          row_busy_right,
+    input                          source_begun_right,
 
     output                  row_start,
     output [`GSN_ROW_W-1:0] row_index,
@@ -84,20 +88,19 @@ module gsn_top_seq #(
   reg reach_match_reg;
   reg signed [REACH_W-1:0] reach_max_reg;
   reg need_match_reg;
-  reg [ROW_W-1:0] need_row_reg;
   reg signed [REACH_W-1:0] need_reach_reg;
   reg source_ok_reg;
   reg signed [REACH_W-1:0] start_reach_reg;
 
-  wire [ROW_W-1:0] rect_rows_done = rect_tag_reg ? rows_done1 : rows_done0;
   wire busy = row_busy_left | row_busy_right;
   wire enter_frame = ~rect_active_reg & (ready_frames_reg != 2'd0);
   wire rect_go = rect_active_reg & (rect_quiet_reg == QUIET) & source_ok_reg & row_free_reg &
       pipe_en & ~queue_full;
   wire rect_frame_end = rect_go & (rect_row_reg == LAST_ROW);
 
-  // Reach of the next row, its source row and the check against the events.
-  // Both rectifiers answer our query for the next row.
+  // Reach of the next row and whether both eyes have begun its source row.
+  // Both rectifiers answer our query for the next row, and each says two
+  // cycles later whether it has taken a pixel of the row at the larger reach.
   assign reach_row = rect_row_reg;
   assign reach_tag = rect_tag_reg;
 
@@ -107,11 +110,8 @@ module gsn_top_seq #(
 
     need_match_reg  <= reach_match_reg;
     need_reach_reg  <= reach_max_reg;
-    if (reach_max_reg < 0) need_row_reg <= {ROW_W{1'b0}};
-    else if (reach_max_reg > LAST_REACH) need_row_reg <= LAST_ROW;
-    else need_row_reg <= reach_max_reg[ROW_W-1:0];
 
-    source_ok_reg   <= need_match_reg & (rect_rows_done > need_row_reg);
+    source_ok_reg   <= need_match_reg & source_begun_left & source_begun_right;
     start_reach_reg <= need_reach_reg;
   end
 
@@ -225,21 +225,9 @@ module gsn_top_seq #(
         virtual_steps_reg <= virtual_steps_reg + 1'b1;
       end
       virtual_reached_reg <= virtual_init_reg & (virtual_steps_reg == pair_steps_reg) &
-          ~pair_go & ~cycle_before(
-          cycle, virtual_time_reg
-      );
+          ~pair_go & ~`GSN_WRAP_BEFORE(cycle, virtual_time_reg, TIME_W);
     end
   end
-
-  function cycle_before;
-    input [TIME_W-1:0] now;
-    input [TIME_W-1:0] mark;
-    reg [TIME_W-1:0] difference;
-    begin
-      difference   = now - mark;
-      cycle_before = difference[TIME_W-1];
-    end
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin

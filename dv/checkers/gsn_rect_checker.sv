@@ -28,6 +28,9 @@ module gsn_rect_checker #(
     input logic                       take_valid,
     input logic        [        11:0] take_row,
     input logic                       take_tag,
+    input logic                       walk_hold,
+    input logic                       hold_valid,
+    input logic        [        11:0] hold_col,
     input logic                       m_rect_valid,
     input logic        [        11:0] m_rect_row,
     input logic        [        11:0] m_rect_col,
@@ -85,6 +88,7 @@ module gsn_rect_checker #(
   int last_floor;
   int pixels;
   int gap;
+  int bubbles;
 
   // Rows from their start to their last pixel, oldest first
   int flight_count;
@@ -177,6 +181,7 @@ module gsn_rect_checker #(
       last_floor  <= 0;
       pixels      <= 0;
       gap         <= 0;
+      bubbles     <= 0;
       flight_count <= 0;
       for (int bank = 0; bank < 8; bank++) begin
         for (int addr = 0; addr < DEPTH; addr++) holds[bank][addr] <= -1;
@@ -262,6 +267,12 @@ module gsn_rect_checker #(
       if (pipe_en) begin
         gap <= m_rect_valid ? 0 : gap + 1;
       end
+
+      // A sample held for the writer leaves one gap behind it in its row
+      if (pipe_en) begin
+        bubbles <= bubbles + int'(walk_hold && hold_valid && hold_col != 12'd0)
+                 - int'(pixels > 0 && pixels < IMG_WIDTH && !m_rect_valid && bubbles > 0);
+      end
     end
   end
 
@@ -340,7 +351,7 @@ module gsn_rect_checker #(
 
   a_pixel_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_en && pixels > 0 && pixels < IMG_WIDTH |-> m_rect_valid)
+      pipe_en && pixels > 0 && pixels < IMG_WIDTH |-> m_rect_valid || bubbles > 0)
   else $error("gsn_rect %m: pixel %0d late by %0d enabled cycles", pixels, gap + 1);
 
   a_busy_pending :
@@ -451,6 +462,9 @@ bind gsn_rect gsn_rect_checker #(
     .take_valid  (coord_go),
     .take_row    (row_index_reg),
     .take_tag    (row_tag_reg),
+    .walk_hold   (u_sampler.hold),
+    .hold_valid  (u_sampler.b_valid_reg),
+    .hold_col    (u_sampler.b_col_reg),
     .m_rect_valid(m_rect_valid),
     .m_rect_row  (m_rect_row),
     .m_rect_col  (m_rect_col),

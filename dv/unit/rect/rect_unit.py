@@ -18,7 +18,11 @@ def generate(args):
         for _ in range(frames):
             for y in range(height):
                 for x in range(width):
-                    handle.write(f"{pick_coords(rng, x, y, width):016x}\n")
+                    if args.kind == "mirror":
+                        value = mirror_coords(rng, x, y, width)
+                    else:
+                        value = pick_coords(rng, x, y, width)
+                    handle.write(f"{value:016x}\n")
     return 0
 
 
@@ -42,6 +46,13 @@ def pick_coords(rng, x, y, width):
         v = y * ONE
     else:
         v = rng.choice((-(1 << 26), -1, (y - 62) * ONE, (y - 63) * ONE + ONE - 1))
+    return ((u & 0xFFFFFFFF) << 32) | (v & 0xFFFFFFFF)
+
+
+def mirror_coords(rng, x, y, width):
+    """Row y read right to left, on row y or between rows y - 1 and y."""
+    u = (width - 1 - x) * ONE - rng.randint(0, ONE - 1)
+    v = y * ONE - rng.choice((0, 0, rng.randint(1, ONE - 1)))
     return ((u & 0xFFFFFFFF) << 32) | (v & 0xFFFFFFFF)
 
 
@@ -124,6 +135,7 @@ def main():
     parser.add_argument("--height", type=int, required=True)
     parser.add_argument("--frames", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=("random", "mirror"), default="random")
     parser.add_argument("--source", required=True)
     parser.add_argument("--coords")
     parser.add_argument("--results")

@@ -21,6 +21,16 @@ module tb_rect;
   int RESET_CYCLE = 0;
   int EXPECT_READY = 0;
 
+  // Streaming options
+  // The sequencer starts a row once a pixel of its reach row is in, or with
+  // +whole_rows=1 once that row is complete. +expect_stalls=1 fails if no
+  // sample waited for the writer. +first_max and +last_max bound the cycles
+  // from E(Rc(y)) to the first and last pixel of every row.
+  int WHOLE_ROWS = 0;
+  int EXPECT_STALLS = 0;
+  int FIRST_MAX = 1 << 30;
+  int LAST_MAX = 1 << 30;
+
   // Grid options
   // +grid=1 sets RECT_EN in both banks and serves the grid words of +memory.
   // Read latency is drawn from +lat_min..+lat_max cycles, request ready and
@@ -83,6 +93,7 @@ module tb_rect;
   logic reach_valid;
   logic signed [12:0] reach;
   logic row_busy;
+  logic walk_stall;
   logic m_rect_valid;
   logic [11:0] m_rect_luma;
   logic m_rect_clamp;
@@ -133,6 +144,9 @@ module tb_rect;
       .peer_reach_valid(1'b0),
       .peer_reach   (13'sd0),
       .row_busy     (row_busy),
+      .source_begun (),
+      .walk_stall   (walk_stall),
+      .peer_walk_stall(1'b0),
       .m_rect_valid (m_rect_valid),
       .m_rect_luma  (m_rect_luma),
       .m_rect_clamp (m_rect_clamp),
@@ -163,6 +177,7 @@ module tb_rect;
   int flight_frame[$];
   int flight_row[$];
   int flight_start[$];
+  int flight_event[$];
 
   function automatic int frame_of(int row, logic tag);
     foreach (flight_frame[slot]) begin
@@ -239,6 +254,7 @@ module tb_rect;
   int source_col = 0;
   int source_wait = 0;
   int rows_done = 0;
+  int row_event[int];
   int frame_start = 0;
   int ready_low = 0;
   bit source_done = 1'b0;
@@ -296,6 +312,22 @@ module tb_rect;
   function automatic int clamp_row(int value);
     return (value < 0) ? 0 : ((value > IMG_HEIGHT - 1) ? IMG_HEIGHT - 1 : value);
   endfunction
+
+  // Source row begun, or complete with +whole_rows=1
+  function automatic bit source_in(int row);
+    if (WHOLE_ROWS != 0) return rows_done > row;
+    return rows_done > row || (rows_done == row && source_col > 0);
+  endfunction
+
+  int stall_cycles = 0;
+  int first_cycle = 0;
+  int lead_event[$];
+  int lead_first[$];
+  int lead_last[$];
+  int first_lead_min = 1 << 30;
+  int first_lead_max = -(1 << 30);
+  int last_lead_min = 1 << 30;
+  int last_lead_max = -(1 << 30);
 
   // Grid memory
   // Every served burst and every look-ahead row taken is logged.
@@ -396,6 +428,7 @@ module tb_rect;
       if (s_src_valid && s_src_ready) begin
         s_src_valid <= 1'b0;
         if (source_col == IMG_WIDTH - 1) begin
+          row_event[rows_done] = cycle;
           rows_done   = rows_done + 1;
           $fwrite(events, "source %0d %0d %0d\n", cycle, source_frame, source_row);
           source_col  = 0;
@@ -439,6 +472,12 @@ module tb_rect;
             row_end_cycle <= (flight_start.size() > 1
                               && enabled_cycles - flight_start[1] >= ROW_LEAD) ? enabled_cycles : -1;
           end
+          if (m_rect_col == 0) first_cycle = cycle;
+          if (int'(m_rect_col) == IMG_WIDTH - 1) begin
+            lead_event.push_back(flight_event[0]);
+            lead_first.push_back(first_cycle);
+            lead_last.push_back(cycle);
+          end
           if (m_rect_col == 0) begin
             if (enabled_cycles - flight_start[0] < latency_min)
               latency_min <= enabled_cycles - flight_start[0];
@@ -449,6 +488,7 @@ module tb_rect;
             void'(flight_frame.pop_front());
             void'(flight_row.pop_front());
             void'(flight_start.pop_front());
+            void'(flight_event.pop_front());
           end
         end
         out_pixels <= out_pixels + 1;
@@ -469,6 +509,7 @@ module tb_rect;
         flight_frame.push_back(seq_frame);
         flight_row.push_back(seq_row);
         flight_start.push_back(enabled_cycles);
+        flight_event.push_back((seq_frame - restart_frame) * IMG_HEIGHT + clamp_row(int'(reach)));
         $fwrite(events, "start %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, reach,
                 u_dut.u_grid.ring_used);
         seq_rows    <= seq_rows + 1;
@@ -496,12 +537,12 @@ module tb_rect;
         errors++;
       end
 
+      if (pipe_en && walk_stall) stall_cycles <= stall_cycles + 1;
+
       pipe_en <= next_enable();
       if (seq_frame < FRAMES && !row_start && !seq_started && reach_valid
           && int'(reach_row) == seq_row && reach_tag == seq_frame[0]
-          && rows_done > (seq_frame - restart_frame) * IMG_HEIGHT + clamp_row(
-              int'(reach)
-          )) begin
+          && source_in((seq_frame - restart_frame) * IMG_HEIGHT + clamp_row(int'(reach)))) begin
         if (seq_wait > 0) begin
           seq_wait = seq_wait - 1;
         end else begin
@@ -540,6 +581,10 @@ module tb_rect;
     void'($value$plusargs("stall_cycle=%d", STALL_CYCLE));
     void'($value$plusargs("rect_odd=%d", RECT_ODD));
     void'($value$plusargs("accept_free=%d", ACCEPT_FREE));
+    void'($value$plusargs("whole_rows=%d", WHOLE_ROWS));
+    void'($value$plusargs("expect_stalls=%d", EXPECT_STALLS));
+    void'($value$plusargs("first_max=%d", FIRST_MAX));
+    void'($value$plusargs("last_max=%d", LAST_MAX));
     #1;
     void'($value$plusargs("reset_accept=%d", RESET_ACCEPT));
     if (RESET_CYCLE > 0 || RESET_ACCEPT > 0) begin
@@ -573,6 +618,11 @@ module tb_rect;
       flight_frame.delete();
       flight_row.delete();
       flight_start.delete();
+      flight_event.delete();
+      lead_event.delete();
+      lead_first.delete();
+      lead_last.delete();
+      row_event.delete();
       row_end_cycle = -1;
       reach_row = '0;
       reach_tag = restart_frame[0];
@@ -639,6 +689,30 @@ module tb_rect;
              IMG_WIDTH, IMG_HEIGHT, seq_rows, out_pixels, latency_min, latency_max, cycle);
     $display("rect: source held off for %0d cycles, %0d bank conflicts, %0d frozen row cycles",
              ready_low, conflicts, row_freezes);
+    foreach (lead_event[index]) begin
+      if (row_event.exists(lead_event[index])) begin
+        int first_lead;
+        int last_lead;
+        first_lead = lead_first[index] - row_event[lead_event[index]];
+        last_lead = lead_last[index] - row_event[lead_event[index]];
+        if (first_lead < first_lead_min) first_lead_min = first_lead;
+        if (first_lead > first_lead_max) first_lead_max = first_lead;
+        if (last_lead < last_lead_min) last_lead_min = last_lead;
+        if (last_lead > last_lead_max) last_lead_max = last_lead;
+      end
+    end
+    $display("rect: %0d cycles waited for the writer", stall_cycles);
+    $display("rect: first pixel %0d..%0d and last pixel %0d..%0d cycles after E(Rc(y))",
+             first_lead_min, first_lead_max, last_lead_min, last_lead_max);
+    if (EXPECT_STALLS != 0 && stall_cycles == 0) begin
+      $error("no sample waited for the writer");
+      errors++;
+    end
+    if (first_lead_max > FIRST_MAX || last_lead_max > LAST_MAX) begin
+      $error("a row left later than %0d (first pixel) or %0d (last pixel) after E(Rc(y))",
+             FIRST_MAX, LAST_MAX);
+      errors++;
+    end
     if (SOURCE_MODE == 1 && conflicts == 0) begin
       $error("no write met a read on its bank");
       errors++;

@@ -47,6 +47,7 @@ module tb_rect_pair;
   logic reach_valid[2];
   logic signed [12:0] reach[2];
   logic row_busy[2];
+  logic walk_stall[2];
   logic rect_valid[2];
   logic [11:0] rect_luma[2];
   logic rect_clamp[2];
@@ -112,6 +113,9 @@ module tb_rect_pair;
         .peer_reach_valid(reach_valid[1-eye]),
         .peer_reach      (reach[1-eye]),
         .row_busy        (row_busy[eye]),
+        .source_begun    (),
+        .walk_stall      (walk_stall[eye]),
+        .peer_walk_stall (walk_stall[1-eye]),
         .m_rect_valid    (rect_valid[eye]),
         .m_rect_luma     (rect_luma[eye]),
         .m_rect_clamp    (rect_clamp[eye]),
@@ -244,13 +248,17 @@ module tb_rect_pair;
 
   // Sequencer
   // A row starts once both eyes answer its reach, neither has a row pending
-  // and both hold the source row of the larger reach. The next row is asked
-  // about right after.
+  // and both have begun the source row of the larger reach. The next row is
+  // asked about right after.
   int pair_reach;
   bit seq_wait_busy = 1'b0;
 
   function automatic int clamp_row(int value);
     return (value < 0) ? 0 : ((value > IMG_HEIGHT - 1) ? IMG_HEIGHT - 1 : value);
+  endfunction
+
+  function automatic bit begun(int rows_done, int source_col, int row);
+    return rows_done > row || (rows_done == row && source_col > 0);
   endfunction
 
   assign pair_reach = (reach[0] > reach[1]) ? int'(reach[0]) : int'(reach[1]);
@@ -284,8 +292,10 @@ module tb_rect_pair;
       end
       if (seq_frame < FRAMES && !row_start && !seq_wait_busy && reach_valid[0] && reach_valid[1]
           && int'(reach_row) == seq_row && reach_tag == seq_frame[0]
-          && g_eye[0].rows_done > seq_frame * IMG_HEIGHT + clamp_row(pair_reach)
-          && g_eye[1].rows_done > seq_frame * IMG_HEIGHT + clamp_row(pair_reach)) begin
+          && begun(g_eye[0].rows_done, g_eye[0].source_col, seq_frame * IMG_HEIGHT
+                   + clamp_row(pair_reach))
+          && begun(g_eye[1].rows_done, g_eye[1].source_col, seq_frame * IMG_HEIGHT
+                   + clamp_row(pair_reach))) begin
         pipe_en   <= 1'b1;
         row_start <= 1'b1;
         row_index <= 12'(seq_row);

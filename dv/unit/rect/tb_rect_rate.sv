@@ -36,6 +36,7 @@ module tb_rect_rate;
   logic reach_valid[2];
   logic signed [12:0] reach[2];
   logic row_busy[2];
+  logic walk_stall[2];
   logic rect_valid[2];
   logic [11:0] rect_luma[2];
   logic rect_clamp[2];
@@ -79,6 +80,9 @@ module tb_rect_rate;
         .peer_reach_valid(reach_valid[1-eye]),
         .peer_reach      (reach[1-eye]),
         .row_busy        (row_busy[eye]),
+        .source_begun    (),
+        .walk_stall      (walk_stall[eye]),
+        .peer_walk_stall (walk_stall[1-eye]),
         .m_rect_valid    (rect_valid[eye]),
         .m_rect_luma     (rect_luma[eye]),
         .m_rect_clamp    (rect_clamp[eye]),

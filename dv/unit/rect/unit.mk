@@ -83,7 +83,7 @@ $(eval $(call rect_unit_build,16,80,3))
 $(eval $(call rect_unit_build,12,8,20))
 $(eval $(call rect_unit_build,640,70,2))
 
-# $(call rect_unit_run,NAME,WIDTH,HEIGHT,FRAMES,SEED,PLUSARGS)
+# $(call rect_unit_run,NAME,WIDTH,HEIGHT,FRAMES,SEED,PLUSARGS[,COORD_KIND])
 # The coordinate file is always written, and runs with +force_map=1 read it.
 define rect_unit_run
 TESTS += $(1)
@@ -92,7 +92,8 @@ $(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(RECT_PYTHON) $(RECT_DIR)/rect_unit.py generate --width $(2) --height $(3) --frames $(4) \
-	  --seed $(5) --source $(BUILD)/$(1)/source.hex --coords $(BUILD)/$(1)/coords.hex
+	  --seed $(5) $(if $(7),--kind $(7)) --source $(BUILD)/$(1)/source.hex \
+	  --coords $(BUILD)/$(1)/coords.hex
 	$(RECT_BUILD)/unit_$(2)x$(3)/sim $(VERILATOR_RUN_FLAGS) $(6) \
 	  +source=$(BUILD)/$(1)/source.hex +coords=$(BUILD)/$(1)/coords.hex \
 	  +results=$(BUILD)/$(1)/results.txt +events=$(BUILD)/$(1)/events.txt 2>&1 | tee $(BUILD)/$(1)/run.log
@@ -111,6 +112,24 @@ $(eval $(call rect_unit_run,rect_proof_size,12,8,20,25,+source_mode=1 +force_map
 $(eval $(call rect_unit_run,rect_reset,16,20,8,26,+source_mode=2 +start_delay=300 \
   +reset_cycle=3000))
 $(eval $(call rect_unit_run,rect_layout_width,640,70,2,27,+source_mode=1 +force_map=1))
+
+# Rows streaming behind their newest source row
+# A row starts once a pixel of its reach row is in, and samples wait for the
+# pixels of that row still to come. At sensor pace, with and without gaps, on
+# the identity map and on rows read right to left. The identity runs bound the
+# cycles from E(Rc(y)) to the row's first pixel (at least W before) and last
+# pixel, and the whole-row run measures the same with the start of whole rows.
+$(eval $(call rect_unit_run,rect_stream_sensor,64,70,3,53,+source_mode=0 +freeze=0 \
+  +expect_stalls=1 +first_max=-64 +last_max=32))
+$(eval $(call rect_unit_run,rect_stream_whole,64,70,3,53,+source_mode=0 +freeze=0 \
+  +whole_rows=1 +last_max=96))
+$(eval $(call rect_unit_run,rect_stream_gaps,64,70,3,54,+source_mode=2 +freeze=0 \
+  +expect_stalls=1))
+$(eval $(call rect_unit_run,rect_stream_gaps_frozen,64,70,3,55,+source_mode=2 +expect_stalls=1))
+$(eval $(call rect_unit_run,rect_stream_mirror,64,70,3,56,+source_mode=0 +freeze=0 +force_map=1 \
+  +expect_stalls=1,mirror))
+$(eval $(call rect_unit_run,rect_stream_mirror_gaps,16,80,3,57,+source_mode=2 +force_map=1 \
+  +expect_stalls=1,mirror))
 
 TESTS += rect_forced_4state
 
@@ -148,6 +167,10 @@ $(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
 endef
 
 $(eval $(call rect_grid_run,rect_grid_identity,64,70,3,31,identity,0,+source_mode=0 +accept_lead=800))
+# Grids at a read latency of 400 with the first pixel right after acceptance.
+# Row 0 starts once its own grid rows are in, so no row is an underrun.
+$(eval $(call rect_grid_run,rect_grid_latency400,640,70,2,58,roll,0,+source_mode=0 +lat_min=400 \
+  +lat_max=400 +expect_stalls=1))
 $(eval $(call rect_unit_build,64,200,2))
 
 RECT_GRID_PACE := +source_mode=0 +accept_lead=800
