@@ -12,6 +12,8 @@ gsn_rect_sampler.v
 gsn_rect_writer.v
 gsn_rect_grid.v
 gsn_rect_reach.v
+gsn_rect_bound.v
+gsn_rect_span.v
 gsn_census.v
 gsn_census_ring.v
 gsn_census_window.v

@@ -83,12 +83,9 @@ module gsn_rect #(
   localparam ROW_NUM_W = 16;
   localparam BANK_DEPTH = 8 * IMG_WIDTH;
   localparam ADDR_W = $clog2(BANK_DEPTH);
-  localparam LOW_W = ROW_W + 2;
-  localparam [LOW_W-1:0] SPAN_BACK = `GSN_SPAN_ROWS - 1;
   localparam [ROW_NUM_W-1:0] CACHE_ROWS = `GSN_CACHE_ROWS;
   localparam [COL_W-1:0] LAST_COL = IMG_WIDTH[COL_W-1:0] - 1'b1;
   localparam [ROW_W:0] FRAME_ROWS = IMG_HEIGHT[ROW_W:0];
-  localparam [ROW_W:0] LAST_ROW = IMG_HEIGHT[ROW_W:0] - 1'b1;
   localparam [ROW_NUM_W-1:0] FRAME_STEP = IMG_HEIGHT[ROW_NUM_W-1:0];
   localparam [2:0] QUERY_READY = 3'd4;
   localparam AHEAD_ROWS = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
@@ -222,14 +219,14 @@ module gsn_rect #(
   reg q3_hit_reg;
   reg signed [ROW_W:0] q3_reach_reg;
   reg [ROW_INFO_W-1:0] q3_info_reg;
-  reg [ROW_NUM_W-1:0] q3_floor_reg;
+  reg [ROW_W-1:0] q3_floor_reg;
   reg [ROW_NUM_W-1:0] q4_base_reg;
   reg q4_hit_reg;
   reg q4_held_reg;
   reg q4_blocked_reg;
   reg signed [ROW_W:0] q4_reach_reg;
   reg [ROW_INFO_W-1:0] q4_info_reg;
-  reg [ROW_NUM_W-1:0] q4_floor_reg;
+  reg [ROW_W-1:0] q4_floor_reg;
   reg [2:0] q_age_reg;
   reg q_stale_reg;
 
@@ -238,7 +235,6 @@ module gsn_rect #(
                         || (reach_row < rd_last_row_reg);
   wire query_hit = head_valid && (head_row == reach_row) && (head_tag == reach_tag);
   wire query_ready = (q_age_reg == QUERY_READY) && query_match && !q_stale_reg;
-  wire [ROW_NUM_W-1:0] q3_source_lead = write_row - q3_source_reg - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,10 +280,10 @@ module gsn_rect #(
       q3_hit_reg <= q2_hit_reg;
       q3_reach_reg <= q2_reach_reg;
       q3_info_reg <= q2_info_reg;
-      q3_floor_reg <= q2_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, q2_floor_reg};
+      q3_floor_reg <= q2_floor_reg;
 
       q4_base_reg <= q3_base_reg;
-      q4_held_reg <= !q3_source_lead[ROW_NUM_W-1];
+      q4_held_reg <= `GSN_WRAP_BEFORE(q3_source_reg, write_row, ROW_NUM_W);
       q4_blocked_reg <= (wait_age_reg == 2'd3);
       q4_hit_reg <= q3_hit_reg;
       q4_reach_reg <= q3_reach_reg;
@@ -308,14 +304,23 @@ module gsn_rect #(
   // gate on our own reach, which is the lower floor.
   wire signed [ROW_W:0] pair_reach = (peer_reach_valid && peer_reach > q4_reach_reg) ? peer_reach
                                                                                      : q4_reach_reg;
-  wire pair_below = pair_reach[ROW_W];
-  wire pair_past = !pair_below && (pair_reach[ROW_W-1:0] > LAST_ROW[ROW_W-1:0]);
-  wire [ROW_W:0] pair_newest = pair_below ? {(ROW_W + 1) {1'b0}}
-                             : (pair_past ? LAST_ROW : {1'b0, pair_reach[ROW_W-1:0]});
-  wire [ROW_W:0] pair_low = pair_newest - SPAN_BACK[ROW_W:0];
-  wire [ROW_W:0] pair_span = (pair_newest < SPAN_BACK[ROW_W:0]) ? {(ROW_W + 1) {1'b0}} : pair_low;
-  wire [ROW_NUM_W-1:0] pair_floor = q4_base_reg
-                                  + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_span};
+  wire [ROW_W-1:0] pair_newest;
+  wire [ROW_W-1:0] pair_span;
+  wire [ROW_W-1:0] pair_row_floor;
+
+  // The row reads nothing below its node floor either
+  gsn_rect_span #(
+      .IMG_HEIGHT(IMG_HEIGHT)
+  ) u_span (
+      .reach     (pair_reach),
+      .node_floor(q4_floor_reg),
+      .newest    (pair_newest),
+      .span      (pair_span),
+      .floor     (pair_row_floor)
+  );
+
+  wire [ROW_NUM_W-1:0] pair_floor = q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_span};
+  wire [ROW_NUM_W-1:0] row_floor = q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_row_floor};
 
   // Newest source row of the pair begun on this eye
   // The sequencer starts a row once both eyes have taken a pixel of the row
@@ -326,15 +331,11 @@ module gsn_rect #(
   wire [ROW_NUM_W-1:0] write_rows = write_row + {{(ROW_NUM_W - 1) {1'b0}}, src_open_reg};
 
   always @(posedge clk) begin
-    newest_row_reg <= q4_base_reg + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_newest};
+    newest_row_reg <= q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_newest};
     begun_reg <= `GSN_WRAP_BEFORE(newest_row_reg, write_rows, ROW_NUM_W);
   end
 
   assign source_begun = begun_reg;
-
-  // The row reads nothing below its node floor either
-  wire [ROW_NUM_W-1:0] row_floor = floor_below(pair_floor, q4_floor_reg) ? q4_floor_reg
-                                                                         : pair_floor;
 
   // Row start
   always @(posedge clk) begin
@@ -436,7 +437,7 @@ module gsn_rect #(
         row_index_reg <= row_index;
         row_tag_reg <= row_tag;
         slot_base_reg <= q4_base_reg[5:0];
-        span_reg <= pair_span;
+        span_reg <= {1'b0, pair_span};
         identity_reg <= q4_identity;
         plain_reg <= q4_identity & !q4_underrun;
         underrun_row_reg <= q4_underrun;
@@ -467,24 +468,12 @@ module gsn_rect #(
   reg [ROW_NUM_W-1:0] gate_floor_reg;
   reg [ROW_NUM_W-1:0] rest_gate_reg;
 
-  // Row numbers are compared by the sign of their difference, because they
-  // wrap.
-  function floor_below;
-    input [ROW_NUM_W-1:0] low;
-    input [ROW_NUM_W-1:0] high;
-    reg [ROW_NUM_W-1:0] difference;
-    begin
-      difference  = low - high;
-      floor_below = difference[ROW_NUM_W-1];
-    end
-  endfunction
-
-  wire tail_first = tail_valid_reg && floor_below(tail_floor_reg, walk_floor_reg);
+  wire tail_first = tail_valid_reg && `GSN_WRAP_BEFORE(tail_floor_reg, walk_floor_reg, ROW_NUM_W);
   wire [ROW_NUM_W-1:0] sample_floor = tail_first ? tail_floor_reg : walk_floor_reg;
   wire pend_first = pend_valid_reg
-                  && (!walk_valid_reg || floor_below(floor_hold_reg, sample_floor));
+                  && (!walk_valid_reg || `GSN_WRAP_BEFORE(floor_hold_reg, sample_floor, ROW_NUM_W));
   wire [ROW_NUM_W-1:0] held_floor = pend_first ? floor_hold_reg : sample_floor;
-  wire [ROW_NUM_W-1:0] gate_floor = (reading && floor_below(held_floor, rest_gate_reg)) ? held_floor
+  wire [ROW_NUM_W-1:0] gate_floor = (reading && `GSN_WRAP_BEFORE(held_floor, rest_gate_reg, ROW_NUM_W)) ? held_floor
                                                                                       : rest_gate_reg;
 
   // Span floor of the last row asked about
@@ -509,14 +498,14 @@ module gsn_rect #(
     if (reach_valid) begin
       ask_floor_reg <= pair_floor;
     end
-    ask_above_reg <= ask_valid_reg && floor_below(rest_floor, ask_floor_reg);
+    ask_above_reg <= ask_valid_reg && `GSN_WRAP_BEFORE(rest_floor, ask_floor_reg, ROW_NUM_W);
   end
 
   wire [ROW_NUM_W-1:0] rest_ask = (ask_valid_reg && ask_above_reg) ? ask_floor_reg : rest_floor;
 
   // While the sequencer asks, we raise the bound to the span floor of that
   // row, so that the row's own source rows can come in.
-  wire [ROW_NUM_W-1:0] rest_gate = (reach_valid && floor_below(rest_ask, pair_floor)) ? pair_floor
+  wire [ROW_NUM_W-1:0] rest_gate = (reach_valid && `GSN_WRAP_BEFORE(rest_ask, pair_floor, ROW_NUM_W)) ? pair_floor
                                                                                       : rest_ask;
   wire [ROW_NUM_W-1:0] gate_lead = write_row - gate_floor_reg;
   wire gate_behind = gate_lead[ROW_NUM_W-1];

@@ -363,8 +363,7 @@ module gsn_rect_grid #(
   // Source rows are numbered across frames from reset, and every frame that
   // reaches the rectifier brings exactly IMG_HEIGHT of them, so the source
   // row of the next row to decide just counts up.
-  wire [SOURCE_W-1:0] source_lead = source_rows_reg - reach_source_reg - 1'b1;
-  wire source_held = !source_lead[SOURCE_W-1];
+  wire source_held = `GSN_WRAP_BEFORE(reach_source_reg, source_rows_reg, SOURCE_W);
   wire late = forced | source_held;
 
   wire walk_abort = cancel_match & reach_has & (reach_index == newest);
@@ -684,211 +683,30 @@ module gsn_rect_grid #(
   end
 
   // Write floor of the rows ahead
-  // The write gate needs a bound below every source row that a row not yet
-  // started can read. A decided row reads nothing below the larger of its span
-  // floor and its node floor, and a row not decided yet nothing below the span
-  // floor of the last decided row, as long as the reach does not fall. Node
-  // floors can fall from one row to the next all the same, so we keep the
-  // newest row whose floor fell and, while it is ahead of the head, the bound
-  // that held before the first fall. Every value below is a safe bound for
-  // the rows from the head it was taken at, so the stages may lag.
-  localparam [ROW_W-1:0] SPAN_BACK = `GSN_SPAN_ROWS - 1;
-  localparam [1:0] REST_HOLD = 2'd0;
-  localparam [1:0] REST_EMPTY = 2'd1;
-  localparam [1:0] REST_ENTRY = 2'd2;
-
-  function [ROW_W-1:0] span_floor;
-    input signed [REACH_W-1:0] reach;
-    reg [ROW_W-1:0] top_row;
-    begin
-      if (reach[REACH_W-1]) begin
-        top_row = {ROW_W{1'b0}};
-      end else if (reach[ROW_W-1:0] > LAST_ROW) begin
-        top_row = LAST_ROW;
-      end else begin
-        top_row = reach[ROW_W-1:0];
-      end
-      span_floor = (top_row < SPAN_BACK) ? {ROW_W{1'b0}} : top_row - SPAN_BACK;
-    end
-  endfunction
-
-  // Source rows wrap, so they are compared by the sign of their difference
-  function source_below;
-    input [SOURCE_W-1:0] low;
-    input [SOURCE_W-1:0] high;
-    reg [SOURCE_W-1:0] difference;
-    begin
-      difference   = low - high;
-      source_below = difference[SOURCE_W-1];
-    end
-  endfunction
-
-  reg [SOURCE_W-1:0] frame_source_reg[0:1];
-  reg dec_valid_reg;
-  reg dec_last_reg;
-  reg [SOURCE_W-1:0] dec_base_reg;
-  reg signed [REACH_W-1:0] dec_reach_reg;
-  reg [ROW_W-1:0] dec_floor_reg;
-  reg [RING_W:0] dec_position_reg;
-  reg own_valid_reg;
-  reg own_last_reg;
-  reg [SOURCE_W-1:0] own_base_reg;
-  reg [ROW_W-1:0] own_span_reg;
-  reg [ROW_W-1:0] own_floor_reg;
-  reg [RING_W:0] own_position_reg;
-  reg roll_reg;
-  reg [SOURCE_W-1:0] undecided_reg;
-  reg [SOURCE_W-1:0] previous_floor_reg;
-  reg drop_valid_reg;
-  reg [RING_W:0] drop_position_reg;
-  reg [SOURCE_W-1:0] guard_reg;
-  reg [SOURCE_W-1:0] rest_reg;
-
-  wire [ROW_W-1:0] dec_span = span_floor(dec_reach_reg);
-  wire [SOURCE_W-1:0] decide_base = reach_source_reg - {{(SOURCE_W - ROW_W) {1'b0}}, reach_row_reg};
-  wire [SOURCE_W-1:0] own_global = own_base_reg + {{(SOURCE_W - ROW_W) {1'b0}}, own_floor_reg};
-  wire own_drop = own_valid_reg && source_below(own_global, previous_floor_reg);
-  wire [RING_W:0] drop_distance = drop_position_reg - ring_head_reg;
-  wire drop_ahead = drop_valid_reg && (drop_distance != {(RING_W + 1) {1'b0}})
-                  && (drop_distance < ring_used);
-
-  // Decided rows
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dec_valid_reg <= 1'b0;
-      own_valid_reg <= 1'b0;
-      roll_reg      <= 1'b0;
-    end else begin
-      dec_valid_reg <= ring_write;
-      own_valid_reg <= dec_valid_reg;
-      roll_reg      <= walk_abort | cancel_reached;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ring_write && reach_row_reg == {ROW_W{1'b0}}) begin
-      frame_source_reg[reach_index] <= reach_source_reg;
-    end
-    dec_last_reg     <= reach_row_last;
-    dec_base_reg     <= decide_base;
-    dec_reach_reg    <= write_reach;
-    dec_floor_reg    <= write_floor;
-    dec_position_reg <= ring_tail_reg;
-    own_last_reg     <= dec_last_reg;
-    own_base_reg     <= dec_base_reg;
-    own_span_reg     <= dec_span;
-    own_floor_reg    <= (dec_span > dec_floor_reg) ? dec_span : dec_floor_reg;
-    own_position_reg <= dec_position_reg;
-  end
-
-  // A cancel that takes back decided rows may also take back a fallen floor,
-  // so every row left in the ring counts as after one, under the last bound.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      undecided_reg      <= {SOURCE_W{1'b0}};
-      previous_floor_reg <= {SOURCE_W{1'b0}};
-      drop_valid_reg     <= 1'b0;
-      drop_position_reg  <= {(RING_W + 1) {1'b0}};
-      guard_reg          <= {SOURCE_W{1'b0}};
-    end else if (roll_reg) begin
-      undecided_reg      <= decide_base;
-      previous_floor_reg <= decide_base;
-      drop_valid_reg     <= 1'b1;
-      drop_position_reg  <= ring_tail_reg - 1'b1;
-      guard_reg          <= rest_reg;
-    end else begin
-      if (own_valid_reg) begin
-        undecided_reg <= own_base_reg + (own_last_reg ? FRAME_ROWS
-                                                      : {{(SOURCE_W - ROW_W) {1'b0}}, own_span_reg});
-        previous_floor_reg <= own_global;
-      end
-      if (own_drop) begin
-        drop_valid_reg    <= 1'b1;
-        drop_position_reg <= own_position_reg;
-        if (!drop_ahead) begin
-          guard_reg <= undecided_reg;
-        end
-      end else if (!drop_ahead) begin
-        drop_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  // Bound from the head, five stages
-  // Past a fallen floor the head row's span floor holds as well, because no
-  // later row has a lower one.
-  reg [1:0] head_mode_reg;
-  reg signed [REACH_W-1:0] head_reach_reg;
-  reg [ROW_W-1:0] head_node_reg;
-  reg [SOURCE_W-1:0] head_base_reg;
-  reg head_drop_reg;
-  reg [SOURCE_W-1:0] head_guard_reg;
-  reg [SOURCE_W-1:0] head_undecided_reg;
-  reg [1:0] own_mode_reg;
-  reg [ROW_W-1:0] own_head_reg;
-  reg [ROW_W-1:0] own_head_span_reg;
-  reg [SOURCE_W-1:0] own_head_base_reg;
-  reg own_drop_reg;
-  reg [SOURCE_W-1:0] own_guard_reg;
-  reg [SOURCE_W-1:0] own_undecided_reg;
-  reg [1:0] sum_mode_reg;
-  reg [SOURCE_W-1:0] sum_floor_reg;
-  reg [SOURCE_W-1:0] sum_span_reg;
-  reg sum_drop_reg;
-  reg [SOURCE_W-1:0] sum_guard_reg;
-  reg [SOURCE_W-1:0] sum_undecided_reg;
-  reg [1:0] low_mode_reg;
-  reg [SOURCE_W-1:0] low_floor_reg;
-  reg [SOURCE_W-1:0] low_fall_reg;
-  reg low_drop_reg;
-
   wire head_first_frame = (head_entry_tag == frame_tag_reg[frame_head_reg]);
-  wire [ROW_W-1:0] head_span = span_floor(head_reach_reg);
-  wire sum_head_low = (sum_mode_reg == REST_ENTRY) && source_below(sum_floor_reg, sum_undecided_reg);
-  wire sum_span_high = source_below(sum_guard_reg, sum_span_reg);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_mode_reg <= REST_HOLD;
-      own_mode_reg  <= REST_HOLD;
-      sum_mode_reg  <= REST_HOLD;
-      low_mode_reg  <= REST_HOLD;
-      rest_reg      <= {SOURCE_W{1'b0}};
-    end else begin
-      head_mode_reg <= (ring_used == {(RING_W + 1) {1'b0}}) ? REST_EMPTY
-                     : (head_ok ? REST_ENTRY : REST_HOLD);
-      own_mode_reg  <= head_mode_reg;
-      sum_mode_reg  <= own_mode_reg;
-      low_mode_reg  <= sum_mode_reg;
-      if (low_mode_reg != REST_HOLD) begin
-        rest_reg <= (low_drop_reg && source_below(low_fall_reg, low_floor_reg)) ? low_fall_reg
-                                                                               : low_floor_reg;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    head_reach_reg     <= head_entry_reach;
-    head_node_reg      <= head_entry_floor;
-    head_base_reg      <= frame_source_reg[head_first_frame ? frame_head_reg : frame_other];
-    head_drop_reg      <= drop_ahead;
-    head_guard_reg     <= guard_reg;
-    head_undecided_reg <= undecided_reg;
-    own_head_reg       <= (head_span > head_node_reg) ? head_span : head_node_reg;
-    own_head_span_reg  <= head_span;
-    own_head_base_reg  <= head_base_reg;
-    own_drop_reg       <= head_drop_reg;
-    own_guard_reg      <= head_guard_reg;
-    own_undecided_reg  <= head_undecided_reg;
-    sum_floor_reg      <= own_head_base_reg + {{(SOURCE_W - ROW_W) {1'b0}}, own_head_reg};
-    sum_span_reg       <= own_head_base_reg + {{(SOURCE_W - ROW_W) {1'b0}}, own_head_span_reg};
-    sum_drop_reg       <= own_drop_reg;
-    sum_guard_reg      <= own_guard_reg;
-    sum_undecided_reg  <= own_undecided_reg;
-    low_floor_reg      <= sum_head_low ? sum_floor_reg : sum_undecided_reg;
-    low_fall_reg       <= sum_span_high ? sum_span_reg : sum_guard_reg;
-    low_drop_reg       <= sum_drop_reg && (sum_mode_reg == REST_ENTRY);
-  end
+  gsn_rect_bound #(
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .RING_W    (RING_W)
+  ) u_bound (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ring_write  (ring_write),
+      .reach_index (reach_index),
+      .reach_row   (reach_row_reg),
+      .reach_source(reach_source_reg),
+      .write_reach (write_reach),
+      .write_floor (write_floor),
+      .ring_head   (ring_head_reg),
+      .ring_tail   (ring_tail_reg),
+      .ring_used   (ring_used),
+      .roll        (walk_abort | cancel_reached),
+      .head_ok     (head_ok),
+      .head_frame  (head_first_frame ? frame_head_reg : frame_other),
+      .head_reach  (head_entry_reach),
+      .head_node   (head_entry_floor),
+      .rest_floor  (rest_floor)
+  );
 
   assign head_valid = head_ok;
   assign head_row = head_entry_row;
@@ -904,6 +722,5 @@ module gsn_rect_grid #(
   assign ahead_row = ahead_entry[2*SLOT_W+4+:ROW_W];
   assign ahead_tag = ahead_entry[2*SLOT_W+3];
   assign ahead_reach = ahead_entry_reach;
-  assign rest_floor = rest_reg;
 
 endmodule

@@ -15,7 +15,7 @@ RECT_RAM_CHECKERS := dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_
 RECT_SAMPLER_FILES := rtl/gsn_defs.vh rtl/gsn_rect_sampler.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
   $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_sampler.sv
 RECT_UNIT_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
-  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
+  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_rect_bound.v rtl/gsn_rect_span.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v dv/checkers/gsn_rect_checker.sv $(RECT_RAM_CHECKERS) \
   $(RECT_DIR)/tb_rect_memory.sv $(RECT_DIR)/tb_rect.sv
 rect_sources = +incdir+rtl $(filter-out %.vh,$(1))
 
@@ -271,7 +271,7 @@ $(eval $(call rect_pair_run,rect_pair_right_late,53 roll 0,54 up4 1,+hold_eye=1 
 
 # Rate of both rectifiers into the census, identity map, every row waiting
 RECT_RATE_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
-  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_census.v rtl/gsn_census_ring.v \
+  rtl/gsn_rect_writer.v rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_rect_bound.v rtl/gsn_rect_span.v rtl/gsn_census.v rtl/gsn_census_ring.v \
   rtl/gsn_census_window.v rtl/gsn_ram_1r1w.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v \
   dv/checkers/gsn_rect_checker.sv dv/checkers/gsn_census_checker.sv $(RECT_RAM_CHECKERS) \
   $(RECT_DIR)/tb_rect_rate.sv
@@ -297,7 +297,7 @@ rect_rate_4state: $(RECT_RATE_FILES)
 	grep -q "^PASS tb_rect_rate" $(BUILD)/$@/run.log
 
 # Look-ahead distance of the reach unit alone at full size
-RECT_AHEAD_FILES := rtl/gsn_defs.vh rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_ram_1r1w.v \
+RECT_AHEAD_FILES := rtl/gsn_defs.vh rtl/gsn_rect_grid.v rtl/gsn_rect_reach.v rtl/gsn_rect_bound.v rtl/gsn_rect_span.v rtl/gsn_ram_1r1w.v \
   rtl/gsn_ram_rowpick.v $(RECT_RAM_CHECKERS) $(RECT_DIR)/tb_rect_memory.sv $(RECT_DIR)/tb_rect_grid.sv
 TEST_BUILDS += $(RECT_BUILD)/ahead_1920x1200/sim
 
