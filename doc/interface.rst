@@ -350,9 +350,24 @@ Reach
 The reach r(y) of output row y is the last source row that a sample of row y
 touches with a nonzero weight. With rectification it is taken from the
 vertically interpolated grid nodes (see Rectification). With the identity map
-r(y) = y. Rectified row y is started once both eyes hold source row
-``min(max(r(y), 0), H - 1)``. The frame's last source row satisfies any reach at
-or past H - 1, so the bottom rows never wait for the next frame.
+r(y) = y. Rectified row y is started once its reach is known from its own grid
+rows (or the row has fallen back as an underrun, see Rectification), both eyes
+hold every source row above ``Rc(y) = min(max(r(y), 0), H - 1)``, and a pixel of
+row Rc(y) has arrived on both eyes. The row then streams behind its newest
+source row: a sample that needs a pixel of that row which has not arrived yet
+waits for it, and both eyes wait together. The frame's last source row
+satisfies any reach at or past H - 1, so the bottom rows never wait for the
+next frame.
+
+With the identity map and the sensors at one pixel every 2 cycles, the first
+pixel of row y leaves the rectifiers about 2W - 20 cycles before E(Rc(y)) and
+the last one about 14 cycles after it. A row that waited for the whole of its
+newest source row would leave its first pixel about 20 cycles after E(Rc(y))
+and its last about W + 20 after. At 64 columns the first pixel leaves 98 to 106
+cycles before and the last 14 cycles after (``make test
+ONLY=rect_stream_sensor``), against 20 and 83 cycles after for whole rows
+(``make test ONLY=rect_stream_whole``). A map whose rows read the newest source
+row right to left can't stream, and its rows leave as whole rows do.
 
 E(s) is the cycle in which source row s of a frame is complete on both eyes,
 taken at the ports: the later of the two cycles in which the beat that
@@ -579,7 +594,10 @@ where a term with zero weight reads no pixel.
 While rows are waiting and the census has room, both rectifiers sample in
 lockstep at one pixel per cycle per eye, twice the rate of the pairs, so that
 they catch up after the rows of a reach stall. The cache takes one source
-pixel per eye every 2 cycles at the same time.
+pixel per eye every 2 cycles at the same time. A sample that reads a pixel of
+the source row still arriving on its eye waits until the cache holds it, and
+the other eye waits in the same cycles, so the rectified rows of both eyes
+keep their columns in step.
 
 The floor m(y) of row y on one eye is the smallest ``floor(Vn / 16384)`` over
 the node columns that give its reach, limited to 0 to H - 1. An identity row
@@ -592,7 +610,8 @@ source row H - 1 alone.
 
 The cache never overwrites a source row that a row not yet read needs. The
 source row s that the cache takes, numbered across frames, overwrites row
-s - 64. When the rectifier falls behind, for example under output
+s - 64, and a source row whose first pixel the cache has taken is always taken
+to its end. When the rectifier falls behind, for example under output
 backpressure or with a map whose reach runs ahead of its rows, the input is
 held instead until the row has been read. Until a row's grid rows have
 arrived, the rectifier takes its floor to be ``Rc - 62`` of the last row

@@ -15,7 +15,7 @@ from dv.model import gsn_rect as model  # noqa: E402
 
 BASES = (0x10000, 0x20000)
 CANCEL_BASE = 0x30000
-KINDS = ("identity", "up4", "down4", "roll", "span", "uout", "jitter")
+KINDS = ("identity", "up4", "down4", "roll", "span", "uout", "jitter", "fold", "far")
 
 
 def make_grid(kind, width, height, rng):
@@ -42,6 +42,16 @@ def make_grid(kind, width, height, rng):
         v = np.where(i < nx // 2, y - 80, y + 2)
     elif kind == "uout":
         u, v = 1.3 * x - 40, y - 1
+    elif kind == "fold":
+        # The reach climbs six rows ahead, falls by 14 rows over grid rows 4
+        # to 5 and climbs back by grid row 6, while the left half of every
+        # row reads past the span
+        shift = np.where(j == 5, -40.0, 6.0)
+        u = x
+        v = y + shift + np.where(i < nx // 2, -80.0, 0.0)
+    elif kind == "far":
+        # Every row reads 70 rows up
+        u, v = x, y - 70
     elif kind == "jitter":
         u = x + np.array([[rng.uniform(-3, 3) for _ in range(nx)] for _ in range(ny)])
         v = y + np.array([[rng.uniform(-3, 1) for _ in range(nx)] for _ in range(ny)])
@@ -127,6 +137,7 @@ def check(args):
         source = np.array([int(line, 16) for line in handle if line.strip()], dtype=np.int64)
     images = source.reshape(frames, height, width)
     grids = np.load(args.grids)
+    peer_grids = np.load(args.peer_grids) if args.peer_grids else None
     events = read_events(args.events)
     nx, _ = model.grid_shape(width, height)
     failures = []
@@ -183,13 +194,61 @@ def check(args):
             u, v = model.source_coordinates(grid, width, height)
             u, v = u[row:row + 1], v[row:row + 1]
             reach = model.eye_reach(grid, width, height)[row:row + 1]
-        lu, lv, flag = model.limit_coordinates(u, v, reach, width, height)
+        # The span counts back from the larger reach of the two eyes
+        span_reach = reach
+        if peer_grids is not None:
+            peer = model.eye_reach(peer_grids[frame % 2], width, height)[row:row + 1]
+            span_reach = np.maximum(reach, peer)
+        lu, lv, flag = model.limit_coordinates(u, v, span_reach, width, height)
         image = images[frame]
         return (model.sample(image, lu, lv)[0], flag[0], model.sample_float(image, lu, lv)[0],
                 int(reach[0]))
 
+    def allowed_floors(grid):
+        """Highest floor the write rule lets each row of a frame end up with.
+
+        A row's own floor F(y) = max(Rc(y) - 62, m(y)). A row whose reach is
+        below that of the row before may lose any row. Rows at and after one
+        whose floor is lower than that of the row before may be taken at the
+        span floor of the next row to start while they wait. A row waits from
+        its decision, at most one reach ring (1.5 look-ahead rows rounded up to
+        a power of two) ahead of the next row to start.
+        """
+        ahead = min(width, 320)
+        ring = 1 << (ahead + ahead // 2 - 1).bit_length()
+        reach = model.eye_reach(grid, width, height)
+        if peer_grids is not None:
+            reach = np.maximum(reach, model.eye_reach(peer_grids[frame % 2], width, height))
+        newest = np.clip(reach, 0, height - 1)
+        own = np.maximum(newest - model.SPAN, np.clip(model.eye_floor(grid, width, height), 0, height - 1))
+        allowed = own.copy()
+        fall = None
+        for row in range(height):
+            if row and own[row] < own[row - 1]:
+                fall = row
+            if row and newest[row] < newest[row - 1]:
+                allowed[row] = newest[row]
+            elif fall is not None:
+                first = max(row - ring, 0)
+                allowed[row] = max(own[row], int(np.max(newest[first:row + 1])) - model.SPAN)
+        return own, allowed
+
+    def raised_expect(frame, row, grid, floor):
+        """Luma and flags of a row whose usable rows start at floor."""
+        u, v = model.source_coordinates(grid, width, height)
+        u, v = u[row], v[row]
+        flag = (u < 0) | (u > (width - 1) * model.ONE) | (v < 0) | (v > (height - 1) * model.ONE)
+        flag |= (v // model.ONE) < floor
+        u = np.clip(u, 0, (width - 1) * model.ONE)
+        v = np.clip(v, 0, (height - 1) * model.ONE)
+        v = np.maximum(v, floor * model.ONE)
+        return model.sample(images[frame], u[None, :], v[None, :])[0], flag
+
+    raised_rows = 0
+    raised_most = 0
     for frame in range(restart, frames):
         grid = grids[frame % 2]
+        own_floor, allowed_floor = allowed_floors(grid) if args.write_rule else (None, None)
         for row in range(height):
             start = starts.get((frame, row))
             if start is None:
@@ -233,6 +292,20 @@ def check(args):
                 if reach == start[1] and want == got_row:
                     match = (want, floating)
                     break
+            if match is None and args.write_rule and not underrun:
+                # Rows the cache overwrote before the row started count as
+                # outside its span, where the write rule allows it.
+                for floor in range(int(own_floor[row]) + 1, height):
+                    luma, flag = raised_expect(frame, row, grid, floor)
+                    want = [(int(luma[col]), int(flag[col])) for col in range(width)]
+                    if want == got_row:
+                        if floor > allowed_floor[row]:
+                            failures.append(f"row {(frame, row)} lost source rows to {floor - 1}, "
+                                            f"the write rule keeps rows from {allowed_floor[row]}")
+                        raised_rows += 1
+                        raised_most = max(raised_most, floor - int(own_floor[row]))
+                        match = (want, np.array([float(value) for value, _ in want]))
+                        break
             checked += width
             clamped += sum(value[1] for value in got_row)
             if match is None:
@@ -290,6 +363,8 @@ def check(args):
     print(f"rect grid: {checked} pixels checked, {clamped} flagged, {len(underruns)} underrun rows, "
           f"{offered} look-ahead rows, rows decided past the started row {lead_text}, "
           f"largest distance to the float model {worst_float:.3f}")
+    if args.write_rule:
+        print(f"rect grid: {raised_rows} rows started above their own floor, by up to {raised_most} rows")
     print(f"{checked - bad} passed, {bad} failed, {len(failures)} findings")
     return 1 if failures else 0
 
@@ -309,6 +384,9 @@ def main():
     parser.add_argument("--events")
     parser.add_argument("--expect-underruns", type=int)
     parser.add_argument("--plain-odd", action="store_true")
+    parser.add_argument("--write-rule", action="store_true",
+                        help="accept rows that lost source rows where the write rule allows it")
+    parser.add_argument("--peer-grids", help="the other eye's grids, whose reach the span also follows")
     args = parser.parse_args()
     if args.command == "generate":
         return generate(args)

@@ -12,12 +12,19 @@ module tb_rect_pair;
   // started +hold_rows rows, while the other eye's grid is answered at
   // +lat_min..+lat_max. +accept_lead is the blanking between a frame's
   // acceptance and its first pixel. +rect_odd=0 clears RECT_EN in bank 1.
+  // +cancel_frame accepts and cancels a frame with another grid base before
+  // that frame, +cancel_delay cycles apart. +freeze_pct is the share of
+  // cycles with pipe_en low.
   int HOLD_EYE = 0;
   int HOLD_ROWS = 0;
   int LAT_MIN = 20;
   int LAT_MAX = 100;
   int ACCEPT_LEAD = 800;
   int RECT_ODD = 1;
+  int CANCEL_FRAME = -1;
+  int FREEZE_PCT = 15;
+  int CANCEL_DELAY = 300;
+  localparam logic [31:0] GRID_BASE_CANCEL = 32'h0003_0000;
   localparam logic [31:0] GRID_BASE0 = 32'h0001_0000;
   localparam logic [31:0] GRID_BASE1 = 32'h0002_0000;
   localparam int PIXELS = FRAMES * IMG_HEIGHT * IMG_WIDTH;
@@ -43,6 +50,9 @@ module tb_rect_pair;
   logic reach_tag = 1'b0;
   logic frame_accept = 1'b0;
   logic accept_tag = 1'b0;
+  logic frame_cancel = 1'b0;
+  logic cancel_tag = 1'b0;
+  bit cancel_done = 1'b0;
 
   logic reach_valid[2];
   logic signed [12:0] reach[2];
@@ -125,8 +135,8 @@ module tb_rect_pair;
         .grid_underrun   (grid_underrun[eye]),
         .frame_accept    (frame_accept),
         .accept_tag      (accept_tag),
-        .frame_cancel    (1'b0),
-        .cancel_tag      (1'b0),
+        .frame_cancel    (frame_cancel),
+        .cancel_tag      (cancel_tag),
         .grid_req_valid  (grid_req_valid),
         .grid_req_ready  (grid_req_ready),
         .grid_req_addr   (grid_req_addr),
@@ -163,6 +173,7 @@ module tb_rect_pair;
     // Source at sensor pace, a pixel every 2 cycles and 128 to 300 cycles
     // of blanking, each eye on its own handshake
     int rows_done = 0;
+    int ready_low = 0;
     int source_frame = 0;
     int source_row = 0;
     int source_col = 0;
@@ -170,6 +181,7 @@ module tb_rect_pair;
 
     always @(posedge clk) begin
       if (rst_n) begin
+        if (s_src_valid && !s_src_ready) ready_low++;
         if (s_src_valid && s_src_ready) begin
           s_src_valid <= 1'b0;
           if (source_col == IMG_WIDTH - 1) begin
@@ -231,9 +243,44 @@ module tb_rect_pair;
   // A frame is accepted once both eyes have sent the frame before and at
   // most one frame is held by either grid unit. Both sources then wait
   // +accept_lead cycles.
+  task automatic set_bases(bit tag, logic [31:0] base);
+    if (tag) begin
+      cfg_bank1[`GSN_CFG_GRID_BASE_L] = base;
+      cfg_bank1[`GSN_CFG_GRID_BASE_R] = base;
+    end else begin
+      cfg_bank0[`GSN_CFG_GRID_BASE_L] = base;
+      cfg_bank0[`GSN_CFG_GRID_BASE_R] = base;
+    end
+  endtask
+
   always @(posedge clk) begin
     frame_accept <= 1'b0;
+    frame_cancel <= 1'b0;
     if (rst_n && !frame_accept && accepted < FRAMES && accepted == g_eye[0].source_frame
+        && accepted == g_eye[1].source_frame && seq_frame >= accepted - 1 && frames_held == 2'b00
+        && accepted == CANCEL_FRAME && !cancel_done) begin
+      // The cancelled frame fetches from another base, and the real frame
+      // takes the same tag after it.
+      set_bases(accepted[0], GRID_BASE_CANCEL);
+      frame_accept <= 1'b1;
+      accept_tag   <= accepted[0];
+      for (int eye = 0; eye < 2; eye++) begin
+        $fwrite(events[eye], "accept %0d %0d cancelled\n", cycle, accepted);
+      end
+      @(posedge clk);
+      frame_accept <= 1'b0;
+      repeat (CANCEL_DELAY - 1) @(posedge clk);
+      frame_cancel <= 1'b1;
+      cancel_tag   <= accepted[0];
+      for (int eye = 0; eye < 2; eye++) begin
+        $fwrite(events[eye], "cancel %0d %0d\n", cycle, accepted);
+      end
+      @(posedge clk);
+      frame_cancel <= 1'b0;
+      set_bases(accepted[0], accepted[0] ? GRID_BASE1 : GRID_BASE0);
+      cancel_done = 1'b1;
+      repeat (3) @(posedge clk);
+    end else if (rst_n && !frame_accept && accepted < FRAMES && accepted == g_eye[0].source_frame
         && accepted == g_eye[1].source_frame && seq_frame >= accepted - 1 && frames_held == 2'b00) begin
       frame_accept <= 1'b1;
       accept_tag   <= accepted[0];
@@ -265,7 +312,7 @@ module tb_rect_pair;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      pipe_en <= ($urandom_range(99) >= 15);
+      pipe_en <= ($urandom_range(99) >= FREEZE_PCT);
       if (row_start) begin
         row_start <= 1'b0;
         seq_wait_busy = 1'b1;
@@ -330,6 +377,9 @@ module tb_rect_pair;
     void'($value$plusargs("lat_max=%d", LAT_MAX));
     void'($value$plusargs("accept_lead=%d", ACCEPT_LEAD));
     void'($value$plusargs("rect_odd=%d", RECT_ODD));
+    void'($value$plusargs("cancel_frame=%d", CANCEL_FRAME));
+    void'($value$plusargs("freeze_pct=%d", FREEZE_PCT));
+    void'($value$plusargs("cancel_delay=%d", CANCEL_DELAY));
     if (!$value$plusargs("source0=%s", name)) $fatal(1, "no +source0 file");
     $readmemh(name, source0);
     if (!$value$plusargs("source1=%s", name)) $fatal(1, "no +source1 file");
@@ -366,6 +416,8 @@ module tb_rect_pair;
     end
     $display("rect pair %0dx%0d: %0d rows, %0d pixels on both eyes in lockstep, grid of eye %0d held for %0d rows, %0d cycles",
              IMG_WIDTH, IMG_HEIGHT, rows_started, pixels, HOLD_EYE, HOLD_ROWS, cycle);
+    $display("rect pair: source held off for %0d and %0d cycles", g_eye[0].ready_low,
+             g_eye[1].ready_low);
     if (pixels != PIXELS) begin
       $error("%0d pixels out on both eyes, %0d expected", pixels, PIXELS);
       errors++;

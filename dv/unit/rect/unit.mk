@@ -148,7 +148,9 @@ rect_forced_4state: $(RECT_UNIT_FILES)
 
 # Grid rectification
 # $(call rect_grid_run,NAME,WIDTH,HEIGHT,FRAMES,SEED,KIND,UNDERRUNS,PLUSARGS)
-# UNDERRUNS is 0 where no grid row may be late and 1 where some must be.
+# UNDERRUNS is 0 where no grid row may be late and 1 where some must be. With
+# +write_rule=1 the check accepts rows that lost source rows where the write
+# rule of the specification allows it.
 define rect_grid_run
 TESTS += $(1)
 
@@ -163,7 +165,8 @@ $(1): $(RECT_BUILD)/unit_$(2)x$(3)/sim
 	  +results=$(BUILD)/$(1)/results.txt +events=$(BUILD)/$(1)/events.txt 2>&1 | tee $(BUILD)/$(1)/run.log
 	$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width $(2) --height $(3) --frames $(4) \
 	  --source $(BUILD)/$(1)/source.hex --grids $(BUILD)/$(1)/grids.npy \
-	  --results $(BUILD)/$(1)/results.txt --events $(BUILD)/$(1)/events.txt --expect-underruns $(7)
+	  --results $(BUILD)/$(1)/results.txt --events $(BUILD)/$(1)/events.txt --expect-underruns $(7) \
+	  $(if $(findstring write_rule=1,$(8)),--write-rule)
 endef
 
 $(eval $(call rect_grid_run,rect_grid_identity,64,70,3,31,identity,0,+source_mode=0 +accept_lead=800))
@@ -268,6 +271,54 @@ endef
 $(eval $(call rect_pair_run,rect_pair_left_late,51 up4 1,52 jitter 0,+hold_eye=0 +hold_rows=40))
 $(eval $(call rect_pair_run,rect_pair_right_late,53 roll 0,54 up4 1,+hold_eye=1 +hold_rows=12 \
   +rect_odd=0))
+
+# Write gate windows
+# The pair reach falls and climbs back, so the rows after the fall read below
+# the span floor of rows before them, with the input at full rate and the
+# rectifier held back. Words against the full span, or against a higher floor
+# where the write rule lets rows at and after a fall lose source rows.
+$(eval $(call rect_grid_run,rect_gate_fold,64,200,2,59,fold,0,+source_mode=1 +accept_lead=800 \
+  +start_delay=3000 +write_rule=1))
+
+# One eye reads 70 rows up, so its own bound lies far below the pair's, and a
+# frame is cancelled before its first pixel with the rectifier falling behind.
+# Words against the pair's span on both eyes, every pixel in lockstep.
+TEST_BUILDS += $(RECT_BUILD)/pair_64x200/sim
+
+$(RECT_BUILD)/pair_64x200/sim: $(RECT_PAIR_FILES)
+	@mkdir -p $(RECT_BUILD)
+	$(call verilator_build,rect/pair_64x200,tb_rect_pair,-GIMG_WIDTH=64 -GIMG_HEIGHT=200 \
+	  $(call rect_sources,$(RECT_PAIR_FILES))) > $(RECT_BUILD)/pair_64x200.build.log 2>&1 \
+	  || { tail -n 30 $(RECT_BUILD)/pair_64x200.build.log; exit 1; }
+
+# $(call rect_pair_tall_run,NAME,LEFT_SEED LEFT_KIND,RIGHT_SEED RIGHT_KIND,PLUSARGS)
+define rect_pair_tall_run
+TESTS += $(1)
+TEST_NEEDS_$(1) := $(RECT_BUILD)/pair_64x200/sim
+
+$(1): $(RECT_BUILD)/pair_64x200/sim
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(foreach eye,0 1,$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py generate --width 64 --height 200 \
+	  --frames 3 --seed $(word 1,$(if $(filter 0,$(eye)),$(2),$(3))) \
+	  --kind $(word 2,$(if $(filter 0,$(eye)),$(2),$(3))) --source $(BUILD)/$(1)/source$(eye).hex \
+	  --memory $(BUILD)/$(1)/memory$(eye).txt --grids $(BUILD)/$(1)/grids$(eye).npy;)
+	$(RECT_BUILD)/pair_64x200/sim $(VERILATOR_RUN_FLAGS) $(4) \
+	  $(foreach eye,0 1,+source$(eye)=$(BUILD)/$(1)/source$(eye).hex \
+	    +memory$(eye)=$(BUILD)/$(1)/memory$(eye).txt +results$(eye)=$(BUILD)/$(1)/results$(eye).txt \
+	    +events$(eye)=$(BUILD)/$(1)/events$(eye).txt) 2>&1 | tee $(BUILD)/$(1)/run.log
+	$(foreach eye,0 1,$(RECT_PYTHON) $(RECT_DIR)/rect_grid.py check --width 64 --height 200 \
+	  --frames 3 --source $(BUILD)/$(1)/source$(eye).hex --grids $(BUILD)/$(1)/grids$(eye).npy \
+	  --peer-grids $(BUILD)/$(1)/grids$(if $(filter 0,$(eye)),1,0).npy \
+	  --results $(BUILD)/$(1)/results$(eye).txt --events $(BUILD)/$(1)/events$(eye).txt \
+	  --expect-underruns 0 --write-rule;)
+endef
+
+$(eval $(call rect_pair_tall_run,rect_gate_pair_cancel,60 far,61 identity,+freeze_pct=65 \
+  +cancel_frame=1 +cancel_delay=400))
+$(eval $(call rect_pair_tall_run,rect_gate_pair_far,62 far,63 identity,+freeze_pct=65))
+$(eval $(call rect_pair_tall_run,rect_gate_pair_fold,64 fold,65 identity,+freeze_pct=65 \
+  +cancel_frame=2 +cancel_delay=200))
 
 # Rate of both rectifiers into the census, identity map, every row waiting
 RECT_RATE_FILES := rtl/gsn_defs.vh rtl/gsn_rect.v rtl/gsn_rect_coord.v rtl/gsn_rect_sampler.v \
