@@ -597,7 +597,12 @@ they catch up after the rows of a reach stall. The cache takes one source
 pixel per eye every 2 cycles at the same time. A sample that reads a pixel of
 the source row still arriving on its eye waits until the cache holds it, and
 the other eye waits in the same cycles, so the rectified rows of both eyes
-keep their columns in step.
+keep their columns in step. A row whose newest source row is still arriving
+begins only once that row holds the furthest column right of its own that the
+row can read, found from the larger u of each node over the row's two grid
+rows. From then on, as long as the line arrives at one pixel every 4 cycles or
+faster, the row's pixels come at least as fast as the census takes them, so
+the census never waits for a row it has begun.
 
 The floor m(y) of row y on one eye is the smallest ``floor(Vn / 16384)`` over
 the node columns that give its reach, limited to 0 to H - 1. An identity row

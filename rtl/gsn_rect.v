@@ -49,6 +49,8 @@ module gsn_rect #(
     output wire                          source_begun,
     output wire                          walk_stall,
     input  wire                          peer_walk_stall,
+    output wire                          walk_wait,
+    input  wire                          peer_walk_wait,
     output wire                          m_rect_valid,
     output wire        [`GSN_LUMA_W-1:0] m_rect_luma,
     output wire                          m_rect_clamp,
@@ -197,6 +199,7 @@ module gsn_rect #(
   wire head_underrun;
   wire head_identity;
   wire [ROW_W-1:0] head_floor;
+  wire [COL_W-1:0] head_lead;
   wire [ROW_NUM_W-1:0] rest_floor;
   wire [SLOT_W-1:0] head_top_slot;
   wire [SLOT_W-1:0] head_bottom_slot;
@@ -208,6 +211,10 @@ module gsn_rect #(
   reg signed [ROW_W:0] q1_reach_reg;
   reg [ROW_INFO_W-1:0] q1_info_reg;
   reg [ROW_W-1:0] q1_floor_reg;
+  reg [COL_W-1:0] q1_lead_reg;
+  reg [COL_W-1:0] q2_lead_reg;
+  reg [COL_W-1:0] q3_lead_reg;
+  reg [COL_W-1:0] q4_lead_reg;
   reg [ROW_NUM_W-1:0] q2_base_reg;
   reg [ROW_W-1:0] q2_row_reg;
   reg q2_hit_reg;
@@ -267,6 +274,10 @@ module gsn_rect #(
       q1_reach_reg <= head_reach;
       q1_info_reg <= {head_underrun, head_identity, head_top_slot, head_bottom_slot};
       q1_floor_reg <= head_floor;
+      q1_lead_reg <= head_lead;
+      q2_lead_reg <= q1_lead_reg;
+      q3_lead_reg <= q2_lead_reg;
+      q4_lead_reg <= q3_lead_reg;
 
       q2_base_reg <= q1_next_frame_reg ? rd_next_base_reg : rd_base_reg;
       q2_row_reg <= q1_row_reg;
@@ -363,13 +374,22 @@ module gsn_rect #(
   reg walk_valid_reg;
   reg tail_valid_reg;
   reg [ROW_NUM_W-1:0] floor_hold_reg;
+  reg [ROW_NUM_W-1:0] pend_newest_reg;
+  reg [COL_W-1:0] pend_need_reg;
   reg [ROW_NUM_W-1:0] walk_floor_reg;
   reg [ROW_NUM_W-1:0] tail_floor_reg;
   reg [2:0] setup_reg;
   wire sample_last;
   wire coord_ready;
+  // A row whose newest source row is still coming in begins its walk once
+  // that row has reached the furthest column right of their own that the
+  // row's samples read. From then on every pixel finds its source columns
+  // in at least as fast as the census takes the row, so the census never
+  // waits for the row in mid-row.
   wire walk_en;
-  wire pend_ready = pend_valid_reg & (setup_reg == 3'b000);
+  // Both eyes take the row in the same cycle.
+  wire pend_early = (pend_newest_reg == write_row) & (write_count <= pend_need_reg);
+  wire pend_ready = pend_valid_reg & (setup_reg == 3'b000) & !pend_early & !peer_walk_wait;
   wire coord_go = walk_en & pend_ready & coord_ready;
   wire walk_done = sample_last & !tail_valid_reg;
   wire tail_done = sample_last & tail_valid_reg;
@@ -386,6 +406,8 @@ module gsn_rect #(
       if (row_go) begin
         pend_valid_reg <= 1'b1;
         floor_hold_reg <= row_floor;
+        pend_newest_reg <= q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_newest};
+        pend_need_reg <= q4_lead_reg | {{(COL_W - 2) {1'b0}}, 2'b10};
       end else if (coord_go) begin
         pend_valid_reg <= 1'b0;
       end
@@ -670,6 +692,7 @@ module gsn_rect #(
       .head_underrun   (head_underrun),
       .head_identity   (head_identity),
       .head_floor      (head_floor),
+      .head_lead       (head_lead),
       .head_top_slot   (head_top_slot),
       .head_bottom_slot(head_bottom_slot),
       .ahead_valid     (ahead_valid),
@@ -696,6 +719,7 @@ module gsn_rect #(
   assign m_rect_valid = out_valid;
   assign m_rect_clamp = sampler_clamp;
   assign row_busy = pend_valid_reg;
+  assign walk_wait = pend_valid_reg & pend_early;
   assign grid_underrun = underrun_pulse_reg;
 
 endmodule

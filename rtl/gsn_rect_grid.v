@@ -47,6 +47,7 @@ module gsn_rect_grid #(
     output wire                                         head_underrun,
     output wire                                         head_identity,
     output wire        [                `GSN_ROW_W-1:0] head_floor,
+    output wire        [                `GSN_COL_W-1:0] head_lead,
     output wire        [                    SLOT_W-1:0] head_top_slot,
     output wire        [                    SLOT_W-1:0] head_bottom_slot,
     output wire                                         ahead_valid,
@@ -58,6 +59,7 @@ module gsn_rect_grid #(
 );
 
   localparam ROW_W = `GSN_ROW_W;
+  localparam COL_W = `GSN_COL_W;
   localparam REACH_W = ROW_W + 1;
   localparam ADDR_W = `GSN_AXI_ADDR_W;
   localparam DATA_W = `GSN_AXI_DATA_W;
@@ -395,13 +397,16 @@ module gsn_rect_grid #(
   // Vertical interpolation, ceiling and row maximum
   wire signed [REACH_W-1:0] walk_result;
   wire [ROW_W-1:0] walk_floor;
+  wire [COL_W-1:0] walk_lead;
   wire walk_done;
 
   gsn_rect_reach #(
       .NODES     (NODES),
+      .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
       .REACH_W   (REACH_W),
-      .WORD_W    (WORD_W)
+      .WORD_W    (WORD_W),
+      .LEAD_W    (COL_W)
   ) u_reach (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -413,6 +418,7 @@ module gsn_rect_grid #(
       .rd_data  (reach_rd_data),
       .result   (walk_result),
       .floor    (walk_floor),
+      .lead     (walk_lead),
       .done     (walk_done)
   );
 
@@ -433,11 +439,13 @@ module gsn_rect_grid #(
                                     write_underrun, decide_identity, write_keep,
                                     walk_bottom_reg};
 
-  // Only the head copy keeps the row's floor, below the entry
+  // Only the head copy keeps the row's floor and lead, below the entry
   wire [ROW_W-1:0] write_floor = decide_identity ? reach_row_reg : walk_floor;
-  wire [ENTRY_W+ROW_W-1:0] head_record;
-  wire [ENTRY_W-1:0] head_entry = head_record[ENTRY_W+ROW_W-1:ROW_W];
-  wire [ROW_W-1:0] head_entry_floor = head_record[ROW_W-1:0];
+  wire [COL_W-1:0] write_lead = decide_identity ? {COL_W{1'b0}} : walk_lead;
+  wire [ENTRY_W+ROW_W+COL_W-1:0] head_record;
+  wire [ENTRY_W-1:0] head_entry = head_record[ENTRY_W+ROW_W+COL_W-1:ROW_W+COL_W];
+  wire [ROW_W-1:0] head_entry_floor = head_record[ROW_W+COL_W-1:COL_W];
+  wire [COL_W-1:0] head_entry_lead = head_record[COL_W-1:0];
   wire [ENTRY_W-1:0] ahead_entry;
   reg head_loaded_reg;
   reg ahead_loaded_reg;
@@ -489,12 +497,12 @@ module gsn_rect_grid #(
 
   gsn_ram_1r1w #(
       .DEPTH(RING),
-      .WIDTH(ENTRY_W + ROW_W)
+      .WIDTH(ENTRY_W + ROW_W + COL_W)
   ) u_head_ring (
       .clk    (clk),
       .wr_en  (ring_write & rst_n),
       .wr_addr(tail_index),
-      .wr_data({write_entry, write_floor}),
+      .wr_data({write_entry, write_floor, write_lead}),
       .rd_en  (head_read & rst_n),
       .rd_addr(head_pointer[RING_W-1:0]),
       .rd_data(head_record)
@@ -715,6 +723,7 @@ module gsn_rect_grid #(
   assign head_underrun = head_entry[2*SLOT_W+2];
   assign head_identity = head_entry_identity;
   assign head_floor = head_entry_floor;
+  assign head_lead = head_entry_lead;
   assign head_top_slot = head_entry_keep[SLOT_W-1:0];
   assign head_bottom_slot = head_entry[SLOT_W-1:0];
 

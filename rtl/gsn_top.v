@@ -382,6 +382,8 @@ module gsn_top #(
   wire source_begun_right;
   wire walk_stall_left;
   wire walk_stall_right;
+  wire walk_wait_left;
+  wire walk_wait_right;
   wire census_row_free;
   wire census_idle;
   wire pair_start;
@@ -510,6 +512,8 @@ module gsn_top #(
       .source_begun (source_begun_left),
       .walk_stall   (walk_stall_left),
       .peer_walk_stall(walk_stall_right),
+      .walk_wait    (walk_wait_left),
+      .peer_walk_wait(walk_wait_right),
       .m_rect_valid (rect_valid),
       .m_rect_luma  (rect_luma_left),
       .m_rect_clamp (rect_clamp_left),
@@ -576,6 +580,8 @@ module gsn_top #(
       .source_begun (source_begun_right),
       .walk_stall   (walk_stall_right),
       .peer_walk_stall(walk_stall_left),
+      .walk_wait    (walk_wait_right),
+      .peer_walk_wait(walk_wait_left),
       .m_rect_valid (rect_right_valid),
       .m_rect_luma  (rect_luma_right),
       .m_rect_clamp (rect_right_clamp),

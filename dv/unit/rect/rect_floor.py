@@ -58,6 +58,17 @@ def row_bounds(grid, width, height, row, top, bottom):
     return reach, min(max(low, 0), height - 1)
 
 
+def row_lead(grid, width, top, bottom):
+    """Columns right of its own that a row's samples may read, from the larger u of each node
+    over its two grid rows, in whole pixels and one more for the right neighbour."""
+    last_node = (width - 1) // 32 + 1
+    lead = 0
+    for n in range(last_node + 1):
+        high = max(int(grid[top, n, 0]), int(grid[bottom, n, 0]))
+        lead = max(lead, min(max((high - 512 * n + 31) // 16, 0), width - 1))
+    return lead
+
+
 def span_floor(reach, height):
     return max(min(max(reach, 0), height - 1) - SPAN_BACK, 0)
 
@@ -87,8 +98,8 @@ def read_events(path):
                 cycle, frame, row, reach, underrun = values
                 starts[(frame, row)] = (cycle, reach, underrun)
             elif fields[0] == "floor":
-                cycle, frame, row, floor, identity = values
-                floors[(frame, row)] = (floor, identity)
+                cycle, frame, row, floor, identity, lead = values
+                floors[(frame, row)] = (floor, identity, lead)
             elif fields[0] == "grid":
                 grids.append(tuple(values))
             elif fields[0] == "rest":
@@ -112,23 +123,25 @@ def check(args):
                 failures.append(f"frame {frame} row {row} never started")
                 continue
             cycle, reach, underrun = starts[key]
-            floor, identity = floors[key]
+            floor, identity, lead = floors[key]
             j = row // 32
             if identity:
-                expected = [(row, row)]
+                expected = [(row, row, 0)]
                 counts["identity"] += 1
             elif underrun:
                 # The newest grid row of the frame that had arrived stands in
                 arrived = [g for when, f, g in grids if f == frame and when <= cycle]
                 newest = max(arrived, default=-1)
                 expected = [row_bounds(grid, width, height, row, min(j, g), min(j + 1, g))
+                            + (row_lead(grid, width, min(j, g), min(j + 1, g)),)
                             for g in range(newest + 1)]
                 counts["newest"] += 1
             else:
-                expected = [row_bounds(grid, width, height, row, j, j + 1)]
+                expected = [row_bounds(grid, width, height, row, j, j + 1)
+                            + (row_lead(grid, width, j, j + 1),)]
                 counts["grid"] += 1
-            if (reach, floor) not in expected:
-                failures.append(f"frame {frame} row {row}: reach {reach} floor {floor}, "
+            if (reach, floor, lead) not in expected:
+                failures.append(f"frame {frame} row {row}: reach {reach} floor {floor} lead {lead}, "
                                 f"specification {expected[:4]}")
             bound[key] = frame * height + max(span_floor(reach, height), floor)
 

@@ -147,6 +147,8 @@ module tb_rect;
       .source_begun (),
       .walk_stall   (walk_stall),
       .peer_walk_stall(1'b0),
+      .walk_wait    (),
+      .peer_walk_wait(1'b0),
       .m_rect_valid (m_rect_valid),
       .m_rect_luma  (m_rect_luma),
       .m_rect_clamp (m_rect_clamp),

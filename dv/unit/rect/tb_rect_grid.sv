@@ -49,6 +49,7 @@ module tb_rect_grid;
   logic head_underrun;
   logic head_identity;
   logic [11:0] head_floor;
+  logic [11:0] head_lead;
   logic [15:0] rest_floor;
   logic [SLOT_W-1:0] head_top_slot;
   logic [SLOT_W-1:0] head_bottom_slot;
@@ -96,6 +97,7 @@ module tb_rect_grid;
       .head_underrun   (head_underrun),
       .head_identity   (head_identity),
       .head_floor      (head_floor),
+      .head_lead       (head_lead),
       .head_top_slot   (head_top_slot),
       .head_bottom_slot(head_bottom_slot),
       .ahead_valid     (ahead_valid),
@@ -207,8 +209,8 @@ module tb_rect_grid;
       seq_free  <= cycle + ROW_TIME;
       $fwrite(events, "start %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, head_reach,
               head_underrun);
-      $fwrite(events, "floor %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, head_floor,
-              head_identity);
+      $fwrite(events, "floor %0d %0d %0d %0d %0d %0d\n", cycle, seq_frame, seq_row, head_floor,
+              head_identity, head_lead);
       if (seq_row == IMG_HEIGHT - 1) begin
         seq_row   <= 0;
         seq_frame <= seq_frame + 1;

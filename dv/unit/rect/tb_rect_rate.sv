@@ -37,6 +37,7 @@ module tb_rect_rate;
   logic signed [12:0] reach[2];
   logic row_busy[2];
   logic walk_stall[2];
+  logic walk_wait[2];
   logic rect_valid[2];
   logic [11:0] rect_luma[2];
   logic rect_clamp[2];
@@ -83,6 +84,8 @@ module tb_rect_rate;
         .source_begun    (),
         .walk_stall      (walk_stall[eye]),
         .peer_walk_stall (walk_stall[1-eye]),
+        .walk_wait       (walk_wait[eye]),
+        .peer_walk_wait  (walk_wait[1-eye]),
         .m_rect_valid    (rect_valid[eye]),
         .m_rect_luma     (rect_luma[eye]),
         .m_rect_clamp    (rect_clamp[eye]),
