@@ -7,8 +7,10 @@
 // out the reach of every row ahead of the sequencer. A started row waits in
 // one pending slot until the coordinate walk of the row before issues its last
 // column, and then walks its source coordinates through the bilinear sampler,
-// one pixel every enabled cycle. The write side stalls only when its next row
-// would evict a row that an unread row needs.
+// one pixel every enabled cycle. A row can start while its newest source row
+// is still coming in, and the walk of both eyes waits for a pixel of that row
+// that is not written yet. The write side stalls only when its next row would
+// evict a row that an unread row needs.
 module gsn_rect #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -44,6 +46,11 @@ module gsn_rect #(
     input  wire                          peer_reach_valid,
     input  wire signed [   `GSN_ROW_W:0] peer_reach,
     output wire                          row_busy,
+    output wire                          source_begun,
+    output wire                          walk_stall,
+    input  wire                          peer_walk_stall,
+    output wire                          walk_wait,
+    input  wire                          peer_walk_wait,
     output wire                          m_rect_valid,
     output wire        [`GSN_LUMA_W-1:0] m_rect_luma,
     output wire                          m_rect_clamp,
@@ -78,12 +85,9 @@ module gsn_rect #(
   localparam ROW_NUM_W = 16;
   localparam BANK_DEPTH = 8 * IMG_WIDTH;
   localparam ADDR_W = $clog2(BANK_DEPTH);
-  localparam LOW_W = ROW_W + 2;
-  localparam [LOW_W-1:0] SPAN_BACK = `GSN_SPAN_ROWS - 1;
   localparam [ROW_NUM_W-1:0] CACHE_ROWS = `GSN_CACHE_ROWS;
   localparam [COL_W-1:0] LAST_COL = IMG_WIDTH[COL_W-1:0] - 1'b1;
   localparam [ROW_W:0] FRAME_ROWS = IMG_HEIGHT[ROW_W:0];
-  localparam [ROW_W:0] LAST_ROW = IMG_HEIGHT[ROW_W:0] - 1'b1;
   localparam [ROW_NUM_W-1:0] FRAME_STEP = IMG_HEIGHT[ROW_NUM_W-1:0];
   localparam [2:0] QUERY_READY = 3'd4;
   localparam AHEAD_ROWS = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
@@ -109,6 +113,20 @@ module gsn_rect #(
       src_open_reg <= 1'b0;
     end else if (src_take) begin
       src_open_reg <= !src_row_end;
+    end
+  end
+
+  // Pixels of the newest row taken so far
+  // Until the first pixel of the next row is in, its cache slot still holds
+  // the whole row 64 back, which rows may read, so no sample waits then.
+  reg [COL_W-1:0] write_count_reg;
+  wire [COL_W-1:0] write_count = src_open_reg ? write_count_reg : {COL_W{1'b1}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_count_reg <= {COL_W{1'b0}};
+    end else if (src_take) begin
+      write_count_reg <= src_row_end ? {COL_W{1'b0}} : s_src_col + 1'b1;
     end
   end
 
@@ -181,6 +199,7 @@ module gsn_rect #(
   wire head_underrun;
   wire head_identity;
   wire [ROW_W-1:0] head_floor;
+  wire [COL_W-1:0] head_lead;
   wire [ROW_NUM_W-1:0] rest_floor;
   wire [SLOT_W-1:0] head_top_slot;
   wire [SLOT_W-1:0] head_bottom_slot;
@@ -192,6 +211,10 @@ module gsn_rect #(
   reg signed [ROW_W:0] q1_reach_reg;
   reg [ROW_INFO_W-1:0] q1_info_reg;
   reg [ROW_W-1:0] q1_floor_reg;
+  reg [COL_W-1:0] q1_lead_reg;
+  reg [COL_W-1:0] q2_lead_reg;
+  reg [COL_W-1:0] q3_lead_reg;
+  reg [COL_W-1:0] q4_lead_reg;
   reg [ROW_NUM_W-1:0] q2_base_reg;
   reg [ROW_W-1:0] q2_row_reg;
   reg q2_hit_reg;
@@ -203,14 +226,14 @@ module gsn_rect #(
   reg q3_hit_reg;
   reg signed [ROW_W:0] q3_reach_reg;
   reg [ROW_INFO_W-1:0] q3_info_reg;
-  reg [ROW_NUM_W-1:0] q3_floor_reg;
+  reg [ROW_W-1:0] q3_floor_reg;
   reg [ROW_NUM_W-1:0] q4_base_reg;
   reg q4_hit_reg;
   reg q4_held_reg;
   reg q4_blocked_reg;
   reg signed [ROW_W:0] q4_reach_reg;
   reg [ROW_INFO_W-1:0] q4_info_reg;
-  reg [ROW_NUM_W-1:0] q4_floor_reg;
+  reg [ROW_W-1:0] q4_floor_reg;
   reg [2:0] q_age_reg;
   reg q_stale_reg;
 
@@ -219,7 +242,6 @@ module gsn_rect #(
                         || (reach_row < rd_last_row_reg);
   wire query_hit = head_valid && (head_row == reach_row) && (head_tag == reach_tag);
   wire query_ready = (q_age_reg == QUERY_READY) && query_match && !q_stale_reg;
-  wire [ROW_NUM_W-1:0] q3_source_lead = write_row - q3_source_reg - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -252,6 +274,10 @@ module gsn_rect #(
       q1_reach_reg <= head_reach;
       q1_info_reg <= {head_underrun, head_identity, head_top_slot, head_bottom_slot};
       q1_floor_reg <= head_floor;
+      q1_lead_reg <= head_lead;
+      q2_lead_reg <= q1_lead_reg;
+      q3_lead_reg <= q2_lead_reg;
+      q4_lead_reg <= q3_lead_reg;
 
       q2_base_reg <= q1_next_frame_reg ? rd_next_base_reg : rd_base_reg;
       q2_row_reg <= q1_row_reg;
@@ -265,10 +291,10 @@ module gsn_rect #(
       q3_hit_reg <= q2_hit_reg;
       q3_reach_reg <= q2_reach_reg;
       q3_info_reg <= q2_info_reg;
-      q3_floor_reg <= q2_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, q2_floor_reg};
+      q3_floor_reg <= q2_floor_reg;
 
       q4_base_reg <= q3_base_reg;
-      q4_held_reg <= !q3_source_lead[ROW_NUM_W-1];
+      q4_held_reg <= `GSN_WRAP_BEFORE(q3_source_reg, write_row, ROW_NUM_W);
       q4_blocked_reg <= (wait_age_reg == 2'd3);
       q4_hit_reg <= q3_hit_reg;
       q4_reach_reg <= q3_reach_reg;
@@ -289,18 +315,38 @@ module gsn_rect #(
   // gate on our own reach, which is the lower floor.
   wire signed [ROW_W:0] pair_reach = (peer_reach_valid && peer_reach > q4_reach_reg) ? peer_reach
                                                                                      : q4_reach_reg;
-  wire pair_below = pair_reach[ROW_W];
-  wire pair_past = !pair_below && (pair_reach[ROW_W-1:0] > LAST_ROW[ROW_W-1:0]);
-  wire [ROW_W:0] pair_newest = pair_below ? {(ROW_W + 1) {1'b0}}
-                             : (pair_past ? LAST_ROW : {1'b0, pair_reach[ROW_W-1:0]});
-  wire [ROW_W:0] pair_low = pair_newest - SPAN_BACK[ROW_W:0];
-  wire [ROW_W:0] pair_span = (pair_newest < SPAN_BACK[ROW_W:0]) ? {(ROW_W + 1) {1'b0}} : pair_low;
-  wire [ROW_NUM_W-1:0] pair_floor = q4_base_reg
-                                  + {{(ROW_NUM_W - ROW_W - 1) {1'b0}}, pair_span};
+  wire [ROW_W-1:0] pair_newest;
+  wire [ROW_W-1:0] pair_span;
+  wire [ROW_W-1:0] pair_row_floor;
 
   // The row reads nothing below its node floor either
-  wire [ROW_NUM_W-1:0] row_floor = floor_below(pair_floor, q4_floor_reg) ? q4_floor_reg
-                                                                         : pair_floor;
+  gsn_rect_span #(
+      .IMG_HEIGHT(IMG_HEIGHT)
+  ) u_span (
+      .reach     (pair_reach),
+      .node_floor(q4_floor_reg),
+      .newest    (pair_newest),
+      .span      (pair_span),
+      .floor     (pair_row_floor)
+  );
+
+  wire [ROW_NUM_W-1:0] pair_floor = q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_span};
+  wire [ROW_NUM_W-1:0] row_floor = q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_row_floor};
+
+  // Newest source row of the pair begun on this eye
+  // The sequencer starts a row once both eyes have taken a pixel of the row
+  // at its pair reach. The answer trails the reach by two cycles, as the
+  // sequencer's own compare stages do.
+  reg [ROW_NUM_W-1:0] newest_row_reg;
+  reg begun_reg;
+  wire [ROW_NUM_W-1:0] write_rows = write_row + {{(ROW_NUM_W - 1) {1'b0}}, src_open_reg};
+
+  always @(posedge clk) begin
+    newest_row_reg <= q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_newest};
+    begun_reg <= `GSN_WRAP_BEFORE(newest_row_reg, write_rows, ROW_NUM_W);
+  end
+
+  assign source_begun = begun_reg;
 
   // Row start
   always @(posedge clk) begin
@@ -328,13 +374,23 @@ module gsn_rect #(
   reg walk_valid_reg;
   reg tail_valid_reg;
   reg [ROW_NUM_W-1:0] floor_hold_reg;
+  reg [ROW_NUM_W-1:0] pend_newest_reg;
+  reg [COL_W-1:0] pend_need_reg;
   reg [ROW_NUM_W-1:0] walk_floor_reg;
   reg [ROW_NUM_W-1:0] tail_floor_reg;
   reg [2:0] setup_reg;
   wire sample_last;
   wire coord_ready;
-  wire pend_ready = pend_valid_reg & (setup_reg == 3'b000);
-  wire coord_go = pipe_en & pend_ready & coord_ready;
+  // A row whose newest source row is still coming in begins its walk once
+  // that row has reached the furthest column right of their own that the
+  // row's samples read. From then on every pixel finds its source columns
+  // in at least as fast as the census takes the row, so the census never
+  // waits for the row in mid-row.
+  wire walk_en;
+  // Both eyes take the row in the same cycle.
+  wire pend_early = (pend_newest_reg == write_row) & (write_count <= pend_need_reg);
+  wire pend_ready = pend_valid_reg & (setup_reg == 3'b000) & !pend_early & !peer_walk_wait;
+  wire coord_go = walk_en & pend_ready & coord_ready;
   wire walk_done = sample_last & !tail_valid_reg;
   wire tail_done = sample_last & tail_valid_reg;
   wire reading = pend_valid_reg | walk_valid_reg;
@@ -350,6 +406,8 @@ module gsn_rect #(
       if (row_go) begin
         pend_valid_reg <= 1'b1;
         floor_hold_reg <= row_floor;
+        pend_newest_reg <= q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_newest};
+        pend_need_reg <= q4_lead_reg | {{(COL_W - 2) {1'b0}}, 2'b10};
       end else if (coord_go) begin
         pend_valid_reg <= 1'b0;
       end
@@ -401,7 +459,7 @@ module gsn_rect #(
         row_index_reg <= row_index;
         row_tag_reg <= row_tag;
         slot_base_reg <= q4_base_reg[5:0];
-        span_reg <= pair_span;
+        span_reg <= {1'b0, pair_span};
         identity_reg <= q4_identity;
         plain_reg <= q4_identity & !q4_underrun;
         underrun_row_reg <= q4_underrun;
@@ -432,24 +490,12 @@ module gsn_rect #(
   reg [ROW_NUM_W-1:0] gate_floor_reg;
   reg [ROW_NUM_W-1:0] rest_gate_reg;
 
-  // Row numbers are compared by the sign of their difference, because they
-  // wrap.
-  function floor_below;
-    input [ROW_NUM_W-1:0] low;
-    input [ROW_NUM_W-1:0] high;
-    reg [ROW_NUM_W-1:0] difference;
-    begin
-      difference  = low - high;
-      floor_below = difference[ROW_NUM_W-1];
-    end
-  endfunction
-
-  wire tail_first = tail_valid_reg && floor_below(tail_floor_reg, walk_floor_reg);
+  wire tail_first = tail_valid_reg && `GSN_WRAP_BEFORE(tail_floor_reg, walk_floor_reg, ROW_NUM_W);
   wire [ROW_NUM_W-1:0] sample_floor = tail_first ? tail_floor_reg : walk_floor_reg;
   wire pend_first = pend_valid_reg
-                  && (!walk_valid_reg || floor_below(floor_hold_reg, sample_floor));
+                  && (!walk_valid_reg || `GSN_WRAP_BEFORE(floor_hold_reg, sample_floor, ROW_NUM_W));
   wire [ROW_NUM_W-1:0] held_floor = pend_first ? floor_hold_reg : sample_floor;
-  wire [ROW_NUM_W-1:0] gate_floor = (reading && floor_below(held_floor, rest_gate_reg)) ? held_floor
+  wire [ROW_NUM_W-1:0] gate_floor = (reading && `GSN_WRAP_BEFORE(held_floor, rest_gate_reg, ROW_NUM_W)) ? held_floor
                                                                                       : rest_gate_reg;
 
   // Span floor of the last row asked about
@@ -474,17 +520,20 @@ module gsn_rect #(
     if (reach_valid) begin
       ask_floor_reg <= pair_floor;
     end
-    ask_above_reg <= ask_valid_reg && floor_below(rest_floor, ask_floor_reg);
+    ask_above_reg <= ask_valid_reg && `GSN_WRAP_BEFORE(rest_floor, ask_floor_reg, ROW_NUM_W);
   end
 
   wire [ROW_NUM_W-1:0] rest_ask = (ask_valid_reg && ask_above_reg) ? ask_floor_reg : rest_floor;
 
   // While the sequencer asks, we raise the bound to the span floor of that
   // row, so that the row's own source rows can come in.
-  wire [ROW_NUM_W-1:0] rest_gate = (reach_valid && floor_below(rest_ask, pair_floor)) ? pair_floor
+  wire [ROW_NUM_W-1:0] rest_gate = (reach_valid && `GSN_WRAP_BEFORE(rest_ask, pair_floor, ROW_NUM_W)) ? pair_floor
                                                                                       : rest_ask;
   wire [ROW_NUM_W-1:0] gate_lead = write_row - gate_floor_reg;
   wire gate_behind = gate_lead[ROW_NUM_W-1];
+  // A row once begun is written to its end. Every row that starts after that
+  // counts the row 64 back as evicted, and the walk may wait for the rest of
+  // the row, so holding it in mid-row would save nothing and could deadlock.
   wire lead_ok = gate_behind || (gate_lead[ROW_NUM_W-2:6] == {(ROW_NUM_W - 7) {1'b0}});
   wire lead_next_ok = lead_ok && (gate_behind || (gate_lead[5:0] != 6'd63));
 
@@ -508,7 +557,7 @@ module gsn_rect #(
     end else begin
       gate_floor_reg <= gate_floor;
       rest_gate_reg  <= rest_gate;
-      src_ready_reg  <= src_row_end ? lead_next_ok : lead_ok;
+      src_ready_reg  <= src_row_end ? lead_next_ok : (lead_ok | src_take | src_open_reg);
     end
   end
 
@@ -539,7 +588,7 @@ module gsn_rect #(
   ) u_coord (
       .clk              (clk),
       .rst_n            (rst_n),
-      .pipe_en          (pipe_en),
+      .pipe_en          (walk_en),
       .start            (coord_go),
       .next_valid       (pend_valid_reg),
       .start_row        (row_index_reg),
@@ -585,6 +634,11 @@ module gsn_rect #(
       .s_col      (coord_col),
       .s_tag      (coord_tag),
       .s_last     (coord_last),
+      .wr_slot    (write_row[5:0]),
+      .wr_count   (write_count),
+      .peer_stall (peer_walk_stall),
+      .stall      (walk_stall),
+      .walk_en    (walk_en),
       .rd_en      (read_en),
       .rd_addr    (read_addr),
       .rd_data    (bank_rdata),
@@ -638,6 +692,7 @@ module gsn_rect #(
       .head_underrun   (head_underrun),
       .head_identity   (head_identity),
       .head_floor      (head_floor),
+      .head_lead       (head_lead),
       .head_top_slot   (head_top_slot),
       .head_bottom_slot(head_bottom_slot),
       .ahead_valid     (ahead_valid),
@@ -664,6 +719,7 @@ module gsn_rect #(
   assign m_rect_valid = out_valid;
   assign m_rect_clamp = sampler_clamp;
   assign row_busy = pend_valid_reg;
+  assign walk_wait = pend_valid_reg & pend_early;
   assign grid_underrun = underrun_pulse_reg;
 
 endmodule
