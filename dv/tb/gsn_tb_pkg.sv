@@ -202,6 +202,7 @@ package gsn_tb_pkg;
       cfg["min_read_bursts"] = 0;
       cfg["expect_input_stall"] = 0;
       cfg["check_hold"] = 0;
+      cfg["check_pace"] = 0;
     endfunction
 
     function void load(int width, int height, int num_disp);
@@ -674,6 +675,24 @@ package gsn_tb_pkg;
       if (fd != 0) $fclose(fd);
       gsn_log::note($sformatf("largest lag %0d cycles (frame %0d row %0d), largest change between rows %0d",
                               worst, worst_frame, worst_row, worst_step));
+    endfunction
+
+    // Port events of every accepted frame for the case checker: rows complete on each eye
+    // (E frame row left right) and the last pixel of every output row (O frame row cycle)
+    function void times(string file);
+      int fd = $fopen(file, "w");
+      if (fd == 0) begin
+        gsn_log::error($sformatf("cannot write %s", file));
+        return;
+      end
+      foreach (frames[k]) begin
+        gsn_frame_rec frame = frames[k];
+        for (int s = 0; s < frame.rows_left.size() && s < frame.rows_right.size(); s++)
+          $fdisplay(fd, "E %0d %0d %0d %0d", k, s, frame.rows_left[s], frame.rows_right[s]);
+        foreach (frame.row_out[y])
+          if (frame.row_out[y] >= 0) $fdisplay(fd, "O %0d %0d %0d", k, y, frame.row_out[y]);
+      end
+      $fclose(fd);
     endfunction
   endclass
 
@@ -1500,7 +1519,8 @@ package gsn_tb_pkg;
       sink.hold_start = longint'(run_case.get("out_hold_start"));
       sink.hold_cycles = longint'(run_case.get("out_hold_cycles"));
       board = new(run_case.expected, tracker, width, height, run_case.path("observed_out.txt"));
-      if (run_case.get("check_hold") != 0) gsn_hold_log::open(run_case.path("holds.txt"));
+      if (run_case.get("check_hold") != 0 || run_case.get("check_pace") != 0)
+        gsn_hold_log::open(run_case.path("holds.txt"));
 
       memory = new(axi_if, axi_seed);
       memory.aw_pct = run_case.get("axi_wr_ready_pct");
@@ -1668,6 +1688,7 @@ package gsn_tb_pkg;
                                  apb.resets, board.cut_frames, memory.resets_mid_write));
       tracker.report(run_case.path("lag.txt"), run_case.get("check_lag") != 0, run_case.get("check_lag_limit") != 0,
                      run_case.get("check_lag_step") != 0);
+      tracker.times(run_case.path("row_times.txt"));
       gsn_log::note($sformatf("inputs: left %0d beats, %0d refused; right %0d beats, %0d refused; %0d APB accesses",
                               left.transfers, left.refusals, right.transfers, right.refusals, apb.accesses));
       if (gsn_log::errors == 0) $display("TB PASS %s", run_case.name);
