@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
+from model import gsn_out, gsn_pace  # noqa: E402
 from scenes import gsn_quality  # noqa: E402
 
 LAG_STEP = 64
@@ -128,6 +129,31 @@ def read_holds(path):
     return holds
 
 
+def read_times(path):
+    """Port events of the testbench: E(s) per eye and the cycle each row's last pixel left, by frame."""
+    events, leave = {}, {}
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                if fields[0] == "E" and len(fields) == 5:
+                    frame, row, left, right = (int(field) for field in fields[1:])
+                    events.setdefault(frame, []).append((row, left, right))
+                elif fields[0] == "O" and len(fields) == 4:
+                    frame, row, cycle = (int(field) for field in fields[1:])
+                    leave.setdefault(frame, {})[row] = cycle
+                else:
+                    raise ValueError("expected 'E frame row left right' or 'O frame row cycle'")
+            except ValueError as error:
+                raise CaseError(f"{path}:{number}: {error}") from None
+    for frame, rows in events.items():
+        if [row for row, _, _ in rows] != list(range(len(rows))):
+            raise CaseError(f"{path}: source rows of frame {frame} out of order")
+    return events, leave
+
+
 def lag_limit(info):
     """16 line periods, or for lines faster than the sensors' the lag target plus one step where it is longer."""
     period = info["line_period"]
@@ -167,6 +193,8 @@ class Checker:
             self.notes.append("lag not checked (check_lag 0)")
         if self.config.get("check_hold", 0):
             self.check_hold()
+        if self.config.get("check_pace", 0):
+            self.check_pace()
 
     def check_words(self, expected, observed):
         if len(observed) != len(expected):
@@ -343,6 +371,84 @@ class Checker:
                     self.fail(f"frame {frame} row {row}: lag moves by {lag - previous} from the row above")
         self.notes.append(f"largest lag {worst} cycles (limit {limit}), largest change {worst_step} "
                           f"cycles over {steps} rows whose reach advances by one")
+
+    def check_pace(self):
+        """Lag cases, from the ports and the model's reach alone.
+
+        Every row within 16 line periods of E(Rc(y)) and the lag moving by at
+        most 64 cycles where the clamped reach advances by one, for frames whose
+        map the model finds inside the envelope, and no input beat refused.
+        """
+        for name in ("row_times.txt", "holds.txt"):
+            if not os.path.exists(self.path(name)):
+                raise CaseError(f"{name} is missing")
+        events, leave = read_times(self.path("row_times.txt"))
+        width, height = self.info["width"], self.info["height"]
+        num_disp = self.info["num_disp"]
+        frames = self.info["frames_out"]
+        check_limit = self.config.get("check_pace_limit", 1)
+        check_step = self.config.get("check_pace_step", 1)
+        expect_inside = self.config.get("pace_inside", 1)
+        self.pace = {}
+        for frame in range(frames):
+            rows = events.get(frame, [])
+            if len(rows) != height:
+                self.fail(f"frame {frame}: {len(rows)} of {height} source rows complete on both eyes")
+                continue
+            out = leave.get(frame, {})
+            if sorted(out) != list(range(height)):
+                self.fail(f"frame {frame}: {len(out)} of {height} rows left")
+                continue
+            e = gsn_pace.row_events([left for _, left, _ in rows], [right for _, _, right in rows])
+            period = gsn_out.line_period(e)
+            reach = self.model[f"reach_{frame}"]
+            rc = gsn_out.clamped_reach(reach, height)
+            left_at = np.array([out[row] for row in range(height)], dtype=np.int64)
+            lag = gsn_pace.port_lags(e, left_at, reach)
+            report = gsn_pace.envelope(reach, period, width, num_disp)
+            self.pace[frame] = dict(events=e, leave=left_at, lag=lag, period=period, envelope=report)
+            where = "inside" if report["inside"] else "outside (" + "; ".join(report["reasons"]) + ")"
+            self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']} of "
+                              f"{report['margin']}, cone {report['cone']} of {16 * period}, stalls "
+                              f"{len(report['stalls'])} (closest {report['stall_gap']} rows apart), steps of "
+                              f"two {len(report['steps_of_two'])}")
+            if bool(expect_inside) != report["inside"]:
+                raise CaseError(f"frame {frame}: the case expects its map "
+                                f"{'inside' if expect_inside else 'outside'} the envelope, the model finds "
+                                f"it {where}")
+            limit = gsn_pace.LAG_LINES * period
+            advance = np.flatnonzero(np.diff(rc) == 1) + 1
+            change = np.abs(np.diff(lag))[advance - 1]
+            worst_change = int(change.max()) if change.size else 0
+            self.notes.append(f"frame {frame}: port lag {int(lag.min())} to {int(lag.max())} cycles (row "
+                              f"{int(lag.argmax())}), 16P {limit}, largest change {worst_change} over "
+                              f"{advance.size} rows whose reach advances by one")
+            if not report["inside"]:
+                continue
+            if check_limit:
+                for row in np.flatnonzero(lag > limit)[:5]:
+                    self.fail(f"frame {frame} row {row}: port lag {lag[row]} exceeds 16P = {limit}")
+                if (lag > limit).sum() > 5:
+                    self.fail(f"frame {frame}: {int((lag > limit).sum())} rows over 16P in all")
+            if check_step and gsn_pace.sparse_stalls(report):
+                bad = advance[change > gsn_pace.LAG_STEP]
+                for row in bad[:5]:
+                    self.fail(f"frame {frame} row {row}: port lag moves by {lag[row] - lag[row - 1]} from the "
+                              f"row above, the reach advancing by one")
+                if bad.size > 5:
+                    self.fail(f"frame {frame}: {bad.size} rows move by more than {gsn_pace.LAG_STEP} in all")
+            elif check_step:
+                self.notes.append(f"frame {frame}: reach stalls closer than {gsn_pace.STALL_ROWS + 1} rows, "
+                                  f"the 64-cycle change is not promised")
+        holds = read_holds(self.path("holds.txt"))
+        if not self.config.get("check_pace_ready", 1):
+            self.notes.append(f"input tready low in {len(holds)} cycles, not checked (check_pace_ready 0)")
+        elif holds:
+            cycle, eye, beat, _ = holds[0]
+            self.fail(f"input tready low in {len(holds)} cycles, first at cycle {cycle} for "
+                      f"{('left', 'right')[eye]} beat {beat}")
+        else:
+            self.notes.append("input tready never low while a beat was offered")
 
 
 def main():
