@@ -18,3 +18,7 @@ KNOWN_FAILING += tb_lag_reach_step2
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 4,503 cycles per eye. Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
+# Both eyes at v = y + 4 at 640 x 1200 x 32, P = 1408: words bit-exact and tready high, but row 1199 leaves 23,466 cycles after its source row against 16P = 22,528, and from row 1159 the lags alternate by 128 cycles (37 rows), because rows leave 2W apart and at one pixel every 2 cycles
+KNOWN_FAILING += tb_lag_layout_shift_down_future
+# Identity frame, then v = y - 4 after 800 cycles of vertical blanking at P = 6666: words bit-exact and tready high, but row 4 of the second frame leaves 107,022 cycles after its source row against 16P = 106,656, and rows 5 to 8 then drop by 2,826 cycles each and row 9 by 430
+KNOWN_FAILING += tb_seam_p6666_future

@@ -65,6 +65,14 @@ TB_OWN_layout := lag_layout_identity lag_layout_shift_up_future lag_layout_stall
   lag_layout_left_fall_future
 TB_OWN_proof := lag_proof_identity
 
+# Output-side catch-up: lag, input ready and envelope checked at the ports by check_case.py
+TB_OWN_lag += seam_p6666_future lag_back_to_back lag_back_to_back_slow rect_row0_latency400_future
+TB_OWN_layout += lag_layout_shift_down_future lag_layout_bottom_steps_future lag_layout_magnify3_future \
+  lag_layout_stall31_future out_hold_shift_down_future lag_layout_crowded_steps_future
+
+# Tests that run for more than about five minutes each
+TB_LONG :=
+
 # Random grid maps, a few seeds of each size, and the mirrored maps of review S7
 TB_OWN_small += $(addprefix rect_stress_small_,6 12 17 19 27 33 40) rect_mirror_newest_small
 TB_OWN_mid := $(addprefix rect_stress_mid_,2 9 13 28) rect_mirror_newest_mid

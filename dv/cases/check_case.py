@@ -425,13 +425,29 @@ class Checker:
                               f"{advance.size} rows whose reach advances by one")
             if not report["inside"]:
                 continue
+            checked = np.ones(height, dtype=bool)
+            hold_row = self.config.get("pace_hold_row")
+            if hold_row is not None and frame == 0:
+                back = np.flatnonzero((np.arange(height) > hold_row) & (lag <= limit))
+                late = np.flatnonzero((np.arange(height) >= hold_row) & (lag > limit))
+                if not late.size:
+                    raise CaseError(f"frame 0: no row from row {hold_row} on leaves over 16P, the output "
+                                    f"hold of the case did not delay the rows")
+                back = back[back > late[0]]
+                if not back.size:
+                    self.fail(f"frame 0: the rows from row {late[0]} never come back within 16P")
+                    continue
+                checked[hold_row:back[0]] = False
+                self.notes.append(f"frame 0: rows {late[0]} to {back[0] - 1} over 16P after the output "
+                                  f"hold, up to {int(lag[hold_row:back[0]].max())} cycles; checked from "
+                                  f"row {back[0]} on")
             if check_limit:
-                for row in np.flatnonzero(lag > limit)[:5]:
+                for row in np.flatnonzero(checked & (lag > limit))[:5]:
                     self.fail(f"frame {frame} row {row}: port lag {lag[row]} exceeds 16P = {limit}")
-                if (lag > limit).sum() > 5:
-                    self.fail(f"frame {frame}: {int((lag > limit).sum())} rows over 16P in all")
+                if (checked & (lag > limit)).sum() > 5:
+                    self.fail(f"frame {frame}: {int((checked & (lag > limit)).sum())} rows over 16P in all")
             if check_step and gsn_pace.sparse_stalls(report):
-                bad = advance[change > gsn_pace.LAG_STEP]
+                bad = advance[(change > gsn_pace.LAG_STEP) & checked[advance] & checked[advance - 1]]
                 for row in bad[:5]:
                     self.fail(f"frame {frame} row {row}: port lag moves by {lag[row] - lag[row - 1]} from the "
                               f"row above, the reach advancing by one")

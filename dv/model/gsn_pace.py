@@ -29,15 +29,16 @@ def envelope(reach, period, width, num_disp):
     reach = np.asarray(reach, dtype=np.int64)
     height = len(reach)
     rc = gsn_out.clamped_reach(reach, height)
+    inner = (reach >= 0) & (reach < height - 1)
     margin = 4 * period - 2 * width - 4 * num_disp - PAIR_FILL
     backlog = np.zeros(height, dtype=np.int64)
-    inner = (reach >= 0) & (reach < height - 1)
     for y in range(1, height):
         if inner[y] and inner[y - 1]:
             backlog[y] = max(0, backlog[y - 1] + 2 * width - period * int(rc[y] - rc[y - 1]))
     ahead = rc[np.minimum(np.arange(height) + CONE_ROWS, height - 1)]
     cone = (ahead - rc) * period + floor_latency(width, num_disp)
-    stalls = np.flatnonzero(np.diff(rc) == 0) + 1
+    # The groups at the top and the bottom, whose reach is clamped, are no stalls.
+    stalls = np.flatnonzero((np.diff(rc) == 0) & inner[1:] & inner[:-1]) + 1
     reasons = []
     if reach[0] < -EDGE_ROWS:
         reasons.append(f"row 0 reaches {reach[0]}, more than {EDGE_ROWS} rows above the image")

@@ -1395,13 +1395,192 @@ def gate_mirror_release(seed, outdir):
     return info
 
 
+# Output-side catch-up: lag cases checked at the ports against the model's reach and envelope
+PACE_CHECKS = dict(check_pace=1, lag_register_slack=0, check_lag_rule=0)
+
+
+def pace_case(c, outdir, inside=True, reads=1, **cfg):
+    info = c.build(outdir)
+    values = dict(PACE_CHECKS, min_read_bursts=reads * grid_bursts(c), **LAG_AXI)
+    if not inside:
+        values.update(pace_inside=0, check_lag_limit=0, check_lag_step=0)
+    values.update(cfg)
+    add_config(outdir, **values)
+    return info
+
+
+def node_rows(c):
+    return 32 * np.arange(gsn_rect.grid_shape(c.width, c.height)[1])
+
+
+def profile_grid(c, offset_rows):
+    """Identity grid with every node of grid row j moved down by offset_rows[j] rows (1/16 row)."""
+    grid = map_grid(c)
+    grid[..., 1] += np.rint(16 * np.asarray(offset_rows, dtype=float)).astype(np.int64)[:, None]
+    return grid
+
+
+@case("lag_layout_shift_down_future")
+def lag_layout_shift_down_future(seed, outdir):
+    c = Case("lag_layout_shift_down_future", "640 x 1200 x 32 at line period 1408, both eyes at v = y + 4 "
+             "with AXI read latency 400: the last five rows share source row H - 1, yet every row leaves "
+             "within 16 line periods, the lag moves by at most 64 cycles where the reach advances by one "
+             "and tready stays high (needs the output-side catch-up).", future=True, line_blank=128,
+             axi_rd_latency=400, **LAYOUT)
+    grid = map_grid(c, offset=4.0)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    return pace_case(c, outdir)
+
+
+@case("lag_layout_bottom_steps_future")
+def lag_layout_bottom_steps_future(seed, outdir):
+    # v = y + (y - 1024) / 44 below row 1024: steps of two every 44 rows over the last 177 rows,
+    # ending at v = y + 4 on the last row, the map of the full-size review at the layout size.
+    c = Case("lag_layout_bottom_steps_future", "640 x 1200 x 32 at line period 1408, both eyes at v = y "
+             "down to row 1024 and then one row lower every 44 rows, reaching v = y + 4 on the last row: "
+             "the reach steps by two three times above the bottom group, and every row leaves within 16 "
+             "line periods with the lag moving by at most 64 cycles where the reach advances by one "
+             "(needs the output-side catch-up).", future=True, line_blank=128, axi_rd_latency=400,
+             **LAYOUT)
+    grid = profile_grid(c, np.maximum(node_rows(c) - 1024, 0) / 44)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    return pace_case(c, outdir)
+
+
+@case("seam_p6666_future")
+def seam_p6666_future(seed, outdir):
+    # 60 frames per second at P = 6666 leave 800 cycles of vertical blanking. Rows 0 to 4 of the
+    # second frame wait for its source row 0 behind the first frame's last rows.
+    c = Case("seam_p6666_future", "An identity frame, then a v = y - 4 frame after 800 cycles of "
+             "vertical blanking at line period 6666, at full width with AXI read latency 400: every row "
+             "of both frames within 16 line periods, the lag moving by at most 64 cycles where the reach "
+             "advances by one, tready high (needs the output-side catch-up).", future=True,
+             axi_rd_latency=400, line_blank=6666 - 2 * 1920, frame_blank=800, **LAG)
+    seam_case(c, seed)
+    return pace_case(c, outdir, reads=2)
+
+
+@case("lag_layout_magnify3_future")
+def lag_layout_magnify3_future(seed, outdir):
+    c = Case("lag_layout_magnify3_future", "640 x 1200 x 32 at line period 1408, both eyes magnified by "
+             "about 3% with AXI read latency 400: the reach stalls about every 33 rows, and every row "
+             "leaves within 16 line periods with tready high (needs the output-side catch-up).",
+             future=True, line_blank=128, axi_rd_latency=400, **LAYOUT)
+    grid = map_grid(c, scale=0.97)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    # Stalls closer than 61 rows: the 64-cycle change is not promised.
+    return pace_case(c, outdir, check_lag_step=0)
+
+
+@case("lag_layout_stall31_future")
+def lag_layout_stall31_future(seed, outdir):
+    # v = 30y / 31, so the reach stalls every 31 rows, the closest the envelope's backlog bound
+    # allows at full size. The nodes round to 1/16 row, which puts some stalls 30 or 32 apart.
+    c = Case("lag_layout_stall31_future", "640 x 1200 x 32 at line period 1408, both eyes at v = 30y / 31 "
+             "with AXI read latency 400: the reach stalls every 30 to 32 rows, and every row leaves "
+             "within 16 line periods with tready high (needs the output-side catch-up).", future=True,
+             line_blank=128, axi_rd_latency=400, **LAYOUT)
+    rows = node_rows(c)
+    grid = profile_grid(c, -rows / 31.0)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    # Stalls closer than 61 rows: the 64-cycle change is not promised.
+    return pace_case(c, outdir, check_lag_step=0)
+
+
+def back_to_back(seed, outdir, name, period):
+    c = Case(name, f"Two frames with identity grids at line period {period} without vertical blanking, "
+             "at full width with AXI read latency 400: the fast tail of the first frame never freezes "
+             "the pipeline with the output ready, so tready stays high, and every row of both frames "
+             "leaves within 16 line periods.", axi_rd_latency=400, line_blank=period - 2 * 1920,
+             frame_blank=0, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    return pace_case(c, outdir, reads=2)
+
+
+@case("lag_back_to_back")
+def lag_back_to_back(seed, outdir):
+    return back_to_back(seed, outdir, "lag_back_to_back", 3968)
+
+
+@case("lag_back_to_back_slow")
+def lag_back_to_back_slow(seed, outdir):
+    return back_to_back(seed, outdir, "lag_back_to_back_slow", 6666)
+
+
+@case("rect_row0_latency400_future")
+def rect_row0_latency400_future(seed, outdir):
+    # No pause after the first beat: the grid rows of each frame come back while its source
+    # row 0 arrives, and a row may start streaming only once its own grid rows are in.
+    c = Case("rect_row0_latency400_future", "Two frames with a grid map (v = y + 1.5 with a roll of 0.001 "
+             "rows per column and 1% magnification) read at AXI read latency 400 under AR and R "
+             "backpressure, with no pause after the first beat: GRID_UNDERRUNS stays 0, row 0 of every "
+             "frame is within 1 LSB of the floating-point sampler, and every row within 16 line periods "
+             "(needs the grid reads and the streaming rectifier).", future=True, axi_rd_latency=400,
+             frame_blank=4 * 3968, **LAG)
+    grid = map_grid(c, scale=0.99, offset=1.5, roll=0.001)
+    set_grids(c, grid, grid)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    return pace_case(c, outdir, reads=2)
+
+
+OUT_HOLD_ROW = 300
+OUT_HOLD_LINES = 20
+
+
+@case("out_hold_shift_down_future")
+def out_hold_shift_down_future(seed, outdir):
+    # After the release the rows leave as soon as their data allows and the lag falls back at
+    # up to 64 cycles a row, so the limit is checked only from the row the model says the rows
+    # are back within it.
+    c = Case("out_hold_shift_down_future", "640 x 1200 x 32 at line period 1408, both eyes at v = y + 4, "
+             f"m_axis_out_tready low for {OUT_HOLD_LINES} line periods from row {OUT_HOLD_ROW} and then "
+             "high: every word bit-exact, input holds as the specification's rule allows, and the rows "
+             "after the release back within 16 line periods (needs the output-side catch-up).",
+             future=True, line_blank=128, axi_rd_latency=400, check_tready=0, **LAYOUT)
+    grid = map_grid(c, offset=4.0)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    c.done_slack = OUT_HOLD_LINES * c.line_period + 20000
+    start = int(c.simulate().output_frames()[0].deadline[OUT_HOLD_ROW]) - 2 * c.width
+    hold = OUT_HOLD_LINES * c.line_period
+    return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_pace_ready=0,
+                     check_lag_limit=0, check_lag_step=0, pace_hold_row=OUT_HOLD_ROW)
+
+
+@case("lag_layout_crowded_steps_future")
+def lag_layout_crowded_steps_future(seed, outdir):
+    # One node column falls 5 rows behind at grid row 18 and runs 3 rows ahead from grid row 19
+    # on, so the reach steps by two at rows 597, 601 and 605. Row 593 then depends on source
+    # row 608, past the envelope's cone bound of 16 line periods.
+    c = Case("lag_layout_crowded_steps_future", "640 x 1200 x 32 at line period 1408, v = y but for one "
+             "node column that makes the reach step by two at rows 597, 601 and 605, outside the map "
+             "envelope's cone bound: every word bit-exact, nothing lost and tready high; the lag is "
+             "recorded, without the 16-line limit (needs the output-side catch-up).", future=True,
+             line_blank=128, axi_rd_latency=400, **LAYOUT)
+    grid = map_grid(c)
+    grid[18, 10, 1] -= 5 * 16
+    grid[19:, 10, 1] += 3 * 16
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    return pace_case(c, outdir, inside=False)
+
+
 # Cases whose input may be held: the refused beats are logged and held to the specification's rule.
 HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_hold_lag",
               "gate_floor_drop_backpressure", "gate_mirror_release", "gate_seam_full_span",
               "gate_seam_full_span_words", "gate_seam_full_span_down4", "seam_future", "seam_no_blank_future",
               "seam_short_blank_future", "seam_down4_no_blank", "seam_down5_p6666", "seam_period_change",
               "temporal_seam_future", "rect_late_grid_future", "rect_left_grid_late", "rect_right_grid_late",
-              "rect_seam_grid_late", "rect_left_grid_underrun", "rect_left_grid_row1")
+              "rect_seam_grid_late", "rect_left_grid_underrun", "rect_left_grid_row1",
+              "out_hold_shift_down_future")
 
 
 def main():
