@@ -411,7 +411,8 @@ class Checker:
             self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']} of "
                               f"{report['margin']}, cone {report['cone']} of {16 * period}, stalls "
                               f"{len(report['stalls'])} (closest {report['stall_gap']} rows apart), steps of "
-                              f"two {len(report['steps_of_two'])}")
+                              f"two {len(report['steps_of_two'])} ({len(report['steps_above_group'])} in the "
+                              f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
             if bool(expect_inside) != report["inside"]:
                 raise CaseError(f"frame {frame}: the case expects its map "
                                 f"{'inside' if expect_inside else 'outside'} the envelope, the model finds "
@@ -446,7 +447,7 @@ class Checker:
                     self.fail(f"frame {frame} row {row}: port lag {lag[row]} exceeds 16P = {limit}")
                 if (checked & (lag > limit)).sum() > 5:
                     self.fail(f"frame {frame}: {int((checked & (lag > limit)).sum())} rows over 16P in all")
-            if check_step and gsn_pace.sparse_stalls(report):
+            if check_step and gsn_pace.step_promised(report):
                 bad = advance[(change > gsn_pace.LAG_STEP) & checked[advance] & checked[advance - 1]]
                 for row in bad[:5]:
                     self.fail(f"frame {frame} row {row}: port lag moves by {lag[row] - lag[row - 1]} from the "
@@ -454,8 +455,10 @@ class Checker:
                 if bad.size > 5:
                     self.fail(f"frame {frame}: {bad.size} rows move by more than {gsn_pace.LAG_STEP} in all")
             elif check_step:
-                self.notes.append(f"frame {frame}: reach stalls closer than {gsn_pace.STALL_ROWS + 1} rows, "
-                                  f"the 64-cycle change is not promised")
+                self.notes.append(f"frame {frame}: the 64-cycle change is not promised (reach stalls closer "
+                                  f"than {gsn_pace.STALL_ROWS + 1} rows or a step of two in the "
+                                  f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
+        self.check_deadlines()
         holds = read_holds(self.path("holds.txt"))
         if not self.config.get("check_pace_ready", 1):
             self.notes.append(f"input tready low in {len(holds)} cycles, not checked (check_pace_ready 0)")
@@ -465,6 +468,61 @@ class Checker:
                       f"{('left', 'right')[eye]} beat {beat}")
         else:
             self.notes.append("input tready never low while a beat was offered")
+
+    def check_deadlines(self):
+        """Every row's last pixel against the deadline rule of the specification.
+
+        No row may end before its deadline. A row inside the envelope with the
+        output ready must end on it. Rows may end later only outside the
+        envelope, where their data may be late, or where the output held them,
+        up to the first row back on its deadline after the hold.
+        """
+        width = self.info["width"]
+        num_disp = self.info["num_disp"]
+        check = self.config.get("check_pace_deadline", 1)
+        hold_start = self.config.get("out_hold_start", 0)
+        hold_end = hold_start + self.config.get("out_hold_cycles", 0)
+        if self.config.get("out_ready_pct", 100) != 100:
+            raise CaseError("the deadline check needs the output ready outside the hold of the case")
+        previous = None
+        for frame in sorted(self.pace):
+            entry = self.pace[frame]
+            if frame > 0 and frame - 1 not in self.pace:
+                raise CaseError(f"frame {frame}: the frame before it has no rows, no deadline")
+            leave = entry["leave"]
+            reach = self.model[f"reach_{frame}"]
+            due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
+                                     previous_leave=previous)
+            previous = int(leave[-1])
+            entry["deadline"] = due
+            late = leave - due
+            held = np.zeros(len(leave), dtype=bool)
+            if hold_end > hold_start:
+                first = due - 2 * (width - 1)
+                hit = np.flatnonzero((first < hold_end) & (leave >= hold_start))
+                if hit.size:
+                    back = np.flatnonzero((np.arange(len(leave)) > hit[-1]) & (late == 0))
+                    stop = back[0] if back.size else len(leave)
+                    held[hit[0]:stop] = True
+            inside = entry["envelope"]["inside"]
+            early = np.flatnonzero(late < 0)
+            excused = held | (not inside)
+            wrong = np.flatnonzero((late > 0) & ~excused)
+            self.notes.append(f"frame {frame}: {int((late == 0).sum())} rows end on their deadline, "
+                              f"{int((late > 0).sum())} later (up to {int(max(late.max(), 0))} cycles"
+                              + (f", rows {int(np.flatnonzero(held)[0])} to {int(np.flatnonzero(held)[-1])} "
+                                 f"held by the output" if held.any() else "")
+                              + f"), {early.size} earlier")
+            if not check:
+                continue
+            for row in early[:5]:
+                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {-late[row]} cycles before "
+                          f"its deadline {due[row]}")
+            for row in wrong[:5]:
+                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {late[row]} cycles after its "
+                          f"deadline {due[row]}, inside the envelope with the output ready")
+            if early.size + wrong.size > 10:
+                self.fail(f"frame {frame}: {early.size} rows early and {wrong.size} late in all")
 
 
 def main():

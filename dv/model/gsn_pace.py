@@ -7,36 +7,39 @@ from . import gsn_out
 LAG_LINES = 16
 EDGE_ROWS = 4
 CONE_ROWS = 12
-PAIR_FILL = 240
+FLOOR_MARGIN = 512
+NEVER = -(1 << 62)
 STALL_ROWS = 60
+GROUP_ROWS = 16
 LAG_STEP = gsn_out.LAG_STEP
 
 
-def floor_latency(width, num_disp):
-    """Cycles from the newest source row of a row's cone to its last word, for a streaming map."""
-    return 2 * width + 4 * num_disp + PAIR_FILL
+def pace_floor(width, num_disp):
+    """PACE_FLOOR, from the newest source row of a row's cone to its words being ready."""
+    return 2 * width + 4 * num_disp + FLOOR_MARGIN
 
 
 def envelope(reach, period, width, num_disp):
     """Where a frame's map stands against the envelope bounds.
 
     The backlog grows by 2W less P times the reach advance on every row and
-    never falls below zero. It must stay below 4P - 2W - 4D - 240. Rows whose
-    reach lies above the image or at or past its last row are left out, as the
-    ramps of the pacer take the groups at the top and the bottom. The cone of
-    row y, (Rc(y + 12) - Rc(y)) P + 2W + 4D + 240, must stay within 16P.
+    never falls below zero. It must stay at or below 4P - PACE_FLOOR. Rows whose
+    reach lies above the image or at or past its last row are left out: the
+    ends bound those groups to 4 rows, and the pacer's ramps take them. The
+    cone of row y, (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay
+    within 16P.
     """
     reach = np.asarray(reach, dtype=np.int64)
     height = len(reach)
     rc = gsn_out.clamped_reach(reach, height)
     inner = (reach >= 0) & (reach < height - 1)
-    margin = 4 * period - 2 * width - 4 * num_disp - PAIR_FILL
+    margin = 4 * period - pace_floor(width, num_disp)
     backlog = np.zeros(height, dtype=np.int64)
     for y in range(1, height):
         if inner[y] and inner[y - 1]:
             backlog[y] = max(0, backlog[y - 1] + 2 * width - period * int(rc[y] - rc[y - 1]))
     ahead = rc[np.minimum(np.arange(height) + CONE_ROWS, height - 1)]
-    cone = (ahead - rc) * period + floor_latency(width, num_disp)
+    cone = (ahead - rc) * period + pace_floor(width, num_disp)
     # The groups at the top and the bottom, whose reach is clamped, are no stalls.
     stalls = np.flatnonzero((np.diff(rc) == 0) & inner[1:] & inner[:-1]) + 1
     reasons = []
@@ -44,22 +47,29 @@ def envelope(reach, period, width, num_disp):
         reasons.append(f"row 0 reaches {reach[0]}, more than {EDGE_ROWS} rows above the image")
     if reach[-1] > height - 1 + EDGE_ROWS:
         reasons.append(f"row {height - 1} reaches {reach[-1]}, more than {EDGE_ROWS} rows below the image")
-    if backlog.max() >= margin:
+    if backlog.max() > margin:
         row = int(backlog.argmax())
         reasons.append(f"backlog {int(backlog.max())} cycles at row {row}, margin {margin}")
     if cone.max() > LAG_LINES * period:
         row = int(cone.argmax())
         reasons.append(f"cone of row {row} {int(cone.max())} cycles, over {LAG_LINES * period}")
+    # Steps of two in the 16 rows above a group that shares source row H - 1
+    group = np.flatnonzero(rc == height - 1)
+    crowded = []
+    if group.size >= 2:
+        steps = np.flatnonzero(np.diff(rc) == 2) + 1
+        crowded = steps[(steps >= group[0] - GROUP_ROWS) & (steps < group[0])].tolist()
     gaps = np.diff(stalls)
     return dict(inside=not reasons, reasons=reasons, margin=margin, backlog=int(backlog.max()),
                 backlog_row=int(backlog.argmax()), cone=int(cone.max()), cone_row=int(cone.argmax()),
                 stalls=stalls.tolist(), stall_gap=int(gaps.min()) if gaps.size else None,
-                steps_of_two=(np.flatnonzero(np.diff(rc) == 2) + 1).tolist())
+                steps_of_two=(np.flatnonzero(np.diff(rc) == 2) + 1).tolist(), steps_above_group=crowded)
 
 
-def sparse_stalls(report):
-    """The 64-cycle promise needs reach stalls at most once in 60 rows."""
-    return report["stall_gap"] is None or report["stall_gap"] > STALL_ROWS
+def step_promised(report):
+    """The 64-cycle promise: inside, stalls at most once in 60 rows, no step of two above the bottom group."""
+    sparse = report["stall_gap"] is None or report["stall_gap"] > STALL_ROWS
+    return report["inside"] and sparse and not report["steps_above_group"]
 
 
 def row_events(left, right):
@@ -72,3 +82,70 @@ def port_lags(events, leave, reach):
     events = np.asarray(events, dtype=np.int64)
     rc = gsn_out.clamped_reach(reach, len(events))
     return np.asarray(leave, dtype=np.int64) - events[rc]
+
+
+def floors(events, rc, period, width, num_disp):
+    """F(y) = Ev(y) + max(Rc(min(y + 12, H - 1)) - Rc(y), 0) P + PACE_FLOOR."""
+    height = len(rc)
+    ahead = rc[np.minimum(np.arange(height) + CONE_ROWS, height - 1)]
+    return events[rc] + np.maximum(ahead - rc, 0) * period + pace_floor(width, num_disp)
+
+
+def targets(events, reach, width, num_disp):
+    """target(y) = max(U(y), Lo(y)) over the look-ahead of min(320, W) rows."""
+    events = np.asarray(events, dtype=np.int64)
+    height = len(events)
+    rc = gsn_out.clamped_reach(reach, height)
+    period = gsn_out.line_period(events)
+    lag = gsn_out.lag_target(period, width, num_disp)
+    ev = events[rc]
+    floor = floors(events, rc, period, width, num_disp)
+    advance = np.zeros(height, dtype=bool)
+    advance[1:] = np.diff(rc) == 1
+    ahead = gsn_out.look_ahead(width)
+    # Every row's recursion runs at once, step k taking row i = n - k of each look-ahead.
+    rows = np.arange(height)
+    last = np.minimum(rows + ahead - 1, height - 1)
+    upper = ev[last] + lag
+    lower = floor[last].copy()
+    for k in range(1, ahead):
+        i = last - k
+        active = i >= rows
+        i = np.where(active, i, 0)
+        next_upper = np.minimum(ev[i] + lag, upper - width)
+        next_lower = floor[i]
+        one = advance[i + 1]
+        next_upper = np.where(one, np.minimum(next_upper, upper - ev[i + 1] + ev[i] + LAG_STEP), next_upper)
+        next_lower = np.where(one, np.maximum(next_lower, lower - ev[i + 1] + ev[i] - LAG_STEP), next_lower)
+        upper = np.where(active, next_upper, upper)
+        lower = np.where(active, next_lower, lower)
+    return np.maximum(upper, lower)
+
+
+def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, target=None):
+    """deadline(y) = max(target(y), leave(y - 1) + W, K(y)).
+
+    leave holds the cycles the rows actually left; without it every row leaves
+    on its deadline. previous_leave is the cycle the last row of the frame
+    before left, None for the first frame after reset.
+    """
+    events = np.asarray(events, dtype=np.int64)
+    height = len(events)
+    rc = gsn_out.clamped_reach(reach, height)
+    period = gsn_out.line_period(events)
+    ev = events[rc]
+    if target is None:
+        target = targets(events, reach, width, num_disp)
+    due = np.zeros(height, dtype=np.int64)
+    left = due if leave is None else np.asarray(leave, dtype=np.int64)
+    for y in range(height):
+        before = previous_leave if y == 0 else int(left[y - 1])
+        value = int(target[y])
+        if before is not None:
+            value = max(value, int(before) + width)
+        # K: after a late row the lag falls by at most 64 cycles a row, never past 16P
+        if y > 0 and rc[y] == rc[y - 1] + 1:
+            value = max(value, min(int(left[y - 1]) - int(ev[y - 1]) + int(ev[y]) - LAG_STEP,
+                                   int(ev[y]) + LAG_LINES * period))
+        due[y] = value
+    return due

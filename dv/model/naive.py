@@ -221,3 +221,29 @@ def reach(grid, width, height, y):
         r = -(-vn // 16384)
         best = r if best is None else max(best, r)
     return best
+
+
+def pace_targets(events, reach, width, num_disp):
+    """target(y) of the output pacing, one look-ahead at a time."""
+    from . import gsn_out, gsn_pace
+    events = np.asarray(events, dtype=np.int64)
+    height = len(events)
+    rc = gsn_out.clamped_reach(reach, height)
+    period = gsn_out.line_period(events)
+    lag = gsn_out.lag_target(period, width, num_disp)
+    ev = events[rc]
+    floor = gsn_pace.floors(events, rc, period, width, num_disp)
+    ahead = gsn_out.look_ahead(width)
+    result = np.zeros(height, dtype=np.int64)
+    for y in range(height):
+        n = min(y + ahead - 1, height - 1)
+        upper, lower = int(ev[n]) + lag, int(floor[n])
+        for i in range(n - 1, y - 1, -1):
+            next_upper = min(int(ev[i]) + lag, upper - width)
+            next_lower = int(floor[i])
+            if rc[i + 1] == rc[i] + 1:
+                next_upper = min(next_upper, upper - int(ev[i + 1]) + int(ev[i]) + gsn_pace.LAG_STEP)
+                next_lower = max(next_lower, lower - int(ev[i + 1]) + int(ev[i]) - gsn_pace.LAG_STEP)
+            upper, lower = next_upper, next_lower
+        result[y] = max(upper, lower)
+    return result
