@@ -18,7 +18,13 @@ KNOWN_FAILING += tb_lag_reach_step2
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 4,503 cycles per eye. Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
-# Both eyes at v = y + 4 at 640 x 1200 x 32, P = 1408: words bit-exact and tready high, but row 1199 leaves 23,466 cycles after its source row against 16P = 22,528, and from row 1159 the lags alternate by 128 cycles (37 rows), because rows leave 2W apart and at one pixel every 2 cycles
+# Both eyes at v = y + 4 at 640 x 1200 x 32, P = 1408: words bit-exact and tready high, but row 1199 leaves 23,466 cycles after its source row against 16P = 22,528, from row 1159 the lags alternate by 128 cycles (37 rows), 82 rows from row 1116 end up to 2,560 cycles before their deadlines and rows 1198 and 1199 up to 640 after, because rows leave 2W apart at one pixel every 2 cycles
 KNOWN_FAILING += tb_lag_layout_shift_down_future
-# Identity frame, then v = y - 4 after 800 cycles of vertical blanking at P = 6666: words bit-exact and tready high, but row 4 of the second frame leaves 107,022 cycles after its source row against 16P = 106,656, and rows 5 to 8 then drop by 2,826 cycles each and row 9 by 430
+# Identity frame, then v = y - 4 after 800 cycles of vertical blanking at P = 6666: words bit-exact and tready high, but rows 0 to 4 of the second frame leave 2W apart, 1,920 cycles after their deadlines, row 4 leaves 107,022 cycles after its source row against 16P = 106,656, and rows 5 to 9 then drop by up to 2,826 cycles a row and end up to 2,762 cycles before their deadlines
 KNOWN_FAILING += tb_seam_p6666_future
+# Steps of two every 44 rows at rows 1067, 1112 and 1155, ending at v = y + 4, at 640 x 1200 x 32, P = 1408: words bit-exact and tready high, but row 1199 leaves 23,466 cycles after its source row against 16P = 22,528, the lags alternate by 128 cycles from row 1159, and 59 rows from row 1139 end up to 2,560 cycles before their deadlines
+KNOWN_FAILING += tb_lag_layout_bottom_steps_future
+# About 3% magnification at 640 x 1200 x 32, P = 1408: words bit-exact, tready high and every lag within 22,464, but 700 rows from row 14 end up to 640 cycles before their deadlines, as the rows ahead of each stall leave early for a group 2W apart where the deadline rule has them W apart
+KNOWN_FAILING += tb_lag_layout_magnify3_future
+# Reach stalls 30 to 32 rows apart at 640 x 1200 x 32, P = 1408: words bit-exact, tready high and every lag within 22,464, but 760 rows from row 11 end up to 640 cycles before their deadlines, for the same reason
+KNOWN_FAILING += tb_lag_layout_stall31_future

@@ -653,20 +653,18 @@ BAND = dict(width=1920, height=128, num_disp=128)
 
 @case("lag_band_step_future")
 def lag_band_step_future(seed, outdir):
-    # The reach goes from 0 to 123 over 127 rows, 0.9685 rows a row against 2W/P = 0.9677,
-    # so the map is inside the envelope and the 16P limit holds. Its four stalls are 8 rows
-    # apart, closer than the 61 rows the 64-cycle rule needs, so that rule is not checked.
+    # The reach goes from 0 to 123 over 127 rows, but its four stalls 8 rows apart build a
+    # backlog of 12,672 cycles against the envelope's 4P - PACE_FLOOR = 11,008, so the map is
+    # outside the envelope and neither the 16P limit nor the 64-cycle change is promised.
     c = Case("lag_band_step_future", "Both eyes at v = y down to row 64 and at v = y - 4 from row 96, "
-             "at full width with AXI read latency 400: bit-exact, tready high, every row at the lag of "
-             "the pacing rule and within 16 line periods (needs the rectifier).", future=True,
-             axi_rd_latency=400, **BAND)
+             "at full width with AXI read latency 400, outside the map envelope by its backlog: "
+             "bit-exact, tready high and no row before its deadline; the lag is recorded (needs the "
+             "rectifier).", future=True, axi_rd_latency=400, **BAND)
     grid = map_grid(c)
     grid[3:, :, 1] -= 4 * 16
     set_grids(c, grid, grid)
     c.add_scene(random_scene(c, seed))
-    info = c.build(outdir)
-    add_config(outdir, lag_register_slack=0, check_lag_step=0, min_read_bursts=grid_bursts(c), **LAG_AXI)
-    return info
+    return pace_case(c, outdir, inside=False)
 
 
 def delay_line(row, cycles):
@@ -1549,7 +1547,10 @@ def out_hold_shift_down_future(seed, outdir):
     set_grids(c, grid, grid)
     c.add_scene(random_scene(c, seed))
     c.done_slack = OUT_HOLD_LINES * c.line_period + 20000
-    start = int(c.simulate().output_frames()[0].deadline[OUT_HOLD_ROW]) - 2 * c.width
+    # Row 300 is due at E(304) + L, far from the ramp of the bottom group. The hold starts 2W
+    # before, as its first pixels leave.
+    source_row = c.frame_start(0) + (OUT_HOLD_ROW + 4) * c.line_period + 2 * (c.width - 1)
+    start = source_row + gsn_out.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
     hold = OUT_HOLD_LINES * c.line_period
     return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_pace_ready=0,
                      check_lag_limit=0, check_lag_step=0, pace_hold_row=OUT_HOLD_ROW)
