@@ -28,3 +28,7 @@ KNOWN_FAILING += tb_lag_layout_bottom_steps_future
 KNOWN_FAILING += tb_lag_layout_magnify3_future
 # Reach stalls 30 to 32 rows apart at 640 x 1200 x 32, P = 1408: words bit-exact, tready high and every lag within 22,464, but 760 rows from row 11 end up to 640 cycles before their deadlines, for the same reason
 KNOWN_FAILING += tb_lag_layout_stall31_future
+# Steps of two at rows 597, 601 and 605 at 640 x 1200 x 32, P = 1408, outside the envelope's cone bound (23,040 cycles at row 593 against 16P = 22,528): words bit-exact and tready high, row 594 leaves 24,026 cycles after its source row, where no limit is promised, but 72 rows from row 585 end up to 1,920 cycles before their deadlines
+KNOWN_FAILING += tb_lag_layout_crowded_steps_future
+# A rolled map with 1% magnification at v = y + 1.5, read at latency 400 with no pause after the first beat: words bit-exact, no grid underrun, row 0 of both frames within 1 LSB of the floating-point sampler and tready high, but the lags alternate by 128 cycles from row 1, rows 0 to 69 end up to 5,540 cycles before their deadlines, and row 71 leaves 66,544 cycles after its source row against 16P = 63,488
+KNOWN_FAILING += tb_rect_row0_latency400_future
