@@ -1545,13 +1545,13 @@ def out_hold_shift_down_future(seed, outdir):
              future=True, line_blank=128, axi_rd_latency=400, check_tready=0, **LAYOUT)
     grid = map_grid(c, offset=4.0)
     set_grids(c, grid, grid)
-    c.add_scene(random_scene(c, seed))
     c.done_slack = OUT_HOLD_LINES * c.line_period + 20000
     # Row 300 is due at E(304) + L, far from the ramp of the bottom group. The hold starts 2W
     # before, as its first pixels leave.
     source_row = c.frame_start(0) + (OUT_HOLD_ROW + 4) * c.line_period + 2 * (c.width - 1)
     start = source_row + gsn_out.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
     hold = OUT_HOLD_LINES * c.line_period
+    c.add_scene(random_scene(c, seed))
     return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_pace_ready=0,
                      check_lag_limit=0, check_lag_step=0, pace_hold_row=OUT_HOLD_ROW)
 
