@@ -10,7 +10,7 @@ KNOWN_FAILING += pace_up4
 KNOWN_FAILING += pace_split
 # Seam from an identity frame into v = y - 4 at P = 6,666 with the 800 cycles of blanking that 60 frames per second leave (design review Q2, missed after two attempts): row 4 of the second frame leaves 107,022 cycles after its source row, 366 over 16P = 106,656. The seam needs 1,166 cycles
 KNOWN_FAILING += pace_down4_seam_p6666
-# A band from v = y to v = y - 4 over rows 64 to 96 (design review Q3): words bit-exact, but four reach stalls in 32 rows leave rows 88 to 96 up to 68,024 cycles after their source row against 63,488
+# A band from v = y to v = y - 4 over rows 64 to 96 (design review Q3), outside the envelope by its backlog (12,672 cycles at row 96 against 4P - PACE_FLOOR = 11,008): words bit-exact and tready high, row 96 leaves 68,024 cycles after its source row, where no limit is promised, but 86 rows from row 0 end up to 5,156 cycles before their deadlines
 KNOWN_FAILING += tb_lag_band_step_future
 # Reach steps of two at rows 33 and 65 (review S9): words bit-exact and every lag within 62,912, but rows 61 to 63, ahead of the second step, find their data late and the lag moves by up to 128 cycles
 KNOWN_FAILING += tb_lag_reach_step2

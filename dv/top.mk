@@ -72,10 +72,10 @@ TB_OWN_layout += lag_layout_shift_down_future lag_layout_bottom_steps_future lag
 
 # Tests that ran for more than about five minutes each with other runs beside them (layout size:
 # about 1.5 minutes to write the case and 1.5 to run it alone, 8 to 9 minutes with three more
-# runs and the model beside them)
+# runs and the model beside them; the 1920 x 128 band case 3.5 minutes to write and 3 to run)
 TB_LONG := $(addprefix tb_,lag_layout_shift_down_future lag_layout_bottom_steps_future \
   lag_layout_magnify3_future lag_layout_stall31_future out_hold_shift_down_future \
-  lag_layout_crowded_steps_future)
+  lag_layout_crowded_steps_future lag_band_step_future)
 
 # Random grid maps, a few seeds of each size, and the mirrored maps of review S7
 TB_OWN_small += $(addprefix rect_stress_small_,6 12 17 19 27 33 40) rect_mirror_newest_small
