@@ -32,3 +32,5 @@ KNOWN_FAILING += tb_lag_layout_stall31_future
 KNOWN_FAILING += tb_lag_layout_crowded_steps_future
 # A rolled map with 1% magnification at v = y + 1.5, read at latency 400 with no pause after the first beat: words bit-exact, no grid underrun, row 0 of both frames within 1 LSB of the floating-point sampler and tready high, but the lags alternate by 128 cycles from row 1, rows 0 to 69 end up to 5,540 cycles before their deadlines, and row 71 leaves 66,544 cycles after its source row against 16P = 63,488
 KNOWN_FAILING += tb_rect_row0_latency400_future
+# v = y + 4 at 640 x 1200 x 32, P = 1408, with m_axis_out_tready low for 20 line periods from row 300: words bit-exact and no input held, but rows 300 to 523 leave over 16P (up to 50,622 cycles) because the rows after the release leave 2W apart and win back only 128 cycles a row, and the bottom rows fail as in tb_lag_layout_shift_down_future (row 1199 at 23,465, lags alternating by 128 cycles from row 1159, 83 rows before their deadlines)
+KNOWN_FAILING += tb_out_hold_shift_down_future
