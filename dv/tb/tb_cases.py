@@ -1594,17 +1594,13 @@ def main():
     if args.list:
         print("\n".join(CASES))
         return 0
-    if args.name not in CASES or not args.outdir:
-        parser.error(f"NAME is one of {', '.join(CASES)}, and OUTDIR is required")
-    info = CASES[args.name](args.seed, args.outdir)
-    if args.name in HOLD_CASES:
-        add_config(args.outdir, check_hold=1)
-
-
     build = lookup(args.name)
     if build is None or not args.outdir:
         parser.error(f"NAME is one of {', '.join(CASES)} or rect_stress_SIZE_SEED, and OUTDIR is required")
     info = build(args.seed, args.outdir)
+    # After the build, which writes case.cfg afresh
+    if args.name in HOLD_CASES:
+        add_config(args.outdir, check_hold=1)
     print(f"{args.name}: {info['frames_in']} frames in, {info['frames_out']} out, errors "
           f"{','.join(info['errors']) or 'none'} -> {args.outdir}")
     return 0
