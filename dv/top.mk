@@ -70,9 +70,9 @@ TB_OWN_lag += seam_p6666_future lag_back_to_back lag_back_to_back_slow rect_row0
 TB_OWN_layout += lag_layout_shift_down_future lag_layout_bottom_steps_future lag_layout_magnify3_future \
   lag_layout_stall31_future out_hold_shift_down_future lag_layout_crowded_steps_future
 
-# Tests that ran for more than about five minutes each with other runs beside them (layout size:
-# about 1.5 minutes to write the case and 1.5 to run it alone, 8 to 9 minutes with three more
-# runs and the model beside them; the 1920 x 128 band case 3.5 minutes to write and 3 to run)
+# Tests that run for about five minutes or more on a loaded machine (a layout-size case took 2.3
+# minutes to write and 2.7 to run at a load of about 40 on 8 cores, the 1920 x 128 band case 3.5
+# and 3)
 TB_LONG := $(addprefix tb_,lag_layout_shift_down_future lag_layout_bottom_steps_future \
   lag_layout_magnify3_future lag_layout_stall31_future out_hold_shift_down_future \
   lag_layout_crowded_steps_future lag_band_step_future)
