@@ -1,4 +1,4 @@
-"""Map envelope bounds and row lag at the ports, for the lag cases."""
+"""Output deadlines, map envelope bounds and row lag at the ports."""
 
 import numpy as np
 
@@ -8,7 +8,6 @@ LAG_LINES = 16
 EDGE_ROWS = 4
 CONE_ROWS = 12
 FLOOR_MARGIN = 512
-NEVER = -(1 << 62)
 STALL_ROWS = 60
 GROUP_ROWS = 16
 LAG_STEP = gsn_out.LAG_STEP
