@@ -594,15 +594,19 @@ def lag_case(seed, outdir, name, description, left_rows, right_rows, line_blank=
 
 @case("lag_identity")
 def lag_identity(seed, outdir):
-    return lag_case(seed, outdir, "lag_identity", "Identity grids at line period 3968: every row leaves "
+    info = lag_case(seed, outdir, "lag_identity", "Identity grids at line period 3968: every row leaves "
                     "at the lag target. The identity needs no grid read, so the case passes without "
                     "the grid reads too.", 0.0, 0.0, future=False)
+    add_config(outdir, check_pace=1)
+    return info
 
 
 @case("lag_identity_slow")
 def lag_identity_slow(seed, outdir):
-    return lag_case(seed, outdir, "lag_identity_slow", "Identity grids at line period 6600 (2760 cycles "
+    info = lag_case(seed, outdir, "lag_identity_slow", "Identity grids at line period 6600 (2760 cycles "
                     "of line blanking).", 0.0, 0.0, line_blank=2760, future=False)
+    add_config(outdir, check_pace=1)
+    return info
 
 
 @case("lag_shift_up_future")
@@ -783,7 +787,9 @@ def lag_proof_identity(seed, outdir):
     today(c)
     for k in range(3):
         c.add_scene(random_scene(c, seed + k))
-    return c.build(outdir)
+    info = c.build(outdir)
+    add_config(outdir, check_pace=1)
+    return info
 
 
 
