@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
+from model import gsn_out, gsn_pace  # noqa: E402
 from scenes import gsn_quality  # noqa: E402
 
 LAG_STEP = 64
@@ -128,6 +129,31 @@ def read_holds(path):
     return holds
 
 
+def read_times(path):
+    """Port events of the testbench: E(s) per eye and the cycle each row's last pixel left, by frame."""
+    events, leave = {}, {}
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                if fields[0] == "E" and len(fields) == 5:
+                    frame, row, left, right = (int(field) for field in fields[1:])
+                    events.setdefault(frame, []).append((row, left, right))
+                elif fields[0] == "O" and len(fields) == 4:
+                    frame, row, cycle = (int(field) for field in fields[1:])
+                    leave.setdefault(frame, {})[row] = cycle
+                else:
+                    raise ValueError("expected 'E frame row left right' or 'O frame row cycle'")
+            except ValueError as error:
+                raise CaseError(f"{path}:{number}: {error}") from None
+    for frame, rows in events.items():
+        if [row for row, _, _ in rows] != list(range(len(rows))):
+            raise CaseError(f"{path}: source rows of frame {frame} out of order")
+    return events, leave
+
+
 def lag_limit(info):
     """16 line periods, or for lines faster than the sensors' the lag target plus one step where it is longer."""
     period = info["line_period"]
@@ -167,6 +193,8 @@ class Checker:
             self.notes.append("lag not checked (check_lag 0)")
         if self.config.get("check_hold", 0):
             self.check_hold()
+        if self.config.get("check_pace", 0):
+            self.check_pace()
 
     def check_words(self, expected, observed):
         if len(observed) != len(expected):
@@ -343,6 +371,158 @@ class Checker:
                     self.fail(f"frame {frame} row {row}: lag moves by {lag - previous} from the row above")
         self.notes.append(f"largest lag {worst} cycles (limit {limit}), largest change {worst_step} "
                           f"cycles over {steps} rows whose reach advances by one")
+
+    def check_pace(self):
+        """Lag cases, from the ports and the model's reach alone.
+
+        Every row within 16 line periods of E(Rc(y)) and the lag moving by at
+        most 64 cycles where the clamped reach advances by one, for frames whose
+        map the model finds inside the envelope, and no input beat refused.
+        """
+        for name in ("row_times.txt", "holds.txt"):
+            if not os.path.exists(self.path(name)):
+                raise CaseError(f"{name} is missing")
+        events, leave = read_times(self.path("row_times.txt"))
+        width, height = self.info["width"], self.info["height"]
+        num_disp = self.info["num_disp"]
+        frames = self.info["frames_out"]
+        check_limit = self.config.get("check_pace_limit", 1)
+        check_step = self.config.get("check_pace_step", 1)
+        expect_inside = self.config.get("pace_inside", 1)
+        self.pace = {}
+        for frame in range(frames):
+            rows = events.get(frame, [])
+            if len(rows) != height:
+                self.fail(f"frame {frame}: {len(rows)} of {height} source rows complete on both eyes")
+                continue
+            out = leave.get(frame, {})
+            if sorted(out) != list(range(height)):
+                self.fail(f"frame {frame}: {len(out)} of {height} rows left")
+                continue
+            e = gsn_pace.row_events([left for _, left, _ in rows], [right for _, _, right in rows])
+            period = gsn_out.line_period(e)
+            reach = self.model[f"reach_{frame}"]
+            rc = gsn_out.clamped_reach(reach, height)
+            left_at = np.array([out[row] for row in range(height)], dtype=np.int64)
+            lag = gsn_pace.port_lags(e, left_at, reach)
+            report = gsn_pace.envelope(reach, period, width, num_disp)
+            self.pace[frame] = dict(events=e, leave=left_at, lag=lag, period=period, envelope=report)
+            where = "inside" if report["inside"] else "outside (" + "; ".join(report["reasons"]) + ")"
+            self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']} of "
+                              f"{report['margin']}, cone {report['cone']} of {16 * period}, stalls "
+                              f"{len(report['stalls'])} (closest {report['stall_gap']} rows apart), steps of "
+                              f"two {len(report['steps_of_two'])} ({len(report['steps_above_group'])} in the "
+                              f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
+            if bool(expect_inside) != report["inside"]:
+                raise CaseError(f"frame {frame}: the case expects its map "
+                                f"{'inside' if expect_inside else 'outside'} the envelope, the model finds "
+                                f"it {where}")
+            limit = gsn_pace.LAG_LINES * period
+            advance = np.flatnonzero(np.diff(rc) == 1) + 1
+            change = np.abs(np.diff(lag))[advance - 1]
+            worst_change = int(change.max()) if change.size else 0
+            self.notes.append(f"frame {frame}: port lag {int(lag.min())} to {int(lag.max())} cycles (row "
+                              f"{int(lag.argmax())}), 16P {limit}, largest change {worst_change} over "
+                              f"{advance.size} rows whose reach advances by one")
+            if not report["inside"]:
+                continue
+            checked = np.ones(height, dtype=bool)
+            hold_row = self.config.get("pace_hold_row")
+            if hold_row is not None and frame == 0:
+                back = np.flatnonzero((np.arange(height) > hold_row) & (lag <= limit))
+                late = np.flatnonzero((np.arange(height) >= hold_row) & (lag > limit))
+                if not late.size:
+                    raise CaseError(f"frame 0: no row from row {hold_row} on leaves over 16P, the output "
+                                    f"hold of the case did not delay the rows")
+                back = back[back > late[0]]
+                if not back.size:
+                    self.fail(f"frame 0: the rows from row {late[0]} never come back within 16P")
+                    continue
+                checked[hold_row:back[0]] = False
+                self.notes.append(f"frame 0: rows {late[0]} to {back[0] - 1} over 16P after the output "
+                                  f"hold, up to {int(lag[hold_row:back[0]].max())} cycles; checked from "
+                                  f"row {back[0]} on")
+            if check_limit:
+                for row in np.flatnonzero(checked & (lag > limit))[:5]:
+                    self.fail(f"frame {frame} row {row}: port lag {lag[row]} exceeds 16P = {limit}")
+                if (checked & (lag > limit)).sum() > 5:
+                    self.fail(f"frame {frame}: {int((checked & (lag > limit)).sum())} rows over 16P in all")
+            if check_step and gsn_pace.step_promised(report):
+                bad = advance[(change > gsn_pace.LAG_STEP) & checked[advance] & checked[advance - 1]]
+                for row in bad[:5]:
+                    self.fail(f"frame {frame} row {row}: port lag moves by {lag[row] - lag[row - 1]} from the "
+                              f"row above, the reach advancing by one")
+                if bad.size > 5:
+                    self.fail(f"frame {frame}: {bad.size} rows move by more than {gsn_pace.LAG_STEP} in all")
+            elif check_step:
+                self.notes.append(f"frame {frame}: the 64-cycle change is not promised (reach stalls closer "
+                                  f"than {gsn_pace.STALL_ROWS + 1} rows or a step of two in the "
+                                  f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
+        self.check_deadlines()
+        holds = read_holds(self.path("holds.txt"))
+        if not self.config.get("check_pace_ready", 1):
+            self.notes.append(f"input tready low in {len(holds)} cycles, not checked (check_pace_ready 0)")
+        elif holds:
+            cycle, eye, beat, _ = holds[0]
+            self.fail(f"input tready low in {len(holds)} cycles, first at cycle {cycle} for "
+                      f"{('left', 'right')[eye]} beat {beat}")
+        else:
+            self.notes.append("input tready never low while a beat was offered")
+
+    def check_deadlines(self):
+        """Every row's last pixel against the deadline rule of the specification.
+
+        No row may end before its deadline. A row inside the envelope with the
+        output ready must end on it. Rows may end later only outside the
+        envelope, where their data may be late, or where the output held them,
+        up to the first row back on its deadline after the hold.
+        """
+        width = self.info["width"]
+        num_disp = self.info["num_disp"]
+        check = self.config.get("check_pace_deadline", 1)
+        hold_start = self.config.get("out_hold_start", 0)
+        hold_end = hold_start + self.config.get("out_hold_cycles", 0)
+        if self.config.get("out_ready_pct", 100) != 100:
+            raise CaseError("the deadline check needs the output ready outside the hold of the case")
+        previous = None
+        for frame in sorted(self.pace):
+            entry = self.pace[frame]
+            if frame > 0 and frame - 1 not in self.pace:
+                raise CaseError(f"frame {frame}: the frame before it has no rows, no deadline")
+            leave = entry["leave"]
+            reach = self.model[f"reach_{frame}"]
+            due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
+                                     previous_leave=previous)
+            previous = int(leave[-1])
+            entry["deadline"] = due
+            late = leave - due
+            held = np.zeros(len(leave), dtype=bool)
+            if hold_end > hold_start:
+                first = due - 2 * (width - 1)
+                hit = np.flatnonzero((first < hold_end) & (leave >= hold_start))
+                if hit.size:
+                    back = np.flatnonzero((np.arange(len(leave)) > hit[-1]) & (late == 0))
+                    stop = back[0] if back.size else len(leave)
+                    held[hit[0]:stop] = True
+            inside = entry["envelope"]["inside"]
+            early = np.flatnonzero(late < 0)
+            excused = held | (not inside)
+            wrong = np.flatnonzero((late > 0) & ~excused)
+            self.notes.append(f"frame {frame}: {int((late == 0).sum())} rows end on their deadline, "
+                              f"{int((late > 0).sum())} later (up to {int(max(late.max(), 0))} cycles"
+                              + (f", rows {int(np.flatnonzero(held)[0])} to {int(np.flatnonzero(held)[-1])} "
+                                 f"held by the output" if held.any() else "")
+                              + f"), {early.size} earlier")
+            if not check:
+                continue
+            for row in early[:5]:
+                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {-late[row]} cycles before "
+                          f"its deadline {due[row]}")
+            for row in wrong[:5]:
+                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {late[row]} cycles after its "
+                          f"deadline {due[row]}, inside the envelope with the output ready")
+            if early.size + wrong.size > 10:
+                self.fail(f"frame {frame}: {early.size} rows early and {wrong.size} late in all")
 
 
 def main():
