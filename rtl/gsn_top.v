@@ -924,8 +924,6 @@ module gsn_top #(
   wire [COL_W-1:0] out_col;
   wire out_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Output room for a refine tail row, driven by the pacer
-  wire out_row_room = 1'b1;
 
   gsn_refine #(
       .IMG_WIDTH (IMG_WIDTH),
@@ -1164,6 +1162,6 @@ module gsn_top #(
     end
   end
 
-  wire unused_ok = &{1'b0, paired_tag, ahead_row_right, ahead_tag_right, out_row_room};
+  wire unused_ok = &{1'b0, paired_tag, ahead_row_right, ahead_tag_right};
 
 endmodule
