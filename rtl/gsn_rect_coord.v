@@ -54,6 +54,7 @@ module gsn_rect_coord #(
   localparam [NODE_W-1:0] PRIMED_COLUMNS = 2;
   localparam COLUMN_W = 22;
   localparam STEP_W = COLUMN_W + 1;
+  localparam DIFF_W = 17;
 
   // Row setup
   reg [ROW_W-1:0] row_reg;
@@ -84,7 +85,10 @@ module gsn_rect_coord #(
 
   // Node columns
   // One node column every four enabled cycles: top read, bottom read,
-  // products, sum. Two finished columns wait in a queue for the walk, which
+  // difference, sum. The sum is top * (32 - w) + bottom * w, taken as
+  // top * 32 + (bottom - top) * w, so that the bottom word goes from the
+  // RAM into a subtract alone and the product meets the clock in the
+  // cycle after. Two finished columns wait in a queue for the walk, which
   // needs one every 32 enabled cycles. Once the row has all its columns, the
   // same steps fill a second queue with the first two columns of the next
   // row, which must stay waiting on the start inputs. A start that finds this
@@ -106,10 +110,8 @@ module gsn_rect_coord #(
   reg signed [COLUMN_W-1:0] next_v_reg[0:1];
   reg [1:0] next_count_reg;
   reg [31:0] node_top_reg;
-  reg signed [COLUMN_W-1:0] product_u_top_reg;
-  reg signed [COLUMN_W-1:0] product_u_bottom_reg;
-  reg signed [COLUMN_W-1:0] product_v_top_reg;
-  reg signed [COLUMN_W-1:0] product_v_bottom_reg;
+  reg signed [DIFF_W-1:0] diff_u_reg;
+  reg signed [DIFF_W-1:0] diff_v_reg;
   reg signed [COLUMN_W-1:0] queue_u_reg[0:1];
   reg signed [COLUMN_W-1:0] queue_v_reg[0:1];
   reg [1:0] queue_count_reg;
@@ -135,8 +137,9 @@ module gsn_rect_coord #(
                               : (next_begin ? start_top_slot : top_slot_reg);
   wire [31:0] node_word = node_rd_data[32*node_lane_reg+:32];
   wire queue_slot = queue_count_reg[0] ^ queue_pop;
-  wire signed [6:0] weight_top = $signed({1'b0, 6'd32 - fetch_weight_reg});
   wire signed [6:0] weight_bottom = $signed({1'b0, fetch_weight_reg});
+  wire signed [COLUMN_W-1:0] column_u = $signed({node_top_reg[15:0], 5'd0}) + diff_u_reg * weight_bottom;
+  wire signed [COLUMN_W-1:0] column_v = $signed({node_top_reg[31:16], 5'd0}) + diff_v_reg * weight_bottom;
 
   assign node_rd_en = pipe_en & ((fetch_begin & !begin_identity)
                                 | ((node_step_reg == 2'd1) & !fetch_identity_reg));
@@ -187,22 +190,20 @@ module gsn_rect_coord #(
         node_top_reg <= node_word;
       end
       if (node_step_reg == 2'd2) begin
-        product_u_top_reg    <= $signed(node_top_reg[15:0]) * weight_top;
-        product_v_top_reg    <= $signed(node_top_reg[31:16]) * weight_top;
-        product_u_bottom_reg <= $signed(node_word[15:0]) * weight_bottom;
-        product_v_bottom_reg <= $signed(node_word[31:16]) * weight_bottom;
+        diff_u_reg <= $signed(node_word[15:0]) - $signed(node_top_reg[15:0]);
+        diff_v_reg <= $signed(node_word[31:16]) - $signed(node_top_reg[31:16]);
       end
       if (queue_pop) begin
         queue_u_reg[0] <= queue_u_reg[1];
         queue_v_reg[0] <= queue_v_reg[1];
       end
       if (node_push) begin
-        queue_u_reg[queue_slot] <= product_u_top_reg + product_u_bottom_reg;
-        queue_v_reg[queue_slot] <= product_v_top_reg + product_v_bottom_reg;
+        queue_u_reg[queue_slot] <= column_u;
+        queue_v_reg[queue_slot] <= column_v;
       end
       if (next_push) begin
-        next_u_reg[next_count_reg[0]] <= product_u_top_reg + product_u_bottom_reg;
-        next_v_reg[next_count_reg[0]] <= product_v_top_reg + product_v_bottom_reg;
+        next_u_reg[next_count_reg[0]] <= column_u;
+        next_v_reg[next_count_reg[0]] <= column_v;
       end
     end
   end
