@@ -103,6 +103,54 @@ module gsn_top #(
   localparam QUEUE_DEPTH = 64;
   localparam TARGET_W = 1 + ROW_W + 2 * TIME_W;
 
+  // Reset distribution
+  // The register file, the acceptance unit and the framers take rst_n as it
+  // comes, because the APB and stream ports must work in the first cycle
+  // after reset, and so does the DMA, whose rready must be high then. Every
+  // other unit takes it through a register of its own, so it enters and
+  // leaves reset one cycle later and its reset tree starts at a clock edge.
+  // The registers are kept, because synthesis would join equal registers into
+  // one. The output stream valid is gated with rst_n as well, which the pacer
+  // sees a cycle late.
+  localparam RESET_EVENTS = 0;
+  localparam RESET_SEQ = 1;
+  localparam RESET_QUEUE = 2;
+  localparam RESET_TARGET = 3;
+  localparam RESET_RECT_L = 4;
+  localparam RESET_RECT_R = 5;
+  localparam RESET_CENSUS = 6;
+  localparam RESET_COST = 7;
+  localparam RESET_AGG = 8;
+  localparam RESET_SELECT = 9;
+  localparam RESET_LRC = 10;
+  localparam RESET_REFINE = 11;
+  localparam RESET_PACER = 12;
+  localparam RESET_COPIES = 13;
+
+  (* keep *) reg [RESET_COPIES-1:0] unit_rst_n_reg;
+
+  always @(posedge clk) begin
+    unit_rst_n_reg <= {RESET_COPIES{rst_n}};
+  end
+
+  // After power-up these units run one cycle unreset, whatever their state,
+  // and the checkers bound in them would judge that cycle. Simulation starts
+  // the registers in reset instead. The design does not depend on it, since
+  // rst_n low resets every unit from the second edge on.
+  // synthesis translate_off
+  initial unit_rst_n_reg = {RESET_COPIES{1'b0}};
+  // synthesis translate_on
+
+  // A reset of one cycle leaves the late units, in the first cycle after it,
+  // with the state of the cycle before, so what they hand to the units on
+  // rst_n is held off until their own reset has ended: read requests and map
+  // words to the DMA, frame ends and the row lag, and error events.
+  wire [`GSN_RD_CLIENTS-1:0] rd_req_live;
+
+  assign rd_req_live[`GSN_RD_GRID_L] = unit_rst_n_reg[RESET_RECT_L];
+  assign rd_req_live[`GSN_RD_GRID_R] = unit_rst_n_reg[RESET_RECT_R];
+  assign rd_req_live[`GSN_RD_PREV] = unit_rst_n_reg[RESET_COST];
+
   // Registers
   wire go;
   wire [CFG_W-1:0] cfg_bank0;
@@ -148,7 +196,7 @@ module gsn_top #(
       .cnt_prev_underrun(cnt_prev_underrun),
       .cnt_run_overflow (cnt_run_overflow),
       .cnt_map_drop     (cnt_map_drop),
-      .row_lag_valid    (row_lag_valid),
+      .row_lag_valid    (row_lag_valid & unit_rst_n_reg[RESET_PACER]),
       .row_lag          (row_lag),
       .irq_done         (irq_done),
       .irq_error        (irq_error)
@@ -167,17 +215,16 @@ module gsn_top #(
   localparam PIPE_SEQ = 8;
   localparam PIPE_COPIES = 9;
 
+  // The copies are kept, as the reset registers are.
   wire refine_hold;
-  reg [PIPE_COPIES-1:0] pipe_en_reg;
+  (* keep *) reg [PIPE_COPIES-1:0] pipe_en_reg;
 
   always @(posedge clk) begin
     if (!rst_n) pipe_en_reg <= {PIPE_COPIES{1'b0}};
     else pipe_en_reg <= {PIPE_COPIES{~refine_hold}};
   end
 
-  // The first edge of reset still sees the state from before it, so the
-  // units get pipe_en only with rst_n high.
-  wire [PIPE_COPIES-1:0] pipe_en = pipe_en_reg & {PIPE_COPIES{rst_n}};
+  wire [PIPE_COPIES-1:0] pipe_en = pipe_en_reg;
 
   // Acceptance and framing
   wire sof_left;
@@ -223,7 +270,7 @@ module gsn_top #(
       .paired_tag       (paired_tag),
       .frame_cancel     (frame_cancel),
       .cancel_tag       (cancel_tag),
-      .out_done         (out_frame_done),
+      .out_done         (out_frame_done & unit_rst_n_reg[RESET_PACER]),
       .out_done_tag     (out_frame_done_tag),
       .dma_done         (dma_frame_done),
       .dma_done_tag     (dma_frame_done_tag),
@@ -344,7 +391,7 @@ module gsn_top #(
       .IMG_HEIGHT(IMG_HEIGHT)
   ) u_events (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n_reg[RESET_EVENTS]),
       .cycle             (cycle),
       .row_done_left     (row_done_left),
       .row_done_left_tag (row_done_left_tag),
@@ -393,7 +440,7 @@ module gsn_top #(
       .IMG_HEIGHT(IMG_HEIGHT)
   ) u_seq (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_SEQ]),
       .pipe_en          (pipe_en[PIPE_SEQ]),
       .cycle            (cycle),
       .frame_paired     (frame_paired),
@@ -436,7 +483,7 @@ module gsn_top #(
       .WIDTH(QUEUE_W)
   ) u_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n_reg[RESET_QUEUE]),
       .push     (queue_push),
       .push_data({queue_push_tag, queue_push_row, queue_push_reach}),
       .full     (queue_full),
@@ -481,7 +528,7 @@ module gsn_top #(
       .EYE       (0)
   ) u_rect_left (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n_reg[RESET_RECT_L]),
       .pipe_en      (pipe_en[PIPE_RECT_L]),
       .cfg_bank0    (cfg_bank0),
       .cfg_bank1    (cfg_bank1),
@@ -544,7 +591,7 @@ module gsn_top #(
       .EYE       (1)
   ) u_rect_right (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n_reg[RESET_RECT_R]),
       .pipe_en      (pipe_en[PIPE_RECT_R]),
       .cfg_bank0    (cfg_bank0),
       .cfg_bank1    (cfg_bank1),
@@ -611,7 +658,7 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_census (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n_reg[RESET_CENSUS]),
       .pipe_en       (pipe_en[PIPE_CENSUS]),
       .cfg_bank0     (cfg_bank0),
       .cfg_bank1     (cfg_bank1),
@@ -667,7 +714,7 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_cost (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n_reg[RESET_COST]),
       .pipe_en       (pipe_en[PIPE_COST]),
       .cfg_bank0     (cfg_bank0),
       .cfg_bank1     (cfg_bank1),
@@ -734,7 +781,7 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_agg (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n_reg[RESET_AGG]),
       .pipe_en       (pipe_en[PIPE_AGG]),
       .cfg_bank0     (cfg_bank0),
       .cfg_bank1     (cfg_bank1),
@@ -793,7 +840,7 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_select (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n_reg[RESET_SELECT]),
       .pipe_en   (pipe_en[PIPE_SELECT]),
       .cfg_bank0 (cfg_bank0),
       .cfg_bank1 (cfg_bank1),
@@ -853,7 +900,7 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_lrc (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n_reg[RESET_LRC]),
       .pipe_en   (pipe_en[PIPE_LRC]),
       .cfg_bank0 (cfg_bank0),
       .cfg_bank1 (cfg_bank1),
@@ -911,7 +958,7 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_refine (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n_reg[RESET_REFINE]),
       .pipe_en     (pipe_en[PIPE_REFINE]),
       .cfg_bank0   (cfg_bank0),
       .cfg_bank1   (cfg_bank1),
@@ -964,7 +1011,7 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_target (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n_reg[RESET_TARGET]),
       .s_ahead_valid(pace_ahead_valid),
       .s_ahead_ready(pace_ahead_ready),
       .s_ahead_row  (pace_ahead_row),
@@ -988,6 +1035,7 @@ module gsn_top #(
   );
 
   // Output pacer
+  wire out_tvalid;
   wire map_valid;
   wire [WORD_W-1:0] map_word;
   wire [ROW_W-1:0] map_row;
@@ -999,7 +1047,7 @@ module gsn_top #(
       .IMG_HEIGHT(IMG_HEIGHT)
   ) u_pacer (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_PACER]),
       .cycle            (cycle),
       .s_out_valid      (out_valid),
       .s_out_ready      (out_ready),
@@ -1013,7 +1061,7 @@ module gsn_top #(
       .target_pop       (target_pop),
       .target_data      (target_data),
       .m_axis_out_tdata (m_axis_out_tdata),
-      .m_axis_out_tvalid(m_axis_out_tvalid),
+      .m_axis_out_tvalid(out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
       .m_axis_out_tuser (m_axis_out_tuser),
       .m_axis_out_tlast (m_axis_out_tlast),
@@ -1041,12 +1089,12 @@ module gsn_top #(
       .rst_n             (rst_n),
       .cfg_bank0         (cfg_bank0),
       .cfg_bank1         (cfg_bank1),
-      .map_valid         (map_valid),
+      .map_valid         (map_valid & unit_rst_n_reg[RESET_PACER]),
       .map_word          (map_word),
       .map_row           (map_row),
       .map_col           (map_col),
       .map_tag           (map_tag),
-      .rd_req_valid      (rd_req_valid),
+      .rd_req_valid      (rd_req_valid & rd_req_live),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),
       .rd_beat_valid     (rd_beat_valid),
@@ -1096,15 +1144,22 @@ module gsn_top #(
       .m_axi_rready      (m_axi_rready)
   );
 
+  // The pacer's output valid, low from the first cycle of rst_n low
+  assign m_axis_out_tvalid = out_tvalid & rst_n;
+
   // Error events and counts
   // Both rectifiers can count a grid underrun in one cycle, and the register
   // file takes one count a cycle, so a second one waits in a small counter.
   reg [1:0] grid_pending_reg;
-  wire [2:0] grid_total = {1'b0, grid_pending_reg} + {2'b00, grid_underrun_left} +
-      {2'b00, grid_underrun_right};
+  wire left_underrun = grid_underrun_left & unit_rst_n_reg[RESET_RECT_L];
+  wire right_underrun = grid_underrun_right & unit_rst_n_reg[RESET_RECT_R];
+  wire prev_underrun_live = prev_underrun & unit_rst_n_reg[RESET_COST];
+  wire run_overflow_live = run_overflow & unit_rst_n_reg[RESET_REFINE];
+  wire [2:0] grid_total = {1'b0, grid_pending_reg} + {2'b00, left_underrun} +
+      {2'b00, right_underrun};
   assign cnt_grid_underrun = (grid_total != 3'd0);
-  assign cnt_prev_underrun = prev_underrun;
-  assign cnt_run_overflow = run_overflow;
+  assign cnt_prev_underrun = prev_underrun_live;
+  assign cnt_run_overflow = run_overflow_live;
   assign cnt_map_drop = dma_drop;
 
   always @(posedge clk) begin
@@ -1131,9 +1186,9 @@ module gsn_top #(
       err_event_reg[`GSN_ERR_AXI_READ] <= dma_read_error;
       err_event_reg[`GSN_ERR_AXI_WRITE] <= dma_write_error;
       err_event_reg[`GSN_ERR_MAP_DROP] <= dma_drop;
-      err_event_reg[`GSN_ERR_GRID_UNDERRUN] <= grid_underrun_left | grid_underrun_right;
-      err_event_reg[`GSN_ERR_PREV_UNDERRUN] <= prev_underrun;
-      err_event_reg[`GSN_ERR_RUN_OVERFLOW] <= run_overflow;
+      err_event_reg[`GSN_ERR_GRID_UNDERRUN] <= left_underrun | right_underrun;
+      err_event_reg[`GSN_ERR_PREV_UNDERRUN] <= prev_underrun_live;
+      err_event_reg[`GSN_ERR_RUN_OVERFLOW] <= run_overflow_live;
     end
   end
 
