@@ -2,9 +2,13 @@
 """Stimulus and golden model for the census and cost unit test."""
 
 import argparse
+import os
 import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cost"))
+from cost_log import parse_cost_line  # noqa: E402
 
 CFG_W = 217
 CFG_OFFSET = (43, 12)
@@ -208,12 +212,14 @@ def check_log(args):
                 if edge != int(golden["edge"][y, x]):
                     errors.append(f"edge {edge:x}, expected {int(golden['edge'][y, x]):x}")
             else:
-                if len(fields) != 13:
+                cost = parse_cost_line(fields)
+                if cost is None:
                     fail(f"line {number}: cannot parse '{line.strip()}'")
                     continue
-                slot_b, first, last, last_row, clamp, luma8, edge = (int(v) for v in fields[4:11])
-                cost_word = int(fields[11], 16)
-                invalid = int(fields[12], 16)
+                slot_b, first, last, last_row = cost.slot_b, cost.first, cost.last, cost.last_row
+                clamp, luma8, edge = cost.clamp, cost.luma8, cost.edge
+                cost_word = cost.costs
+                invalid = cost.invalid
                 want_word, want_invalid = golden["cost"][(y, x)]
                 if cost_word != want_word:
                     for d in range(disp):

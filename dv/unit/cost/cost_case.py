@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 from dv.model import gsn_match  # noqa: E402
+from cost_log import parse_cost_line  # noqa: E402
 
 # Bank vector fields, as in rtl/gsn_defs.vh
 CFG_W = 217
@@ -255,14 +256,16 @@ def check_log(args, frames):
             if not parts:
                 continue
             if parts[0] == "K":
-                index, row, col, slot_b = (int(value) for value in parts[1:5])
-                sideband = tuple(int(value) for value in parts[5:11])
-                data = int(parts[11], 16)
-                invalid = int(parts[12], 16)
-                key = (row, col)
+                cost = parse_cost_line(parts)
+                if cost is None:
+                    errors.append(f"cannot parse '{line.strip()}'")
+                    continue
+                index = cost.frame
+                sideband = (cost.first, cost.last, cost.last_row, cost.clamp, cost.luma8, cost.edge)
+                key = (cost.row, cost.col)
                 if key in seen[index]:
                     errors.append(f"frame {index} pixel {key} twice")
-                seen[index][key] = (slot_b, data, invalid, sideband)
+                seen[index][key] = (cost.slot_b, cost.costs, cost.invalid, sideband)
             elif parts[0] == "U":
                 index, row, col = (int(value) for value in parts[1:4])
                 flagged[index].add((row, col))
