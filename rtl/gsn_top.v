@@ -106,12 +106,12 @@ module gsn_top #(
   // Reset distribution
   // The register file, the acceptance unit and the framers take rst_n as it
   // comes, because the APB and stream ports must work in the first cycle
-  // after reset, and so does the DMA, whose rready must be high then. Every
-  // other unit takes it through a register of its own, so it enters and
-  // leaves reset one cycle later and its reset tree starts at a clock edge.
-  // The registers are kept, because synthesis would join equal registers into
-  // one. The output stream valid is gated with rst_n as well, which the pacer
-  // sees a cycle late.
+  // after reset, and so does the DMA, whose rready must be high then. The
+  // pacer takes it as it comes too, so that the output port and the frame
+  // ends keep their timing. Every other unit takes it through a register of
+  // its own, so it enters and leaves reset one cycle later and its reset tree
+  // starts at a clock edge. The registers are kept, because synthesis would
+  // join equal registers into one.
   localparam RESET_EVENTS = 0;
   localparam RESET_SEQ = 1;
   localparam RESET_QUEUE = 2;
@@ -124,8 +124,7 @@ module gsn_top #(
   localparam RESET_SELECT = 9;
   localparam RESET_LRC = 10;
   localparam RESET_REFINE = 11;
-  localparam RESET_PACER = 12;
-  localparam RESET_COPIES = 13;
+  localparam RESET_COPIES = 12;
 
   (* keep *) reg [RESET_COPIES-1:0] unit_rst_n_reg;
 
@@ -143,8 +142,8 @@ module gsn_top #(
 
   // A reset of one cycle leaves the late units, in the first cycle after it,
   // with the state of the cycle before, so what they hand to the units on
-  // rst_n is held off until their own reset has ended: read requests and map
-  // words to the DMA, frame ends and the row lag, and error events.
+  // rst_n is held off until their own reset has ended: read requests to the
+  // DMA, words and rows to the pacer, and error events.
   wire [`GSN_RD_CLIENTS-1:0] rd_req_live;
 
   assign rd_req_live[`GSN_RD_GRID_L] = unit_rst_n_reg[RESET_RECT_L];
@@ -196,7 +195,7 @@ module gsn_top #(
       .cnt_prev_underrun(cnt_prev_underrun),
       .cnt_run_overflow (cnt_run_overflow),
       .cnt_map_drop     (cnt_map_drop),
-      .row_lag_valid    (row_lag_valid & unit_rst_n_reg[RESET_PACER]),
+      .row_lag_valid    (row_lag_valid),
       .row_lag          (row_lag),
       .irq_done         (irq_done),
       .irq_error        (irq_error)
@@ -270,7 +269,7 @@ module gsn_top #(
       .paired_tag       (paired_tag),
       .frame_cancel     (frame_cancel),
       .cancel_tag       (cancel_tag),
-      .out_done         (out_frame_done & unit_rst_n_reg[RESET_PACER]),
+      .out_done         (out_frame_done),
       .out_done_tag     (out_frame_done_tag),
       .dma_done         (dma_frame_done),
       .dma_done_tag     (dma_frame_done_tag),
@@ -1035,7 +1034,6 @@ module gsn_top #(
   );
 
   // Output pacer
-  wire out_tvalid;
   wire map_valid;
   wire [WORD_W-1:0] map_word;
   wire [ROW_W-1:0] map_row;
@@ -1047,21 +1045,21 @@ module gsn_top #(
       .IMG_HEIGHT(IMG_HEIGHT)
   ) u_pacer (
       .clk              (clk),
-      .rst_n            (unit_rst_n_reg[RESET_PACER]),
+      .rst_n            (rst_n),
       .cycle            (cycle),
-      .s_out_valid      (out_valid),
+      .s_out_valid      (out_valid & unit_rst_n_reg[RESET_REFINE]),
       .s_out_ready      (out_ready),
       .s_out_word       (out_word),
-      .queue_empty      (queue_empty),
+      .queue_empty      (queue_empty | ~unit_rst_n_reg[RESET_QUEUE]),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_data[QUEUE_W-1]),
       .queue_row        (queue_data[QUEUE_W-2-:ROW_W]),
       .queue_reach      ($signed(queue_data[REACH_W-1:0])),
-      .target_empty     (target_empty),
+      .target_empty     (target_empty | ~unit_rst_n_reg[RESET_TARGET]),
       .target_pop       (target_pop),
       .target_data      (target_data),
       .m_axis_out_tdata (m_axis_out_tdata),
-      .m_axis_out_tvalid(out_tvalid),
+      .m_axis_out_tvalid(m_axis_out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
       .m_axis_out_tuser (m_axis_out_tuser),
       .m_axis_out_tlast (m_axis_out_tlast),
@@ -1089,7 +1087,7 @@ module gsn_top #(
       .rst_n             (rst_n),
       .cfg_bank0         (cfg_bank0),
       .cfg_bank1         (cfg_bank1),
-      .map_valid         (map_valid & unit_rst_n_reg[RESET_PACER]),
+      .map_valid         (map_valid),
       .map_word          (map_word),
       .map_row           (map_row),
       .map_col           (map_col),
@@ -1143,9 +1141,6 @@ module gsn_top #(
       .m_axi_rvalid      (m_axi_rvalid),
       .m_axi_rready      (m_axi_rready)
   );
-
-  // The pacer's output valid, low from the first cycle of rst_n low
-  assign m_axis_out_tvalid = out_tvalid & rst_n;
 
   // Error events and counts
   // Both rectifiers can count a grid underrun in one cycle, and the register
