@@ -28,24 +28,48 @@ include tools/synth.mk
 VERILATOR := verilator
 VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
 # C++ optimization: a build whose tests run for seconds compiles faster at -O1
-# than its tests lose by it (VERILATOR_OPT set for that build).
+# than its tests lose by it (VERILATOR_OPT set for that build). The level goes
+# to the code that runs every cycle and to the run-time library. The code that
+# runs once (constructors, initial blocks and the table of coverage points)
+# stays at Verilator's -O0, because one function of it takes minutes at -O1
+# in a coverage build.
 VERILATOR_OPT ?= -O2
 VERILATOR_BUILD_FLAGS = --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
-  -CFLAGS $(VERILATOR_OPT) $(VERILATOR_LANGUAGE) $(WAIVERS) $(CHECKER_LIBRARY)
+  $(VERILATOR_LANGUAGE) $(WAIVERS) $(CHECKER_LIBRARY) $(COVERAGE_FLAGS)
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Coverage
+# With COVERAGE=1 every Verilator build counts lines, branches and the cover
+# points of the checkers, and every run of it writes its own file to
+# COVERAGE_DATA (see dv/verilator_build.sh). make coverage merges them. A
+# change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
+COVERAGE ?= 0
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+COVERAGE_STAMP := $(BUILD)/coverage_setting.txt
+ifeq ($(COVERAGE),1)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+export GSN_COVERAGE_DATA := $(abspath $(COVERAGE_DATA))
+else
+COVERAGE_FLAGS :=
+unexport GSN_COVERAGE_DATA
+endif
+$(shell mkdir -p $(BUILD) && { echo $(COVERAGE) | cmp -s - $(COVERAGE_STAMP) || echo $(COVERAGE) > $(COVERAGE_STAMP); })
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this
 # make's job server, copies in the run-time library from VERILATOR_RUNTIME and
 # keeps only the binary. The library is built once per test run.
 VERILATOR_SCRIPT := dv/verilator_build.sh
-VERILATOR_RUNTIME ?= $(BUILD)/verilator_runtime
+VERILATOR_RUNTIME ?= $(BUILD)/verilator_runtime$(if $(COVERAGE_FLAGS),_coverage)
 
 $(VERILATOR_RUNTIME)/flags.txt: $(VERILATOR_SCRIPT)
-	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" bash $(VERILATOR_SCRIPT) --runtime $(VERILATOR_RUNTIME) \
+	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" bash $(VERILATOR_SCRIPT) \
+	  --runtime $(VERILATOR_RUNTIME) \
 	  -- $(VERILATOR_BUILD_FLAGS)
 
 # $(call verilator_build,NAME,TOP,SOURCES)
-verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) \
+verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" \
+  bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) \
   $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
 
 # $(call verilator_run,NAME,PLUSARGS)
@@ -70,12 +94,15 @@ SLANG_KEYWORDS := 1364-2005+$(CURDIR)/rtl/*.v,$(CURDIR)/rtl/*.vh,$(CURDIR)/$(MOD
 SLANG_FLAGS := --std 1800-2017 --map-keyword-version '$(SLANG_KEYWORDS)' \
   -Weverything -Werror $(SLANG_WAIVERS) -q
 
-.PHONY: help all lint lint-sources test elab formal mutants synth synth-units synth-unit-list synth-layout \
+.PHONY: help all lint lint-sources test coverage elab formal mutants synth synth-units synth-unit-list synth-layout \
   pnr clean
 
 help:
 	@echo "make lint      Verilator and slang on the full, layout and proof builds"
-	@echo "make test      every test of TESTS (ONLY=patterns picks some, SEED=n)"
+	@echo "make test      every test of TESTS but the release tests (ONLY=patterns picks any, SEED=n,"
+	@echo "               COVERAGE=1 for coverage-instrumented builds)"
+	@echo "make test-long the release tests of dv/release_tests.mk"
+	@echo "make coverage  line, branch and cover-point report of the last make test COVERAGE=1"
 	@echo "make elab      synthesis elaboration check at full size with macros"
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
@@ -124,7 +151,9 @@ elab:
 TESTS :=
 TEST_BUILDS :=
 KNOWN_FAILING :=
+RELEASE_TESTS :=
 -include dv/known_issues.mk
+-include dv/release_tests.mk
 -include dv/model/unit.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top.mk
@@ -135,13 +164,18 @@ KNOWN_FAILING :=
 TEST_DIR := $(BUILD)/tests
 TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 1800
-SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(TESTS))
+# make test runs every test but those of RELEASE_TESTS, which make test-long
+# runs before a release. ONLY picks from both.
+SUITE ?= ci
+SUITE_TESTS := $(if $(filter long,$(SUITE)),$(filter $(RELEASE_TESTS),$(TESTS)),$(filter-out $(RELEASE_TESTS),$(TESTS)))
+SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(SUITE_TESTS))
 
 # A test needs TEST_NEEDS_<name> when its makefile sets it, and otherwise the
 # shared builds of its unit, which sit in $(BUILD)/<first word of its name>.
 test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))), \
   $(filter $(BUILD)/$(firstword $(subst _, ,$(1)))/%,$(TEST_BUILDS)),$(TEST_NEEDS_$(1)))
 SELECTED_BUILDS := $(sort $(foreach name,$(SELECTED_TESTS),$(call test_needs,$(name))))
+$(filter %/sim,$(TEST_BUILDS)): $(COVERAGE_STAMP)
 
 # Start order
 # The tests on the 1920-column builds run for minutes, so they and their builds
@@ -184,7 +218,9 @@ build_log = $(TEST_BUILD_DIR)/$(call build_name,$(1)).log
 define test_build_rule
 $(call build_stamp,$(1)):
 	@echo "build $(1)"
-	@if timeout $(BUILD_TIMEOUT) $$(MAKE) --no-print-directory $(1) > $(call build_log,$(1)) 2>&1; then \
+	@TIMEFORMAT='%R %U %S'; \
+	if { time timeout $(BUILD_TIMEOUT) $$(MAKE) --no-print-directory $(1) > $(call build_log,$(1)) 2>&1; } \
+	  2> $(patsubst %.status,%.time,$(call build_stamp,$(1))); then \
 	  echo pass > $$@; \
 	else \
 	  status=$$$$?; echo fail > $$@; \
@@ -217,20 +253,24 @@ test-list:
 # The summary runs even when the runs stop early, for example on a full disk,
 # and a test without a status counts as failed.
 test:
-	@rm -rf $(TEST_DIR)
+	@rm -rf $(TEST_DIR) $(if $(COVERAGE_FLAGS),$(COVERAGE_DATA))
 	@mkdir -p $(TEST_BUILD_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
 	@$(MAKE) --no-print-directory $(TEST_BUILD_DIR)/runtime.status
-	@$(MAKE) --no-print-directory test-long test-short
+	@$(MAKE) --no-print-directory test-first test-rest
 	@$(test_summary)
 
-# Each exits 0 even when a run stopped early, so that the other goes on.
-.PHONY: test-long test-short
+.PHONY: test-long
 test-long:
+	@$(MAKE) --no-print-directory test SUITE=long
+
+# Each exits 0 even when a run stopped early, so that the other goes on.
+.PHONY: test-first test-rest
+test-first:
 	@$(if $(strip $(LONG_TESTS)),$(MAKE) --no-print-directory $(ORDERED_LONG_TESTS:%=$(TEST_DIR)/%.status) \
 	  || echo "test: the long test runs stopped early (make exited with $$?)")
 
-test-short:
+test-rest:
 	@$(if $(strip $(SHORT_TESTS)),$(MAKE) --no-print-directory $(SHORT_TESTS:%=$(TEST_DIR)/%.status) \
 	  || echo "test: the short test runs stopped early (make exited with $$?)")
 
@@ -243,8 +283,8 @@ $(TEST_DIR)/%.status:
 	if [ -n "$$failed_builds" ]; then \
 	  echo "$*: not run, because a build it needs failed (log in$$failed_builds)" > $(TEST_DIR)/$*.log; \
 	  echo fail > $@; \
-	elif timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(addprefix -o ,$(TEST_BUILDS)) $* \
-	  > $(TEST_DIR)/$*.log 2>&1; then \
+	elif TIMEFORMAT='%R %U %S'; { time GSN_TEST_NAME=$* timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory \
+	  $(addprefix -o ,$(TEST_BUILDS)) $* > $(TEST_DIR)/$*.log 2>&1; } 2> $(TEST_DIR)/$*.time; then \
 	  echo pass > $@; \
 	else \
 	  status=$$?; echo fail > $@; \
@@ -286,10 +326,37 @@ for name in $(KNOWN_FAILING); do \
     unexpected=$$((unexpected + 1)); echo "KNOWN_FAILING names no test: $$name"; \
   fi; \
 done; \
+for name in $(RELEASE_TESTS); do \
+  if [[ " $(strip $(TESTS)) " != *" $$name "* ]]; then \
+    unexpected=$$((unexpected + 1)); echo "RELEASE_TESTS names no test: $$name"; \
+  fi; \
+done; \
 echo "$$known_failed known issues ran and failed, as dv/known_issues.mk lists"; \
 echo "$$passed passed, $$failed failed"; \
+$(test_times); \
 [ $$unexpected -eq 0 ]
 endef
+
+# Wall and user time of the builds and tests, from their .time files, and the
+# ten that took the most user time
+define test_times
+for file in $(TEST_BUILD_DIR)/*.time $(TEST_DIR)/*.time; do \
+  [ -s "$$file" ] && echo "$$(basename $${file%.time}) $$(tail -n 1 $$file)"; \
+done 2>/dev/null | awk '{ user = $$3 + $$4; total += user; print user, $$2, $$1 } \
+  END { printf "%.0f s of user and system time in builds and tests\n", total > "/dev/stderr" }' \
+  | sort -rn | head -n 10 | awk '{ printf "  %7.0f s user, %6.0f s wall  %s\n", $$1, $$2, $$3 }'
+endef
+
+# Coverage report
+# The data of the last make test COVERAGE=1 is merged and held to 90% of the
+# lines and branches of the files of rtl/gsn.f, to COVERAGE_UNIT_FLOOR in every
+# one of them, and to the cover points of dv/coverage/cover_plan.txt.
+COVERAGE_UNIT_FLOOR ?= 75
+
+coverage:
+	python3 dv/coverage/report.py --data $(COVERAGE_DATA) --work $(COVERAGE_DIR) \
+	  --exclusions dv/coverage/exclusions.txt --plan dv/coverage/cover_plan.txt \
+	  --unit-floor $(COVERAGE_UNIT_FLOOR)
 
 # Synthesis
 # Full size and layout size at the slow corner, and every unit of gsn_top

@@ -11,6 +11,12 @@ set -euo pipefail
 verilator="${VERILATOR:-verilator}"
 make_command="${MAKE:-make}"
 jobs=()
+# VERILATOR_OPT, when set, is the C++ optimization of the code that runs every
+# cycle and of the run-time library.
+optimization=()
+if [ -n "${VERILATOR_OPT:-}" ]; then
+  optimization=(OPT_FAST="$VERILATOR_OPT" OPT_GLOBAL="$VERILATOR_OPT")
+fi
 case "${MAKEFLAGS:-}" in
   *jobserver*) ;;
   *) jobs=(-j "$(nproc)") ;;
@@ -46,7 +52,7 @@ if [ "$1" = --runtime ]; then
     > "$runtime/gsn_runtime.sv"
   "$verilator" "$@" -Mdir "$runtime" --top-module gsn_runtime "$runtime/gsn_runtime.sv"
   # shellcheck disable=SC2046
-  $make_command --no-print-directory -C "$runtime" -f Vgsn_runtime.mk "${jobs[@]}" \
+  $make_command --no-print-directory -C "$runtime" -f Vgsn_runtime.mk "${jobs[@]}" "${optimization[@]}" \
     $(globals_of "$runtime" gsn_runtime)
   flags_of "$runtime" gsn_runtime > "$runtime/flags.tmp"
   mv "$runtime/flags.tmp" "$runtime/flags.txt"
@@ -77,7 +83,22 @@ if [ -f "$runtime/flags.txt" ] && flags_of "$dir" "$top" | cmp -s - "$runtime/fl
   done
 fi
 
-$make_command --no-print-directory -C "$dir" -f "V$top.mk" "${jobs[@]}" sim
+$make_command --no-print-directory -C "$dir" -f "V$top.mk" "${jobs[@]}" "${optimization[@]}" sim
 
 # The objects of all builds of a test run take several gigabytes.
 rm -f "$dir/V$top"* "$dir"/*.o "$dir"/*.d
+
+# Coverage
+# With GSN_COVERAGE_DATA set, sim becomes a script that gives every run its own
+# data file there, because tests run side by side from the same folder and
+# several runs share one binary.
+if [ -n "${GSN_COVERAGE_DATA:-}" ]; then
+  mv "$dir/sim" "$dir/sim.bin"
+  cat > "$dir/sim" << EOF
+#!/usr/bin/env bash
+mkdir -p "$GSN_COVERAGE_DATA"
+data=\$(mktemp --suffix=.dat "$GSN_COVERAGE_DATA/\${GSN_TEST_NAME:-run}.${dir//\//.}.XXXXXX")
+exec "\$(dirname "\$0")/sim.bin" "\$@" "+verilator+coverage+file+\$data"
+EOF
+  chmod +x "$dir/sim"
+fi
