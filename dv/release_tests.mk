@@ -1,0 +1,20 @@
+# Release tests: make test-long runs them before every release, make test and
+# CI leave them out, and make test ONLY=name runs any of them alone. Each has
+# its reason above it. Every figure of the README's measured results keeps at
+# least one of its runs in make test.
+
+# Its own 1920 x 128 build for one case, a known issue outside the map envelope
+RELEASE_TESTS += tb_lag_band_step_future
+# Their own 1920 x 32 build. Every lag case at 1920 x 72 in make test checks its words against the model at the same width
+RELEASE_TESTS += tb_full_width tb_full_width_future
+# v = y - 4 at 1920 columns: make test keeps it at the layout size (tb_lag_layout_shift_up_future), at the frame seam (tb_seam_future) and the 1% magnification of the same figure (tb_lag_stall_future)
+RELEASE_TESTS += tb_lag_shift_up_future
+# Reach steps of two, a known issue outside the 64-cycle promise with no figure of the measured results
+RELEASE_TESTS += tb_lag_reach_step2
+# Seams at 1920 columns beyond the figures: make test keeps the seam into v = y - 4 (tb_seam_future), the 60 frames per second seam (tb_seam_down5_p6666), back-to-back frames (tb_no_blanking, tb_seam_no_blank_future) and the previous map across a seam (tb_temporal_seam_future)
+RELEASE_TESTS += tb_seam_short_blank_future tb_seam_period_change tb_seam_down4_no_blank
+# The write gate at back-to-back seams with full-span rows, known issues whose figures are the hold lengths, and the words of the same case
+RELEASE_TESTS += tb_gate_seam_full_span tb_gate_seam_full_span_down4 tb_gate_seam_full_span_words
+# The stub datapath at 1920 x 1200 beyond the runs of the figures, which make test keeps (pace_identity_p3968, pace_stall, pace_down4_seam_p6666). v = y + 4 keeps its top-level case (tb_lag_shift_down_future)
+RELEASE_TESTS += pace_identity_p6600 pace_identity_rows pace_identity_gap49 pace_stall_p6600 pace_stall_rows \
+  pace_down4_seam pace_up4 pace_split
