@@ -35,42 +35,50 @@ VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
 # in a coverage build.
 VERILATOR_OPT ?= -O2
 VERILATOR_BUILD_FLAGS = --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
-  $(VERILATOR_LANGUAGE) $(WAIVERS) $(CHECKER_LIBRARY) $(COVERAGE_FLAGS)
+  $(VERILATOR_LANGUAGE) $(WAIVERS) $(CHECKER_LIBRARY)
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Coverage
-# With COVERAGE=1 every Verilator build counts lines, branches and the cover
-# points of the checkers, and every run of it writes its own file to
-# COVERAGE_DATA (see dv/verilator_build.sh). make coverage merges them. A
-# change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
+# With COVERAGE=1 the builds named by COVERAGE_BUILDS count lines, branches and
+# the cover points of the checkers, and every run of them writes its own file to
+# COVERAGE_DATA (see dv/verilator_build.sh). make coverage merges them. These
+# are the top-level builds and the unit builds of the units whose error and
+# corner paths the top level reaches least. The unit builds of the datapath
+# stay plain, because their units are covered from the top level and the
+# instrumentation costs most builds more than half their compile time again.
+# A change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
 COVERAGE ?= 0
+COVERAGE_BUILDS := tb_sim_% top/% pace rect/% dma_% ram_macros
+COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data
 COVERAGE_STAMP := $(BUILD)/coverage_setting.txt
-ifeq ($(COVERAGE),1)
-COVERAGE_FLAGS := --coverage-line --coverage-user
-export GSN_COVERAGE_DATA := $(abspath $(COVERAGE_DATA))
-else
-COVERAGE_FLAGS :=
+coverage_build = $(if $(filter 1,$(COVERAGE)),$(filter $(COVERAGE_BUILDS),$(1)))
 unexport GSN_COVERAGE_DATA
-endif
 $(shell mkdir -p $(BUILD) && { echo $(COVERAGE) | cmp -s - $(COVERAGE_STAMP) || echo $(COVERAGE) > $(COVERAGE_STAMP); })
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this
-# make's job server, copies in the run-time library from VERILATOR_RUNTIME and
-# keeps only the binary. The library is built once per test run.
+# make's job server, copies in the run-time library from VERILATOR_RUNTIME, or
+# its twin for coverage builds, and keeps only the binary. The library is
+# built once per test run.
 VERILATOR_SCRIPT := dv/verilator_build.sh
-VERILATOR_RUNTIME ?= $(BUILD)/verilator_runtime$(if $(COVERAGE_FLAGS),_coverage)
+VERILATOR_RUNTIME ?= $(BUILD)/verilator_runtime
 
 $(VERILATOR_RUNTIME)/flags.txt: $(VERILATOR_SCRIPT)
 	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" bash $(VERILATOR_SCRIPT) \
 	  --runtime $(VERILATOR_RUNTIME) \
 	  -- $(VERILATOR_BUILD_FLAGS)
 
+$(VERILATOR_RUNTIME)_coverage/flags.txt: $(VERILATOR_SCRIPT)
+	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" bash $(VERILATOR_SCRIPT) \
+	  --runtime $(VERILATOR_RUNTIME)_coverage \
+	  -- $(VERILATOR_BUILD_FLAGS) $(COVERAGE_FLAGS)
+
 # $(call verilator_build,NAME,TOP,SOURCES)
 verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" \
-  bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) \
-  $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
+  GSN_COVERAGE_DATA="$(if $(call coverage_build,$(1)),$(abspath $(COVERAGE_DATA)))" \
+  bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) $(VERILATOR_RUNTIME)$(if $(call coverage_build,$(1)),_coverage) \
+  -- $(VERILATOR_BUILD_FLAGS) $(if $(call coverage_build,$(1)),$(COVERAGE_FLAGS)) $(3)
 
 # $(call verilator_run,NAME,PLUSARGS)
 verilator_run = $(BUILD)/$(1)/sim $(VERILATOR_RUN_FLAGS) $(2) 2>&1 | tee $(BUILD)/$(1)/run.log
@@ -175,7 +183,8 @@ SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(SUITE_TESTS))
 test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))), \
   $(filter $(BUILD)/$(firstword $(subst _, ,$(1)))/%,$(TEST_BUILDS)),$(TEST_NEEDS_$(1)))
 SELECTED_BUILDS := $(sort $(foreach name,$(SELECTED_TESTS),$(call test_needs,$(name))))
-$(filter %/sim,$(TEST_BUILDS)): $(COVERAGE_STAMP)
+$(foreach build,$(filter %/sim,$(TEST_BUILDS)),$(if $(filter $(COVERAGE_BUILDS),$(patsubst \
+  $(BUILD)/%/sim,%,$(build))),$(eval $(build): $(COVERAGE_STAMP))))
 
 # Start order
 # The tests on the 1920-column builds run for minutes, so they and their builds
@@ -233,10 +242,11 @@ endef
 # failure here makes every build compile its own and fails nothing.
 $(TEST_BUILD_DIR)/runtime.status:
 	@mkdir -p $(TEST_BUILD_DIR)
-	@if $(MAKE) --no-print-directory $(VERILATOR_RUNTIME)/flags.txt > $(TEST_BUILD_DIR)/runtime.log 2>&1; then \
+	@if $(MAKE) --no-print-directory $(VERILATOR_RUNTIME)/flags.txt \
+	  $(if $(filter 1,$(COVERAGE)),$(VERILATOR_RUNTIME)_coverage/flags.txt) > $(TEST_BUILD_DIR)/runtime.log 2>&1; then \
 	  echo pass > $@; \
 	else \
-	  echo fail > $@; rm -rf $(VERILATOR_RUNTIME); \
+	  echo fail > $@; rm -rf $(VERILATOR_RUNTIME) $(VERILATOR_RUNTIME)_coverage; \
 	  echo "Verilator's run-time library did not build, so every build compiles its own," \
 	    "log in $(TEST_BUILD_DIR)/runtime.log"; \
 	fi
@@ -253,7 +263,7 @@ test-list:
 # The summary runs even when the runs stop early, for example on a full disk,
 # and a test without a status counts as failed.
 test:
-	@rm -rf $(TEST_DIR) $(if $(COVERAGE_FLAGS),$(COVERAGE_DATA))
+	@rm -rf $(TEST_DIR) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA))
 	@mkdir -p $(TEST_BUILD_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
 	@$(MAKE) --no-print-directory $(TEST_BUILD_DIR)/runtime.status
