@@ -18,3 +18,8 @@ RELEASE_TESTS += tb_gate_seam_full_span tb_gate_seam_full_span_down4 tb_gate_sea
 # The stub datapath at 1920 x 1200 beyond the runs of the figures, which make test keeps (pace_identity_p3968, pace_stall, pace_down4_seam_p6666). v = y + 4 keeps its top-level case (tb_lag_shift_down_future)
 RELEASE_TESTS += pace_identity_p6600 pace_identity_rows pace_identity_gap49 pace_stall_p6600 pace_stall_rows \
   pace_down4_seam pace_up4 pace_split
+# The layout-size case with the left eye falling behind, beyond the figures, which keep the three other layout-size cases
+RELEASE_TESTS += tb_lag_layout_left_fall_future
+# Five of the six quality scenes at 320 x 64, whose figure make quality-rtl measures with all six before a release. make test keeps the occluding steps
+RELEASE_TESTS += tb_quality_plane_future tb_quality_plane_misaligned_future tb_quality_slanted_future \
+  tb_quality_slanted_misaligned_future tb_quality_steps_misaligned_future
