@@ -35,7 +35,7 @@ $(foreach size,small odd short proof mid wide,$(eval $(call tb_sim,$(size)): VER
 # Cases of the reference model, by build
 TB_CASES_small := regs random_texture planes steps slanted offset_mid offset_width offset_clamp \
   textureless no_paths uniq_off uniq_strict lrc_off lrc_tolerance0 subpix_off refine_off checks_off \
-  p1_above_p2 penalty_max penalty_zero edge_low arm_wide arm_zero input_bits_10 input_bits_12 \
+  p1_above_p2 penalty_max penalty_zero edge_low arm_wide arm_zero input_bits_9 input_bits_10 input_bits_11 input_bits_12 \
   input_bits_8_noise input_bits_low input_bits_high shadow_mid_frame commit_during_drain go_late \
   go_clear back_to_back \
   rate_max backpressure backpressure_heavy right_skew map map_double_buffer reset_between_frames irq \

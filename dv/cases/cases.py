@@ -268,6 +268,8 @@ def bits_case(name, description, written, bits):
 
 bits_case("input_bits_10", "10-bit input with noise in tdata bits 15:10.", 10, 10)
 bits_case("input_bits_12", "12-bit input with noise in tdata bits 15:12.", 12, 12)
+bits_case("input_bits_9", "9-bit input with noise in tdata bits 15:9.", 9, 9)
+bits_case("input_bits_11", "11-bit input with noise in tdata bits 15:11.", 11, 11)
 bits_case("input_bits_8_noise", "8-bit input with noise in tdata bits 15:8.", 8, 8)
 bits_case("input_bits_low", "INPUT_BITS 3 clamps to 8.", 3, 8)
 bits_case("input_bits_high", "INPUT_BITS 15 clamps to 12.", 15, 12)
