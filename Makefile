@@ -51,13 +51,12 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 # A change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
 COVERAGE ?= 0
 COVERAGE_BUILDS := tb_sim_small tb_sim_odd tb_sim_short tb_sim_tall tb_sim_proof \
-  tb_sim_quality top/% pace rect/% dma_% ram_macros
+  tb_sim_quality top/% pace rect/% dma_% cost_temporal_% ram_macros
 COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data
 COVERAGE_STAMP := $(BUILD)/coverage_setting.txt
-coverage_build = $(if $(filter 1,$(COVERAGE)),$(filter $(COVERAGE_BUILDS),$(1)))
-unexport GSN_COVERAGE_DATA
+unexport GSN_COVERAGE_DATA GSN_COVERAGE_BUILDS GSN_COVERAGE_FLAGS GSN_BUILD_ROOT
 $(shell mkdir -p $(BUILD) && { echo $(COVERAGE) | cmp -s - $(COVERAGE_STAMP) || echo $(COVERAGE) > $(COVERAGE_STAMP); })
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this
@@ -78,10 +77,12 @@ $(VERILATOR_RUNTIME)_coverage/flags.txt: $(VERILATOR_SCRIPT)
 	  -- $(VERILATOR_BUILD_FLAGS) $(COVERAGE_FLAGS)
 
 # $(call verilator_build,NAME,TOP,SOURCES)
+# The script picks the coverage builds itself, because some callers name the
+# build by $@, which is only known when the recipe runs.
 verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" \
-  GSN_COVERAGE_DATA="$(if $(call coverage_build,$(1)),$(abspath $(COVERAGE_DATA)))" \
-  bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) $(VERILATOR_RUNTIME)$(if $(call coverage_build,$(1)),_coverage) \
-  -- $(VERILATOR_BUILD_FLAGS) $(if $(call coverage_build,$(1)),$(COVERAGE_FLAGS)) $(3)
+  $(if $(filter 1,$(COVERAGE)),GSN_BUILD_ROOT="$(BUILD)" GSN_COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
+  GSN_COVERAGE_FLAGS="$(COVERAGE_FLAGS)" GSN_COVERAGE_DATA="$(abspath $(COVERAGE_DATA))") \
+  bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
 
 # $(call verilator_run,NAME,PLUSARGS)
 verilator_run = $(BUILD)/$(1)/sim $(VERILATOR_RUN_FLAGS) $(2) 2>&1 | tee $(BUILD)/$(1)/run.log
@@ -364,7 +365,7 @@ endef
 # The data of the last make test COVERAGE=1 is merged and held to 90% of the
 # lines and branches of the files of rtl/gsn.f, to COVERAGE_UNIT_FLOOR in every
 # one of them, and to the cover points of dv/coverage/cover_plan.txt.
-COVERAGE_UNIT_FLOOR ?= 75
+COVERAGE_UNIT_FLOOR ?= 85
 
 coverage:
 	python3 dv/coverage/report.py --data $(COVERAGE_DATA) --work $(COVERAGE_DIR) \

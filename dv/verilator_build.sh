@@ -67,8 +67,25 @@ shift 4
 # The mutant runner tells a build that failed from a test that failed by this line.
 trap 'status=$?; if [ $status -ne 0 ]; then echo "verilator_build.sh: the build in $dir failed" >&2; fi' EXIT
 
+# Coverage builds
+# With GSN_COVERAGE_DATA set, a build whose folder below GSN_BUILD_ROOT matches
+# one of the make patterns of GSN_COVERAGE_BUILDS is verilated with
+# GSN_COVERAGE_FLAGS and links the coverage twin of the run-time library.
+coverage=()
+if [ -n "${GSN_COVERAGE_DATA:-}" ]; then
+  name=${dir#"${GSN_BUILD_ROOT:-build}"/}
+  for pattern in ${GSN_COVERAGE_BUILDS:-}; do
+    # shellcheck disable=SC2053
+    if [[ $name == ${pattern/\%/*} ]]; then
+      read -r -a coverage <<< "${GSN_COVERAGE_FLAGS:-}"
+      runtime=${runtime}_coverage
+      break
+    fi
+  done
+fi
+
 mkdir -p "$dir"
-"$verilator" "$@" -Mdir "$dir" -o sim --top-module "$top"
+"$verilator" "$@" "${coverage[@]}" -Mdir "$dir" -o sim --top-module "$top"
 
 # A build verilated with other switches or C++ flags compiles its own library.
 # The copies are touched, so that they are newer than the makefile Verilator
@@ -89,10 +106,10 @@ $make_command --no-print-directory -C "$dir" -f "V$top.mk" "${jobs[@]}" "${optim
 rm -f "$dir/V$top"* "$dir"/*.o "$dir"/*.d
 
 # Coverage
-# With GSN_COVERAGE_DATA set, sim becomes a script that gives every run its own
-# data file there, because tests run side by side from the same folder and
-# several runs share one binary.
-if [ -n "${GSN_COVERAGE_DATA:-}" ]; then
+# In a coverage build, sim becomes a script that gives every run its own data
+# file in GSN_COVERAGE_DATA, because tests run side by side from the same
+# folder and several runs share one binary.
+if [ "${#coverage[@]}" -gt 0 ]; then
   mv "$dir/sim" "$dir/sim.bin"
   cat > "$dir/sim" << EOF
 #!/usr/bin/env bash
