@@ -23,3 +23,6 @@ RELEASE_TESTS += tb_lag_layout_left_fall_future
 # Five of the six quality scenes at 320 x 64, whose figure make quality-rtl measures with all six before a release. make test keeps the occluding steps
 RELEASE_TESTS += tb_quality_plane_future tb_quality_plane_misaligned_future tb_quality_slanted_future \
   tb_quality_slanted_misaligned_future tb_quality_steps_misaligned_future
+# The 96- and 160-column builds: random grid maps and the mirrored maps there. make test keeps the random maps at 64 columns and the mirrored maps at 32 and 64 columns
+RELEASE_TESTS += $(addprefix tb_rect_stress_mid_,2 9 13 28) tb_rect_mirror_newest_mid \
+  $(addprefix tb_rect_stress_wide_,3 5 8 12) tb_rect_mirror_newest_wide
