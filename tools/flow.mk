@@ -29,6 +29,16 @@ mkdir -p $(BUILD)/$(1) && \
 $(SIM_TOOL) sim --top $(2) --seed $(SEED) $(CHECKER_LIBRARY) $(3) $(4) 2>&1 | tee $(BUILD)/$(1)/run.log
 endef
 
+# SVA twins in the four-state simulator
+# $(call sva_run,NAME,TOP,SOURCES,PLUSARGS)
+# The same as sim_run, with a failed assertion ending the run with exit 1 and
+# the run's end written to a status file.
+define sva_run
+mkdir -p $(BUILD)/$(1) && \
+$(SIM_TOOL) sim --top $(2) --seed $(SEED) --error-exit 1 --status $(BUILD)/$(1)/status --status-ended \
+  $(CHECKER_LIBRARY) $(3) $(4) 2>&1 | tee $(BUILD)/$(1)/run.log
+endef
+
 .PHONY: tool-versions
 tool-versions:
 	@$(SYNTH_TOOL) --version | head -n 1
