@@ -2,6 +2,8 @@
 prove
 cover
 bmc
+drain
+drain_cover
 
 [options]
 prove: mode prove
@@ -10,12 +12,20 @@ cover: mode cover
 cover: depth 40
 bmc: mode bmc
 bmc: depth 60
+drain: mode prove
+drain: depth 4
+drain_cover: mode cover
+drain_cover: depth 45
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -F rtl/gsn_proof.f gsn_formal_pacer.sv --top gsn_formal_pacer
+prove: read_slang -F rtl/gsn_proof.f gsn_formal_pacer.sv --top gsn_formal_pacer
+cover: read_slang -F rtl/gsn_proof.f gsn_formal_pacer.sv --top gsn_formal_pacer
+bmc: read_slang -F rtl/gsn_proof.f gsn_formal_pacer.sv --top gsn_formal_pacer
+drain: read_slang -D GSN_FORMAL_DRAIN -F rtl/gsn_proof.f gsn_formal_pacer.sv --top gsn_formal_pacer
+drain_cover: read_slang -D GSN_FORMAL_DRAIN -F rtl/gsn_proof.f gsn_formal_pacer.sv --top gsn_formal_pacer
 prep -top gsn_formal_pacer
 
 [files]

@@ -231,6 +231,133 @@ module gsn_formal_pacer #(
     end
   end
 
+
+`ifdef GSN_FORMAL_DRAIN
+  // Drain time
+  // With the output always ready, every target entry taken more than 2W + 8
+  // cycles ahead of its target, and every word of a row accepted by its
+  // floor, 2(W - 1) + 4 cycles before its target, the last pixel of each row
+  // leaves by the later of its target plus one and the previous row's last
+  // pixel plus 2W. Times compare modulo 2^32, so entries lie within 2^30
+  // cycles of the current cycle.
+  localparam [`GSN_TIME_W-1:0] ROW_TIME = 2 * IMG_WIDTH;
+  localparam [`GSN_TIME_W-1:0] FIRST_LEAD = 2 * (IMG_WIDTH - 1);
+  localparam [`GSN_TIME_W-1:0] FLOOR_LEAD = FIRST_LEAD + 4;
+
+
+  // Differences for the modulo-2^32 order: a comes before b when a - b is negative
+  wire [`GSN_TIME_W-1:0] late_0;
+  wire [`GSN_TIME_W-1:0] late_1;
+  wire [`GSN_TIME_W-1:0] late_2;
+  wire [`GSN_TIME_W-1:0] late_3;
+  wire [`GSN_TIME_W-1:0] late_4;
+  wire [`GSN_TIME_W-1:0] late_5;
+  wire [`GSN_TIME_W-1:0] late_6;
+  wire [`GSN_TIME_W-1:0] late_7;
+  wire [`GSN_TIME_W-1:0] late_8;
+
+  reg [`GSN_TIME_W-1:0] past_cycle_reg;
+  reg drain_take_reg;
+  reg sched_held_reg;
+  reg [`GSN_TIME_W-1:0] sched_time_reg;
+  reg [`GSN_TIME_W-1:0] row_target_reg;
+  reg [`GSN_TIME_W-1:0] row_first_reg;
+  reg [`GSN_TIME_W-1:0] prev_end_reg;
+  reg prev_end_valid_reg;
+
+  // A row end older than 2^30 cycles is forgotten, so that the order of
+  // times modulo 2^32 never wraps. No row can wait that long behind it.
+  localparam [`GSN_TIME_W-1:0] AGE_LIMIT = 32'h4000_0000;
+  wire [`GSN_TIME_W-1:0] prev_age = cycle - prev_end_reg;
+  wire row_first_beat = beat && out_col_reg == {COL_W{1'b0}};
+  // Words of the row being drained that have not left
+  wire [COUNT_W-1:0] row_rest = (out_col_reg == {COL_W{1'b0}}) ? {COUNT_W{1'b0}} :
+      IMG_WIDTH - out_col_reg[COUNT_W-1:0];
+  wire row_last_beat = beat && out_col_reg == LAST_COL;
+  wire [`GSN_TIME_W-1:0] entry_lead = target_time - cycle;
+  wire [`GSN_TIME_W-1:0] sched_lead = sched_time_reg - cycle;
+  wire [`GSN_TIME_W-1:0] prev_next = prev_end_reg + ROW_TIME;
+  wire [`GSN_TIME_W-1:0] stated_bound = (prev_end_valid_reg && late_0[`GSN_TIME_W-1]) ?
+      prev_next : row_target_reg + 1'b1;
+
+  always @(posedge clk) begin
+    past_cycle_reg <= cycle;
+    if (!rst_n) begin
+      drain_take_reg <= 1'b0;
+      sched_held_reg <= 1'b0;
+      prev_end_valid_reg <= 1'b0;
+    end else begin
+      drain_take_reg <= target_pop;
+      if (drain_take_reg) sched_held_reg <= 1'b1;
+      else if (row_first_beat) sched_held_reg <= 1'b0;
+      if (row_last_beat) prev_end_valid_reg <= 1'b1;
+      else if (prev_age == AGE_LIMIT) prev_end_valid_reg <= 1'b0;
+    end
+    if (drain_take_reg) sched_time_reg <= target_time;
+    if (row_first_beat) begin
+      row_target_reg <= sched_time_reg;
+      row_first_reg <= cycle;
+    end
+    if (row_last_beat) prev_end_reg <= cycle;
+  end
+
+  always @(*) begin
+    if (started_reg && past_rst_n_reg && rst_n) assume (cycle == past_cycle_reg + 1'b1);
+    assume (m_axis_out_tready);
+    if (drain_take_reg) assume (entry_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b00 && entry_lead > ROW_TIME + 4'd8);
+    if (sched_held_reg) assume (sched_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b00 || sched_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b11);
+    if (sched_held_reg && !late_1[`GSN_TIME_W-1]) assume (held >= row_rest + IMG_WIDTH);
+  end
+
+  // Invariants for the induction
+  // The next row's first pixel leaves by the later of its first-pixel time
+  // and two cycles after the previous row's last pixel, and the pixels of a
+  // row leave two cycles apart.
+  wire [`GSN_TIME_W-1:0] own_first = sched_time_reg - FIRST_LEAD;
+  wire [`GSN_TIME_W-1:0] next_first = (prev_end_valid_reg && late_2[`GSN_TIME_W-1]) ?
+      prev_end_reg + 2'd2 : own_first;
+  wire [`GSN_TIME_W-1:0] row_own_first = row_target_reg - FIRST_LEAD;
+  wire [`GSN_TIME_W-1:0] row_first_limit = (prev_end_valid_reg && late_3[`GSN_TIME_W-1]) ?
+      prev_end_reg + 2'd2 : row_own_first;
+  wire [`GSN_TIME_W-1:0] row_elapsed = cycle - row_first_reg;
+  wire [`GSN_TIME_W-1:0] row_lead = row_target_reg - row_first_reg;
+  wire [COUNT_W-1:0] readable = {{(COUNT_W - $clog2(BUFFER_WORDS) - 1) {1'b0}}, u_pacer.stored_reg} +
+      {{(COUNT_W - 1) {1'b0}}, u_pacer.loaded_reg};
+  wire [COUNT_W-1:0] row_left = IMG_WIDTH - out_col_reg[COUNT_W-1:0];
+
+  assign late_0 = row_target_reg + 1'b1 - (prev_next);
+  assign late_1 = cycle - (sched_time_reg - FLOOR_LEAD);
+  assign late_2 = own_first - (prev_end_reg + 2'd2);
+  assign late_3 = row_own_first - (prev_end_reg + 2'd2);
+  assign late_4 = stated_bound - (cycle);
+  assign late_5 = cycle - 1'b1 - (u_pacer.sched_start_reg);
+  assign late_6 = next_first - (cycle);
+  assign late_7 = cycle - (sched_time_reg - FLOOR_LEAD + 2'd2);
+  assign late_8 = row_first_limit - (row_first_reg);
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      if (row_last_beat) assert (!late_4[`GSN_TIME_W-1]);
+      cover (row_last_beat);
+
+      assert (drain_take_reg == u_pacer.take_reg);
+      assert (sched_held_reg == u_pacer.sched_valid_reg);
+      if (sched_held_reg) assert (u_pacer.sched_start_reg == sched_time_reg - ROW_TIME);
+      if (u_pacer.start_ok_reg) assert (sched_held_reg && !late_5[`GSN_TIME_W-1]);
+      if (sched_held_reg && out_col_reg == {COL_W{1'b0}}) assert (!late_6[`GSN_TIME_W-1]);
+      if (sched_held_reg && !late_7[`GSN_TIME_W-1]) assert (readable >= row_rest + IMG_WIDTH);
+      if (out_col_reg != {COL_W{1'b0}}) begin
+        assert (row_elapsed == {out_col_reg, 1'b0} - 1'b1 + u_pacer.tvalid_reg);
+        assert (!late_8[`GSN_TIME_W-1]);
+        assert (readable >= row_left);
+        assert (!u_pacer.tvalid_reg || u_pacer.loaded_reg);
+        assert (row_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b00 || row_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b11);
+        if (prev_end_valid_reg) assert (row_first_reg - prev_end_reg >= 2'd2 && row_first_reg - prev_end_reg < AGE_LIMIT);
+      end
+      if (prev_end_valid_reg) assert (prev_age != {`GSN_TIME_W{1'b0}} && prev_age <= AGE_LIMIT);
+    end
+  end
+`endif
   // Invariants for the induction
   // The raster position that the schedule entry ahead of the output belongs
   // to, and the one the model hands out on the next pop.
