@@ -70,7 +70,7 @@ SLANG_KEYWORDS := 1364-2005+$(CURDIR)/rtl/*.v,$(CURDIR)/rtl/*.vh,$(CURDIR)/$(MOD
 SLANG_FLAGS := --std 1800-2017 --map-keyword-version '$(SLANG_KEYWORDS)' \
   -Weverything -Werror $(SLANG_WAIVERS) -q
 
-.PHONY: help all lint lint-sources test elab formal mutants synth synth-units synth-unit-list synth-layout \
+.PHONY: help all lint lint-sources test elab formal formal-long formal-sva mutants synth synth-units synth-unit-list synth-layout \
   pnr clean
 
 help:
@@ -80,7 +80,7 @@ help:
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
 	@echo "make all       lint, test and elab"
-	@echo "make formal, mutants, pnr, clean"
+	@echo "make formal, formal-long, formal-sva, mutants, pnr, clean"
 
 all: lint test elab
 
@@ -325,37 +325,77 @@ synth-unit-%:
 	$(call synth_run,$*,rtl/gsn_full.f,syn/gsn_unit.sdc,$(SYNTH_DIR)/units/$*)
 
 # Formal proofs
-# Every task of FORMAL_RUNS runs in its own folder under $(FORMAL_DIR). A task
-# passes only when SymbiYosys reports PASS within FORMAL_TIMEOUT seconds, so a
-# failed, undecided, stopped or crashed proof fails the target.
+# FORMAL_RUNS is the set that CI runs, FORMAL_JOBS at a time, within
+# FORMAL_BUDGET seconds on two cores. Each task passes only when SymbiYosys
+# reports PASS within FORMAL_TIMEOUT seconds, so a failed, undecided, stopped
+# or crashed proof, a missing tool and a time-out fail the target. The longest
+# tasks start first. The cover tasks of FORMAL_LONG_RUNS take three minutes
+# or more each and show only that the checked events happen, so they run in
+# formal-long.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 300
+FORMAL_BUDGET ?= 360
+FORMAL_JOBS ?= 2
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
-FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover dma:cover_read census:prove census:cover \
-  rlc:prove rlc:prove4 rlc:cover agg:timing agg:word agg:skew agg:cover
-FORMAL_RUNS += engine:ports engine:source engine:deadline engine:cover
+FORMAL_RUNS := engine:source dma:cover dma:prove lag:target pacer:drain engine:ports census:cover \
+  census:prove pacer:cover dma:cover_read rlc:cover agg:word engine:deadline pacer:prove agg:skew \
+  rlc:prove4 rlc:prove agg:timing
+FORMAL_LONG_RUNS := agg:cover engine:cover lag:cover pacer:drain_cover
 
-formal:
+.PHONY: formal formal-long formal-tools
+
+formal-tools:
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 	@yosys -q -p 'help read_slang' > /dev/null 2>&1 || { echo "formal: yosys has no read_slang" >&2; exit 1; }
+
+formal: formal-tools
 	@mkdir -p $(FORMAL_DIR)
-	@failed=0; \
-	for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; task=$${run#*:}; dir=$(CURDIR)/$(FORMAL_DIR)/$${name}_$${task}; \
-	  log=$(FORMAL_DIR)/$${name}_$${task}.log; rc=0; rm -rf $$dir; \
-	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f gsn_formal_$$name.sby -d $$dir $$task) > $$log 2>&1 || rc=$$?; \
-	  status=$$(cat $$dir/status 2>/dev/null || echo "no status"); \
-	  if [ $$rc -eq 124 ]; then status="timed out after $(FORMAL_TIMEOUT) s"; fi; \
-	  if [ $$rc -eq 0 ] && [ "$${status%% *}" = PASS ]; then \
-	    echo "PASS $$name $$task ($${status##* } s)"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$name $$task: $$status, log in $$log"; \
-	    { grep -E "failed assertion|Unreached cover|ERROR" $$log || tail -n 3 $$log; } | head -n 5 | sed 's/^/     /'; \
-	  fi; \
-	done; \
-	[ $$failed -eq 0 ]
+	@start=$$(date +%s); rc=0; \
+	echo $(FORMAL_RUNS) | tr ' ' '\n' | tr ':' ' ' | \
+	  timeout $(FORMAL_BUDGET) xargs -P $(FORMAL_JOBS) -L 1 bash -c \
+	  'formal/run_task.sh $$0 $$1 $(CURDIR)/$(FORMAL_DIR) $(FORMAL_TIMEOUT)' || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ]; then echo "FAIL formal: over the budget of $(FORMAL_BUDGET) s"; fi; \
+	echo "formal: $$seconds s of wall time, $(FORMAL_JOBS) tasks at a time"; \
+	[ $$rc -eq 0 ]
+
+formal-long: formal-tools
+	@mkdir -p $(FORMAL_DIR)
+	@rc=0; \
+	echo $(FORMAL_LONG_RUNS) | tr ' ' '\n' | tr ':' ' ' | \
+	  xargs -P $(FORMAL_JOBS) -L 1 bash -c \
+	  'formal/run_task.sh $$0 $$1 $(CURDIR)/$(FORMAL_DIR) 900' || rc=$$?; \
+	[ $$rc -eq 0 ]
+
+# SVA twins of the proofs in the four-state simulator
+# Two top-level cases run with every checker bound: the proof size with the
+# output paced at the sensor rate, and a small frame with the map written.
+# Each twin prints the cycles it checked at the end of the run, and the run
+# fails when a twin is missing or saw no traffic.
+FORMAL_SVA_DIR := $(BUILD)/formal_sva
+FORMAL_SVA_TWINS := engine pacer census agg
+
+.PHONY: formal-sva formal-sva-proof formal-sva-map
+
+formal-sva: formal-sva-proof formal-sva-map
+
+formal-sva-proof:
+	rm -rf $(FORMAL_SVA_DIR)/proof
+	mkdir -p $(FORMAL_SVA_DIR)/proof
+	python3 $(TB_OWN_CASES) lag_proof_identity $(FORMAL_SVA_DIR)/proof/case
+	$(call sva_run,formal_sva/proof,tb_gsn_top,$(call tb_sources,proof),+case=$(FORMAL_SVA_DIR)/proof/case +name=lag_proof_identity)
+	$(call expect_line,$(FORMAL_SVA_DIR)/proof/run.log,TB PASS lag_proof_identity)
+	python3 formal/check_twins.py $(FORMAL_SVA_DIR)/proof/run.log $(FORMAL_SVA_TWINS)
+
+formal-sva-map:
+	rm -rf $(FORMAL_SVA_DIR)/map
+	mkdir -p $(FORMAL_SVA_DIR)/map
+	python3 $(TB_MAKE_CASE) map $(FORMAL_SVA_DIR)/map/case
+	$(call sva_run,formal_sva/map,tb_gsn_top,$(call tb_sources,small),+case=$(FORMAL_SVA_DIR)/map/case +name=map)
+	$(call expect_line,$(FORMAL_SVA_DIR)/map/run.log,TB PASS map)
+	python3 formal/check_twins.py $(FORMAL_SVA_DIR)/map/run.log $(FORMAL_SVA_TWINS) dma
 
 # Mutants
 # Every row of dv/mutants/mutants.tsv whose unit is named in enabled.txt runs
