@@ -4,7 +4,8 @@
 import re
 import sys
 
-REPORT = re.compile(r"SVA twin gsn_formal_(\w+)_checker (\S+): (\d+) cycles(?:, (\d+) (?:pixels|W beats))?")
+REPORT = re.compile(r"SVA twin gsn_formal_(\w+)_checker (\S+): (\d+) cycles(?:, (\d+) (?:pixels|W beats))?"
+                    r"(?:, (\d+) rows checked)?")
 
 
 def main():
@@ -17,8 +18,9 @@ def main():
         for line in handle:
             match = REPORT.search(line)
             if match:
-                name, path, cycles, events = match.groups()
-                seen.setdefault(name, []).append((path, int(cycles), None if events is None else int(events)))
+                name, path, cycles, events, rows = match.groups()
+                seen.setdefault(name, []).append((path, int(cycles), None if events is None else int(events),
+                                                  None if rows is None else int(rows)))
     failed = 0
     for name in names:
         reports = seen.get(name, [])
@@ -26,10 +28,11 @@ def main():
             print(f"twins: gsn_formal_{name}_checker did not report in {log}", file=sys.stderr)
             failed += 1
             continue
-        for path, cycles, events in reports:
-            quiet = cycles == 0 or events == 0
+        for path, cycles, events, rows in reports:
+            quiet = cycles == 0 or events == 0 or rows == 0
             print(f"{'FAIL' if quiet else 'PASS'} {name} {path}: {cycles} cycles"
-                  + ("" if events is None else f", {events} events"))
+                  + ("" if events is None else f", {events} events")
+                  + ("" if rows is None else f", {rows} rows checked"))
             failed += quiet
     return 1 if failed else 0
 

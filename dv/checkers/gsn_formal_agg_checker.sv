@@ -234,6 +234,18 @@ module gsn_formal_agg_checker #(
         user.row - 1'b1
     );
 
+
+  // Run report, read by make formal-sva
+  int unsigned report_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_cycles <= 0;
+    end else begin
+      report_cycles <= report_cycles + 1;
+    end
+  end
+
+  final $display("SVA twin gsn_formal_agg_checker %m: %0d cycles", report_cycles);
 endmodule
 
 bind gsn_agg gsn_formal_agg_checker #(

@@ -139,6 +139,18 @@ module gsn_formal_census_checker #(
   ))
   else $error("%m: right column read differs from the rows given");
 
+
+  // Run report, read by make formal-sva
+  int unsigned report_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_cycles <= 0;
+    end else begin
+      report_cycles <= report_cycles + 1;
+    end
+  end
+
+  final $display("SVA twin gsn_formal_census_checker %m: %0d cycles", report_cycles);
 endmodule
 
 bind gsn_census gsn_formal_census_checker #(

@@ -231,6 +231,18 @@ module gsn_formal_dma_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) past_due && head_due |-> dma_frame_done)
   else $error("%m: frame done missing after B response %0d", b_count);
 
+
+  // Run report, read by make formal-sva
+  int unsigned report_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_cycles <= 0;
+    end else begin
+      report_cycles <= report_cycles + 1;
+    end
+  end
+
+  final $display("SVA twin gsn_formal_dma_checker %m: %0d cycles, %0d W beats", report_cycles, w_count);
 endmodule
 
 bind gsn_dma gsn_formal_dma_checker #(

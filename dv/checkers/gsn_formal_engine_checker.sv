@@ -3,7 +3,8 @@
 
 module gsn_formal_engine_checker #(
     parameter IMG_WIDTH  = 12,
-    parameter IMG_HEIGHT = 8
+    parameter IMG_HEIGHT = 8,
+    parameter NUM_DISP   = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,7 +37,20 @@ module gsn_formal_engine_checker #(
     input logic        out_ready,
     input logic        target_pop,
     input logic [76:0] target_data,
-    input logic [31:0] cycle
+    input logic [31:0] cycle,
+
+    input logic        ahead_valid,
+    input logic        ahead_ready,
+    input logic [11:0] ahead_row,
+    input logic        ahead_tag,
+    input logic [12:0] ahead_reach,
+    input logic [11:0] rows_done0,
+    input logic [11:0] rows_done1,
+    input logic [31:0] newest_event0,
+    input logic [31:0] newest_event1,
+    input logic [31:0] period0,
+    input logic [31:0] period1,
+    input logic        frame_cancel
 );
 
   localparam logic [11:0] LastCol = 12'(IMG_WIDTH - 1);
@@ -220,11 +234,171 @@ module gsn_formal_engine_checker #(
       wait_cycles <= (out_col == '0 && !target_early ? FirstWaitMax : WaitMax))
   else $error("%m: pixel (%0d, %0d) due for %0d cycles without tvalid", out_col, out_row, wait_cycles);
 
+
+
+  // Lag targets
+  // Every entry the pacer takes carries E(Rc(y)) of its row as its base, and
+  // its target is no later than that base plus 12 P + PACE_CONST, with P the
+  // line period of its frame. E is the cycle the events unit gave the source
+  // row, and Rc(y) the clamped reach that the rectifiers offered for row y.
+  // The check covers reaches that are still in the ring of events, and stops
+  // after a cancelled frame, whose tag may be reused while its entries wait.
+  // The proof's environment is checked as well: offers come in raster order
+  // and a line period holds once more than PERIOD_ROWS rows of its frame are in.
+  localparam logic [31:0] PaceConst = 32'(`GSN_PACE_CONST(IMG_WIDTH, NUM_DISP));
+  localparam int PeriodRows = `GSN_PERIOD_ROWS(IMG_HEIGHT);
+  localparam int RingRows = (IMG_HEIGHT > 128) ? 128 : (1 << $clog2(IMG_HEIGHT));
+
+  logic [31:0] event_time[2][IMG_HEIGHT];
+  logic [11:0] offer_reach[2][IMG_HEIGHT];
+  logic [11:0] done_before[2];
+  logic [11:0] next_offer;
+  logic        cancel_seen;
+
+  logic [11:0] rows_done[2];
+  logic [31:0] newest_event[2];
+  logic [31:0] period[2];
+
+  always_comb begin
+    rows_done = '{rows_done0, rows_done1};
+    newest_event = '{newest_event0, newest_event1};
+    period = '{period0, period1};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_before <= '{default: '0};
+      next_offer <= '0;
+      cancel_seen <= 1'b0;
+    end else begin
+      done_before <= rows_done;
+      if (frame_cancel) cancel_seen <= 1'b1;
+      if (ahead_valid && ahead_ready) next_offer <= (ahead_row == LastRow) ? '0 : ahead_row + 1'b1;
+    end
+    for (int tag = 0; tag < 2; tag++)
+      if (rst_n && rows_done[tag] != done_before[tag] && rows_done[tag] != '0)
+        event_time[tag][RowIndexW'(rows_done[tag]-1'b1)] <= newest_event[tag];
+    if (ahead_valid && ahead_ready)
+      offer_reach[ahead_tag][ahead_row[RowIndexW-1:0]] <= $signed(ahead_reach) < 0 ? '0 :
+          $signed(ahead_reach) > $signed(13'(LastRow)) ? LastRow : ahead_reach[11:0];
+  end
+
+  wire        entry_tag = target_data[76];
+  wire [11:0] entry_row = target_data[75:64];
+  wire [31:0] entry_target = target_data[63:32];
+  wire [31:0] entry_base = target_data[31:0];
+  wire [11:0] entry_reach = offer_reach[entry_tag][entry_row[RowIndexW-1:0]];
+  wire [31:0] entry_period = period[entry_tag];
+  wire [31:0] entry_bound = entry_base + 32'd12 * entry_period + PaceConst;
+  wire        entry_in_ring = 32'(rows_done[entry_tag]) <= 32'(entry_reach) + RingRows;
+
+  a_engine_target_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !cancel_seen && entry_in_ring |-> entry_base == event_time[entry_tag][entry_reach[RowIndexW-1:0]])
+  else $error("%m: row %0d has base %0d, not E(%0d) = %0d", entry_row, entry_base, entry_reach,
+              event_time[entry_tag][entry_reach[RowIndexW-1:0]]);
+
+  a_engine_target_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !cancel_seen |-> !cycle_before(entry_bound, entry_target))
+  else $error("%m: row %0d has target %0d, after E + 12P + %0d = %0d", entry_row, entry_target,
+              PaceConst, entry_bound);
+
+  a_engine_offer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_valid && ahead_ready && !cancel_seen |-> ahead_row == next_offer)
+  else $error("%m: row %0d offered, %0d expected", ahead_row, next_offer);
+
+  a_engine_period_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows_done0 > 12'(PeriodRows) && $past(rows_done0) > 12'(PeriodRows) |-> period0 == $past(period0))
+  else $error("%m: line period of tag 0 changed after %0d rows", rows_done0);
+
+  a_engine_period_held1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows_done1 > 12'(PeriodRows) && $past(rows_done1) > 12'(PeriodRows) |-> period1 == $past(period1))
+  else $error("%m: line period of tag 1 changed after %0d rows", rows_done1);
+
+  // Drain time
+  // A row ends by the later of its target plus one and the previous row's
+  // end plus 2W, when its entry was taken more than 2W + 8 cycles ahead, all
+  // its words were accepted by its floor, B(y) - 2(W - 1) - 4, and tready
+  // stayed high from the floor to the row's end. Rows that miss any of these
+  // are not checked.
+  localparam logic [31:0] FloorLead = FirstLead + 32'd4;
+  localparam logic [31:0] RowTime = 32'(2 * IMG_WIDTH);
+
+  logic        sched_ok;
+  logic        row_ok;
+  logic [31:0] row_target;
+  logic [31:0] prev_end;
+  logic        prev_end_valid;
+  int unsigned drain_checked;
+
+  wire [31:0] take_lead = target_data[63:32] - cycle;
+  wire [31:0] row_rest = (out_col == '0) ? 0 : 32'(IMG_WIDTH) - 32'(out_col);
+  wire        at_floor = target_held && cycle == target_time - FloorLead;
+  wire        after_floor = target_held && !cycle_before(cycle, target_time - FloorLead);
+  wire [31:0] drain_bound = (prev_end_valid && cycle_before(row_target + 1'b1, prev_end + RowTime)) ?
+      prev_end + RowTime : row_target + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched_ok <= 1'b0;
+      row_ok <= 1'b0;
+      prev_end_valid <= 1'b0;
+      drain_checked <= 0;
+    end else begin
+      if (take) sched_ok <= take_lead > RowTime + 32'd8 && take_lead < 32'h4000_0000;
+      else if (at_floor && fills - beats < row_rest + IMG_WIDTH) sched_ok <= 1'b0;
+      else if (after_floor && !m_axis_out_tready) sched_ok <= 1'b0;
+      if (beat && out_col == '0) begin
+        row_ok <= sched_ok && m_axis_out_tready;
+        row_target <= target_time;
+      end else if (!m_axis_out_tready) begin
+        row_ok <= 1'b0;
+      end
+      if (beat && out_col == LastCol) begin
+        prev_end <= cycle;
+        prev_end_valid <= 1'b1;
+        if (row_ok) drain_checked <= drain_checked + 1;
+      end
+    end
+  end
+
+  a_engine_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && out_col == LastCol && row_ok |-> !cycle_before(drain_bound, cycle))
+  else
+    $error(
+        "%m: row %0d ended at cycle %0d, after %0d",
+        $sampled(out_row),
+        $sampled(cycle),
+        $sampled(drain_bound)
+    );
+  // Run report, read by make formal-sva
+  int unsigned report_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_cycles <= 0;
+    end else begin
+      report_cycles <= report_cycles + 1;
+    end
+  end
+
+  final
+    $display(
+        "SVA twin gsn_formal_engine_checker %m: %0d cycles, %0d pixels, %0d rows checked for the drain time",
+        report_cycles,
+        beats,
+        drain_checked
+    );
 endmodule
 
 bind gsn_top gsn_formal_engine_checker #(
     .IMG_WIDTH (IMG_WIDTH),
-    .IMG_HEIGHT(IMG_HEIGHT)
+    .IMG_HEIGHT(IMG_HEIGHT),
+    .NUM_DISP  (NUM_DISP)
 ) u_formal_engine_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -253,5 +427,17 @@ bind gsn_top gsn_formal_engine_checker #(
     .out_ready        (out_ready),
     .target_pop       (target_pop),
     .target_data      (target_data),
-    .cycle            (cycle)
+    .cycle            (cycle),
+    .ahead_valid      (pace_ahead_valid),
+    .ahead_ready      (pace_ahead_ready),
+    .ahead_row        (pace_ahead_row),
+    .ahead_tag        (pace_ahead_tag),
+    .ahead_reach      (pace_ahead_reach),
+    .rows_done0       (rows_done0),
+    .rows_done1       (rows_done1),
+    .newest_event0    (newest_event0),
+    .newest_event1    (newest_event1),
+    .period0          (period0),
+    .period1          (period1),
+    .frame_cancel     (frame_cancel)
 );

@@ -152,6 +152,21 @@ module gsn_formal_pacer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !frame_end |=> !frame_done)
   else $error("%m: frame_done without the end of a frame");
 
+
+  // Run report, read by make formal-sva
+  int unsigned report_cycles;
+  int unsigned report_beats;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_cycles <= 0;
+      report_beats <= 0;
+    end else begin
+      report_cycles <= report_cycles + 1;
+      if (beat) report_beats <= report_beats + 1;
+    end
+  end
+
+  final $display("SVA twin gsn_formal_pacer_checker %m: %0d cycles, %0d pixels", report_cycles, report_beats);
 endmodule
 
 bind gsn_top_pacer gsn_formal_pacer_checker #(
