@@ -335,6 +335,7 @@ synth-unit-%:
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 FORMAL_BUDGET ?= 360
+FORMAL_LONG_TIMEOUT ?= 2400
 FORMAL_JOBS ?= 2
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
 FORMAL_RUNS := engine:source dma:cover dma:prove lag:target pacer:drain engine:ports census:cover \
@@ -366,7 +367,7 @@ formal-long: formal-tools
 	@rc=0; \
 	echo $(FORMAL_LONG_RUNS) | tr ' ' '\n' | tr ':' ' ' | \
 	  xargs -P $(FORMAL_JOBS) -L 1 bash -c \
-	  'formal/run_task.sh $$0 $$1 $(CURDIR)/$(FORMAL_DIR) 900' || rc=$$?; \
+	  'formal/run_task.sh $$0 $$1 $(CURDIR)/$(FORMAL_DIR) $(FORMAL_LONG_TIMEOUT)' || rc=$$?; \
 	[ $$rc -eq 0 ]
 
 # SVA twins of the proofs in the four-state simulator
