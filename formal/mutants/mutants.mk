@@ -6,7 +6,7 @@ MUTANT_PROOF_DIR := $(BUILD)/mutant_proofs
 MUTANT_PROOF_TIMEOUT ?= 1800
 MUTANT_PROOF_JOBS ?= 2
 MUTANT_PROOF_TOOLS := eqy sby yosys yosys-abc
-MUTANT_PROOFS ?= M16 M19
+MUTANT_PROOFS ?= M16 M19 M42
 
 .PHONY: mutant-proofs
 
