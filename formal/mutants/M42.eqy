@@ -11,13 +11,17 @@ prep -flatten -top gsn_dma_proof
 memory_map
 opt_clean
 
-# The raster counters, the frame's tag and settings and the block decision
-# stay unmatched, so that the partition behind the drop flag keeps the word
-# order and a frame's map enable.
+# The raster counters, the wires taken from them, the frame's tag and
+# settings, the first-cycle reset and the block decision stay unmatched, so
+# that the partition behind the drop flag keeps the word order and a frame's
+# map enable.
 [match *]
 gold-nomatch col_reg
 gold-nomatch row_reg
 gold-nomatch tag_reg
+gold-nomatch started_reg
+gold-nomatch dma_rst_n
+gold-nomatch u_dma.rst_n
 gold-nomatch cfg0_reg
 gold-nomatch cfg1_reg
 gold-nomatch u_dma.map_tag
@@ -27,6 +31,9 @@ gold-nomatch u_dma.cfg_bank1
 gold-nomatch u_dma.map_enabled
 gold-nomatch u_dma.map_col
 gold-nomatch u_dma.map_row
+gold-nomatch u_dma.word_index
+gold-nomatch u_dma.frame_last
+gold-nomatch frame_idle
 gold-nomatch u_dma.block_first
 gold-nomatch u_dma.block_last
 gold-nomatch u_dma.take
@@ -35,6 +42,9 @@ gold-nomatch u_dma.dropping_reg
 gate-nomatch col_reg
 gate-nomatch row_reg
 gate-nomatch tag_reg
+gate-nomatch started_reg
+gate-nomatch dma_rst_n
+gate-nomatch u_dma.rst_n
 gate-nomatch cfg0_reg
 gate-nomatch cfg1_reg
 gate-nomatch u_dma.map_tag
@@ -44,6 +54,9 @@ gate-nomatch u_dma.cfg_bank1
 gate-nomatch u_dma.map_enabled
 gate-nomatch u_dma.map_col
 gate-nomatch u_dma.map_row
+gate-nomatch u_dma.word_index
+gate-nomatch u_dma.frame_last
+gate-nomatch frame_idle
 gate-nomatch u_dma.block_first
 gate-nomatch u_dma.block_last
 gate-nomatch u_dma.take

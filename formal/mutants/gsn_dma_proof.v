@@ -79,14 +79,21 @@ module gsn_dma_proof #(
   localparam [`GSN_COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
   localparam [`GSN_ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
 
-  reg [`GSN_COL_W-1:0] col_reg;
-  reg [`GSN_ROW_W-1:0] row_reg;
-  reg tag_reg;
-  reg [`GSN_CFG_W-1:0] cfg0_reg;
-  reg [`GSN_CFG_W-1:0] cfg1_reg;
+  // The wrapper's own state starts at zero in both designs, and the DMA is
+  // held in reset in the first cycle, so that gold and gate begin alike.
+  reg [`GSN_COL_W-1:0] col_reg = {`GSN_COL_W{1'b0}};
+  reg [`GSN_ROW_W-1:0] row_reg = {`GSN_ROW_W{1'b0}};
+  reg tag_reg = 1'b0;
+  reg [`GSN_CFG_W-1:0] cfg0_reg = {`GSN_CFG_W{1'b0}};
+  reg [`GSN_CFG_W-1:0] cfg1_reg = {`GSN_CFG_W{1'b0}};
+  reg started_reg = 1'b0;
+
+  wire dma_rst_n = rst_n & started_reg;
+
+  always @(posedge clk) started_reg <= 1'b1;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dma_rst_n) begin
       col_reg <= {`GSN_COL_W{1'b0}};
       row_reg <= {`GSN_ROW_W{1'b0}};
       tag_reg <= 1'b0;
@@ -98,10 +105,13 @@ module gsn_dma_proof #(
   end
 
   // Frames take tags 0, 1, 0, ... and a tag's settings bank is loaded only
-  // while no map word of that tag is going out
+  // while no map word of that tag is going out, so a bank changes before
+  // the first word of its frame at the latest
+  wire frame_idle = !map_valid && col_reg == {`GSN_COL_W{1'b0}} && row_reg == {`GSN_ROW_W{1'b0}};
+
   always @(posedge clk) begin
-    if (tag_reg != 1'b0 || (col_reg == {`GSN_COL_W{1'b0}} && row_reg == {`GSN_ROW_W{1'b0}})) cfg0_reg <= cfg_next0;
-    if (tag_reg != 1'b1 || (col_reg == {`GSN_COL_W{1'b0}} && row_reg == {`GSN_ROW_W{1'b0}})) cfg1_reg <= cfg_next1;
+    if (tag_reg != 1'b0 || frame_idle) cfg0_reg <= cfg_next0;
+    if (tag_reg != 1'b1 || frame_idle) cfg1_reg <= cfg_next1;
   end
 
   gsn_dma #(
@@ -109,7 +119,7 @@ module gsn_dma_proof #(
       .IMG_HEIGHT(IMG_HEIGHT)
   ) u_dma (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (dma_rst_n),
       .cfg_bank0         (cfg0_reg),
       .cfg_bank1         (cfg1_reg),
       .map_valid         (map_valid),
