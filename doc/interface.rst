@@ -474,7 +474,14 @@ period every row's lag is L.
 Output backpressure holds the output and, once the engine's buffers are full,
 the whole pipeline, and finally the inputs. It never loses or reorders data.
 With ``m_axis_out_tready`` high and a map inside the envelope below, the
-pipeline is never held by the output.
+pipeline is not held by the output, except while the lag comes back down after
+a late row. After a late row, for example after 20 line periods of output
+backpressure, K keeps the lag near 16P and lowers it by 64 cycles a row, while
+the words of the rows after it are ready near their floors, about 4P earlier.
+At P = 5,000 and P = 6,666 those rows then need about 4.1 and 4.5 rows of
+output buffer. The four-row buffer fills, and the pipeline is held by the
+output although ``m_axis_out_tready`` is high. No data is lost and the rows
+keep their deadlines.
 
 Map envelope
 ~~~~~~~~~~~~
@@ -487,13 +494,19 @@ reach and P:
   (``r(0) >= -4``) and the last row no more than 4 rows below it
   (``r(H - 1) <= H + 3``).
 - Backlog. Each rectified row costs the pair schedule 2W cycles and each new
-  source row gives it P. The backlog ``X(0) = 0``,
-  ``X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P)`` measures how far
-  the data falls behind its floor, and must stay at or below
-  ``4P - PACE_FLOOR`` on every row (11,136 cycles at full size with
-  P = 3968). A row that shares source row 0 or source row H - 1 with the row
-  before it leaves X unchanged, because the first condition covers those
-  groups.
+  source row gives it P. The backlog X measures how far the data falls behind
+  its floor, and must stay at or below ``4P - PACE_FLOOR`` on every row
+  (11,136 cycles at full size with P = 3968)::
+
+      X(y) = (y + 1) * W                                 where Rc(y) = 0
+      X(y) = X(y-1)                                      where Rc(y) = Rc(y-1) = H - 1
+      X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P) otherwise
+
+  with ``X(-1) = 0`` and ``Rc(-1) = Rc(0)`` where row 0 reaches past source
+  row 0. The rows that share source row 0 leave W apart once it is in, and
+  their cost is carried into the pairs that follow, so each of them is charged
+  W. The rows that share source row H - 1 leave X unchanged, because the first
+  condition covers them.
 - Cone. No row's floor may lie past the limit:
   ``(Rc(min(y + 12, H - 1)) - Rc(y)) * P + PACE_FLOOR <= 16P`` on every row.
   At full size with P = 3968 this allows a reach that gains at most 14 rows
@@ -517,8 +530,14 @@ reach of ``y - y // 31`` keeps every lag within L and moves it by at most 64
 cycles where the reach advances by one.
 
 At the top and bottom of a frame the groups are limited by their data. With
-both eyes at v = y - 4, rows 0 to 4 share source row 0, and the pairs run
-back to back until they have caught up with the source rows. With both eyes at
+both eyes at v = y - 4, rows 0 to 4 share source row 0, X(4) = 9,600 at full
+size, and the pairs run back to back until they have caught up with the source
+rows. Two maps just past that top show why the top group is charged. With a
+reach stall at row 8 of the same map, X(8) = 13,056 and row 8 is ready about
+63,700 cycles after its source row. With reaches -4, -3, -2, -2, -1 and 0 on
+rows 0 to 5 and ``r(y) = y - 5`` below, six rows share source row 0,
+X(5) = 11,520, and row 6 is ready about 64,000 cycles after its source row.
+Both are outside the envelope and past 16P. With both eyes at
 v = y + 4, rows H - 5 to H - 1 share source row H - 1, and the 17 rows from
 H - 17 on all need it through the census window and the vertical vote. The
 rows ahead of that group leave up to 4W early, at 64 cycles a row, so that
