@@ -437,15 +437,36 @@ Deadlines
 The deadline of row y, the cycle in which its last pixel is to leave, is::
 
     deadline(y) = max(target(y), leave(y-1) + W, K(y))
-    K(y) = min(leave(y-1) - Ev(y-1) + Ev(y) - 64, Ev(y) + 16P)
+    K(y) = min(leave(y-1) - Ev(y-1) + Ev(y) - 64, U16(y))
                                                      where y > 0 and the reach advances by one at y
     K(y) = minus infinity                            otherwise
 
 ``leave(y-1)`` is the cycle in which the last pixel of the row before it left,
 the last row of the previous frame for y = 0, and minus infinity for the first
-row after reset. K holds the lag of the rows after a late row (at a seam, or
-behind a group whose data was late) so that it falls by at most 64 cycles a
-row where the reach advances by one, without holding any row past 16P.
+row after reset. U16 is the recursion of U under Targets with
+``Ev(i) + 16P - 64`` in place of ``Ev(i) + L``, over the same look-ahead.
+Since the two recursions differ only in where they start,
+``U16(y) = U(y) + 16P - 64 - L``, 512 cycles after U(y) at full size with
+P = 3968.
+
+K holds the lag of the rows after a late row (at a seam, or behind a group
+whose data was late) so that it falls by at most 64 cycles a row where the
+reach advances by one. U16 bounds that hold so that the rows after row y,
+spaced at least as U spaces them, can still meet 16P - 64. A bound of ``Ev(y) + 16P`` alone would keep row y itself within the
+limit but not the group of rows that share source row H - 1 behind it.
+Where U16 is the smaller term the lag falls faster than 64 cycles a row.
+
+For example, take r(y) = y + 6 down to row 1182, rows 1183 to 1185 on reach
+1189 and r(y) = y + 4 from row 1185 on, so r(H - 1) = H + 3. The map is inside
+the envelope, but the pair of rows 1184 and 1185 waits for both of them as
+rectified rows, and the six pairs after it run back to back. Row 1186 is then
+ready about 58,200 cycles after its source row, 2,400 past its target, and K
+holds the rows after it near that lag. Rows 1196 to 1199 share source row
+H - 1 and leave W apart, so with a bound of ``Ev(y) + 16P`` row 1199 would
+leave about 65,300 cycles after its source row. U16 lets rows 1187 to 1195 fall
+back towards their targets sooner, and row 1199 leaves at 16P - 64 = 63,424
+(``make pace_bottom_late``). Reach stalls at rows 1150, 1152 and 1158 of
+r(y) = y + 7 behave alike (``make pace_bottom_stalls``).
 
 Pixel k of the row (0 to W - 1) leaves in the first cycle that is no earlier
 than ``deadline(y) - 2(W - 1 - k)`` and later than the cycle in which pixel

@@ -220,9 +220,14 @@ module gsn_top_target #(
   end
 
   // The floor's offset from L, F(i) - E(Rc(i)) - L less its cone term, is
-  // settled long before the first row reaches the stage that adds it.
+  // settled long before the first row reaches the stage that adds it. So is
+  // 16P - LAG_STEP, from which the late-row cap is taken.
   reg [TIME_W-1:0] floor_offset_reg;
-  always @(posedge clk) floor_offset_reg <= PACE_FLOOR - lag_reg;
+  reg [TIME_W-1:0] late_limit_reg;
+  always @(posedge clk) begin
+    floor_offset_reg <= PACE_FLOOR - lag_reg;
+    late_limit_reg   <= {period_reg[TIME_W-5:0], 4'b0000} - LAG_STEP;
+  end
 
   // Cone rows
   // The walk starts up to CONE rows below the window, so that the reach of
@@ -301,6 +306,7 @@ module gsn_top_target #(
   reg advance5_reg;
   reg [TIME_W-1:0] lower_reg;
   reg [TIME_W-1:0] pick_reg;
+  reg [TIME_W-1:0] cap_offset_reg;
 
   wire arrived = (entry_reach <= newest_row_reg);
   wire [TIME_W-1:0] predicted = newest_time_reg + low_product_reg +
@@ -361,16 +367,21 @@ module gsn_top_target #(
       offset_reg <= (first5_reg || !offset_sum[TIME_W-1]) ? {TIME_W{1'b0}} : offset_sum;
       lower_reg  <= keep_floor ? floor5_reg : lower_down;
     end
-    if (walk_state_reg == WALK_PICK)
+    if (walk_state_reg == WALK_PICK) begin
       pick_reg <= ($signed(lower_reg) > $signed(offset_reg)) ? lower_reg : offset_reg;
+      cap_offset_reg <= offset_reg + late_limit_reg;
+    end
     if (walk_state_reg == WALK_SUM) target_reg <= own_reg + pick_reg;
   end
 
   // Late-row rule
   // The pacer lets the lag of row y fall by at most LAG_STEP below that of
-  // row y - 1 where the reach advances by one, and no further than 16P, so it
-  // gets E(Rc(y)) - E(Rc(y-1)) and E(Rc(y)) + 16P. Row 0 of a frame has no
-  // such row.
+  // row y - 1 where the reach advances by one, but holds the row no later
+  // than U16(y), the upper bound walked from 16P - LAG_STEP in place of L, so
+  // that the rows behind it can still leave W apart within 16P. It gets
+  // E(Rc(y)) - E(Rc(y-1)) and U16(y). Row 0 of a frame has no such row.
+  // Both bounds take the same steps and start at a zero offset, so U16(y) is
+  // E(Rc(y)) + 16P - LAG_STEP plus the upper offset of row y.
   reg prev_valid_reg;
   reg prev_tag_reg;
   reg [ROW_W-1:0] prev_row_reg;
@@ -393,7 +404,7 @@ module gsn_top_target #(
       step_one_reg <= prev_valid_reg & (prev_tag_reg == row_tag_reg) &
           (row_index_reg == prev_row_reg + 1'b1) & (row_reach_reg == prev_reach_reg + 1'b1);
       gap_reg <= event_next_reg - prev_base_reg;
-      cap_reg <= event_next_reg + {period_reg[TIME_W-5:0], 4'b0000};
+      cap_reg <= event_next_reg + cap_offset_reg;
     end
   end
 
