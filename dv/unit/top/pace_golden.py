@@ -45,6 +45,14 @@ def reach_of(kind, row):
     if kind == "step2":
         # v = y down to row 1023, then steps of two every 44 rows to v = y + 4
         return row if row <= 1023 else row + (row - 1023 + 43) // 44
+    if kind == "bottom_late":
+        # v = y + 6 with rows 1183 to 1185 on one reach, then v = y + 4, so
+        # the bottom group's data is late and its rows leave W apart behind
+        # a late row
+        return row + 6 if row < 1183 else (1189 if row < 1185 else row + 4)
+    if kind == "bottom_stalls":
+        # v = y + 7 with reach stalls at rows 1150, 1152 and 1158
+        return row + 7 - (row >= 1150) - (row >= 1152) - (row >= 1158)
     if kind == "crowd":
         # Steps of two at rows 604, 608 and 612, so the cone of row 600 gains
         # 15 rows: outside the envelope, with floors past L
@@ -165,7 +173,9 @@ def line_period(events):
 
 def targets(frame, width, disp):
     """target(y) of every row of one frame, from the recursion of the
-    specification: the later of the upper bound U and the floor bound Lo."""
+    specification: the later of the upper bound U and the floor bound Lo.
+    Also U16(y), the same recursion as U from Ev + 16P - 64, which caps the
+    late-row term."""
     height = len(frame["reaches"])
     events = frame["events"]
     period = line_period(events)
@@ -176,20 +186,27 @@ def targets(frame, width, disp):
     floor = [event[i] + max(reach[min(i + CONE_ROWS, height - 1)] - reach[i], 0) * period + pace_floor
              for i in range(height)]
     result = []
+    caps = []
     ahead = min(AHEAD_MAX, width)
+    late_limit = 16 * period - LAG_STEP
     for y in range(height):
         last = min(y + ahead - 1, height - 1)
         upper = event[last] + lag
+        cap = event[last] + late_limit
         lower = floor[last]
         for i in range(last - 1, y - 1, -1):
             step_one = reach[i + 1] == reach[i] + 1
             candidates = [event[i] + lag, upper - width]
+            cap_candidates = [event[i] + late_limit, cap - width]
             if step_one:
                 candidates.append(upper - event[i + 1] + event[i] + LAG_STEP)
+                cap_candidates.append(cap - event[i + 1] + event[i] + LAG_STEP)
             upper = min(candidates)
+            cap = min(cap_candidates)
             lower = max(floor[i], lower - event[i + 1] + event[i] - LAG_STEP) if step_one else floor[i]
         result.append(max(upper, lower))
-    return result, lag, reach
+        caps.append(cap)
+    return result, caps, lag, reach
 
 
 def envelope(frame, width, disp):
@@ -203,13 +220,17 @@ def envelope(frame, width, disp):
     notes = []
     if raw[0] < -4 or raw[-1] > height + 3:
         notes.append("ends reach more than 4 rows past the image")
-    backlog = 0
-    worst = 0
+    # The top group, the rows on source row 0, costs W a row. The bottom
+    # group, which shares source row H - 1, leaves the backlog unchanged.
+    backlog = width if reach[0] == 0 else 0
+    worst = backlog
     for y in range(1, height):
-        # The groups at the ends, which share source row 0 or H - 1, leave it unchanged
-        if reach[y] == reach[y - 1] and reach[y] in (0, height - 1):
+        if reach[y] == 0:
+            backlog = (y + 1) * width
+        elif reach[y] == reach[y - 1] == height - 1:
             continue
-        backlog = max(0, backlog + 2 * width - (reach[y] - reach[y - 1]) * period)
+        else:
+            backlog = max(0, backlog + 2 * width - (reach[y] - reach[y - 1]) * period)
         worst = max(worst, backlog)
     if worst > 4 * period - pace_floor:
         notes.append(f"backlog {worst} over {4 * period - pace_floor}")
@@ -265,7 +286,7 @@ def check(args):
     tightest = None
     summary = []
     for index, frame in enumerate(frames):
-        target, lag_target, reach = targets(frame, width, disp)
+        target, caps, lag_target, reach = targets(frame, width, disp)
         limit = 16 * frame["period"]
         frame_lags = []
         events = frame["events"]
@@ -282,7 +303,7 @@ def check(args):
                 deadline = max(deadline, previous_leave + width)
                 if y > 0 and reach[y] == reach[y - 1] + 1:
                     late = min(previous_leave - events[reach[y - 1]] + events[reach[y]] - LAG_STEP,
-                               events[reach[y]] + limit)
+                               caps[y])
                     deadline = max(deadline, late)
             first_word, step = rows[index * height + y][2:4]
             data_end = first_word + step * (width - 1) + LATE_SLACK + shifts.get((index, y), 0)
@@ -362,7 +383,8 @@ def main():
     parser.add_argument("--disp", type=int, required=True)
     parser.add_argument("--period", type=int, required=True)
     parser.add_argument("--maps", required=True,
-                        help="one map a frame: identity, down4, up4, split, stall, stall31, mag3, step2, crowd")
+                        help="one map a frame: identity, down4, up4, split, stall, stall31, mag3, step2, "
+                        "bottom_late, bottom_stalls, crowd")
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
     parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
     parser.add_argument("--rect-cycles", type=int, default=1)

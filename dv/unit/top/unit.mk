@@ -97,7 +97,9 @@ PACE_RUNS := \
   step2:3968:step2,step2:15872:1:0 \
   mag3:3968:mag3,mag3:0:1:0 \
   stall31:3968:stall31,stall31:0:1:0 \
-  crowd:3968:crowd,crowd:0:1:0
+  crowd:3968:crowd,crowd:0:1:0 \
+  bottom_late:3968:bottom_late,bottom_late:0:1:0 \
+  bottom_stalls:3968:bottom_stalls,bottom_stalls:0:1:0
 
 TEST_BUILDS += $(BUILD)/pace/sim
 $(BUILD)/pace/sim: rtl/gsn.f $(wildcard rtl/*.v rtl/*.vh) $(CHECKERS) $(PACE_TB)
