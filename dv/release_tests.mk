@@ -15,9 +15,10 @@ RELEASE_TESTS += tb_lag_reach_step2
 RELEASE_TESTS += tb_seam_short_blank_future tb_seam_period_change tb_seam_down4_no_blank
 # The write gate at back-to-back seams with full-span rows, known issues whose figures are the hold lengths, and the words of the same case
 RELEASE_TESTS += tb_gate_seam_full_span tb_gate_seam_full_span_down4 tb_gate_seam_full_span_words
-# The stub datapath at 1920 x 1200 beyond the runs of the figures, which make test keeps (pace_identity_p3968, pace_stall, pace_down4_seam_p6666). v = y + 4 keeps its top-level case (tb_lag_shift_down_future)
+# The stub datapath at 1920 x 1200 beyond the runs of the figures, which make test keeps (pace_identity_p3968,
+# pace_stall, pace_down4_seam_p6666, pace_up4, pace_split and the maps of the catch-up review)
 RELEASE_TESTS += pace_identity_p6600 pace_identity_rows pace_identity_gap49 pace_stall_p6600 pace_stall_rows \
-  pace_down4_seam pace_up4 pace_split
+  pace_down4_seam
 # The layout-size case with the left eye falling behind, beyond the figures, which keep the three other layout-size cases
 RELEASE_TESTS += tb_lag_layout_left_fall_future
 # Five of the six quality scenes at 320 x 64, whose figure make quality-rtl measures with all six before a release. make test keeps the occluding steps
@@ -26,3 +27,8 @@ RELEASE_TESTS += tb_quality_plane_future tb_quality_plane_misaligned_future tb_q
 # The 96- and 160-column builds: random grid maps and the mirrored maps there. make test keeps the random maps at 64 columns and the mirrored maps at 32 and 64 columns
 RELEASE_TESTS += $(addprefix tb_rect_stress_mid_,2 9 13 28) tb_rect_mirror_newest_mid \
   $(addprefix tb_rect_stress_wide_,3 5 8 12) tb_rect_mirror_newest_wide
+# Layout-size lag cases of the catch-up review that run for five minutes or more each. make test keeps
+# v = y + 4 at the layout size (tb_lag_layout_shift_down_future), and the stub datapath runs the same maps at
+# 1920 x 1200 (pace_step2, pace_mag3, pace_stall31, pace_crowd)
+RELEASE_TESTS += tb_lag_layout_bottom_steps_future tb_lag_layout_magnify3_future tb_lag_layout_stall31_future \
+  tb_out_hold_shift_down_future tb_lag_layout_crowded_steps_future
