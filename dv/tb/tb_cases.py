@@ -1580,6 +1580,78 @@ def lag_layout_crowded_steps_future(seed, outdir):
     return pace_case(c, outdir, inside=False)
 
 
+
+# Slow and paused input lines
+# A line may arrive slower than the census reads it, one column every 4 cycles, or pause
+# part way. The census then waits inside a row, and the units behind it must count its
+# steps rather than its slots. A pause or a slow line has no constant line period, so the
+# lag is not checked.
+SLOW_ROWS = (3, 4, 9, 14, 15, 21)
+
+
+def pause_lines(rows, cycles):
+    """A pause of cycles after beat W/2 of each of rows."""
+    def edit(items):
+        lines = lines_of(items)
+        for row in rows:
+            half = len(lines[row]) // 2
+            lines[row] = lines[row][:half] + [("gap", cycles)] + lines[row][half:]
+        return join(lines)
+    return edit
+
+
+def slow_lines(rows, extra):
+    """Beats of rows extra cycles further apart than the case's pixel gap."""
+    def edit(items):
+        lines = lines_of(items)
+        for row in rows:
+            spaced = [lines[row][0]]
+            for item in lines[row][1:]:
+                spaced += [("gap", extra), item]
+            lines[row] = spaced
+        return join(lines)
+    return edit
+
+
+def then(first, second):
+    return lambda items: second(first(items))
+
+
+def slow_line_case(seed, outdir, name, description, edit, grid, size):
+    c = Case(name, description, future=grid is not None, check_lag=0, **STRESS_SIZES[size])
+    left = map_grid(c) if grid is None else grid(c)
+    set_grids(c, left, left if grid is None else map_grid(c, offset=1.0))
+    edits = (edit, edit)
+    if grid is not None:
+        edits = tuple(then(edit, hold) for hold in GRID_WAIT_EDITS)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=edits)
+    return c.build(outdir)
+
+
+def roll_grid(c):
+    return map_grid(c, scale=1.01, offset=-1.5, roll=0.02)
+
+
+SLOW_LINE_CASES = dict(
+    pause_identity=("Identity grids, and rows 3, 4, 9, 14, 15 and 21 of both eyes pause 3,000 cycles "
+                    "after beat W/2.", pause_lines(SLOW_ROWS, 3000), None),
+    pause_grid=("Left grid scaled by 1.01 and rolled at v = y - 1.5, right v = y + 1, and rows 3, 4, 9, "
+                "14, 15 and 21 of both eyes pause 3,000 cycles after beat W/2.",
+                pause_lines(SLOW_ROWS, 3000), roll_grid),
+    slow_identity=("Identity grids, and rows 3, 4, 9, 14, 15 and 21 of both eyes at one beat every 6 "
+                   "cycles.", slow_lines(SLOW_ROWS, 4), None),
+    slow_grid=("Left grid scaled by 1.01 and rolled at v = y - 1.5, right v = y + 1, and rows 3, 4, 9, "
+               "14, 15 and 21 of both eyes at one beat every 6 cycles.", slow_lines(SLOW_ROWS, 4), roll_grid),
+)
+
+for _size in ("small", "mid"):
+    for _kind, (_text, _edit, _grid) in SLOW_LINE_CASES.items():
+        _name = f"line_{_kind}_{_size}"
+        CASES[_name] = (lambda seed, outdir, name=_name, text=_text, edit=_edit, grid=_grid, size=_size:
+                        slow_line_case(seed, outdir, name, text + " Words, flags and tready against the model.",
+                                       edit, grid, size))
+
 # Cases whose input may be held: the refused beats are logged and held to the specification's rule.
 HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_hold_lag",
               "gate_floor_drop_backpressure", "gate_mirror_release", "gate_seam_full_span",
