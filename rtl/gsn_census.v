@@ -8,8 +8,8 @@
 // takes a rectified pixel in any enabled cycle. The next pair of a frame
 // starts reading as soon as the current one has read its last column, so
 // back-to-back pairs start their A rows exactly 4W cycles apart while the
-// earlier B row finishes. A step whose column the rectifiers have not written
-// yet is held back, and its slot pair goes out as bubbles. Ring rows are
+// earlier B row finishes. A pair starts only once its newest row is complete,
+// so its steps are never held inside a row. Ring rows are
 // counted rather than looked up by row number, so every frame must deliver
 // exactly H rows in order, starting at row 0 after reset.
 module gsn_census #(
@@ -288,21 +288,22 @@ module gsn_census #(
 
   // Hand-over
   // The next pair takes over in the right-read phase, so that its addresses
-  // and its column check are settled by its first step. It takes over from a
-  // running pair only once its newest row is complete, because a step held
-  // for a column would also hold the other pair, and the bubbles in the
-  // middle of its rows would outrun the left-right check's delay line. A
-  // pair of the next frame waits for both pairs to end, because the frame's
-  // last pair moves the ring base and a new bank may bring another search
-  // offset.
+  // and its column check are settled by its first step. It starts only once
+  // its newest row is complete, from idle as well as from a running pair.
+  // Units downstream count a fixed number of slots for a row (the left-right
+  // check holds a result 2D slots), so a step held for a column in the middle
+  // of a row would outrun them, and an input line may arrive slower than the
+  // census reads it or pause part way. A pair of the next frame waits for
+  // both pairs to end, because the frame's last pair moves the ring base and
+  // a new bank may bring another search offset.
   wire [SEQ_W-1:0] setup_top_seq = frame_base_reg + window_row[WIN_ROWS-1][SEQ_W-1:0];
   wire [SEQ_W-1:0] setup_top_lag = written_seq - setup_top_seq;
   wire setup_top_in = (setup_top_lag != {SEQ_W{1'b0}} && !setup_top_lag[SEQ_W-1]) ||
       (setup_top_lag == {SEQ_W{1'b0}} && written_col == LAST_ADDR);
   wire reads_done = cur_step_reg >= STEP_READ_END;
   wire same_frame = cur_tag_reg == setup_tag_reg;
-  wire can_take = !prev_active_reg &&
-      (!cur_active_reg || (reads_done && same_frame && setup_top_in));
+  wire can_take = !prev_active_reg && setup_top_in &&
+      (!cur_active_reg || (reads_done && same_frame));
   assign take = pipe_en && phase_reg == PH_RIGHT && setup_state_reg == SETUP_READY && can_take;
 
   wire [SEQ_W-1:0] low_next_row = setup_last_pair_reg ? FRAME_ROWS[SEQ_W-1:0] :
