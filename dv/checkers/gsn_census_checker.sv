@@ -144,6 +144,14 @@ module gsn_census_checker #(
       |-> m_col == next_col[m_slot_b] && m_row == stream_row[m_slot_b])
   else $error("gsn_census %m: row %0d column %0d out of order", m_row, m_col);
 
+  // The left-right check and refine count slots, so a row once begun must
+  // fill every slot of its stream to its end.
+  a_row_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_en && m_strobe && !m_valid |-> !in_row[m_slot_b])
+  else $error("gsn_census %m: bubble inside row %0d after column %0d", stream_row[m_slot_b],
+              next_col[m_slot_b] - 12'd1);
+
   a_row_begins_at_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_en && m_strobe && m_valid && !in_row[m_slot_b] |-> m_col == 12'd0)
