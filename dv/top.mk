@@ -84,6 +84,10 @@ TB_OWN_wide := $(addprefix rect_stress_wide_,3 5 8 12) rect_mirror_newest_wide
 TB_OWN_tall += rect_mirror_newest_tall
 TB_OWN_lag += lag_lines1to4_gap
 
+# Input lines that pause part way or arrive slower than the census reads them
+TB_OWN_small += $(addprefix line_,$(addsuffix _small,pause_identity pause_grid slow_identity slow_grid))
+TB_OWN_mid += $(addprefix line_,$(addsuffix _mid,pause_identity pause_grid slow_identity slow_grid))
+
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances, lag and input holds.
 # The case checker also runs after a failed run, so that a known failure still reports its holds.
