@@ -386,7 +386,13 @@ Schedule
 The sequencer starts rectified row y when both eyes hold source row
 ``min(max(r(y), 0), H - 1)``, the census has a free ring row and ``pipe_en`` is
 high. It starts pair p once rectified row ``min(2p + 4, H - 1)`` has started
-and the census is idle. For a pair whose row ``2p + 4`` lies past the frame
+and the census is idle. The census takes the pair only when that row is
+complete. A sensor may pause inside a line or send pixels more slowly than
+one every 4 cycles, and a pair that started earlier would then wait for a
+column in the middle of its rows. The left-right check and refinement count
+slots rather than census steps, so those bubbles would corrupt them. The lag
+budget below already waits for the whole row, so the lag of the normal case
+does not change. For a pair whose row ``2p + 4`` lies past the frame
 it also waits for the event of source row ``Rc(2p) + 4``, virtual when that
 lies past the frame too, so the bottom pairs keep the normal cadence instead of
 running ahead of the pacer. With the identity map this is ``E(2p + 4)``. We
