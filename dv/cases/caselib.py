@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from model import gsn_input, gsn_match, gsn_model, gsn_out, gsn_rect  # noqa: E402
+from model import gsn_input, gsn_match, gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word  # noqa: E402
 from scenes import gsn_quality, gsn_scene  # noqa: E402
 
@@ -257,7 +257,7 @@ class Case:
 
     def simulate(self):
         longest = max(self.stream_time) + self.cfg["right_skew"]
-        tail = 20 * self.line_period + gsn_out.pace_const(self.width, self.num_disp)
+        tail = 20 * self.line_period + gsn_pace.pace_const(self.width, self.num_disp)
         probe = self._run([("WAIT", longest + tail + 4 * self.done_slack + 20000)])
         count = probe.frames_out
         final = [("WAITFRAME", count)] if count else []
@@ -373,7 +373,7 @@ class Case:
         return dict(name=self.name, description=self.description, future=self.future,
                     width=self.width, height=self.height, num_disp=self.num_disp,
                     line_period=self.line_period,
-                    pace_const=gsn_out.pace_const(self.width, self.num_disp),
+                    pace_const=gsn_pace.pace_const(self.width, self.num_disp),
                     vertical_vote=self.options.vertical_vote,
                     errors=sorted({name for _, name in engine.errors}),
                     frames_in=self.frame_index, frames_out=len(frames), frames=per_frame)

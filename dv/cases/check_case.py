@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from model import gsn_out, gsn_pace  # noqa: E402
+from model import gsn_pace  # noqa: E402
 from scenes import gsn_quality  # noqa: E402
 
 LAG_STEP = 64
@@ -400,9 +400,9 @@ class Checker:
                 self.fail(f"frame {frame}: {len(out)} of {height} rows left")
                 continue
             e = gsn_pace.row_events([left for _, left, _ in rows], [right for _, _, right in rows])
-            period = gsn_out.line_period(e)
+            period = gsn_pace.line_period(e)
             reach = self.model[f"reach_{frame}"]
-            rc = gsn_out.clamped_reach(reach, height)
+            rc = gsn_pace.clamped_reach(reach, height)
             left_at = np.array([out[row] for row in range(height)], dtype=np.int64)
             lag = gsn_pace.port_lags(e, left_at, reach)
             report = gsn_pace.envelope(reach, period, width, num_disp)
@@ -456,7 +456,7 @@ class Checker:
                     self.fail(f"frame {frame}: {bad.size} rows move by more than {gsn_pace.LAG_STEP} in all")
             elif check_step:
                 self.notes.append(f"frame {frame}: the 64-cycle change is not promised (reach stalls closer "
-                                  f"than {gsn_pace.STALL_ROWS + 1} rows or a step of two in the "
+                                  f"than {gsn_pace.STALL_GAP} rows or a step of two in the "
                                   f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
         self.check_deadlines()
         holds = read_holds(self.path("holds.txt"))

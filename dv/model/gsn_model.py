@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import gsn_input, gsn_match, gsn_out, gsn_rect, gsn_refine
+from . import gsn_input, gsn_match, gsn_out, gsn_pace, gsn_rect, gsn_refine
 from .gsn_regs import BY_ADDRESS, ERROR_BITS, SOF_WINDOW, RegisterFile, load_bank
 
 
@@ -208,9 +208,9 @@ class Engine:
                                tag=frame.tag)
         self.results[frame.tag] = result
         frame.row_complete_times = frame.row_complete()
-        deadline, lag = gsn_out.deadlines(frame.row_complete_times, result.reach,
-                                          self.width, self.num_disp,
-                                          previous_leave=self.last_leave)
+        deadline = gsn_pace.deadlines(frame.row_complete_times, result.reach, self.width,
+                                      self.num_disp, previous_leave=self.last_leave)
+        lag = gsn_pace.port_lags(frame.row_complete_times, deadline, result.reach)
         self.last_leave = int(deadline[-1])
         frame.deadline = deadline
         frame.lag = lag

@@ -1,4 +1,4 @@
-"""Output words, map layout and bursts, row deadlines and lag."""
+"""Output words, map layout and bursts."""
 
 import numpy as np
 
@@ -60,78 +60,3 @@ def read_map(memory, base, width, height, fill=None):
             else:
                 words[y, x] = fill
     return words
-
-
-PACE_AHEAD = 320
-PERIOD_LINES = 4
-LAG_STEP = 64
-PACE_MARGIN = 1344
-LINE_BLANK_MIN = 128
-
-
-def pace_const(width, num_disp):
-    """7W + 4D + 1344, capped a lag step inside four line periods of the fastest sensor line."""
-    return min(7 * width + 4 * num_disp + PACE_MARGIN, 4 * (2 * width + LINE_BLANK_MIN) - LAG_STEP)
-
-
-def line_period(row_complete):
-    """P of a frame, the shortest of its first line periods E(k) - E(k - 1)."""
-    events = np.asarray(row_complete, dtype=np.int64)
-    lines = min(PERIOD_LINES, len(events) - 1)
-    return int(np.diff(events[:lines + 1]).min())
-
-
-def look_ahead(width):
-    return min(PACE_AHEAD, width)
-
-
-def lag_target(period, width, num_disp):
-    return 12 * period + pace_const(width, num_disp)
-
-
-def clamped_reach(reach, height):
-    return np.clip(np.asarray(reach, dtype=np.int64), 0, height - 1)
-
-
-def targets(row_complete, reach, width, num_disp):
-    """target(y) of every row, the latest schedule over the look-ahead."""
-    events = np.asarray(row_complete, dtype=np.int64)
-    height = len(events)
-    rc = clamped_reach(reach, height)
-    anchor = events[rc]
-    lag = lag_target(line_period(events), width, num_disp)
-    ahead = look_ahead(width)
-    result = np.zeros(height, dtype=np.int64)
-    for y in range(height):
-        n = min(y + ahead - 1, height - 1)
-        bound = int(anchor[n]) + lag
-        for i in range(n - 1, y - 1, -1):
-            latest = min(int(anchor[i]) + lag, bound - 2 * width)
-            if rc[i + 1] == rc[i] + 1:
-                latest = min(latest, bound - int(anchor[i + 1]) + int(anchor[i]) + LAG_STEP)
-            bound = latest
-        result[y] = bound
-    return result
-
-
-def deadlines(row_complete, reach, width, num_disp, leave=None, previous_leave=None):
-    """Deadline of every output row and its lag.
-
-    row_complete holds E(s) for the frame's rows. leave, when given, holds the
-    cycles the rows actually left (late data), from which the rule continues.
-    previous_leave is the cycle the last row of the frame before left, None
-    after a reset.
-    """
-    height = len(row_complete)
-    target = targets(row_complete, reach, width, num_disp)
-    deadline = np.zeros(height, dtype=np.int64)
-    previous = previous_leave
-    for y in range(height):
-        due = int(target[y])
-        if previous is not None:
-            due = max(due, int(previous) + 2 * width)
-        deadline[y] = due
-        previous = due if leave is None else int(leave[y])
-    anchor = np.asarray(row_complete, dtype=np.int64)[clamped_reach(reach, height)]
-    final = deadline if leave is None else np.asarray(leave, dtype=np.int64)
-    return deadline, final - anchor

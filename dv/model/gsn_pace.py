@@ -1,16 +1,42 @@
-"""Output deadlines, map envelope bounds and row lag at the ports."""
+"""Output pacing: lag target, floors, targets, deadlines, map envelope and row lag at the ports."""
 
 import numpy as np
-
-from . import gsn_out
 
 LAG_LINES = 16
 EDGE_ROWS = 4
 CONE_ROWS = 12
-FLOOR_MARGIN = 512
-STALL_ROWS = 60
+FLOOR_MARGIN = 384
+STALL_GAP = 31
 GROUP_ROWS = 16
-LAG_STEP = gsn_out.LAG_STEP
+LAG_STEP = 64
+PACE_AHEAD = 320
+PERIOD_LINES = 4
+PACE_MARGIN = 1344
+LINE_BLANK_MIN = 128
+
+
+def pace_const(width, num_disp):
+    """7W + 4D + 1344, capped a lag step inside four line periods of the fastest sensor line."""
+    return min(7 * width + 4 * num_disp + PACE_MARGIN, 4 * (2 * width + LINE_BLANK_MIN) - LAG_STEP)
+
+
+def line_period(events):
+    """P of a frame, the shortest of its first line periods E(k) - E(k - 1)."""
+    events = np.asarray(events, dtype=np.int64)
+    lines = min(PERIOD_LINES, len(events) - 1)
+    return int(np.diff(events[:lines + 1]).min())
+
+
+def look_ahead(width):
+    return min(PACE_AHEAD, width)
+
+
+def lag_target(period, width, num_disp):
+    return 12 * period + pace_const(width, num_disp)
+
+
+def clamped_reach(reach, height):
+    return np.clip(np.asarray(reach, dtype=np.int64), 0, height - 1)
 
 
 def pace_floor(width, num_disp):
@@ -22,25 +48,28 @@ def envelope(reach, period, width, num_disp):
     """Where a frame's map stands against the envelope bounds.
 
     The backlog grows by 2W less P times the reach advance on every row and
-    never falls below zero. It must stay at or below 4P - PACE_FLOOR. Rows whose
-    reach lies above the image or at or past its last row are left out: the
-    ends bound those groups to 4 rows, and the pacer's ramps take them. The
-    cone of row y, (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay
-    within 16P.
+    never falls below zero. It must stay at or below 4P - PACE_FLOOR. A row that
+    shares source row 0 or H - 1 with the row before it leaves the backlog as it
+    is, because the ends bound those groups. The cone of row y,
+    (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay within 16P.
     """
     reach = np.asarray(reach, dtype=np.int64)
     height = len(reach)
-    rc = gsn_out.clamped_reach(reach, height)
-    inner = (reach >= 0) & (reach < height - 1)
+    rc = clamped_reach(reach, height)
     margin = 4 * period - pace_floor(width, num_disp)
     backlog = np.zeros(height, dtype=np.int64)
     for y in range(1, height):
-        if inner[y] and inner[y - 1]:
+        if rc[y] == rc[y - 1] and rc[y] in (0, height - 1):
+            backlog[y] = backlog[y - 1]
+        else:
             backlog[y] = max(0, backlog[y - 1] + 2 * width - period * int(rc[y] - rc[y - 1]))
     ahead = rc[np.minimum(np.arange(height) + CONE_ROWS, height - 1)]
     cone = (ahead - rc) * period + pace_floor(width, num_disp)
-    # The groups at the top and the bottom, whose reach is clamped, are no stalls.
-    stalls = np.flatnonzero((np.diff(rc) == 0) & inner[1:] & inner[:-1]) + 1
+
+    # Stalls, two rows with one reach inside the image
+    inside = (reach >= 0) & (reach <= height - 1)
+    stalls = np.flatnonzero((np.diff(reach) == 0) & inside[1:]) + 1
+
     reasons = []
     if reach[0] < -EDGE_ROWS:
         reasons.append(f"row 0 reaches {reach[0]}, more than {EDGE_ROWS} rows above the image")
@@ -52,22 +81,23 @@ def envelope(reach, period, width, num_disp):
     if cone.max() > LAG_LINES * period:
         row = int(cone.argmax())
         reasons.append(f"cone of row {row} {int(cone.max())} cycles, over {LAG_LINES * period}")
+
     # Steps of two in the 16 rows above a group that shares source row H - 1
     group = np.flatnonzero(rc == height - 1)
+    steps = np.flatnonzero(np.diff(rc) == 2) + 1
     crowded = []
     if group.size >= 2:
-        steps = np.flatnonzero(np.diff(rc) == 2) + 1
         crowded = steps[(steps >= group[0] - GROUP_ROWS) & (steps < group[0])].tolist()
     gaps = np.diff(stalls)
     return dict(inside=not reasons, reasons=reasons, margin=margin, backlog=int(backlog.max()),
                 backlog_row=int(backlog.argmax()), cone=int(cone.max()), cone_row=int(cone.argmax()),
                 stalls=stalls.tolist(), stall_gap=int(gaps.min()) if gaps.size else None,
-                steps_of_two=(np.flatnonzero(np.diff(rc) == 2) + 1).tolist(), steps_above_group=crowded)
+                steps_of_two=steps.tolist(), steps_above_group=crowded)
 
 
 def step_promised(report):
-    """The 64-cycle promise: inside, stalls at most once in 60 rows, no step of two above the bottom group."""
-    sparse = report["stall_gap"] is None or report["stall_gap"] > STALL_ROWS
+    """The 64-cycle promise: inside, stalls at least 31 rows apart, no step of two above the bottom group."""
+    sparse = report["stall_gap"] is None or report["stall_gap"] >= STALL_GAP
     return report["inside"] and sparse and not report["steps_above_group"]
 
 
@@ -79,7 +109,7 @@ def row_events(left, right):
 def port_lags(events, leave, reach):
     """Lag of every row, its last pixel's cycle minus E(Rc(y))."""
     events = np.asarray(events, dtype=np.int64)
-    rc = gsn_out.clamped_reach(reach, len(events))
+    rc = clamped_reach(reach, len(events))
     return np.asarray(leave, dtype=np.int64) - events[rc]
 
 
@@ -94,14 +124,14 @@ def targets(events, reach, width, num_disp):
     """target(y) = max(U(y), Lo(y)) over the look-ahead of min(320, W) rows."""
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
-    rc = gsn_out.clamped_reach(reach, height)
-    period = gsn_out.line_period(events)
-    lag = gsn_out.lag_target(period, width, num_disp)
+    rc = clamped_reach(reach, height)
+    period = line_period(events)
+    lag = lag_target(period, width, num_disp)
     ev = events[rc]
     floor = floors(events, rc, period, width, num_disp)
     advance = np.zeros(height, dtype=bool)
     advance[1:] = np.diff(rc) == 1
-    ahead = gsn_out.look_ahead(width)
+    ahead = look_ahead(width)
     # Every row's recursion runs at once, step k taking row i = n - k of each look-ahead.
     rows = np.arange(height)
     last = np.minimum(rows + ahead - 1, height - 1)
@@ -130,8 +160,8 @@ def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, t
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
-    rc = gsn_out.clamped_reach(reach, height)
-    period = gsn_out.line_period(events)
+    rc = clamped_reach(reach, height)
+    period = line_period(events)
     ev = events[rc]
     if target is None:
         target = targets(events, reach, width, num_disp)

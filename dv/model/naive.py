@@ -225,15 +225,15 @@ def reach(grid, width, height, y):
 
 def pace_targets(events, reach, width, num_disp):
     """target(y) of the output pacing, one look-ahead at a time."""
-    from . import gsn_out, gsn_pace
+    from . import gsn_pace
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
-    rc = gsn_out.clamped_reach(reach, height)
-    period = gsn_out.line_period(events)
-    lag = gsn_out.lag_target(period, width, num_disp)
+    rc = gsn_pace.clamped_reach(reach, height)
+    period = gsn_pace.line_period(events)
+    lag = gsn_pace.lag_target(period, width, num_disp)
     ev = events[rc]
     floor = gsn_pace.floors(events, rc, period, width, num_disp)
-    ahead = gsn_out.look_ahead(width)
+    ahead = gsn_pace.look_ahead(width)
     result = np.zeros(height, dtype=np.int64)
     for y in range(height):
         n = min(y + ahead - 1, height - 1)

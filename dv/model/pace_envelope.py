@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from model import gsn_out, gsn_rect  # noqa: E402
+from model import gsn_pace, gsn_rect  # noqa: E402
 
 WIDTH, HEIGHT, DISP = 1920, 1200, 128
 
@@ -50,8 +50,8 @@ MAPS = {
     "v = y - 4": lambda: np.arange(HEIGHT) - 4,
     "v = y + 4": lambda: np.arange(HEIGHT) + 4,
     "left y - 2, right y + 2": lambda: np.arange(HEIGHT) + 2,
-    "one stall in 60 rows": lambda: stall_reach(60),
-    "y - y // 61": lambda: np.arange(HEIGHT) - np.arange(HEIGHT) // 61,
+    "one stall in 31 rows": lambda: stall_reach(31),
+    "y - y // 31": lambda: np.arange(HEIGHT) - np.arange(HEIGHT) // 31,
     "v = y to v = y - 4 over rows 608 to 640": lambda: band_step_reach(19, -4.0),
     "1% magnification": lambda: scaled_reach(1 / 1.01, 6.0),
     "3% magnification": lambda: scaled_reach(0.97, 18.0),
@@ -64,22 +64,22 @@ def measure(reach, period, blank_rows=None, first=None):
     events = 1000 + period * np.arange(HEIGHT)
     previous = None
     if first is not None:
-        deadline, _ = gsn_out.deadlines(events, first, WIDTH, DISP)
-        previous = int(deadline[-1])
+        previous = int(gsn_pace.deadlines(events, first, WIDTH, DISP)[-1])
         events = events + period * (HEIGHT + blank_rows)
-    deadline, lag = gsn_out.deadlines(events, reach, WIDTH, DISP, previous_leave=previous)
-    rc = gsn_out.clamped_reach(reach, HEIGHT)
+    deadline = gsn_pace.deadlines(events, reach, WIDTH, DISP, previous_leave=previous)
+    lag = gsn_pace.port_lags(events, deadline, reach)
+    rc = gsn_pace.clamped_reach(reach, HEIGHT)
     advance = np.diff(rc) == 1
     step = np.abs(np.diff(lag))[advance]
     return dict(lag=int(lag.max()), low=int(lag.min()), step=int(step.max()) if step.size else 0,
-                limit=16 * period, worst=int(lag.argmax()), steps=int((step > gsn_out.LAG_STEP).sum()))
+                limit=16 * period, worst=int(lag.argmax()), steps=int((step > gsn_pace.LAG_STEP).sum()))
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--periods", type=int, nargs="+", default=[3968, 6600])
     args = parser.parse_args()
-    print(f"W {WIDTH}, H {HEIGHT}, D {DISP}, PACE_CONST {gsn_out.pace_const(WIDTH, DISP)}")
+    print(f"W {WIDTH}, H {HEIGHT}, D {DISP}, PACE_CONST {gsn_pace.pace_const(WIDTH, DISP)}")
     print(f"{'map':34} {'P':>5} {'L':>7} {'largest':>7} {'least':>7} {'16P':>7} {'margin':>7} "
           f"{'step':>5} {'rows':>4} {'worst':>5}  within")
     rows = [(name, make(), None, None) for name, make in MAPS.items()]
@@ -88,7 +88,7 @@ def main():
                      np.arange(HEIGHT)))
     rows.append(("seam v = y + 4 to v = y - 4, 4P", np.arange(HEIGHT) - 4, 4, np.arange(HEIGHT) + 4))
     for period in args.periods:
-        target = gsn_out.lag_target(period, WIDTH, DISP)
+        target = gsn_pace.lag_target(period, WIDTH, DISP)
         for name, reach, blank, first in rows:
             result = measure(reach, period, blank, first)
             within = "yes" if result["lag"] <= result["limit"] else "NO"

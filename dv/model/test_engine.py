@@ -3,7 +3,7 @@ import unittest
 
 import numpy as np
 
-from model import gsn_input, gsn_match, gsn_model, gsn_out
+from model import gsn_input, gsn_match, gsn_model, gsn_out, gsn_pace
 from model.gsn_regs import ADDRESS, default_bank, enable_word
 
 
@@ -79,7 +79,7 @@ class EngineTest(unittest.TestCase):
         engine, out = self.run_engine(frames, enable_word(path_en=1))
         period = 64 * 2 + 320
         for frame in out:
-            self.assertEqual(set(frame.lag.tolist()), {gsn_out.lag_target(period, 64, 16)})
+            self.assertEqual(set(frame.lag.tolist()), {gsn_pace.lag_target(period, 64, 16)})
         self.assertEqual(engine.apb_ops[-1].args[1], 2)
 
     def test_map_written(self):

@@ -4,7 +4,7 @@ import unittest
 
 import numpy as np
 
-from . import gsn_out, gsn_pace, naive
+from . import gsn_pace, naive
 
 W, H, D = 1920, 1200, 128
 
@@ -16,7 +16,7 @@ def events(period, height=H, start=1000):
 def lags(reach, period, previous_leave=None, start=1000):
     e = events(period, start=start)
     due = gsn_pace.deadlines(e, reach, W, D, previous_leave=previous_leave)
-    return due, due - e[gsn_out.clamped_reach(reach, H)]
+    return due, due - e[gsn_pace.clamped_reach(reach, H)]
 
 
 class DeadlineTest(unittest.TestCase):
@@ -31,7 +31,7 @@ class DeadlineTest(unittest.TestCase):
         self.assertLessEqual(lag.max(), 62912)
         self.assertEqual(lag[-1], 62912)
         self.assertTrue((np.diff(due[-5:]) == W).all())
-        advance = np.diff(gsn_out.clamped_reach(reach, H)) == 1
+        advance = np.diff(gsn_pace.clamped_reach(reach, H)) == 1
         self.assertLessEqual(np.abs(np.diff(lag))[advance].max(), 64)
         self.assertEqual(62912 - lag.min(), 4 * W)
 
@@ -68,6 +68,157 @@ class DeadlineTest(unittest.TestCase):
             self.assertEqual(lag[-1], 62912)
 
 
+class SmallFrameTest(unittest.TestCase):
+    # W 64, D 16 and P 400 give L = 4800 + 960 = 5760, with PACE_CONST at its cap
+    # 4 (2W + 128) - 64 = 960, below 7W + 4D + 1344 = 1856. PACE_FLOOR is 576, so
+    # no floor reaches L here.
+    WIDTH, DISP, PERIOD = 64, 16, 400
+    LAG = 5760
+
+    def pace(self, reach, **kwargs):
+        e = 1000 + self.PERIOD * np.arange(len(reach))
+        due = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP, **kwargs)
+        return e, due, gsn_pace.port_lags(e, due, reach)
+
+    def test_constants(self):
+        self.assertEqual(gsn_pace.lag_target(self.PERIOD, self.WIDTH, self.DISP), self.LAG)
+        self.assertEqual(gsn_pace.lag_target(3968, 1920, 128), 62912)
+        self.assertEqual(gsn_pace.pace_const(640, 32), 5568)
+        self.assertEqual(gsn_pace.pace_const(12, 8), 544)
+        self.assertEqual(gsn_pace.pace_floor(1920, 128), 4736)
+        self.assertEqual(gsn_pace.pace_floor(12, 8), 440)
+        self.assertEqual(gsn_pace.look_ahead(self.WIDTH), 64)
+        self.assertEqual(gsn_pace.look_ahead(1920), 320)
+
+    def test_identity(self):
+        e, due, lag = self.pace(np.arange(40))
+        self.assertEqual(set(lag.tolist()), {self.LAG})
+        self.assertEqual(int(due[-1]), int(e[-1]) + self.LAG)
+
+    def test_period_from_first_rows(self):
+        e = np.concatenate([[0, 400], 400 + 500 * np.arange(1, 20)])
+        due = gsn_pace.deadlines(e, np.arange(21), self.WIDTH, self.DISP)
+        self.assertEqual(set((due - e).tolist()), {self.LAG})
+
+    def test_period_shortest_of_four(self):
+        # A 49-cycle gap in line 1 makes E(1) - E(0) 449, but P is the shortest of the
+        # first four periods (449, 400, 400, 400), so L stays 5760 on every row.
+        e = np.concatenate([[0], 49 + 400 * np.arange(1, 30)])
+        self.assertEqual(gsn_pace.line_period(e), 400)
+        due = gsn_pace.deadlines(e, np.arange(30), self.WIDTH, self.DISP)
+        self.assertEqual(set((due - e).tolist()), {self.LAG})
+
+    def test_period_lines_counted(self):
+        # Periods 450, 420, 410, 405 and then 300: the fifth is not looked at.
+        self.assertEqual(gsn_pace.line_period(np.cumsum([0, 450, 420, 410, 405, 300, 300])), 405)
+        self.assertEqual(gsn_pace.line_period(np.array([0, 430, 840])), 410)
+
+    def test_shift_up_group(self):
+        # v = y - 4: rows 0 to 4 share source row 0 and leave W apart, row 4 on L.
+        e, due, lag = self.pace(np.arange(20) - 4)
+        self.assertEqual(lag.tolist()[:6], [self.LAG - 256, self.LAG - 192, self.LAG - 128,
+                                            self.LAG - 64, self.LAG, self.LAG])
+        self.assertEqual(set(lag.tolist()[4:]), {self.LAG})
+        self.assertTrue((np.diff(due[:5]) == self.WIDTH).all())
+
+    def test_shift_down_group(self):
+        # v = y + 4: rows 15 to 19 share source row 19 and leave W apart. The rows
+        # above row 15 come down to it at 64 cycles a row.
+        _, due, lag = self.pace(np.arange(20) + 4)
+        self.assertEqual(lag.tolist()[-9:], [self.LAG, self.LAG - 64, self.LAG - 128, self.LAG - 192,
+                                             self.LAG - 256, self.LAG - 192, self.LAG - 128,
+                                             self.LAG - 64, self.LAG])
+        self.assertTrue((np.diff(due[-5:]) == self.WIDTH).all())
+
+    def test_isolated_stall(self):
+        # Rows 10 and 11 share reach 10, so row 10 leaves W ahead of row 11 and 64
+        # cycles early.
+        reach = np.concatenate([np.arange(11), np.arange(10, 20)])
+        _, _, lag = self.pace(reach)
+        self.assertEqual(lag.tolist()[7:13], [self.LAG, self.LAG, self.LAG, self.LAG - 64,
+                                              self.LAG, self.LAG])
+
+    def test_late_previous_frame(self):
+        # The previous frame's last row left 500 cycles too late for row 0. The lag
+        # then falls by 64 cycles a row.
+        e, plain, _ = self.pace(np.arange(10))
+        previous = int(plain[0]) - self.WIDTH + 500
+        _, due, lag = self.pace(np.arange(10), previous_leave=previous)
+        self.assertEqual(int(due[0]), previous + self.WIDTH)
+        self.assertEqual(lag.tolist(), [self.LAG + 500 - 64 * k for k in range(8)] + [self.LAG] * 2)
+
+    def test_late_row(self):
+        # 300 cycles late: K lets the next row's lag fall by 64. 1000 cycles late puts
+        # row 5 past 16P, so K stops at 16P and row 6 leaves W behind row 5.
+        e, due, _ = self.pace(np.arange(20))
+        for late, gap in ((300, self.PERIOD - 64), (1000, self.WIDTH)):
+            leave = due.copy()
+            leave[5] += late
+            later = gsn_pace.deadlines(e, np.arange(20), self.WIDTH, self.DISP, leave=leave)
+            self.assertEqual(int(later[6]), int(leave[5]) + gap)
+            lag = gsn_pace.port_lags(e, leave, np.arange(20))
+            self.assertEqual(int(lag[5] - lag[4]), late)
+
+    def test_group_past_look_ahead(self):
+        # Rows 59 to 99 share reach 59, and the look-ahead is 64 rows. From row 28 on the
+        # targets fall as more of the group comes into view, down to the identity floor
+        # 12P + 576 = 5376 until row 47 and then to the group's ramp. K holds the fall of
+        # the lags to 64 cycles a row, so row 59 leaves only 1152 cycles early and the
+        # group, W apart, ends 1408 cycles past L, outside the envelope.
+        reach = np.minimum(np.arange(100), 59)
+        e = 1000 + self.PERIOD * np.arange(100)
+        target = gsn_pace.targets(e, reach, self.WIDTH, self.DISP)
+        ev = e[gsn_pace.clamped_reach(reach, 100)]
+        self.assertEqual([int(target[y] - ev[y]) for y in (27, 28, 29, 31, 47, 48, 51, 59, 99)],
+                         [self.LAG, self.LAG - 64, self.LAG - 192, 5376, 5376, 4976, 3776,
+                          self.LAG - 2560, self.LAG])
+        _, _, lag = self.pace(reach)
+        self.assertEqual([int(lag[y]) for y in (0, 27, 28, 33, 47, 48, 58, 59, 99)],
+                         [self.LAG, self.LAG, self.LAG - 64, 5376, 5376, 5312, 4672, 4608,
+                          self.LAG + 1408])
+        self.assertFalse(gsn_pace.envelope(reach, self.PERIOD, self.WIDTH, self.DISP)["inside"])
+
+    def test_stall_at_full_width(self):
+        # At W 1920 a stall costs the rows ahead of it W, made up over 30 rows.
+        width, disp, period = 1920, 128, 3968
+        full = gsn_pace.lag_target(period, width, disp)
+        reach = np.arange(130)
+        reach[101:] -= 1
+        e = period * np.arange(130)
+        due = gsn_pace.deadlines(e, reach, width, disp)
+        lag = gsn_pace.port_lags(e, due, reach)
+        self.assertEqual([int(lag[y]) for y in (69, 70, 71, 99, 100, 101)],
+                         [full, full, full - 64, full - 1856, full - 1920, full])
+        self.assertTrue((np.abs(np.diff(lag[:101])) <= 64).all())
+        self.assertTrue((np.diff(due) >= width).all())
+
+    def test_look_ahead_spreads_long_stall(self):
+        # Rows 100 to 102 share one reach. At 2W = 4480 the spread needs 70 rows, which
+        # the 320-row look-ahead covers: back at L at row 30.
+        width, disp, period = 2240, 16, 5000
+        full = gsn_pace.lag_target(period, width, disp)
+        reach = np.arange(120)
+        reach[101] -= 1
+        reach[102:] -= 2
+        e = period * np.arange(120)
+        lag = gsn_pace.port_lags(e, gsn_pace.deadlines(e, reach, width, disp), reach)
+        self.assertEqual([int(lag[y]) for y in (30, 31, 37, 38, 100, 101, 102)],
+                         [full, full - 64, full - 448, full - 512, full - 4480, full - 2240, full])
+        self.assertTrue((np.abs(np.diff(lag[:101])) <= 64).all())
+
+    def test_stalls_every_31_rows(self):
+        # The specification's example: y - y // 31 keeps every lag within L, at most W
+        # below it, moving by at most 64 cycles where the reach advances by one.
+        reach = np.arange(H) - np.arange(H) // 31
+        due, lag = lags(reach, 3968)
+        rc = gsn_pace.clamped_reach(reach, H)
+        advance = np.flatnonzero(np.diff(rc) == 1) + 1
+        self.assertEqual(int(lag.max()), 62912)
+        self.assertEqual(int(lag.min()), 62912 - W)
+        self.assertLessEqual(int(np.abs(lag[advance] - lag[advance - 1]).max()), 64)
+        self.assertTrue(gsn_pace.step_promised(gsn_pace.envelope(reach, 3968, W, D)))
+
+
 class TargetTest(unittest.TestCase):
     def test_against_loops(self):
         rng = np.random.default_rng(5)
@@ -83,11 +234,11 @@ class TargetTest(unittest.TestCase):
 class EnvelopeTest(unittest.TestCase):
     def test_full_size_margin(self):
         report = gsn_pace.envelope(np.arange(H), 3968, W, D)
-        self.assertEqual(report["margin"], 11008)
+        self.assertEqual(report["margin"], 11136)
         self.assertTrue(report["inside"])
 
     def test_band_outside(self):
-        # v = y down to row 608, v = y - 4 from 640: 11,776 cycles of backlog
+        # v = y down to row 608, v = y - 4 from 640: four stalls in 32 rows
         reach = np.arange(H).copy()
         reach[608:640] = 608 + np.ceil((np.arange(32) + 1) * 28 / 32).astype(np.int64) - 1
         reach[640:] -= 4
@@ -102,7 +253,7 @@ class EnvelopeTest(unittest.TestCase):
         step[612] = 2
         report = gsn_pace.envelope(np.cumsum(step), 3968, W, D)
         self.assertFalse(report["inside"])
-        self.assertEqual(report["cone"], 15 * 3968 + 4864)
+        self.assertEqual(report["cone"], 15 * 3968 + 4736)
 
     def test_stalls_31_apart_inside(self):
         step = np.ones(H, dtype=np.int64)

@@ -13,7 +13,7 @@ import numpy as np  # noqa: E402
 
 from caselib import LEAD, Case, join, lines_of  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
-from model import gsn_model, gsn_out, gsn_rect  # noqa: E402
+from model import gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
 from scenes.gsn_scene import quantize  # noqa: E402
 
@@ -1555,7 +1555,7 @@ def out_hold_shift_down_future(seed, outdir):
     # Row 300 is due at E(304) + L, far from the ramp of the bottom group. The hold starts 2W
     # before, as its first pixels leave.
     source_row = c.frame_start(0) + (OUT_HOLD_ROW + 4) * c.line_period + 2 * (c.width - 1)
-    start = source_row + gsn_out.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
+    start = source_row + gsn_pace.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
     hold = OUT_HOLD_LINES * c.line_period
     c.add_scene(random_scene(c, seed))
     return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_pace_ready=0,
