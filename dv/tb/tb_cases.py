@@ -1475,8 +1475,7 @@ def lag_layout_magnify3_future(seed, outdir):
     grid = map_grid(c, scale=0.97)
     set_grids(c, grid, grid)
     c.add_scene(random_scene(c, seed))
-    # Stalls closer than 61 rows: the 64-cycle change is not promised.
-    return pace_case(c, outdir, check_lag_step=0)
+    return pace_case(c, outdir)
 
 
 @case("lag_layout_stall31_future")
@@ -1491,7 +1490,7 @@ def lag_layout_stall31_future(seed, outdir):
     grid = profile_grid(c, -rows / 31.0)
     set_grids(c, grid, grid)
     c.add_scene(random_scene(c, seed))
-    # Stalls closer than 61 rows: the 64-cycle change is not promised.
+    # Stalls 30 rows apart: the 64-cycle change is not promised.
     return pace_case(c, outdir, check_lag_step=0)
 
 
