@@ -1,7 +1,5 @@
 # Tests that fail for a known reason, one per line with that reason above it
 
-# A band from v = y to v = y - 4 over rows 64 to 96 (design review Q3), outside the envelope by its backlog (12,672 cycles at row 96 against 4P - PACE_FLOOR = 11,008): words bit-exact and tready high, row 96 leaves 68,024 cycles after its source row, where no limit is promised, but 86 rows from row 0 end up to 5,156 cycles before their deadlines
-KNOWN_FAILING += tb_lag_band_step_future
 # Back-to-back frames at v = y + 8 whose first 32 columns of rows 65 to 71 read up to 62 rows higher (review G2): words bit-exact, but at the seam the write gate holds both inputs from beat 140,676 (frame 1 row 1) and tready is low for 12,183 cycles per eye. Rows 63 to 71 can only be read after source row 71, and row 71 reads source row 9, which frame 1's row 1 overwrites one line period later, so a 64-row cache must hold the input whatever the gate
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 4,503 cycles per eye. Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held

@@ -658,7 +658,7 @@ BAND = dict(width=1920, height=128, num_disp=128)
 @case("lag_band_step_future")
 def lag_band_step_future(seed, outdir):
     # The reach goes from 0 to 123 over 127 rows, but its four stalls 8 rows apart build a
-    # backlog of 12,672 cycles against the envelope's 4P - PACE_FLOOR = 11,008, so the map is
+    # backlog of 12,672 cycles against the envelope's 4P - PACE_FLOOR = 11,136, so the map is
     # outside the envelope and neither the 16P limit nor the 64-cycle change is promised.
     c = Case("lag_band_step_future", "Both eyes at v = y down to row 64 and at v = y - 4 from row 96, "
              "at full width with AXI read latency 400, outside the map envelope by its backlog: "
