@@ -13,7 +13,7 @@ import numpy as np  # noqa: E402
 
 from caselib import LEAD, Case, join, lines_of  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
-from model import gsn_model, gsn_out, gsn_rect  # noqa: E402
+from model import gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
 from scenes.gsn_scene import quantize  # noqa: E402
 
@@ -658,7 +658,7 @@ BAND = dict(width=1920, height=128, num_disp=128)
 @case("lag_band_step_future")
 def lag_band_step_future(seed, outdir):
     # The reach goes from 0 to 123 over 127 rows, but its four stalls 8 rows apart build a
-    # backlog of 12,672 cycles against the envelope's 4P - PACE_FLOOR = 11,008, so the map is
+    # backlog of 12,672 cycles against the envelope's 4P - PACE_FLOOR = 11,136, so the map is
     # outside the envelope and neither the 16P limit nor the 64-cycle change is promised.
     c = Case("lag_band_step_future", "Both eyes at v = y down to row 64 and at v = y - 4 from row 96, "
              "at full width with AXI read latency 400, outside the map envelope by its backlog: "
@@ -1475,8 +1475,7 @@ def lag_layout_magnify3_future(seed, outdir):
     grid = map_grid(c, scale=0.97)
     set_grids(c, grid, grid)
     c.add_scene(random_scene(c, seed))
-    # Stalls closer than 61 rows: the 64-cycle change is not promised.
-    return pace_case(c, outdir, check_lag_step=0)
+    return pace_case(c, outdir)
 
 
 @case("lag_layout_stall31_future")
@@ -1491,7 +1490,7 @@ def lag_layout_stall31_future(seed, outdir):
     grid = profile_grid(c, -rows / 31.0)
     set_grids(c, grid, grid)
     c.add_scene(random_scene(c, seed))
-    # Stalls closer than 61 rows: the 64-cycle change is not promised.
+    # Stalls 30 rows apart: the 64-cycle change is not promised.
     return pace_case(c, outdir, check_lag_step=0)
 
 
@@ -1555,7 +1554,7 @@ def out_hold_shift_down_future(seed, outdir):
     # Row 300 is due at E(304) + L, far from the ramp of the bottom group. The hold starts 2W
     # before, as its first pixels leave.
     source_row = c.frame_start(0) + (OUT_HOLD_ROW + 4) * c.line_period + 2 * (c.width - 1)
-    start = source_row + gsn_out.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
+    start = source_row + gsn_pace.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
     hold = OUT_HOLD_LINES * c.line_period
     c.add_scene(random_scene(c, seed))
     return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_pace_ready=0,
