@@ -95,22 +95,29 @@ bind gsn_top_pacer gsn_cover_pacer u_cover_pacer (
     .s_out_ready      (s_out_ready),
     .m_axis_out_tready(m_axis_out_tready),
     .tvalid_reg       (tvalid_reg),
+    .handshake        (handshake),
     .sched_valid_reg  (sched_valid_reg),
-    .start_ok_reg     (start_ok_reg),
-    .sched_start_reg  (sched_start_reg),
+    .row_ready        (row_ready),
+    .due_row          (due_row),
     .col_first        (col_first),
     .col_last         (col_last),
-    .offer            (offer)
+    .lead_now         (lead_now),
+    .late_state_reg   (late_state_reg),
+    .late_lead_reg    (late_lead_reg),
+    .late_cap_reg     (late_cap_reg),
+    .row_lead_reg     (row_lead_reg)
 );
 
 bind gsn_top_target gsn_cover_target u_cover_target (
     .clk            (clk),
     .rst_n          (rst_n),
+    .frame_cancel   (frame_cancel),
     .walk_state_reg (walk_state_reg),
     .stage_valid_reg(stage_valid_reg),
+    .capped         (capped),
+    .first5_reg     (first5_reg),
+    .keep_floor     (keep_floor),
+    .offset_sum     (offset_sum),
     .offset_reg     (offset_reg),
-    .spaced4_reg    (spaced4_reg),
-    .advance4_reg   (advance4_reg),
-    .first4_reg     (first4_reg),
-    .capped         (capped)
+    .lower_reg      (lower_reg)
 );

@@ -1,4 +1,4 @@
-// Cover points of the output pacer: output backpressure in each of its states
+// Cover points of the output pacer: output backpressure in each of its states and the late-row term
 
 module gsn_cover_pacer (
     input logic        clk,
@@ -7,43 +7,75 @@ module gsn_cover_pacer (
     input logic        s_out_ready,
     input logic        m_axis_out_tready,
     input logic        tvalid_reg,
+    input logic        handshake,
     input logic        sched_valid_reg,
-    input logic        start_ok_reg,
-    input logic [31:0] sched_start_reg,
+    input logic        row_ready,
+    input logic        due_row,
     input logic        col_first,
     input logic        col_last,
-    input logic        offer
+    input logic [31:0] lead_now,
+    input logic [ 2:0] late_state_reg,
+    input logic [31:0] late_lead_reg,
+    input logic [31:0] late_cap_reg,
+    input logic [31:0] row_lead_reg
 );
 
-  // A row is late when its first pixel is offered two cycles or more after
-  // its start cycle, which then follows the row before it back to back.
-  logic late_row_reg;
-  wire [31:0] start_delay = cycle - sched_start_reg;
-  wire late_start = offer && col_first && !start_delay[31] && start_delay > 32'd2;
+  localparam logic [2:0] LATE_MIN = 3'd2;
+  localparam logic [2:0] LATE_MAX = 3'd3;
+
+  // Offer and line of the pixel at the port
+  // A pixel is on its line when it is offered in the cycle after its lead.
+  // One offered later is behind it, and the pixels after it leave one a cycle
+  // until the row is back on its line.
+  logic tvalid_prev_reg;
+  logic handshake_prev_reg;
+  logic behind_reg;
+
+  wire offer_start = tvalid_reg && (!tvalid_prev_reg || handshake_prev_reg);
+  wire [31:0] lateness = cycle - lead_now - 32'd1;
+  wire offered_behind = !lateness[31] && lateness != 32'd0;
+  wire behind = offer_start ? offered_behind : behind_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) late_row_reg <= 1'b0;
-    else if (offer && col_first) late_row_reg <= late_start;
+    if (!rst_n) begin
+      tvalid_prev_reg <= 1'b0;
+      handshake_prev_reg <= 1'b0;
+      behind_reg <= 1'b0;
+    end else begin
+      tvalid_prev_reg <= tvalid_reg;
+      handshake_prev_reg <= handshake;
+      if (offer_start) behind_reg <= offered_behind;
+    end
   end
 
   wire held = tvalid_reg && !m_axis_out_tready;
+  wire mid_row = !col_first && !col_last;
+
+  // Late-row term of the row at the head against its target, as leads
+  wire [31:0] term_over_target = late_lead_reg - row_lead_reg;
+  wire [31:0] cap_under_term = late_cap_reg - late_lead_reg;
 
   default clocking @(posedge clk);
   endclocking
 
-  // States
-  c_row_on_time : cover property (disable iff (!rst_n) offer && col_first && !late_start);
-  c_row_late : cover property (disable iff (!rst_n) late_start);
+  // Rows on their line and rows catching up
+  c_row_on_time : cover property (disable iff (!rst_n) offer_start && col_first && !offered_behind);
+  c_row_late : cover property (disable iff (!rst_n) handshake && handshake_prev_reg && !col_first);
 
-  // Backpressure in each
+  // Backpressure in each state
   c_ready_low_waiting : cover property (disable iff (!rst_n)
-      !m_axis_out_tready && !tvalid_reg && col_first && sched_valid_reg && !start_ok_reg);
+      !m_axis_out_tready && !tvalid_reg && col_first && sched_valid_reg && !(row_ready && due_row));
   c_held_first_pixel : cover property (disable iff (!rst_n) held && col_first);
-  c_held_on_time_row : cover property (disable iff (!rst_n)
-      held && !col_first && !col_last && !late_row_reg);
-  c_held_late_row : cover property (disable iff (!rst_n)
-      held && !col_first && !col_last && late_row_reg);
+  c_held_on_time_row : cover property (disable iff (!rst_n) held && mid_row && !behind);
+  c_held_late_row : cover property (disable iff (!rst_n) held && mid_row && behind);
   c_held_last_pixel : cover property (disable iff (!rst_n) held && col_last);
   c_held_buffer_full : cover property (disable iff (!rst_n) held && !s_out_ready);
+
+  // Late-row term K later than the target, from the previous row's leave
+  // and held at Ev + 16P
+  c_late_row_term : cover property (disable iff (!rst_n)
+      late_state_reg == LATE_MAX && !term_over_target[31] && term_over_target != 32'd0);
+  c_late_row_cap : cover property (disable iff (!rst_n)
+      late_state_reg == LATE_MIN && cap_under_term[31]);
 
 endmodule
