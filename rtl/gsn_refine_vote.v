@@ -390,7 +390,7 @@ module gsn_refine_vote #(
           .WIDTH(LUMA_W)
       ) u_luma (
           .clk    (clk),
-          .wr_en  (enc_tick[g]),
+          .wr_en  (rst_n & enc_tick[g]),
           .wr_addr(event_col),
           .wr_data((STREAM == 0) ? delay_luma_reg[SKEW] : in_luma),
           .rd_en  (rst_n & dec_tick[g]),
