@@ -88,7 +88,9 @@ bind gsn_rect_sampler gsn_cover_sampler u_cover_sampler (
 
 // The pacer and the target engine change with the pacing rules, so their
 // points sit in files of their own.
-bind gsn_top_pacer gsn_cover_pacer u_cover_pacer (
+bind gsn_top_pacer gsn_cover_pacer #(
+    .IMG_WIDTH(IMG_WIDTH)
+) u_cover_pacer (
     .clk              (clk),
     .rst_n            (rst_n),
     .cycle            (cycle),
@@ -105,6 +107,7 @@ bind gsn_top_pacer gsn_cover_pacer u_cover_pacer (
     .late_state_reg   (late_state_reg),
     .late_lead_reg    (late_lead_reg),
     .late_cap_reg     (late_cap_reg),
+    .leave_reg        (leave_reg),
     .row_lead_reg     (row_lead_reg)
 );
 

@@ -1,6 +1,8 @@
 // Cover points of the output pacer: output backpressure in each of its states and the late-row term
 
-module gsn_cover_pacer (
+module gsn_cover_pacer #(
+    parameter int IMG_WIDTH = 1920
+) (
     input logic        clk,
     input logic        rst_n,
     input logic [31:0] cycle,
@@ -17,6 +19,7 @@ module gsn_cover_pacer (
     input logic [ 2:0] late_state_reg,
     input logic [31:0] late_lead_reg,
     input logic [31:0] late_cap_reg,
+    input logic [31:0] leave_reg,
     input logic [31:0] row_lead_reg
 );
 
@@ -51,8 +54,11 @@ module gsn_cover_pacer (
   wire held = tvalid_reg && !m_axis_out_tready;
   wire mid_row = !col_first && !col_last;
 
-  // Late-row term of the row at the head against its target, as leads
+  // Late-row term of the row at the head against its target and against
+  // leave + W, as leads. The lead of deadline D is D - 2W + 1.
+  localparam logic [31:0] SPACING_LEAD = 32'(IMG_WIDTH - 1);
   wire [31:0] term_over_target = late_lead_reg - row_lead_reg;
+  wire [31:0] term_over_spacing = late_lead_reg - (leave_reg - SPACING_LEAD);
   wire [31:0] cap_under_term = late_cap_reg - late_lead_reg;
 
   default clocking @(posedge clk);
@@ -74,7 +80,8 @@ module gsn_cover_pacer (
   // Late-row term K later than the target, from the previous row's leave
   // and held at Ev + 16P
   c_late_row_term : cover property (disable iff (!rst_n)
-      late_state_reg == LATE_MAX && !term_over_target[31] && term_over_target != 32'd0);
+      late_state_reg == LATE_MAX && !term_over_target[31] && term_over_target != 32'd0 &&
+      !term_over_spacing[31] && term_over_spacing != 32'd0);
   c_late_row_cap : cover property (disable iff (!rst_n)
       late_state_reg == LATE_MIN && cap_under_term[31]);
 
