@@ -10,3 +10,5 @@ KNOWN_FAILING += tb_seam_p6666_future
 KNOWN_FAILING += tb_out_hold_shift_down_future
 # Identity frame, then v = y - 4 after one line period of vertical blanking at P = 3968, where the seam needs 5,056 cycles: words bit-exact and tready high, but row 4 of the second frame leaves 66,157 cycles after its source row against the paced 64,576 (L + 5W - P - V), and rows 5 to 24 then leave 2W apart, the lag falling 128 cycles a row (row 5 at 66,029 against 63,488, 16P only at row 25, L at row 34), where the deadline rule has them back at 16P on row 5 and at L by row 14. Rows 0 to 3 leave on their deadlines, W apart, and row 4 comes 3,501 cycles after row 3
 KNOWN_FAILING += tb_seam_short_blank_future
+# Identity frame, then v = y - 4 with no vertical blanking at 64 x 24 x 16, P = 256: the simulation stops at cycle 18,535 on the top checker's a_no_freeze_output_ready (pipeline held with the output ready and the output buffer not full), with 1,088 of the 3,072 words written (frame 0 rows 0 to 16), the same stop as tb_seam_p6666_future. The stimulus is the same as that of the generator before the deadline model changed
+KNOWN_FAILING += tb_seam_no_blank_future
