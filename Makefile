@@ -28,25 +28,61 @@ include tools/synth.mk
 VERILATOR := verilator
 VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
 # C++ optimization: a build whose tests run for seconds compiles faster at -O1
-# than its tests lose by it (VERILATOR_OPT set for that build).
+# than its tests lose by it (VERILATOR_OPT set for that build). The level goes
+# to the code that runs every cycle and to the run-time library. The code that
+# runs once (constructors, initial blocks and the table of coverage points)
+# stays at Verilator's -O0, because one function of it takes minutes at -O1
+# in a coverage build.
 VERILATOR_OPT ?= -O2
 VERILATOR_BUILD_FLAGS = --cc --exe --main --timing --assert -O3 --x-assign unique --x-initial unique \
-  -CFLAGS $(VERILATOR_OPT) $(VERILATOR_LANGUAGE) $(WAIVERS) $(CHECKER_LIBRARY)
+  $(VERILATOR_LANGUAGE) $(WAIVERS) $(CHECKER_LIBRARY)
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# Coverage
+# With COVERAGE=1 the builds named by COVERAGE_BUILDS count lines, branches and
+# the cover points of the checkers, and every run of them writes its own file to
+# COVERAGE_DATA (see dv/verilator_build.sh). make coverage merges them. These
+# are the top-level builds of the error, control and corner cases, the quality
+# build at 320 columns, the stub-datapath build at full size and the unit
+# builds of the units whose error and corner paths the top level reaches
+# least. The other builds stay plain, because the instrumentation costs a
+# build 70% more compile time at 64 columns and 120% more at 1920, and their
+# RTL runs instrumented in the builds above.
+# A change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
+COVERAGE ?= 0
+COVERAGE_BUILDS := tb_sim_small tb_sim_odd tb_sim_short tb_sim_tall tb_sim_proof \
+  tb_sim_quality top/% pace rect/% dma_% cost_temporal_% ram_macros
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+COVERAGE_STAMP := $(BUILD)/coverage_setting.txt
+unexport GSN_COVERAGE_DATA GSN_COVERAGE_BUILDS GSN_COVERAGE_FLAGS GSN_BUILD_ROOT
+$(shell mkdir -p $(BUILD) && { echo $(COVERAGE) | cmp -s - $(COVERAGE_STAMP) || echo $(COVERAGE) > $(COVERAGE_STAMP); })
+
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this
-# make's job server, copies in the run-time library from VERILATOR_RUNTIME and
-# keeps only the binary. The library is built once per test run.
+# make's job server, copies in the run-time library from VERILATOR_RUNTIME, or
+# its twin for coverage builds, and keeps only the binary. The library is
+# built once per test run.
 VERILATOR_SCRIPT := dv/verilator_build.sh
 VERILATOR_RUNTIME ?= $(BUILD)/verilator_runtime
 
 $(VERILATOR_RUNTIME)/flags.txt: $(VERILATOR_SCRIPT)
-	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" bash $(VERILATOR_SCRIPT) --runtime $(VERILATOR_RUNTIME) \
+	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" bash $(VERILATOR_SCRIPT) \
+	  --runtime $(VERILATOR_RUNTIME) \
 	  -- $(VERILATOR_BUILD_FLAGS)
 
+$(VERILATOR_RUNTIME)_coverage/flags.txt: $(VERILATOR_SCRIPT)
+	MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" bash $(VERILATOR_SCRIPT) \
+	  --runtime $(VERILATOR_RUNTIME)_coverage \
+	  -- $(VERILATOR_BUILD_FLAGS) $(COVERAGE_FLAGS)
+
 # $(call verilator_build,NAME,TOP,SOURCES)
-verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) \
-  $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
+# The script picks the coverage builds itself, because some callers name the
+# build by $@, which is only known when the recipe runs.
+verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" \
+  $(if $(filter 1,$(COVERAGE)),GSN_BUILD_ROOT="$(BUILD)" GSN_COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
+  GSN_COVERAGE_FLAGS="$(COVERAGE_FLAGS)" GSN_COVERAGE_DATA="$(abspath $(COVERAGE_DATA))") \
+  bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
 
 # $(call verilator_run,NAME,PLUSARGS)
 verilator_run = $(BUILD)/$(1)/sim $(VERILATOR_RUN_FLAGS) $(2) 2>&1 | tee $(BUILD)/$(1)/run.log
@@ -70,17 +106,21 @@ SLANG_KEYWORDS := 1364-2005+$(CURDIR)/rtl/*.v,$(CURDIR)/rtl/*.vh,$(CURDIR)/$(MOD
 SLANG_FLAGS := --std 1800-2017 --map-keyword-version '$(SLANG_KEYWORDS)' \
   -Weverything -Werror $(SLANG_WAIVERS) -q
 
-.PHONY: help all lint lint-sources test elab formal mutants synth synth-units synth-unit-list synth-layout \
+.PHONY: help all lint lint-sources test coverage elab formal formal-long formal-sva mutants synth synth-units \
+  synth-unit-list synth-layout \
   pnr clean
 
 help:
 	@echo "make lint      Verilator and slang on the full, layout and proof builds"
-	@echo "make test      every test of TESTS (ONLY=patterns picks some, SEED=n)"
+	@echo "make test      every test of TESTS but the release tests (ONLY=patterns picks any, SEED=n,"
+	@echo "               COVERAGE=1 for coverage-instrumented builds)"
+	@echo "make test-long the release tests of dv/release_tests.mk"
+	@echo "make coverage  line, branch and cover-point report of the last make test COVERAGE=1"
 	@echo "make elab      synthesis elaboration check at full size with macros"
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
 	@echo "make all       lint, test and elab"
-	@echo "make formal, mutants, pnr, clean"
+	@echo "make formal, formal-long, formal-sva, mutants, pnr, clean"
 
 all: lint test elab
 
@@ -124,7 +164,9 @@ elab:
 TESTS :=
 TEST_BUILDS :=
 KNOWN_FAILING :=
+RELEASE_TESTS :=
 -include dv/known_issues.mk
+-include dv/release_tests.mk
 -include dv/model/unit.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top.mk
@@ -135,13 +177,19 @@ KNOWN_FAILING :=
 TEST_DIR := $(BUILD)/tests
 TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 1800
-SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(TESTS))
+# make test runs every test but those of RELEASE_TESTS, which make test-long
+# runs before a release. ONLY picks from both.
+SUITE ?= ci
+SUITE_TESTS := $(if $(filter long,$(SUITE)),$(filter $(RELEASE_TESTS),$(TESTS)),$(filter-out $(RELEASE_TESTS),$(TESTS)))
+SELECTED_TESTS := $(if $(ONLY),$(filter $(ONLY),$(TESTS)),$(SUITE_TESTS))
 
 # A test needs TEST_NEEDS_<name> when its makefile sets it, and otherwise the
 # shared builds of its unit, which sit in $(BUILD)/<first word of its name>.
 test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))), \
   $(filter $(BUILD)/$(firstword $(subst _, ,$(1)))/%,$(TEST_BUILDS)),$(TEST_NEEDS_$(1)))
 SELECTED_BUILDS := $(sort $(foreach name,$(SELECTED_TESTS),$(call test_needs,$(name))))
+$(foreach build,$(filter %/sim,$(TEST_BUILDS)),$(if $(filter $(COVERAGE_BUILDS),$(patsubst \
+  $(BUILD)/%/sim,%,$(build))),$(eval $(build): $(COVERAGE_STAMP))))
 
 # Start order
 # The tests on the 1920-column builds run for minutes, so they and their builds
@@ -184,7 +232,9 @@ build_log = $(TEST_BUILD_DIR)/$(call build_name,$(1)).log
 define test_build_rule
 $(call build_stamp,$(1)):
 	@echo "build $(1)"
-	@if timeout $(BUILD_TIMEOUT) $$(MAKE) --no-print-directory $(1) > $(call build_log,$(1)) 2>&1; then \
+	@TIMEFORMAT='%R %U %S'; \
+	if { time timeout $(BUILD_TIMEOUT) $$(MAKE) --no-print-directory $(1) > $(call build_log,$(1)) 2>&1; } \
+	  2> $(patsubst %.status,%.time,$(call build_stamp,$(1))); then \
 	  echo pass > $$@; \
 	else \
 	  status=$$$$?; echo fail > $$@; \
@@ -197,10 +247,11 @@ endef
 # failure here makes every build compile its own and fails nothing.
 $(TEST_BUILD_DIR)/runtime.status:
 	@mkdir -p $(TEST_BUILD_DIR)
-	@if $(MAKE) --no-print-directory $(VERILATOR_RUNTIME)/flags.txt > $(TEST_BUILD_DIR)/runtime.log 2>&1; then \
+	@if $(MAKE) --no-print-directory $(VERILATOR_RUNTIME)/flags.txt \
+	  $(if $(filter 1,$(COVERAGE)),$(VERILATOR_RUNTIME)_coverage/flags.txt) > $(TEST_BUILD_DIR)/runtime.log 2>&1; then \
 	  echo pass > $@; \
 	else \
-	  echo fail > $@; rm -rf $(VERILATOR_RUNTIME); \
+	  echo fail > $@; rm -rf $(VERILATOR_RUNTIME) $(VERILATOR_RUNTIME)_coverage; \
 	  echo "Verilator's run-time library did not build, so every build compiles its own," \
 	    "log in $(TEST_BUILD_DIR)/runtime.log"; \
 	fi
@@ -217,20 +268,24 @@ test-list:
 # The summary runs even when the runs stop early, for example on a full disk,
 # and a test without a status counts as failed.
 test:
-	@rm -rf $(TEST_DIR)
+	@rm -rf $(TEST_DIR) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA))
 	@mkdir -p $(TEST_BUILD_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi
 	@$(MAKE) --no-print-directory $(TEST_BUILD_DIR)/runtime.status
-	@$(MAKE) --no-print-directory test-long test-short
+	@$(MAKE) --no-print-directory test-first test-rest
 	@$(test_summary)
 
-# Each exits 0 even when a run stopped early, so that the other goes on.
-.PHONY: test-long test-short
+.PHONY: test-long
 test-long:
+	@$(MAKE) --no-print-directory test SUITE=long
+
+# Each exits 0 even when a run stopped early, so that the other goes on.
+.PHONY: test-first test-rest
+test-first:
 	@$(if $(strip $(LONG_TESTS)),$(MAKE) --no-print-directory $(ORDERED_LONG_TESTS:%=$(TEST_DIR)/%.status) \
 	  || echo "test: the long test runs stopped early (make exited with $$?)")
 
-test-short:
+test-rest:
 	@$(if $(strip $(SHORT_TESTS)),$(MAKE) --no-print-directory $(SHORT_TESTS:%=$(TEST_DIR)/%.status) \
 	  || echo "test: the short test runs stopped early (make exited with $$?)")
 
@@ -243,8 +298,8 @@ $(TEST_DIR)/%.status:
 	if [ -n "$$failed_builds" ]; then \
 	  echo "$*: not run, because a build it needs failed (log in$$failed_builds)" > $(TEST_DIR)/$*.log; \
 	  echo fail > $@; \
-	elif timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(addprefix -o ,$(TEST_BUILDS)) $* \
-	  > $(TEST_DIR)/$*.log 2>&1; then \
+	elif TIMEFORMAT='%R %U %S'; { time GSN_TEST_NAME=$* timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory \
+	  $(addprefix -o ,$(TEST_BUILDS)) $* > $(TEST_DIR)/$*.log 2>&1; } 2> $(TEST_DIR)/$*.time; then \
 	  echo pass > $@; \
 	else \
 	  status=$$?; echo fail > $@; \
@@ -286,10 +341,37 @@ for name in $(KNOWN_FAILING); do \
     unexpected=$$((unexpected + 1)); echo "KNOWN_FAILING names no test: $$name"; \
   fi; \
 done; \
+for name in $(RELEASE_TESTS); do \
+  if [[ " $(strip $(TESTS)) " != *" $$name "* ]]; then \
+    unexpected=$$((unexpected + 1)); echo "RELEASE_TESTS names no test: $$name"; \
+  fi; \
+done; \
 echo "$$known_failed known issues ran and failed, as dv/known_issues.mk lists"; \
 echo "$$passed passed, $$failed failed"; \
+$(test_times); \
 [ $$unexpected -eq 0 ]
 endef
+
+# Wall and user time of the builds and tests, from their .time files, and the
+# ten that took the most user time
+define test_times
+for file in $(TEST_BUILD_DIR)/*.time $(TEST_DIR)/*.time; do \
+  [ -s "$$file" ] && echo "$$(basename $${file%.time}) $$(tail -n 1 $$file)"; \
+done 2>/dev/null | awk '{ user = $$3 + $$4; total += user; print user, $$2, $$1 } \
+  END { printf "%.0f s of user and system time in builds and tests\n", total > "/dev/stderr" }' \
+  | sort -rn | head -n 10 | awk '{ printf "  %7.0f s user, %6.0f s wall  %s\n", $$1, $$2, $$3 }'
+endef
+
+# Coverage report
+# The data of the last make test COVERAGE=1 is merged and held to 90% of the
+# lines and branches of the files of rtl/gsn.f, to COVERAGE_UNIT_FLOOR in every
+# one of them, and to the cover points of dv/coverage/cover_plan.txt.
+COVERAGE_UNIT_FLOOR ?= 85
+
+coverage:
+	python3 dv/coverage/report.py --data $(COVERAGE_DATA) --work $(COVERAGE_DIR) \
+	  --exclusions dv/coverage/exclusions.txt --plan dv/coverage/cover_plan.txt \
+	  --unit-floor $(COVERAGE_UNIT_FLOOR)
 
 # Synthesis
 # Full size and layout size at the slow corner, and every unit of gsn_top
@@ -325,37 +407,78 @@ synth-unit-%:
 	$(call synth_run,$*,rtl/gsn_full.f,syn/gsn_unit.sdc,$(SYNTH_DIR)/units/$*)
 
 # Formal proofs
-# Every task of FORMAL_RUNS runs in its own folder under $(FORMAL_DIR). A task
-# passes only when SymbiYosys reports PASS within FORMAL_TIMEOUT seconds, so a
-# failed, undecided, stopped or crashed proof fails the target.
+# FORMAL_RUNS is the set that CI runs, FORMAL_JOBS at a time, within
+# FORMAL_BUDGET seconds on two cores. Each task passes only when SymbiYosys
+# reports PASS within FORMAL_TIMEOUT seconds, so a failed, undecided, stopped
+# or crashed proof, a missing tool and a time-out fail the target. The longest
+# tasks start first. The cover tasks of FORMAL_LONG_RUNS take three minutes
+# or more each and show only that the checked events happen, so they run in
+# formal-long.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 300
+FORMAL_BUDGET ?= 360
+FORMAL_LONG_TIMEOUT ?= 2400
+FORMAL_JOBS ?= 2
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
-FORMAL_RUNS := pacer:prove pacer:cover dma:prove dma:cover dma:cover_read census:prove census:cover \
-  rlc:prove rlc:prove4 rlc:cover agg:timing agg:word agg:skew agg:cover
-FORMAL_RUNS += engine:ports engine:source engine:deadline engine:cover
+FORMAL_RUNS := engine:source dma:cover dma:prove lag:target pacer:drain engine:ports census:cover \
+  census:prove pacer:cover dma:cover_read rlc:cover agg:word engine:deadline pacer:prove agg:skew \
+  rlc:prove4 rlc:prove agg:timing
+FORMAL_LONG_RUNS := agg:cover engine:cover lag:cover pacer:drain_cover
 
-formal:
+.PHONY: formal formal-long formal-tools
+
+formal-tools:
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 	@yosys -q -p 'help read_slang' > /dev/null 2>&1 || { echo "formal: yosys has no read_slang" >&2; exit 1; }
+
+formal: formal-tools
 	@mkdir -p $(FORMAL_DIR)
-	@failed=0; \
-	for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; task=$${run#*:}; dir=$(CURDIR)/$(FORMAL_DIR)/$${name}_$${task}; \
-	  log=$(FORMAL_DIR)/$${name}_$${task}.log; rc=0; rm -rf $$dir; \
-	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f gsn_formal_$$name.sby -d $$dir $$task) > $$log 2>&1 || rc=$$?; \
-	  status=$$(cat $$dir/status 2>/dev/null || echo "no status"); \
-	  if [ $$rc -eq 124 ]; then status="timed out after $(FORMAL_TIMEOUT) s"; fi; \
-	  if [ $$rc -eq 0 ] && [ "$${status%% *}" = PASS ]; then \
-	    echo "PASS $$name $$task ($${status##* } s)"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$name $$task: $$status, log in $$log"; \
-	    { grep -E "failed assertion|Unreached cover|ERROR" $$log || tail -n 3 $$log; } | head -n 5 | sed 's/^/     /'; \
-	  fi; \
-	done; \
-	[ $$failed -eq 0 ]
+	@start=$$(date +%s); rc=0; \
+	echo $(FORMAL_RUNS) | tr ' ' '\n' | tr ':' ' ' | \
+	  timeout $(FORMAL_BUDGET) xargs -P $(FORMAL_JOBS) -L 1 bash -c \
+	  'formal/run_task.sh $$0 $$1 $(CURDIR)/$(FORMAL_DIR) $(FORMAL_TIMEOUT)' || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ]; then echo "FAIL formal: over the budget of $(FORMAL_BUDGET) s"; fi; \
+	echo "formal: $$seconds s of wall time, $(FORMAL_JOBS) tasks at a time"; \
+	[ $$rc -eq 0 ]
+
+formal-long: formal-tools
+	@mkdir -p $(FORMAL_DIR)
+	@rc=0; \
+	echo $(FORMAL_LONG_RUNS) | tr ' ' '\n' | tr ':' ' ' | \
+	  xargs -P $(FORMAL_JOBS) -L 1 bash -c \
+	  'formal/run_task.sh $$0 $$1 $(CURDIR)/$(FORMAL_DIR) $(FORMAL_LONG_TIMEOUT)' || rc=$$?; \
+	[ $$rc -eq 0 ]
+
+# SVA twins of the proofs in the four-state simulator
+# Two top-level cases run with every checker bound: the proof size with the
+# output paced at the sensor rate, and a small frame with the map written.
+# Each twin prints the cycles it checked at the end of the run, and the run
+# fails when a twin is missing or saw no traffic.
+FORMAL_SVA_DIR := $(BUILD)/formal_sva
+FORMAL_SVA_TWINS := engine pacer census agg
+
+.PHONY: formal-sva formal-sva-proof formal-sva-map
+
+formal-sva: formal-sva-proof formal-sva-map
+
+formal-sva-proof:
+	rm -rf $(FORMAL_SVA_DIR)/proof
+	mkdir -p $(FORMAL_SVA_DIR)/proof
+	python3 $(TB_OWN_CASES) lag_proof_identity $(FORMAL_SVA_DIR)/proof/case
+	$(call sva_run,formal_sva/proof,tb_gsn_top,$(call tb_sources,proof),+case=$(FORMAL_SVA_DIR)/proof/case +name=lag_proof_identity)
+	$(call expect_line,$(FORMAL_SVA_DIR)/proof/run.log,TB PASS lag_proof_identity)
+	python3 formal/check_twins.py $(FORMAL_SVA_DIR)/proof/run.log $(FORMAL_SVA_TWINS)
+
+formal-sva-map:
+	rm -rf $(FORMAL_SVA_DIR)/map
+	mkdir -p $(FORMAL_SVA_DIR)/map
+	python3 $(TB_MAKE_CASE) map $(FORMAL_SVA_DIR)/map/case
+	$(call sva_run,formal_sva/map,tb_gsn_top,$(call tb_sources,small),+case=$(FORMAL_SVA_DIR)/map/case +name=map)
+	$(call expect_line,$(FORMAL_SVA_DIR)/map/run.log,TB PASS map)
+	python3 formal/check_twins.py $(FORMAL_SVA_DIR)/map/run.log $(FORMAL_SVA_TWINS) dma
 
 # Mutants
 # Every row of dv/mutants/mutants.tsv whose unit is named in enabled.txt runs

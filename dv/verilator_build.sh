@@ -11,6 +11,12 @@ set -euo pipefail
 verilator="${VERILATOR:-verilator}"
 make_command="${MAKE:-make}"
 jobs=()
+# VERILATOR_OPT, when set, is the C++ optimization of the code that runs every
+# cycle and of the run-time library.
+optimization=()
+if [ -n "${VERILATOR_OPT:-}" ]; then
+  optimization=(OPT_FAST="$VERILATOR_OPT" OPT_GLOBAL="$VERILATOR_OPT")
+fi
 case "${MAKEFLAGS:-}" in
   *jobserver*) ;;
   *) jobs=(-j "$(nproc)") ;;
@@ -46,7 +52,7 @@ if [ "$1" = --runtime ]; then
     > "$runtime/gsn_runtime.sv"
   "$verilator" "$@" -Mdir "$runtime" --top-module gsn_runtime "$runtime/gsn_runtime.sv"
   # shellcheck disable=SC2046
-  $make_command --no-print-directory -C "$runtime" -f Vgsn_runtime.mk "${jobs[@]}" \
+  $make_command --no-print-directory -C "$runtime" -f Vgsn_runtime.mk "${jobs[@]}" "${optimization[@]}" \
     $(globals_of "$runtime" gsn_runtime)
   flags_of "$runtime" gsn_runtime > "$runtime/flags.tmp"
   mv "$runtime/flags.tmp" "$runtime/flags.txt"
@@ -61,8 +67,25 @@ shift 4
 # The mutant runner tells a build that failed from a test that failed by this line.
 trap 'status=$?; if [ $status -ne 0 ]; then echo "verilator_build.sh: the build in $dir failed" >&2; fi' EXIT
 
+# Coverage builds
+# With GSN_COVERAGE_DATA set, a build whose folder below GSN_BUILD_ROOT matches
+# one of the make patterns of GSN_COVERAGE_BUILDS is verilated with
+# GSN_COVERAGE_FLAGS and links the coverage twin of the run-time library.
+coverage=()
+if [ -n "${GSN_COVERAGE_DATA:-}" ]; then
+  name=${dir#"${GSN_BUILD_ROOT:-build}"/}
+  for pattern in ${GSN_COVERAGE_BUILDS:-}; do
+    # shellcheck disable=SC2053
+    if [[ $name == ${pattern/\%/*} ]]; then
+      read -r -a coverage <<< "${GSN_COVERAGE_FLAGS:-}"
+      runtime=${runtime}_coverage
+      break
+    fi
+  done
+fi
+
 mkdir -p "$dir"
-"$verilator" "$@" -Mdir "$dir" -o sim --top-module "$top"
+"$verilator" "$@" "${coverage[@]}" -Mdir "$dir" -o sim --top-module "$top"
 
 # A build verilated with other switches or C++ flags compiles its own library.
 # The copies are touched, so that they are newer than the makefile Verilator
@@ -77,7 +100,22 @@ if [ -f "$runtime/flags.txt" ] && flags_of "$dir" "$top" | cmp -s - "$runtime/fl
   done
 fi
 
-$make_command --no-print-directory -C "$dir" -f "V$top.mk" "${jobs[@]}" sim
+$make_command --no-print-directory -C "$dir" -f "V$top.mk" "${jobs[@]}" "${optimization[@]}" sim
 
 # The objects of all builds of a test run take several gigabytes.
 rm -f "$dir/V$top"* "$dir"/*.o "$dir"/*.d
+
+# Coverage
+# In a coverage build, sim becomes a script that gives every run its own data
+# file in GSN_COVERAGE_DATA, because tests run side by side from the same
+# folder and several runs share one binary.
+if [ "${#coverage[@]}" -gt 0 ]; then
+  mv "$dir/sim" "$dir/sim.bin"
+  cat > "$dir/sim" << EOF
+#!/usr/bin/env bash
+mkdir -p "$GSN_COVERAGE_DATA"
+data=\$(mktemp --suffix=.dat "$GSN_COVERAGE_DATA/\${GSN_TEST_NAME:-run}.${dir//\//.}.XXXXXX")
+exec "\$(dirname "\$0")/sim.bin" "\$@" "+verilator+coverage+file+\$data"
+EOF
+  chmod +x "$dir/sim"
+fi
