@@ -48,9 +48,9 @@ def envelope(reach, period, width, num_disp):
     """Where a frame's map stands against the envelope bounds.
 
     The backlog grows by 2W less P times the reach advance on every row and
-    never falls below zero. It must stay at or below 4P - PACE_FLOOR. A row that
-    shares source row 0 or H - 1 with the row before it leaves the backlog as it
-    is, because the ends bound those groups. The cone of row y,
+    never falls below zero. It must stay at or below 4P - PACE_FLOOR. Each row on
+    source row 0 is charged W, and a row that shares source row H - 1 with the
+    row before it leaves the backlog as it is. The cone of row y,
     (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay within 16P.
     """
     reach = np.asarray(reach, dtype=np.int64)
@@ -58,11 +58,15 @@ def envelope(reach, period, width, num_disp):
     rc = clamped_reach(reach, height)
     margin = 4 * period - pace_floor(width, num_disp)
     backlog = np.zeros(height, dtype=np.int64)
-    for y in range(1, height):
-        if rc[y] == rc[y - 1] and rc[y] in (0, height - 1):
-            backlog[y] = backlog[y - 1]
+    before, above = 0, rc[0]
+    for y in range(height):
+        if rc[y] == 0:
+            backlog[y] = (y + 1) * width
+        elif rc[y] == above == height - 1:
+            backlog[y] = before
         else:
-            backlog[y] = max(0, backlog[y - 1] + 2 * width - period * int(rc[y] - rc[y - 1]))
+            backlog[y] = max(0, before + 2 * width - period * int(rc[y] - above))
+        before, above = backlog[y], rc[y]
     ahead = rc[np.minimum(np.arange(height) + CONE_ROWS, height - 1)]
     cone = (ahead - rc) * period + pace_floor(width, num_disp)
 
@@ -120,8 +124,8 @@ def floors(events, rc, period, width, num_disp):
     return events[rc] + np.maximum(ahead - rc, 0) * period + pace_floor(width, num_disp)
 
 
-def targets(events, reach, width, num_disp):
-    """target(y) = max(U(y), Lo(y)) over the look-ahead of min(320, W) rows."""
+def schedules(events, reach, width, num_disp):
+    """U(y) and Lo(y) over the look-ahead of min(320, W) rows."""
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
     rc = clamped_reach(reach, height)
@@ -148,23 +152,31 @@ def targets(events, reach, width, num_disp):
         next_lower = np.where(one, np.maximum(next_lower, lower - ev[i + 1] + ev[i] - LAG_STEP), next_lower)
         upper = np.where(active, next_upper, upper)
         lower = np.where(active, next_lower, lower)
-    return np.maximum(upper, lower)
+    return upper, lower
 
 
-def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, target=None):
+def targets(events, reach, width, num_disp):
+    """target(y) = max(U(y), Lo(y))."""
+    return np.maximum(*schedules(events, reach, width, num_disp))
+
+
+def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, plan=None):
     """deadline(y) = max(target(y), leave(y - 1) + W, K(y)).
 
     leave holds the cycles the rows actually left; without it every row leaves
     on its deadline. previous_leave is the cycle the last row of the frame
-    before left, None for the first frame after reset.
+    before left, None for the first frame after reset. plan holds U and Lo from
+    schedules, to be reused over calls.
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
     rc = clamped_reach(reach, height)
     period = line_period(events)
     ev = events[rc]
-    if target is None:
-        target = targets(events, reach, width, num_disp)
+    upper, lower = schedules(events, reach, width, num_disp) if plan is None else plan
+    target = np.maximum(upper, lower)
+    # U16, the upper schedule walked from 16P - 64 in place of L
+    cap = upper + LAG_LINES * period - LAG_STEP - lag_target(period, width, num_disp)
     due = np.zeros(height, dtype=np.int64)
     left = due if leave is None else np.asarray(leave, dtype=np.int64)
     for y in range(height):
@@ -172,9 +184,9 @@ def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, t
         value = int(target[y])
         if before is not None:
             value = max(value, int(before) + width)
-        # K: after a late row the lag falls by at most 64 cycles a row, never past 16P
+        # K: after a late row the lag falls by at most 64 cycles a row, down to U16
         if y > 0 and rc[y] == rc[y - 1] + 1:
             value = max(value, min(int(left[y - 1]) - int(ev[y - 1]) + int(ev[y]) - LAG_STEP,
-                                   int(ev[y]) + LAG_LINES * period))
+                                   int(cap[y])))
         due[y] = value
     return due

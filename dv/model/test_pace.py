@@ -54,12 +54,12 @@ class DeadlineTest(unittest.TestCase):
         period = 3968
         e = events(period)
         reach = np.arange(H)
-        target = gsn_pace.targets(e, reach, W, D)
+        plan = gsn_pace.schedules(e, reach, W, D)
         for late, second in ((300, 62912 + 300 - 64), (10000, 62912 + 10000 + W - period)):
-            leave = gsn_pace.deadlines(e, reach, W, D, target=target)
+            leave = gsn_pace.deadlines(e, reach, W, D, plan=plan)
             leave[100] += late
             for y in range(101, H):
-                leave[y] = gsn_pace.deadlines(e, reach, W, D, leave=leave, target=target)[y]
+                leave[y] = gsn_pace.deadlines(e, reach, W, D, leave=leave, plan=plan)[y]
             lag = leave - e
             self.assertEqual(lag[101], second)
             within = 101 + int(np.argmax(lag[101:] <= 16 * period))
@@ -162,9 +162,10 @@ class SmallFrameTest(unittest.TestCase):
     def test_group_past_look_ahead(self):
         # Rows 59 to 99 share reach 59, and the look-ahead is 64 rows. From row 28 on the
         # targets fall as more of the group comes into view, down to the identity floor
-        # 12P + 576 = 5376 until row 47 and then to the group's ramp. K holds the fall of
-        # the lags to 64 cycles a row, so row 59 leaves only 1152 cycles early and the
-        # group, W apart, ends 1408 cycles past L, outside the envelope.
+        # 12P + 576 = 5376 until row 47 and then to the group's ramp. K would hold the
+        # fall of the lags to 64 cycles a row, but U16, 576 cycles above U here, bounds it,
+        # so from row 48 the rows leave W apart and the group ends on 16P - 64. The map is
+        # outside the envelope.
         reach = np.minimum(np.arange(100), 59)
         e = 1000 + self.PERIOD * np.arange(100)
         target = gsn_pace.targets(e, reach, self.WIDTH, self.DISP)
@@ -174,8 +175,8 @@ class SmallFrameTest(unittest.TestCase):
                           self.LAG - 2560, self.LAG])
         _, _, lag = self.pace(reach)
         self.assertEqual([int(lag[y]) for y in (0, 27, 28, 33, 47, 48, 58, 59, 99)],
-                         [self.LAG, self.LAG, self.LAG - 64, 5376, 5376, 5312, 4672, 4608,
-                          self.LAG + 1408])
+                         [self.LAG, self.LAG, self.LAG - 64, 5376, 5376, 5040, 3840, 3776,
+                          16 * self.PERIOD - 64])
         self.assertFalse(gsn_pace.envelope(reach, self.PERIOD, self.WIDTH, self.DISP)["inside"])
 
     def test_stall_at_full_width(self):
@@ -262,6 +263,18 @@ class EnvelopeTest(unittest.TestCase):
         self.assertTrue(gsn_pace.envelope(np.cumsum(step), 3968, W, D)["inside"])
         step[30::30] = 0
         self.assertFalse(gsn_pace.envelope(np.cumsum(step) , 3968, W, D)["inside"])
+
+    def test_top_group_charged(self):
+        # v = y - 4 has X(4) = 5W. A stall at row 8, or six rows on source row 0, is outside.
+        reach = np.arange(H) - 4
+        self.assertEqual(gsn_pace.envelope(reach, 3968, W, D)["backlog"], 9600)
+        stall = reach.copy()
+        stall[8:] -= 1
+        report = gsn_pace.envelope(stall, 3968, W, D)
+        self.assertEqual((report["inside"], report["backlog"]), (False, 13056))
+        six = np.concatenate([[-4, -3, -2, -2, -1, 0], np.arange(6, H) - 5])
+        report = gsn_pace.envelope(six, 3968, W, D)
+        self.assertEqual((report["inside"], report["backlog"]), (False, 11520))
 
     def test_shift_ends_inside(self):
         for offset in (-4, 4):
