@@ -2,7 +2,7 @@
 
 TB_SOURCES := dv/tb/gsn_tb_if.sv dv/tb/gsn_tb_pkg.sv dv/tb/tb_gsn_top.sv
 TB_DEPENDS := $(wildcard rtl/*.v rtl/*.vh rtl/*.f) $(WAIVERS) $(CHECKERS) $(TB_SOURCES)
-TB_MAKE_CASE := dv/cases/make_case.py
+TB_MAKE_CASE := dv/tests/cases/make_case.py
 TB_OWN_CASES := dv/tb/tb_cases.py
 
 # Builds: width, height and disparities
@@ -100,7 +100,7 @@ $(1): $(call tb_sim,$(4))
 	python3 $(2) $(3) $(BUILD)/$(1)/case
 	$(call tb_sim,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(3) 2>&1 | tee $(BUILD)/$(1)/run.log \
 	  || touch $(BUILD)/$(1)/sim_failed
-	$(if $(5),python3 dv/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed)
+	$(if $(5),python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed)
 	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(3))
 	test ! -e $(BUILD)/$(1)/sim_failed
 	$(if $(5),test ! -e $(BUILD)/$(1)/check_failed)

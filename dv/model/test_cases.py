@@ -11,7 +11,7 @@ from model import gsn_model, gsn_out
 from model.gsn_regs import default_bank
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-CASES_DIR = os.path.join(HERE, "..", "cases")
+CASES_DIR = os.path.join(HERE, "..", "tests", "cases")
 sys.path.insert(0, CASES_DIR)
 
 import caselib  # noqa: E402

@@ -7,7 +7,7 @@ import re
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "cases"))
+sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 
 import numpy as np  # noqa: E402
 

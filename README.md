@@ -92,7 +92,7 @@ minutes on 8 cores with 165 minutes of user time: 19 s of lint, 20 minutes of
 Part of that time the cores were shared with a synthesis run.
 
 Top-level tests take their stimulus and expected words from the NumPy
-reference model in `dv/model`, through the case generator in `dv/cases`.
+reference model in `dv/model`, through the case generator in `dv/tests/cases`.
 `make test ONLY=tb_planes` runs one of them. `make test` builds each shared
 build once, keeps only its binary and starts the tests on the 1920-column
 builds first, in a make of their own beside the make of the other tests.
