@@ -298,13 +298,13 @@ G2   Rows at reach H - 1 that read nearly the whole   Medium   A limit of the 64
      3,968. The changed gate as planned lets row 9 go                                                             only) passes
      instead (G1), and any gate that keeps it must
      hold
-G3   The plan keeps the exception for a row whose     Medium   Open. A row not decided yet is bounded by the span Not covered. Which rows become underruns
-     reach is below that of the row before, but lets           floor of the last decided row, which holds only    depends on memory timing
-     the input run to F(y - 1) + 63 instead of R(y -           while the larger reach of the two eyes does not
-     1) + 1. Such a row then loses rows that the               fall. The specification's exception names a row
-     63-row gate keeps, so its words change with               whose reach is below that of the row before, but
-     timing, which contradicts the plan's claim that           not the rows after it whose reach stays below an
-     no word changes. An identity underrun row of a v          earlier row's
+G3   The plan keeps the exception for a row whose     Medium   Open by reasoning, now run. A row not decided yet  ``rect_gate_fold`` and
+     reach is below that of the row before, but lets           is bounded by the span floor of the last decided   ``rect_gate_pair_fold`` (unit level, full-
+     the input run to F(y - 1) + 63 instead of R(y -           row, which holds only while the larger reach of    rate input with the rectifier held back):
+     1) + 1. Such a row then loses rows that the               the two eyes does not fall. The specification's    words checked against the full span, or
+     63-row gate keeps, so its words change with               exception names a row whose reach is below that of against the rule for rows at and after a
+     timing, which contradicts the plan's claim that           the row before, but not the rows after it whose    fall
+     no word changes. An identity underrun row of a v          reach stays below an earlier row's
      = y + 4 map is one: its reach y lies below the
      row before (y + 3), and with the output held its
      source row y is overwritten, where today it is
@@ -352,3 +352,76 @@ the other eye answers, because an eye reads only its own cache. The floor must
 leave out the nodes past ``(W - 1) // 32 + 1`` that fill the grid pitch. The
 testbench memory returns 0 there, so a floor that took them would keep the
 fixed span and ``tb_seam_down4_no_blank`` would keep failing.
+
+Review of the catch-up amendment
+--------------------------------
+
+The plan gained output-side catch-up, a data-ready floor with ramps both ways,
+rows that stream behind their newest source row, a fast refinement tail and an
+envelope stated as bounds. Reviewers worked cases through the amended plan
+before it was built (K1 to K8), and once the rule was written into the
+specification a reviewer worked cases through the rule as specified (K10 to
+K12). K9 was found by reasoning about the streaming rectifier while it was
+built and then shown by a test.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+K1   With four grid rows fetched two bands ahead, the High     The grid buffer holds 16 grid rows per eye and the ``pace_up4`` (1920 x 1200, stub datapath),
+     reach of the bottom rows of a v = y + 4 map was           reach unit offers each row's reach at least 320 +  ``tb_lag_shift_down_future`` (1920 x 72),
+     known only about 60 rows ahead, too late for the          64 rows ahead, against about 140 needed            ``tb_lag_layout_shift_down_future`` (640 x
+     ramp ahead of the bottom group (row 1199 at                                                                  1200), read latency 400
+     64,768 against 63,488)
+K2   The ramp ahead of the v = y + 4 group left 16    High     Rows stream behind their newest source row and the ``tb_lag_shift_down_future`` and
+     cycles: row H - 18 was asked for 12P + 8,448              rows behind their line leave at one pixel a cycle, ``tb_lag_layout_shift_down_future`` (every
+     with its data ready at 12P + 8,432                        so the group leaves W apart. The census still      row within 16P, change at most 64),
+                                                               takes a pair only once its newest row is complete  ``rect_stream_sensor`` (first pixel about
+                                                               (review K9), so a pair does not start before its   2W before the source row ends)
+                                                               newest rectified row ends
+K3   Reach steps of two every 44 rows over the bottom High     The floor F(y) and the upward ramp Lo are part of  ``pace_step2`` (1920 x 1200),
+     177 rows, ending at v = y + 4: the floor of rows          the rule, and the 64-cycle promise excludes steps  ``tb_lag_layout_bottom_steps_future``
+     1144 to 1155 (13P + 8,432) passed the ramp's              in the 16 rows above a group                       (release test)
+     57,856
+K4   Row 0 started at the frame start on the identity High     A row starts only once its reach is known from its ``rect_grid_latency400`` (no underrun
+     fallback while its grid rows were on their way,           own grid rows; a row whose grid is late still      row), ``tb_rect_row0_latency400_future``
+     so 200 to 230 pixels of row 0 were sampled from           falls back                                         (1920 x 72: no underrun, row 0 within 1
+     the identity map and counted as underruns                                                                    LSB of the floating-point sampler)
+K5   The envelope charged 4(W + 12) + 8 per back-to-  High     Back-to-back pairs issue exactly 4W apart, the     Pitch checks of ``census_unit_*`` and the
+     back pair, so 3% magnification and stalls 30              envelope is a backlog bound with stalls at least   agg ``pitch`` scenario (4W exactly),
+     rows apart gained lag every row                           31 rows apart                                      ``pace_mag3``, ``pace_stall31``,
+                                                                                                                  ``tb_lag_layout_magnify3_future``,
+                                                                                                                  ``tb_lag_layout_stall31_future`` (release
+                                                                                                                  tests)
+K6   At the 60 fps seam (P = 6,666, 800 cycles of     Medium   After a late row the lag falls by at most 64       ``pace_down4_seam_p6666`` (row 4 at L +
+     blanking) row 4 of a v = y - 4 frame left at L +          cycles a row (term K of the deadline)              2,134, back at L by row 38).
+     2,134 and row 5, capped at L, dropped by 2,134                                                               ``tb_seam_p6666_future`` (1920 x 72)
+                                                                                                                  fails, see known issues
+K7   With the identity map the fast tail voted rows H Medium   A tail job starts only when the output buffer has  ``refine_*_tail_room``, ``_tail_busy``,
+     - 8 to H - 1 long before the output took them,            room for its row (``out_row_room``)                ``_tail_packed``, ``pace_identity_p3968``,
+     so the pipeline froze with the output ready                                                                  ``pace_identity_p6666`` (no frozen cycle),
+                                                                                                                  ``tb_lag_back_to_back``,
+                                                                                                                  ``tb_lag_back_to_back_slow``, the
+                                                                                                                  checker's ``a_no_freeze_output_ready``
+K8   Steps of two at rows 604, 608 and 612 put the    Medium   The envelope bounds the cone, (Rc(y + 12) -        ``pace_crowd`` (row 600 on its floor),
+     data of row 600 at 15P + 2W + 4D + 240 = 64,112,          Rc(y))P + PACE_FLOOR <= 16P; outside it the floor  ``tb_lag_layout_crowded_steps_future``
+     past 16P for any schedule                                 wins and rows leave when ready                     (release test, outside the envelope)
+K9   A line that arrives slower than the census reads High     The census takes a pair only once its newest       ``tb_line_pause_*``, ``tb_line_slow_*``
+     it (a pause inside a line, or a pixel every 6             rectified row is complete, so no step inside a row (identity and grid maps, 64 and 96
+     cycles) made the census wait inside a row, and            waits. The lag rule already counts from the end of columns), ``a_row_unbroken`` of the census
+     the left-right check, which holds each result a           the row's source row                               checker
+     fixed number of slots, read a right column that
+     had not closed
+K10  A late row ahead of the bottom group (r(y) = y + High     K is capped by U16(y), the upper schedule started  ``pace_bottom_late``,
+     6 with three rows sharing reach 1189) was                 from 16P - 64                                      ``pace_bottom_stalls`` (row 1199 at 16P -
+     carried by K at 64 cycles a row, and the group                                                               64)
+     rows, W apart behind it, pushed row 1199 to 16P
+     + 1,854
+K11  The backlog left rows that share source row 0    High     Each row on source row 0 is charged W in the       The model's envelope tests (``make model-
+     unchanged, so a top group of six rows (reach -4,          backlog, so such maps fall outside the envelope; v selftest``, backlogs 9,600, 13,056 and
+     -3, -2, -2, -1, 0) was inside the envelope while          = y - 4 stays inside (9,600 against 11,136)        11,520)
+     row 6 was ready at 63,984
+K12  With the lag held near 16P after a late row, at  Low      The specification excepts the recovery after a     Not covered by a test
+     P = 5,000 and 6,666 the four-row output buffer            late row from the promise that the output never
+     fills (4.1 and 4.5 rows) and the output holds             holds the pipeline
+     the pipeline although it is ready
+==== ================================================ ======== ================================================== ==========================================
