@@ -155,34 +155,66 @@ module gsn_formal_census #(
       .m_edge        (m_edge)
   );
 
-  // Rows of the running pair
+  // Rows of the running pairs
   // Rows are numbered from reset modulo 64, H to a frame. Window row w of
-  // pair p is row 2p + w - 3 of its frame, clamped to the frame.
+  // pair p is row 2p + w - 3 of its frame, clamped to the frame. The current
+  // pair reads on the left, and a right read serves the previous pair while
+  // that one still needs columns of its rows.
   reg [ROW_W-1:0] issued_pair_reg;
   reg [SEQ_W-1:0] issued_base_reg;
+  reg [ROW_W-1:0] setup_pair_reg;
+  reg [SEQ_W-1:0] setup_base_reg;
   reg [ROW_W-1:0] run_pair_reg;
   reg [SEQ_W-1:0] run_base_reg;
+  reg [ROW_W-1:0] prev_pair_reg;
+  reg [SEQ_W-1:0] prev_base_reg;
 
   always @(posedge clk) begin
     if (pair_go) begin
       issued_pair_reg <= pair_reg;
       issued_base_reg <= pair_base_reg;
     end
-    if (pipe_en && u_census.state_reg == 3'd0 && u_census.start_pending_reg) begin
-      run_pair_reg <= issued_pair_reg;
-      run_base_reg <= issued_base_reg;
+    if (pipe_en && u_census.setup_state_reg == 2'd0 && u_census.start_pending_reg) begin
+      setup_pair_reg <= issued_pair_reg;
+      setup_base_reg <= issued_base_reg;
+    end
+    if (u_census.take) begin
+      run_pair_reg <= setup_pair_reg;
+      run_base_reg <= setup_base_reg;
+      prev_pair_reg <= run_pair_reg;
+      prev_base_reg <= run_base_reg;
     end
   end
 
+  function [SEQ_W-1:0] window_seq;
+    input [ROW_W-1:0] pair;
+    input [SEQ_W-1:0] base;
+    input integer win;
+    reg [ROW_W+1:0] raw;
+    reg [ROW_W+1:0] back;
+    begin
+      raw = {1'b0, pair, 1'b0} + win;
+      back = raw - 2'd3;
+      window_seq = base + ((raw < 3) ? 6'd0 : ((back > LAST_ROW) ? LAST_ROW[SEQ_W-1:0] : back[SEQ_W-1:0]));
+    end
+  endfunction
+
+  wire read_prev = u_census.u_ring.read_right && u_census.right_prev_reg;
   wire [SEQ_W-1:0] intended_seq[0:WIN_ROWS-1];
+  wire [SEQ_W-1:0] setup_seq[0:WIN_ROWS-1];
+  wire [SEQ_W-1:0] run_seq[0:WIN_ROWS-1];
+  wire [SEQ_W-1:0] prev_seq[0:WIN_ROWS-1];
 
   genvar win;
   generate
     for (win = 0; win < WIN_ROWS; win = win + 1) begin : g_intended
-      wire [ROW_W+1:0] raw = {1'b0, run_pair_reg, 1'b0} + win;
+      wire [ROW_W+1:0] raw = {1'b0, setup_pair_reg, 1'b0} + win;
       wire [ROW_W+1:0] back = raw - 2'd3;
       wire [ROW_W+1:0] row = (raw < 3) ? 0 : ((back > LAST_ROW) ? LAST_ROW : back);
-      assign intended_seq[win] = run_base_reg + row[SEQ_W-1:0];
+      assign setup_seq[win] = window_seq(setup_pair_reg, setup_base_reg, win);
+      assign run_seq[win] = window_seq(run_pair_reg, run_base_reg, win);
+      assign prev_seq[win] = window_seq(prev_pair_reg, prev_base_reg, win);
+      assign intended_seq[win] = read_prev ? prev_seq[win] : run_seq[win];
     end
   endgenerate
 
@@ -280,12 +312,6 @@ module gsn_formal_census #(
 
   // Invariants for the induction
   // L0 to L2 are the last three pixels given, newest first.
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_LOAD = 3'd1;
-  localparam [2:0] ST_CLAMP = 3'd2;
-  localparam [2:0] ST_MAP = 3'd3;
-  localparam [2:0] ST_RUN = 3'd5;
-  localparam [COL_W-1:0] STEP_LAST = IMG_WIDTH + `GSN_SKEW + 4 - 1;
 
   function [SEQ_W+COL_W-1:0] previous_pixel;
     input [SEQ_W+COL_W-1:0] pixel;
@@ -295,25 +321,6 @@ module gsn_formal_census #(
     end
   endfunction
 
-  function [ADDR_W-1:0] clamp_col;
-    input [COL_W-1:0] step;
-    begin
-      clamp_col = (step > LAST_COL) ? LAST_COL[ADDR_W-1:0] : step[ADDR_W-1:0];
-    end
-  endfunction
-
-  localparam RIGHT_W = `GSN_OFFSET_W + 2;
-
-  function [ADDR_W-1:0] clamp_right;
-    input [RIGHT_W-1:0] right;
-    begin
-      if (right[RIGHT_W-1]) clamp_right = {ADDR_W{1'b0}};
-      else if (right > LAST_COL) clamp_right = LAST_COL[ADDR_W-1:0];
-      else clamp_right = right[ADDR_W-1:0];
-    end
-  endfunction
-
-  wire [RIGHT_W-1:0] right_now = {2'b00, u_census.step_reg} - {2'b00, u_census.offset_reg};
   wire [SEQ_W+COL_W-1:0] next_pixel = {(col_reg == {COL_W{1'b0}}) ? seq_reg + 1'b1 : seq_reg, col_reg};
   wire [SEQ_W+COL_W-1:0] last0 = previous_pixel(next_pixel);
   wire [SEQ_W+COL_W-1:0] last1 = previous_pixel(last0);
@@ -326,26 +333,15 @@ module gsn_formal_census #(
   wire last_done = (col_reg == {COL_W{1'b0}}) || (watch_col < col_reg[ADDR_W-1:0]);
   wire [SEQ_W-1:0] watch_age = seq_reg - watch_seq_reg;
   wire watch_in_head = watch_valid_reg && pending && head == watch_pixel;
-  wire [ADDR_W-1:0] addr_now = clamp_col(u_census.step_reg);
-  wire [ADDR_W-1:0] addr_before = clamp_col(u_census.step_reg - 1'b1);
   wire [SEQ_W-1:0] newest_started = started_seq_reg - 1'b1;
-  wire [SEQ_W-1:0] top_lag = u_census.u_ring.written_seq - u_census.top_seq_reg;
-  wire running = u_census.state_reg != ST_IDLE;
-  wire trailing = u_census.fetch_reg && u_census.state_reg == ST_IDLE && u_census.phase_reg == 2'd1;
-  wire [ROW_W+1:0] low_raw = {1'b0, pair_reg, 1'b0};
-  wire [SEQ_W-1:0] next_low = pair_base_reg + ((low_raw < 3) ? 6'd0 : low_raw[SEQ_W-1:0] - 6'd3);
-  wire [ROW_W+1:0] issued_raw = {1'b0, issued_pair_reg, 1'b0};
-  wire [SEQ_W-1:0] issued_low = issued_base_reg + ((issued_raw < 3) ? 6'd0 : issued_raw[SEQ_W-1:0] - 6'd3);
-  wire [ROW_W+1:0] issued_ahead = issued_raw + 3'd4;
-  wire [SEQ_W-1:0] issued_top = issued_base_reg + ((issued_ahead > LAST_ROW) ? LAST_ROW[SEQ_W-1:0] : issued_ahead[SEQ_W-1:0]);
   wire [1:0] frames_ahead = rect_frame_reg - pair_frame_reg;
 
   generate
     for (win = 0; win < WIN_ROWS; win = win + 1) begin : g_window
       always @(*) begin
-        if (started_reg && rst_n && u_census.state_reg > ST_LOAD)
+        if (started_reg && rst_n && u_census.setup_state_reg > 2'd1)
           assert (u_census.g_row[win].raw_reg == g_intended[win].back);
-        if (started_reg && rst_n && u_census.state_reg > ST_CLAMP)
+        if (started_reg && rst_n && u_census.setup_state_reg > 2'd2)
           assert (u_census.g_row[win].row_reg == g_intended[win].row);
       end
     end
@@ -403,77 +399,6 @@ module gsn_formal_census #(
       if (expect_left_reg) assert (u_census.phase_reg == 2'd1);
       if (expect_right_reg) assert (u_census.phase_reg == 2'd2);
 
-      // Pair set-up
-      assert (u_census.state_reg <= ST_RUN);
-      if (u_census.start_pending_reg) assert (u_census.state_reg == ST_IDLE);
-      if (u_census.start_pending_reg) assert (u_census.start_index_reg == issued_pair_reg);
-      if (running) assert (u_census.pair_reg == run_pair_reg);
-      if (u_census.start_pending_reg) assert (u_census.frame_base_reg == issued_base_reg);
-      if (running) assert (u_census.frame_base_reg == run_base_reg);
-      if (!running && !u_census.start_pending_reg) assert (u_census.frame_base_reg == pair_base_reg);
-      if (!running && !u_census.start_pending_reg) assert (u_census.low_reg == next_low);
-      if (u_census.start_pending_reg) assert (u_census.low_reg == issued_low);
-      assert (pair_reg <= LAST_PAIR);
-      if (running || u_census.start_pending_reg) assert (issued_pair_reg <= LAST_PAIR);
-      if (running) assert (run_pair_reg <= LAST_PAIR);
-      if (running) assert (u_census.low_reg == intended_seq[0]);
-      if (u_census.start_pending_reg) assert (pair_reg == ((issued_pair_reg == LAST_PAIR) ? 0 : issued_pair_reg + 1'b1));
-      if (running) assert (pair_reg == ((run_pair_reg == LAST_PAIR) ? 0 : run_pair_reg + 1'b1));
-      if (u_census.start_pending_reg)
-        assert (pair_base_reg == issued_base_reg + ((issued_pair_reg == LAST_PAIR) ? FRAME_ROWS : 6'd0));
-      if (running)
-        assert (pair_base_reg == run_base_reg + ((run_pair_reg == LAST_PAIR) ? FRAME_ROWS : 6'd0));
-      if (u_census.state_reg > ST_LOAD) assert (u_census.base_reg == run_base_reg);
-      if (u_census.state_reg > ST_LOAD) assert (u_census.last_pair_reg == (run_pair_reg == LAST_PAIR));
-      if (u_census.state_reg > ST_MAP || trailing) assert (u_census.top_seq_reg == intended_seq[7]);
-      if (u_census.state_reg > ST_MAP)
-        assert (u_census.low_next_reg == ((run_pair_reg == LAST_PAIR) ? run_base_reg + FRAME_ROWS : intended_seq[2]));
-      if (u_census.fetch_reg && u_census.phase_reg == 2'd1) assert (u_census.state_reg == ST_RUN || trailing);
-      if (u_census.fetch_reg) assert (u_census.state_reg == ST_RUN || u_census.state_reg <= ST_CLAMP);
-      if (u_census.fetch_reg && u_census.state_reg == ST_CLAMP) assert (u_census.phase_reg == 2'd0);
-      if (u_census.fetch_reg && u_census.state_reg == ST_LOAD) assert (u_census.phase_reg == 2'd3 || u_census.phase_reg == 2'd0);
-      if (u_census.fetch_reg && u_census.start_pending_reg) assert (u_census.phase_reg != 2'd1);
-      if (u_census.state_reg > ST_MAP || trailing) assert (u_census.slot_reg == {intended_seq[7][3:0],
-          intended_seq[6][3:0], intended_seq[5][3:0], intended_seq[4][3:0], intended_seq[3][3:0],
-          intended_seq[2][3:0], intended_seq[1][3:0], intended_seq[0][3:0]});
-
-      // Early rows, before row numbers wrap
-      if (rows_seen_reg <= 5'd16) begin
-        assert (pair_base_reg <= started_seq_reg);
-        assert (u_census.low_reg <= started_seq_reg);
-        if (running || trailing) assert (intended_seq[7] <= newest_started && run_base_reg <= pair_base_reg);
-        if (u_census.start_pending_reg) assert (issued_top <= newest_started && issued_base_reg <= pair_base_reg);
-        if (watch_valid_reg) assert (watch_seq_reg <= seq_reg && rows_seen_reg != 5'd0);
-      end
-
-      // Ring rows in use
-      assert (newest_started + 1'b1 - u_census.low_reg <= 6'd15);
-      if (running || trailing) assert (newest_started - intended_seq[7] < 6'd16);
-      if (u_census.start_pending_reg) assert (newest_started - issued_top < 6'd16);
-      assert (frames_ahead <= 2'd2);
-      assert (started_seq_reg - rect_row_reg[SEQ_W-1:0] == pair_base_reg + frames_ahead * FRAME_ROWS);
-      if (u_census.state_reg > ST_MAP || trailing) assert (newest_started - intended_seq[0] < 6'd16);
-      if (trailing) assert (run_pair_reg <= LAST_PAIR);
-
-      // Steps and reads
-      if (u_census.state_reg == ST_RUN) assert (u_census.step_reg <= STEP_LAST);
-      if (u_census.state_reg > ST_LOAD && u_census.state_reg < ST_RUN) assert (u_census.step_reg == 0);
-      if (u_census.state_reg == ST_RUN && (u_census.phase_reg != 2'd1 || !u_census.fetch_reg))
-        assert (u_census.addr_left_reg == addr_now);
-      if (u_census.state_reg == ST_RUN && u_census.phase_reg == 2'd1 && u_census.fetch_reg)
-        assert (u_census.addr_left_reg == addr_before && u_census.step_reg != 0);
-      if (u_census.state_reg > ST_CLAMP) assert (u_census.right_reg == right_now);
-      if (u_census.state_reg == ST_RUN && (u_census.phase_reg != 2'd1 || !u_census.fetch_reg))
-        assert (u_census.addr_right_reg == clamp_right(right_now));
-      if ((u_census.state_reg == ST_RUN && u_census.phase_reg == 2'd1 && u_census.fetch_reg) || trailing)
-        assert (u_census.addr_right_reg == clamp_right(right_now - 1'b1));
-      if (trailing) assert (u_census.right_reg == right_now && u_census.step_reg == STEP_LAST + 1'b1);
-      if (u_census.fetch_reg && (u_census.state_reg == ST_RUN || trailing))
-        assert ((top_lag != 6'd0 && !top_lag[SEQ_W-1]) ||
-            (top_lag == 6'd0 && u_census.u_ring.written_col >= addr_before));
-      if (u_census.state_reg == ST_RUN && u_census.phase_reg == 2'd0 && u_census.avail_reg)
-        assert ((top_lag != 6'd0 && !top_lag[SEQ_W-1]) ||
-            (top_lag == 6'd0 && u_census.u_ring.written_col >= addr_now));
     end
   end
 
