@@ -19,6 +19,9 @@ module gsn_formal_pacer #(
     input                    target_empty,
     input [`GSN_TIME_W-1:0]  target_time,
     input [`GSN_TIME_W-1:0]  target_base,
+    input                    target_step_one,
+    input [`GSN_TIME_W-1:0]  target_gap,
+    input [`GSN_TIME_W-1:0]  target_cap,
 
     input [7:0] watch_index
 );
@@ -30,9 +33,10 @@ module gsn_formal_pacer #(
   localparam BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
   localparam [COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
-  localparam [COUNT_W-1:0] HELD_MAX = BUFFER_WORDS + 1;
+  localparam [COUNT_W-1:0] HELD_MAX = BUFFER_WORDS;
 
   wire s_out_ready;
+  wire out_row_room;
   wire queue_pop;
   wire target_pop;
   wire [WORD_W-1:0] m_axis_out_tdata;
@@ -52,8 +56,8 @@ module gsn_formal_pacer #(
   // Reach queue and targets
   // Rows are started in raster order, H to a frame, and paired frames take
   // tags 0, 1, 0, ... from reset. The entry shows one cycle after its pop.
-  // The target of a row comes with the same row and tag, and its times are
-  // left free, so the proof holds for any schedule.
+  // The target of a row comes with the same row and tag, and its times and
+  // late-row term are left free, so the proof holds for any schedule.
   reg [ROW_W-1:0] next_row_reg;
   reg next_tag_reg;
   reg [ROW_W-1:0] queue_row_reg;
@@ -83,6 +87,7 @@ module gsn_formal_pacer #(
       .s_out_valid      (s_out_valid),
       .s_out_ready      (s_out_ready),
       .s_out_word       (s_out_word),
+      .out_row_room     (out_row_room),
       .queue_empty      (queue_empty),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_tag_reg),
@@ -91,6 +96,7 @@ module gsn_formal_pacer #(
       .target_empty     (target_empty),
       .target_pop       (target_pop),
       .target_data      ({queue_tag_reg, queue_row_reg, target_time, target_base}),
+      .target_late      ({target_step_one, target_gap, target_cap}),
       .m_axis_out_tdata (m_axis_out_tdata),
       .m_axis_out_tvalid(m_axis_out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
@@ -364,17 +370,27 @@ module gsn_formal_pacer #(
   localparam ADDR_W = $clog2(BUFFER_WORDS);
   localparam [ADDR_W-1:0] LAST_ADDR = BUFFER_WORDS - 1;
 
+  localparam SKID_W = 2;
+
   wire out_row_last = (out_row_reg == LAST_ROW);
   wire ahead_now = (out_col_reg == {COL_W{1'b0}});
   wire [ROW_W-1:0] ahead_row = ahead_now ? out_row_reg : (out_row_last ? {ROW_W{1'b0}} : out_row_reg + 1'b1);
   wire ahead_tag = ahead_now ? out_tag_reg : out_tag_reg ^ out_row_last;
-  wire entry_taken = u_pacer.take_reg || u_pacer.sched_valid_reg;
+  wire entry_loading = u_pacer.derive_reg || u_pacer.cap_derive_reg || u_pacer.sched_valid_reg;
+  wire entry_taken = u_pacer.take_reg || entry_loading;
   wire [ROW_W-1:0] pop_row = !entry_taken ? ahead_row :
       ((ahead_row == LAST_ROW) ? {ROW_W{1'b0}} : ahead_row + 1'b1);
   wire pop_tag = !entry_taken ? ahead_tag : ahead_tag ^ (ahead_row == LAST_ROW);
 
+  // Words ahead of the watched one: first the skid buffer, then the word
+  // landing from the buffer, then the buffer, then the pending write.
+  wire [COUNT_W-1:0] skid_count = {{(COUNT_W - SKID_W - 1) {1'b0}}, u_pacer.skid_count_reg};
+  wire [COUNT_W-1:0] skid_used = {{(COUNT_W - SKID_W - 1) {1'b0}}, u_pacer.skid_used_reg};
   wire [COUNT_W-1:0] watch_offset = watch_index - out_count_reg;
-  wire [COUNT_W-1:0] watch_slot = watch_offset - {{(COUNT_W - 1) {1'b0}}, u_pacer.loaded_reg};
+  wire [SKID_W-1:0] watch_skid = u_pacer.skid_rd_reg + watch_offset[SKID_W-1:0];
+  wire watch_in_skid = watch_offset < skid_count;
+  wire watch_landing = u_pacer.landing_reg && watch_offset == skid_count;
+  wire [COUNT_W-1:0] watch_slot = watch_offset - skid_used;
   wire [COUNT_W-1:0] watch_sum = {{(COUNT_W - ADDR_W) {1'b0}}, u_pacer.rd_addr_reg} + watch_slot;
   wire [COUNT_W-1:0] watch_wrap = (watch_sum >= BUFFER_WORDS) ? watch_sum - BUFFER_WORDS : watch_sum;
   wire [ADDR_W-1:0] watch_addr = watch_wrap[ADDR_W-1:0];
@@ -383,12 +399,16 @@ module gsn_formal_pacer #(
   wire watch_pending = u_pacer.write_reg &&
       watch_slot == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.stored_reg};
   wire [COUNT_W-1:0] write_wrap = (write_sum >= BUFFER_WORDS) ? write_sum - BUFFER_WORDS : write_sum;
+  wire watch_in_buffer = !watch_in_skid && !watch_landing;
 
   always @(*) begin
     if (started_reg && rst_n) begin
-      assert (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg} +
-          {{(COUNT_W - 1) {1'b0}}, u_pacer.loaded_reg});
-      assert (u_pacer.count_reg == u_pacer.stored_reg + u_pacer.write_reg);
+      assert (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg});
+      assert (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.stored_reg} +
+          {{(COUNT_W - 1) {1'b0}}, u_pacer.write_reg} + skid_used);
+      assert (skid_used == skid_count + {{(COUNT_W - 1) {1'b0}}, u_pacer.landing_reg});
+      assert (skid_used <= (1 << SKID_W));
+      assert (u_pacer.skid_wr_reg == u_pacer.skid_rd_reg + u_pacer.skid_count_reg[SKID_W-1:0]);
       assert (u_pacer.rd_addr_reg <= LAST_ADDR);
       assert (u_pacer.wr_addr_reg == write_wrap[ADDR_W-1:0]);
       assert (u_pacer.rd_ahead_reg == ((u_pacer.rd_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
@@ -396,23 +416,25 @@ module gsn_formal_pacer #(
       assert (u_pacer.wr_ahead_reg == ((u_pacer.wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
           u_pacer.wr_addr_reg + 1'b1));
       assert (watch_held_reg == (watch_offset < held));
-      if (watch_held_reg && watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg)
+      if (watch_held_reg && watch_in_skid)
+        assert (u_pacer.skid_word_reg[watch_skid] == watch_word_reg);
+      if (watch_held_reg && watch_landing)
         assert (u_pacer.buffer_word == watch_word_reg);
-      if (watch_held_reg && !(watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg) && watch_pending)
+      if (watch_held_reg && watch_in_buffer && watch_pending)
         assert (u_pacer.write_word_reg == watch_word_reg);
-      if (watch_held_reg && !(watch_offset == {COUNT_W{1'b0}} && u_pacer.loaded_reg) && !watch_pending)
+      if (watch_held_reg && watch_in_buffer && !watch_pending)
         assert (u_pacer.u_buffer.g_array.mem[watch_addr] == watch_word_reg);
 
-      if (u_pacer.tvalid_reg) assert (u_pacer.loaded_reg);
+      if (u_pacer.tvalid_reg) assert (u_pacer.skid_count_reg != 0);
       assert (u_pacer.col_reg == out_col_reg);
-      if (u_pacer.take_reg) assert (!u_pacer.sched_valid_reg);
+      assert (u_pacer.take_reg + u_pacer.derive_reg + u_pacer.cap_derive_reg + u_pacer.sched_valid_reg <= 1);
       if (u_pacer.tvalid_reg && ahead_now) assert (u_pacer.sched_valid_reg);
-      if (u_pacer.tvalid_reg) assert (u_pacer.out_row_reg == out_row_reg);
-      if (u_pacer.tvalid_reg) assert (u_pacer.out_tag_reg == out_tag_reg);
+      if (u_pacer.tvalid_reg) assert (u_pacer.out_row == out_row_reg);
+      if (u_pacer.tvalid_reg) assert (u_pacer.out_tag == out_tag_reg);
       if (!ahead_now) assert (u_pacer.cur_row_reg == out_row_reg);
       if (!ahead_now) assert (u_pacer.cur_tag_reg == out_tag_reg);
-      if (u_pacer.sched_valid_reg) assert (u_pacer.sched_row_reg == ahead_row);
-      if (u_pacer.sched_valid_reg) assert (u_pacer.sched_tag_reg == ahead_tag);
+      if (entry_loading) assert (u_pacer.sched_row_reg == ahead_row);
+      if (entry_loading) assert (u_pacer.sched_tag_reg == ahead_tag);
       if (u_pacer.take_reg) assert (queue_row_reg == ahead_row);
       if (u_pacer.take_reg) assert (queue_tag_reg == ahead_tag);
       assert (target_pop == queue_pop);

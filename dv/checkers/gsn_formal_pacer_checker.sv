@@ -85,7 +85,7 @@ module gsn_formal_pacer_checker #(
   else $error("%m: word %h left where %h was next (%0d held)", m_axis_out_tdata, words[out_index], held);
 
   a_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held <= BufferWords + 1)
+  assert property (@(posedge clk) disable iff (!rst_n) held <= BufferWords)
   else $error("%m: %0d words held", held);
 
   // Frame marks
