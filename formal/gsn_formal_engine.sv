@@ -395,10 +395,10 @@ module gsn_formal_engine #(
   always @(posedge clk) past_out_beat_reg <= out_beat;
 
   // Output buffer invariants
-  // Words accepted and not yet read are count_reg, of which write_reg is
-  // still on its way into the buffer and stored_reg can be read. Each address
-  // trails its counter by one word, and the buffer holds stored_reg words
-  // between them, modulo its size.
+  // Words accepted and not yet out are count_reg, of which write_reg is
+  // still on its way into the buffer, stored_reg can be read and the rest
+  // are read into the skid buffer. Each address trails its counter by one
+  // word, and the buffer holds stored_reg words between them, modulo its size.
   localparam BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
   localparam BUFFER_ADDR_W = $clog2(BUFFER_WORDS);
   localparam [BUFFER_ADDR_W-1:0] BUFFER_LAST = BUFFER_WORDS - 1;
@@ -409,17 +409,22 @@ module gsn_formal_engine #(
       {1'b0, wr_addr} + BUFFER_WORDS - {1'b0, rd_addr};
   wire [COUNT_W-1:0] accepted_words = fills_reg - out_beats_reg;
   wire [COUNT_W-1:0] stored_words = stores_reg - out_beats_reg;
-  wire [COUNT_W-1:0] pacer_accepted = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg} +
-      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg};
-  wire [COUNT_W-1:0] pacer_stored = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.stored_reg} +
-      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.loaded_reg};
+  wire [COUNT_W-1:0] skid_used = {{(COUNT_W - 3) {1'b0}}, u_top.u_pacer.skid_used_reg};
+  wire [COUNT_W-1:0] skid_count = {{(COUNT_W - 3) {1'b0}}, u_top.u_pacer.skid_count_reg};
+  wire [COUNT_W-1:0] pacer_accepted = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg};
+  wire [COUNT_W-1:0] pacer_stored = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.stored_reg} + skid_used;
 
 `ifndef GSN_FORMAL_SOURCE
   always @(*) begin
     if (running) begin
       assert (fill_written_reg == u_top.u_pacer.write_reg);
       assert (u_top.u_pacer.count_reg <= BUFFER_WORDS);
-      assert (u_top.u_pacer.count_reg == u_top.u_pacer.stored_reg + u_top.u_pacer.write_reg);
+      assert (pacer_accepted == {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.stored_reg} +
+          {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.write_reg} + skid_used);
+      assert (skid_used == skid_count + {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.landing_reg});
+      assert (skid_used <= 4);
+      assert (u_top.u_pacer.skid_wr_reg == u_top.u_pacer.skid_rd_reg + u_top.u_pacer.skid_count_reg[1:0]);
+      if (m_axis_out_tvalid) assert (skid_count != {COUNT_W{1'b0}});
       assert (accepted_words == pacer_accepted);
       assert (stored_words == pacer_stored);
       assert (wr_addr <= BUFFER_LAST);
@@ -478,9 +483,9 @@ module gsn_formal_engine #(
   // Rows started and not yet out, counted modulo 2^8. The reach queue holds
   // up to 64 of them and the pacer two more (one taken, one scheduled), plus
   // the row being drained. Words waiting are those accepted into the output
-  // buffer and the one loaded for tvalid, and an offered word was stored.
+  // buffer, which counts them to their beat, and an offered word was stored.
   localparam [COUNT_W-1:0] STARTED_MAX = 64 + 2 + 1;
-  localparam [COUNT_W-1:0] WAITING_MAX = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH + 1;
+  localparam [COUNT_W-1:0] WAITING_MAX = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
 
   wire [COUNT_W-1:0] started_ahead = rows_started_reg - out_rows_reg;
 
@@ -521,8 +526,9 @@ module gsn_formal_engine #(
 
   wire [COUNT_W-1:0] queued = rows_started_reg - pops_reg;
   wire [COUNT_W-1:0] drained = out_rows_reg + {{(COUNT_W - 1) {1'b0}}, out_col_reg != {COL_W{1'b0}}};
-  wire [COUNT_W-1:0] scheduled = drained + {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.sched_valid_reg} +
-      {{(COUNT_W - 1) {1'b0}}, u_top.u_pacer.take_reg};
+  wire entry_loading = u_top.u_pacer.derive_reg || u_top.u_pacer.cap_derive_reg || u_top.u_pacer.sched_valid_reg;
+  wire entry_taken = u_top.u_pacer.take_reg || entry_loading;
+  wire [COUNT_W-1:0] scheduled = drained + {{(COUNT_W - 1) {1'b0}}, entry_taken};
   wire [QUEUE_W-1:0] queue_head = u_top.u_queue.u_ram.g_array.rd_data_reg;
 
   always @(*) begin
@@ -532,19 +538,16 @@ module gsn_formal_engine #(
       assert (u_top.u_queue.count_reg <= QUEUE_DEPTH);
       assert (u_top.u_queue.wr_addr_reg - u_top.u_queue.rd_addr_reg == u_top.u_queue.count_reg[QUEUE_ADDR_W-1:0]);
       assert (pops_reg == scheduled);
-      assert (!(u_top.u_pacer.take_reg && u_top.u_pacer.sched_valid_reg));
+      assert (u_top.u_pacer.take_reg + u_top.u_pacer.derive_reg + u_top.u_pacer.cap_derive_reg +
+          u_top.u_pacer.sched_valid_reg <= 1);
       if (u_top.u_pacer.take_reg) assert (queue_head[QUEUE_W-2-:ROW_W] == row_of(pops_reg - 1'b1));
-      if (u_top.u_pacer.sched_valid_reg) assert (u_top.u_pacer.sched_row_reg == row_of(pops_reg - 1'b1));
+      if (entry_loading) assert (u_top.u_pacer.sched_row_reg == row_of(pops_reg - 1'b1));
       if (u_top.u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}}) assert (u_top.u_pacer.sched_valid_reg);
       assert (out_col_reg == u_top.u_pacer.col_reg);
       assert (out_col_reg <= LAST_COL);
       assert (out_row_reg == row_of(out_rows_reg));
       if (out_col_reg != {COL_W{1'b0}}) assert (u_top.u_pacer.cur_row_reg == out_row_reg);
-      if (u_top.u_pacer.tvalid_reg) assert (u_top.u_pacer.loaded_reg);
-      if (u_top.u_pacer.tvalid_reg) begin
-        assert (u_top.u_pacer.tlast_reg == (out_col_reg == LAST_COL));
-        assert (u_top.u_pacer.tuser_reg == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
-      end
+      if (u_top.u_pacer.tvalid_reg) assert (u_top.u_pacer.out_row == out_row_reg);
     end
   end
 

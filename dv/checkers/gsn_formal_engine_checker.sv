@@ -165,7 +165,7 @@ module gsn_formal_engine_checker #(
 
   // Rows in flight from the sequencer to the output
   localparam int StartedMax = 64 + 2 + 1;
-  localparam int WaitingMax = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH + 1;
+  localparam int WaitingMax = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
 
   int unsigned rows_started;
   int unsigned rows_out;
