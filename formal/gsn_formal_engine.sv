@@ -42,11 +42,13 @@ module gsn_formal_engine #(
   localparam [TIME_W-1:0] FIRST_LEAD = 2 * (IMG_WIDTH - 1);
 
   // Longest run of cycles in which a pixel is due and tvalid is low. Within
-  // a row it is the one idle cycle after every beat. The first pixel of a
-  // row can wait one more, for the pacer's registered time compare, but only
-  // when its target entry was taken after the first pixel's time minus two.
-  localparam WAIT_MAX = 1;
-  localparam FIRST_WAIT_MAX = 2;
+  // a row it is the read and the landing of a word stored after its line
+  // time. The first pixel of a row can wait one more, for the pacer's
+  // registered time compare, but only when its target entry was taken after
+  // the first pixel's time minus two.
+  localparam WAIT_MAX = 2;
+  localparam FIRST_WAIT_MAX = 3;
+  localparam [TIME_W-1:0] LEAD_OFFSET = 2 * IMG_WIDTH - 1;
   localparam [TIME_W-1:0] START_OFFSET = 2 * IMG_WIDTH;
 
   function cycle_before;
@@ -298,6 +300,10 @@ module gsn_formal_engine #(
   // fetched. Census answers, ready, busy, hold and the target entries are
   // free. Refinement hands out words in order, holds a stalled word, and
   // gives the words of a row only once the sequencer has started that row.
+  // A row now starts once its source row has begun on both eyes, and the
+  // rectifiers and the census wait for the rest of it. Both are black boxes
+  // here, so the source task assumes that wait, as words of row y only after
+  // both eyes have sent the last beat of source row y.
   reg [COUNT_W-1:0] rows_started_reg;
   reg [COUNT_W-1:0] fills_reg;
   reg [COUNT_W-1:0] stores_reg;
@@ -338,6 +344,9 @@ module gsn_formal_engine #(
     assume (!u_top.dma_write_error && !u_top.dma_read_error);
 
     if (u_top.out_valid) assume (fill_ahead != {COUNT_W{1'b0}} && !fill_ahead[COUNT_W-1]);
+`ifdef GSN_FORMAL_SOURCE
+    if (u_top.out_valid) assume (left_rows_reg > fill_rows_reg && right_rows_reg > fill_rows_reg);
+`endif
     if (running && past_fill_stall_reg) assume (u_top.out_valid && u_top.out_word == past_fill_word_reg);
   end
 
@@ -349,7 +358,10 @@ module gsn_formal_engine #(
   reg take_reg;
   reg target_held_reg;
   reg target_early_reg;
+  reg target_step_one_reg;
   reg [TIME_W-1:0] target_time_reg;
+  reg [TIME_W-1:0] row_line_reg;
+  reg [TIME_W-1:0] last_beat_reg;
   wire [TIME_W-1:0] entry_time = u_top.target_data[2*TIME_W-1:TIME_W];
   wire row_first_beat = out_beat && (out_col_reg == {COL_W{1'b0}});
 
@@ -363,11 +375,15 @@ module gsn_formal_engine #(
       else if (row_first_beat) target_held_reg <= 1'b0;
     end
     if (take_reg) target_time_reg <= entry_time;
+    if (take_reg) target_step_one_reg <= u_top.target_late[2*TIME_W];
+    if (row_first_beat) row_line_reg <= target_time_reg - FIRST_LEAD;
+    if (out_beat) last_beat_reg <= u_top.cycle;
     if (take_reg) target_early_reg <= cycle_before(u_top.cycle, entry_time - START_OFFSET);
   end
 
   wire [TIME_W-1:0] entry_lead = entry_time - u_top.cycle;
   wire [TIME_W-1:0] held_lead = target_time_reg - u_top.cycle;
+  wire [TIME_W-1:0] row_age = u_top.cycle - row_line_reg;
 
   always @(*) begin
     if (take_reg) assume (entry_lead[TIME_W-1:TIME_W-2] == 2'b00 || entry_lead[TIME_W-1:TIME_W-2] == 2'b11);
@@ -381,8 +397,10 @@ module gsn_formal_engine #(
   // word a cycle after acceptance and can read it the cycle after that, so a
   // word counts as stored from then, two cycles after its fill.
   wire word_waiting = (stores_reg != out_beats_reg);
-  wire first_due = target_held_reg && !cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD);
+  wire first_due = target_held_reg && !target_step_one_reg &&
+      !cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD);
   wire due = running && word_waiting && (out_col_reg != {COL_W{1'b0}} || first_due);
+  wire [TIME_W-1:0] since_beat = u_top.cycle - last_beat_reg;
 
   reg [2:0] wait_reg;
 
@@ -455,28 +473,52 @@ module gsn_formal_engine #(
       if (row_first_beat) assert (target_held_reg);
       if (row_first_beat) assert (!cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD));
       if (take_reg) assert (!target_held_reg);
-      if (out_beat) assert (!past_out_beat_reg);
+      if (out_beat && out_col_reg != {COL_W{1'b0}})
+        assert (!cycle_before(u_top.cycle, row_line_reg + {out_col_reg, 1'b0}));
       if (out_col_reg == {COL_W{1'b0}} && !target_early_reg) assert (wait_reg <= FIRST_WAIT_MAX);
       else assert (wait_reg <= WAIT_MAX);
     end
   end
 
+  // Rows with the late-row term are left to the twin, because their first
+  // pixel also waits for a sum of the previous row's end. A row is never
+  // stalled for 2^30 cycles, so its line times compare modulo 2^32.
+  always @(*) begin
+    assume (!u_top.target_late[2*TIME_W]);
+    if (running && out_col_reg != {COL_W{1'b0}}) assume (row_age[TIME_W-1:TIME_W-2] == 2'b00);
+  end
+
   // Invariants for the induction
+  wire entry_loading = u_top.u_pacer.derive_reg || u_top.u_pacer.cap_derive_reg || u_top.u_pacer.sched_valid_reg;
+  wire [TIME_W-1:0] row_lead = target_time_reg - LEAD_OFFSET;
+  wire [TIME_W-1:0] col_lead = row_line_reg - 1'b1 + {out_col_reg, 1'b0};
+
   always @(*) begin
     if (running) begin
       assert (take_reg == u_top.u_pacer.take_reg);
-      assert (target_held_reg == u_top.u_pacer.sched_valid_reg);
-      if (target_held_reg) assert (u_top.u_pacer.sched_start_reg == target_time_reg - START_OFFSET);
+      assert (target_held_reg == entry_loading);
+      assert (u_top.u_pacer.take_reg + u_top.u_pacer.derive_reg + u_top.u_pacer.cap_derive_reg +
+          u_top.u_pacer.sched_valid_reg <= 1);
+      if (target_held_reg) assert (u_top.u_pacer.sched_target_reg == target_time_reg);
+      if (u_top.u_pacer.derive_reg && target_early_reg)
+        assert (cycle_before(u_top.cycle - 1'b1, target_time_reg - START_OFFSET));
+      if (u_top.u_pacer.cap_derive_reg && target_early_reg)
+        assert (cycle_before(u_top.cycle - 2'd2, target_time_reg - START_OFFSET));
+      if (target_held_reg) assert (!u_top.u_pacer.sched_step_one_reg && !target_step_one_reg);
+      assert (u_top.u_pacer.late_state_reg == 3'd0);
+      if (u_top.u_pacer.cap_derive_reg || u_top.u_pacer.sched_valid_reg)
+        assert (u_top.u_pacer.row_lead_reg == row_lead && u_top.u_pacer.row_lead2_reg == row_lead + 2'd2);
       assert (out_col_reg == u_top.u_pacer.col_reg);
       assert (out_col_reg <= LAST_COL);
-      if (m_axis_out_tvalid) assert (u_top.u_pacer.loaded_reg);
-      if (u_top.u_pacer.start_ok_reg) assert (target_held_reg);
-      if (u_top.u_pacer.start_ok_reg)
-        assert (!cycle_before(u_top.cycle - 1'b1, target_time_reg - START_OFFSET));
+      if (out_col_reg != {COL_W{1'b0}})
+        assert (u_top.u_pacer.head_lead_reg == col_lead && u_top.u_pacer.head_lead2_reg == col_lead + 2'd2);
+      if (m_axis_out_tvalid && out_col_reg != {COL_W{1'b0}})
+        assert (!cycle_before(u_top.cycle - 1'b1, col_lead));
+      if (out_col_reg != {COL_W{1'b0}}) assert (cycle_before(col_lead, last_beat_reg + 2'd2));
+      if (out_col_reg != {COL_W{1'b0}}) assert (since_beat != 0 && since_beat[TIME_W-1:TIME_W-2] == 2'b00);
       if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}}) assert (target_held_reg);
       if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}})
         assert (!cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD));
-      if (m_axis_out_tvalid) assert (!past_out_beat_reg);
     end
   end
 `else

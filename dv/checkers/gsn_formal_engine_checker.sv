@@ -220,6 +220,18 @@ module gsn_formal_engine_checker #(
       beat && out_col == '0 |-> target_held && !cycle_before(cycle, target_time - FirstLead))
   else $error("%m: row %0d started at cycle %0d, before %0d", out_row, cycle, target_time - FirstLead);
 
+  // Pixel k of a row never leaves before its line, target - 2 (W - 1 - k), so
+  // back-to-back beats come only from a row behind its line
+  logic [31:0] row_line;
+
+  always_ff @(posedge clk) if (beat && out_col == '0) row_line <= target_time - FirstLead;
+
+  a_engine_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && out_col != '0 |-> !cycle_before(cycle, row_line + 32'(2 * out_col)))
+  else $error("%m: pixel (%0d, %0d) left at cycle %0d, before its line %0d", out_col, out_row, cycle,
+              row_line + 32'(2 * out_col));
+
   // A row whose reach advances by one from the row before may also wait for
   // the late-row term of its deadline, which this checker does not compute.
   wire first_due = target_held && !target_step_one && !cycle_before(cycle, target_time - FirstLead);
