@@ -423,7 +423,7 @@ FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
 FORMAL_RUNS := engine:source dma:cover dma:prove lag:target pacer:drain engine:ports census:cover \
   census:prove pacer:cover dma:cover_read rlc:cover agg:word engine:deadline pacer:prove agg:skew \
   rlc:prove4 rlc:prove agg:timing
-FORMAL_LONG_RUNS := agg:cover engine:cover lag:cover pacer:drain_cover
+FORMAL_LONG_RUNS := agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
 
 .PHONY: formal formal-long formal-tools
 

@@ -448,7 +448,9 @@ module gsn_formal_pacer #(
   // Reachability
   always @(*) begin
     if (started_reg && rst_n) begin
+`ifdef GSN_FORMAL_FULL
       cover (u_pacer.count_reg == BUFFER_WORDS);
+`endif
       cover (hold_cycle && past_last_reg);
       cover (beat && out_col_reg == {COL_W{1'b0}} && out_row_reg == 12'd1);
       cover (beat && watch_held_reg && out_count_reg == watch_index && watch_index == 8'd13);
