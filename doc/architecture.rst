@@ -24,7 +24,7 @@ Units
 Unit           Job                                                                     State it owns
 ============== ======================================================================= ==========================================
 gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 1,024-row reach
-               lag targets, output pacer, output stream, lag measurement, pipeline     look-ahead, three-row output buffer,
+               lag targets, output pacer, output stream, lag measurement, pipeline     look-ahead, four-row output buffer,
                freeze                                                                  per eye a 512-beat input FIFO and one
                                                                                        line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
@@ -157,9 +157,11 @@ Refinement to output buffer
   y + 1 (y even) column by column as the pair of rows y + 8 and y + 9 goes by,
   one column per slot pair, and each column of row y leaves as soon as its
   vote is written. Row y + 1 follows at up to one word a cycle once row y is
-  out. A frame's bottom rows are voted by tail jobs on the slot pairs after
-  its last pair, ahead of the next frame's first voting pair. ``gsn_refine``
-  asserts ``refine_hold`` when its record ring or its vote slots are full.
+  out. A frame's bottom rows are voted by tail jobs at one column a cycle
+  after its last pair, each started once ``out_row_room`` is high.
+  ``gsn_refine`` asserts ``refine_hold`` when its record ring or its vote
+  slots are full, or when the next frame's pair would reach the lines of a
+  tail job that has not finished.
 
 Output buffer to DMA
   ``map_valid``, ``map_word``, ``map_row``, ``map_col``, ``map_tag`` in the
@@ -438,15 +440,27 @@ cycles (333 at full size), against at least 2W + 128 cycles per row, and
 finished targets wait in a four-entry queue. A frame cancel restarts the walk
 and drops the cancelled frame's rows, which sit at the tail of the buffer.
 
-The output buffer holds three rows (5,760 words at full size). Between the
-frame edges the data that is ready before its deadline fills at most 3,715
-words of it (1.9 rows), because refinement emits a column as soon as its
-vertical vote is done. At the bottom of a frame the last nine rows are ready
-together, and the rows that do not fit wait in the record ring of
-``gsn_refine``. Its 16 rows never overflow with the output ready (the most
-seen is 12), so the pipeline does not freeze. These figures come from
-``make pace_identity_p3968``, and the other runs of the pacing test show no
-freeze either. Their stub datapath follows the schedule above.
+The walk carries two schedules at once. U is the latest schedule with lag at
+most L, rows at least W apart and at most 64 cycles of lag change where the
+reach advances by one, so rows ahead of a group that shares a reach leave
+early. Lo is the earliest schedule that keeps every row at or after its floor,
+``F(y) = E(Rc(y)) + (Rc(y + 12) - Rc(y)) P + PACE_FLOOR``, and lets the lag
+rise by at most 64 cycles a row, so rows ahead of a rising floor raise their
+lag in time. The target is the later of the two. The late-row term K follows
+a row that left after its target: the lag of the next rows falls by at most 64
+cycles a row, capped by U16, the same walk started from 16P - 64, which is U
+plus the constant 16P - 64 - L and costs one add.
+
+The pacer sends a row on its line, one pixel every 2 cycles ending on the
+deadline, and a row that is behind its line at one pixel a cycle until it is
+back on it. So the rows of a group can leave W apart although the pairs make
+them 2W apart. The output buffer holds four rows (7,680 words at full size)
+and tells refinement through ``out_row_room`` when it can take the rest of the
+row being written and one more whole row. A tail job of refinement, which
+votes one column a cycle after the frame's last pair, starts only then, so
+the tail keeps the output's pace and only rows that are behind run fast.
+``make test ONLY='pace_identity_p3968 pace_identity_p6666'`` runs the pacer on
+a stub datapath that follows this schedule and sees no frozen cycle.
 
 Budget of the lag at full size, with P = 3968. Refinement votes each column
 of row y while row y + 8, the A row of the pair that needs source row y + 12,
