@@ -194,6 +194,7 @@ module gsn_formal_engine_checker #(
   logic        target_held;
   logic        target_early;
   logic [31:0] target_time;
+  logic [31:0] target_base;
   logic        target_step_one;
 
   always_ff @(posedge clk) begin
@@ -208,6 +209,7 @@ module gsn_formal_engine_checker #(
       if (take) target_early <= cycle_before(cycle, target_data[63:32] - StartOffset);
     end
     if (take) target_time <= target_data[63:32];
+    if (take) target_base <= target_data[31:0];
     if (take) target_step_one <= target_late[64];
   end
 
@@ -334,17 +336,22 @@ module gsn_formal_engine_checker #(
   else $error("%m: line period of tag 1 changed after %0d rows", rows_done1);
 
   // Drain time
-  // A row ends by the later of its target plus one and the previous row's
-  // end plus 2W, when its entry was taken more than 2W + 8 cycles ahead, all
-  // its words were accepted by its floor, B(y) - 2(W - 1) - 4, and tready
-  // stayed high from the floor to the row's end. Rows that miss any of these
-  // are not checked.
+  // A row ends by the latest of its target plus one, the previous row's end
+  // plus W and the late-row term, when its entry was taken more than 2W + 8
+  // cycles ahead, all its words were accepted by its floor, B(y) - 2(W - 1) -
+  // 4, and tready stayed high from the floor to the row's end. Rows that miss
+  // any of these are not checked. The late-row term is taken as the previous
+  // row's lag on this row's base, without the 64-cycle step and the 16P cap,
+  // which only lower it.
   localparam logic [31:0] FloorLead = FirstLead + 32'd4;
   localparam logic [31:0] RowTime = 32'(2 * IMG_WIDTH);
+  localparam logic [31:0] RowGap = 32'(IMG_WIDTH);
 
   logic        sched_ok;
   logic        row_ok;
   logic [31:0] row_target;
+  logic [31:0] row_base;
+  logic [31:0] prev_base;
   logic [31:0] prev_end;
   logic        prev_end_valid;
   int unsigned drain_checked;
@@ -353,8 +360,11 @@ module gsn_formal_engine_checker #(
   wire [31:0] row_rest = (out_col == '0) ? 0 : 32'(IMG_WIDTH) - 32'(out_col);
   wire        at_floor = target_held && cycle == target_time - FloorLead;
   wire        after_floor = target_held && !cycle_before(cycle, target_time - FloorLead);
-  wire [31:0] drain_bound = (prev_end_valid && cycle_before(row_target + 1'b1, prev_end + RowTime)) ?
-      prev_end + RowTime : row_target + 1'b1;
+  wire [31:0] spaced_end = prev_end + RowGap;
+  wire [31:0] late_end = prev_end - prev_base + row_base;
+  wire [31:0] prev_bound = cycle_before(spaced_end, late_end) ? late_end : spaced_end;
+  wire [31:0] drain_bound = (prev_end_valid && cycle_before(row_target + 1'b1, prev_bound)) ?
+      prev_bound : row_target + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -369,11 +379,13 @@ module gsn_formal_engine_checker #(
       if (beat && out_col == '0) begin
         row_ok <= sched_ok && m_axis_out_tready;
         row_target <= target_time;
+        row_base <= target_base;
       end else if (!m_axis_out_tready) begin
         row_ok <= 1'b0;
       end
       if (beat && out_col == LastCol) begin
         prev_end <= cycle;
+        prev_base <= row_base;
         prev_end_valid <= 1'b1;
         if (row_ok) drain_checked <= drain_checked + 1;
       end
