@@ -187,6 +187,6 @@ target and the layout.
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 35 ps of estimated slack. With 100 ps reserved in the constraints, three runs gave 106, 101 and 89 ps, none on the final RTL, so no reserve is committed. The limit is 32-bit adders that synthesis builds as ripple chains (the sequencer's virtual time, the events unit's line gap, the target engine's products), and before repair the rectifier's grid unit, 454 ps short. The merged tree of this release was not synthesized |
 | Layout (`make pnr`) | Target missed after two attempts | The first attempt's clock tree (29 levels, 337 ps skew) left the ports 962 ps short of hold; the second, with port delays timed against the clock tree, met +151 ps setup and +20 ps hold after global routing, but detailed routing was stopped after six passes with 16,888 violations, so no routed figure exists. Run on the tree before this release's RTL changes |
 | Equivalence and gate level | Not complete | The equivalence checker proved the netlist after global routing and the synthesized netlist, not a final routed netlist. The top-level case on the synthesized netlist (`make gate-level`) was not run to its end |
-| Mutant table | Weakness | 37 rows, 18 in control logic and 19 in data logic, after M10 left with its line. M42 (the DMA's drop flag) survives its test and is equivalent by reasoning, but its equivalence run of 6,284 partitions did not finish (1,564 proven, none failed), so it is waived as a third row, one over the limit of two |
+| Mutant table | Weakness | 37 rows, 18 in control logic and 19 in data logic, after M10 left with its line. M42 (the DMA's drop flag) survives its test and is equivalent by reasoning, but its equivalence run of 6,284 partitions did not finish (1,571 proven, none failed), so it is waived as a third row, one over the limit of two |
 | Coverage | COVERAGE_KNOWN |
 | CI time | CI_TIME_KNOWN |
