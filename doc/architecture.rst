@@ -158,7 +158,8 @@ Refinement to output buffer
   one column per slot pair, and each column of row y leaves as soon as its
   vote is written. Row y + 1 follows at up to one word a cycle once row y is
   out. A frame's bottom rows are voted by tail jobs at one column a cycle
-  after its last pair, each started once ``out_row_room`` is high.
+  after its last pair, each started once ``out_row_room`` is high or the
+  next frame's first pair has come.
   ``gsn_refine`` asserts ``refine_hold`` when its record ring or its vote
   slots are full, or when the next frame's pair would reach the lines of a
   tail job that has not finished.
@@ -458,7 +459,10 @@ them 2W apart. The output buffer holds four rows (7,680 words at full size)
 and tells refinement through ``out_row_room`` when it can take the rest of the
 row being written and one more whole row. A tail job of refinement, which
 votes one column a cycle after the frame's last pair, starts only then, so
-the tail keeps the output's pace and only rows that are behind run fast.
+the tail keeps the output's pace and only rows that are behind run fast. Once
+the next frame's first pair has come, the remaining tail jobs start without
+room, because that frame's pairs wait for the tail's lines, and their words
+wait in the vote RAM until the output buffer takes them.
 ``make test ONLY='pace_identity_p3968 pace_identity_p6666'`` runs the pacer on
 a stub datapath that follows this schedule and sees no frozen cycle.
 

@@ -189,6 +189,17 @@ module gsn_refine_vote #(
   reg room_reg;
   reg tail_start_ok_reg;
   reg [JOB_W-1:0] jobs_started_reg;
+  reg next_frame_reg;
+
+  // Once the next frame's first pair has come, its pairs wait for the tail's
+  // lines, so the remaining tail jobs start without output room and their
+  // words wait in the vote RAM until the output takes them. Waiting for room
+  // there would hold the pipeline with the output ready.
+  always @(posedge clk) begin
+    if (!rst_n) next_frame_reg <= 1'b0;
+    else if (frame_end) next_frame_reg <= 1'b0;
+    else if (event_valid && event_first && event_tag != tail_tag_reg && tail_active_reg) next_frame_reg <= 1'b1;
+  end
 
   wire [JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
   wire              jobs_clear = (jobs_waiting == {JOB_W{1'b0}}) ||
@@ -204,7 +215,7 @@ module gsn_refine_vote #(
       tail_start_ok_reg <= 1'b0;
     end else begin
       room_reg          <= out_row_room;
-      tail_start_ok_reg <= room_reg & jobs_clear & ~tail_step;
+      tail_start_ok_reg <= (room_reg | next_frame_reg) & jobs_clear & ~tail_step;
     end
   end
 

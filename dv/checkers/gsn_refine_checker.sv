@@ -281,6 +281,7 @@ module gsn_refine_vote_checker #(
     input logic                         job_tail,
     input logic [$clog2(IMG_WIDTH)-1:0] job_col,
     input logic                         out_row_room,
+    input logic                         next_frame_reg,
     input logic [            LINES-1:0] enc_tick,
     input logic [            LINES-1:0] dec_tick,
     input logic [                  2:0] jobs_waiting
@@ -309,11 +310,12 @@ module gsn_refine_vote_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pipe_en |-> (enc_tick & dec_tick) == '0)
   else $error("gsn_refine %m: lines %b written and decoded at once", enc_tick & dec_tick);
 
-  // A tail job starts only when the output has had room for it. The room is
-  // taken through a register and judged a cycle later.
+  // A tail job starts only when the output has had room for it, or once the
+  // next frame's first pair has come. Both are taken through a register and
+  // judged a cycle later.
   a_tail_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_tail && job_col == '0 |-> $past(out_row_room, 2))
+      job_tail && job_col == '0 |-> $past(out_row_room, 2) || $past(next_frame_reg, 1))
   else $error("gsn_refine %m: tail job started without output room");
 
   // The next frame's pair k writes the lines of tail jobs 1 to k, so its first
@@ -379,6 +381,7 @@ bind gsn_refine_vote gsn_refine_vote_checker #(
     .job_tail    (job_tail),
     .job_col     (job_col),
     .out_row_room(out_row_room),
+    .next_frame_reg(next_frame_reg),
     .enc_tick    (enc_tick),
     .dec_tick    (dec_tick),
     .jobs_waiting(jobs_waiting)
