@@ -202,10 +202,13 @@ def map_drop(seed, outdir):
 
 @case("backpressure_odd")
 def backpressure_odd(seed, outdir):
-    c = Case("backpressure_odd", "H = 25 under 40% output ready: the last pair has an odd row and "
-             "stalls.", height=25, out_ready_pct=40, out_ready_seed=seed + 11, check_lag=0,
+    # The output must be slower than the pacer's two cycles a pixel, or the
+    # four-row output buffer takes the last row without holding refinement
+    ready_pct = 25
+    c = Case("backpressure_odd", f"H = 25 under {ready_pct}% output ready: the last pair has an odd row "
+             "and stalls.", height=25, out_ready_pct=ready_pct, out_ready_seed=seed + 11, check_lag=0,
              frame_blank=5600)
-    c.done_slack = int(c.width * c.height * 2 * 100 / 40) + 500
+    c.done_slack = int(c.width * c.height * 2 * 100 / ready_pct) + 500
     today(c)
     for k in range(3):
         c.add_scene(random_scene(c, seed + k))
