@@ -393,9 +393,9 @@ K5   The envelope charged 4(W + 12) + 8 per back-to-  High     Back-to-back pair
                                                                                                                   ``tb_lag_layout_stall31_future`` (release
                                                                                                                   tests)
 K6   At the 60 fps seam (P = 6,666, 800 cycles of     Medium   After a late row the lag falls by at most 64       ``pace_down4_seam_p6666`` (row 4 at L +
-     blanking) row 4 of a v = y - 4 frame left at L +          cycles a row (term K of the deadline)              2,134, back at L by row 38).
-     2,134 and row 5, capped at L, dropped by 2,134                                                               ``tb_seam_p6666_future`` (1920 x 72)
-                                                                                                                  fails, see known issues
+     blanking) row 4 of a v = y - 4 frame left at L +          cycles a row (term K of the deadline)              2,134, back at L by row 38) and
+     2,134 and row 5, capped at L, dropped by 2,134                                                               ``tb_seam_p6666_future`` (1920 x 72, every
+                                                                                                                  row on the model's deadline)
 K7   With the identity map the fast tail voted rows H Medium   A tail job starts only when the output buffer has  ``refine_*_tail_room``, ``_tail_busy``,
      - 8 to H - 1 long before the output took them,            room for its row (``out_row_room``)                ``_tail_packed``, ``pace_identity_p3968``,
      so the pipeline froze with the output ready                                                                  ``pace_identity_p6666`` (no frozen cycle),

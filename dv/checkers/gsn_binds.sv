@@ -40,7 +40,9 @@ bind gsn_top gsn_cover_top #(
     .m_axi_bresp        (m_axi_bresp),
     .out_valid          (out_valid),
     .out_ready          (out_ready),
-    .out_row            (out_row)
+    .out_row            (out_row),
+    .pair_start         (pair_start),
+    .pair_index         (pair_index)
 );
 
 bind gsn_regs gsn_cover_regs u_cover_regs (

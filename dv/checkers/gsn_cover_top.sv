@@ -23,7 +23,9 @@ module gsn_cover_top #(
 
     input logic        out_valid,
     input logic        out_ready,
-    input logic [11:0] out_row
+    input logic [11:0] out_row,
+    input logic        pair_start,
+    input logic [11:0] pair_index
 );
 
   localparam logic [11:0] LAST_ROW = 12'(IMG_HEIGHT - 1);
@@ -62,9 +64,17 @@ module gsn_cover_top #(
   c_run_overflow : cover property (disable iff (!rst_n) run_overflow);
   c_map_drop : cover property (disable iff (!rst_n) dma_drop);
 
-  // Output backpressure that reaches refine on the single-row pair at the
-  // bottom of a frame of odd height
+  // Output backpressure that reaches refine, and so holds the pipeline,
+  // while the single-row pair at the bottom of a frame of odd height runs
+  localparam logic [11:0] LAST_PAIR = 12'((IMG_HEIGHT - 1) / 2);
+  logic last_pair_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_pair_reg <= 1'b0;
+    else if (pair_start) last_pair_reg <= pair_index == LAST_PAIR;
+  end
+
   c_odd_last_row_held : cover property (disable iff (!rst_n)
-      ODD_HEIGHT && out_valid && !out_ready && out_row == LAST_ROW);
+      ODD_HEIGHT && last_pair_reg && out_valid && !out_ready);
 
 endmodule

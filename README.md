@@ -144,7 +144,7 @@ reach advances by one.
 | Row lag, isolated stalls at 1920 x 1200, stub datapath | at most 16P, change at most 64 | 60,992 to 62,912, change 64 | `make test ONLY=pace_stall` |
 | Row lag, a late bottom group and stalls close to the bottom (outside the 64-cycle promise) | at most 16P | 52,032 to 63,424, row 1199 at 16P - 64 | `make test ONLY='pace_bottom_late pace_bottom_stalls'` |
 | Seam, identity frame then v = y - 4, four line periods of blanking | at most 16P | 55,232 to 62,912, change 0 | `make test ONLY=tb_seam_future` |
-| Seam at 60 frames per second, P = 6,666, 800 cycles of blanking, stub datapath | at most 16P | 89,742 to 97,422 (row 4 at L + 2,134, back at L by row 38), change 64 | `make test ONLY=pace_down4_seam_p6666` |
+| Seam at 60 frames per second, P = 6,666, 800 cycles of blanking | at most 16P | 89,742 to 97,422 on the stub datapath (row 4 at L + 2,134, back at L by row 38), change 64; every row on the model's deadline at 1920 x 72 | `make test ONLY='pace_down4_seam_p6666 tb_seam_p6666_future'` |
 | Back-to-back identity frames, P = 3,968 and 6,666 | `tready` never low, lag at most 16P | never low, 62,912 (1920 columns); 95,288 on every row at 6,666 (stub datapath) | `make test ONLY='tb_lag_back_to_back tb_lag_back_to_back_slow pace_identity_p6666'` |
 | Grid row 0 at read latency 400 | no underrun, within 1 LSB of the floating-point sampler | no underrun row, every rectified pixel within 1 LSB, lag 57,152 to 62,912 | `make test ONLY='tb_rect_row0_latency400_future rect_grid_latency400'` |
 | Pair pitch, back-to-back pairs | 4W | exactly 4W at W = 12, 24, 32 and 640 | `make test ONLY='census_unit_w12 census_unit_w24 census_unit_w32 census_unit_w640'` |
@@ -181,7 +181,7 @@ target and the layout.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Frames skipped back to back | Regression | `tb_frame_skipped` (frames of 8 rows back to back, faster than they finish, so that some are skipped) passed before this release and now stops on the top checker's `a_no_freeze_output_ready`: refinement holds the pipeline while the output is ready and its buffer is not full. The hold was not analysed. The seams without blanking and the framing-error bench, which stopped the same way, pass since a tail job may start without output room once the next frame's first pair has come |
+| Tail jobs without output room | Design change | Once the next frame's first pair has come, the remaining tail jobs of a frame start without room in the output buffer and their words wait in the vote RAM. Without this, seams with little blanking (`tb_seam_no_blank_future`, `tb_seam_p6666_future`), the framing-error bench (`top_w32_errors`) and skipped frames (`tb_frame_skipped`) held the pipeline with the output ready. It was added last and run on those cases, the refine unit tests and a few dozen top-level cases, not on the whole suite before the landing run |
 | Lag after a late row | Target missed | After a row that left late, K asks the following rows to come back by at most 64 cycles a row, but where their data is late too they leave 2W apart and win back only 128 cycles a row. `tb_seam_short_blank_future` (one line period of blanking, where the seam needs 5,056 cycles) keeps frame 1's rows 5 to 24 above 16P (row 5 at 66,029); `tb_out_hold_shift_down_future` (output held for 20 line periods at the layout size with v = y + 4, a release test) keeps rows 300 to 469 above 16P, peak 49,983, and 161 rows end after their deadlines. Words are exact and no input beat is refused in both |
 | Floor of the pacer against the census | Weakness | `PACE_FLOOR = 2W + 4D + 384` counts a pair from the start of its newest rectified row, as rows stream. The census now takes a pair only once that row is complete (design review K9), about 2W later at the sensors' fastest rate. The floor binds only outside the envelope (the crowded steps of K8, `pace_crowd` on the stub datapath, which models the streaming start), so rows there can leave after their deadlines. Not measured on the merged tree |
 | Output buffer during recovery | Weakness | With the lag held near 16P after a late row, at P = 5,000 and 6,666 the four-row output buffer fills and the output holds the pipeline while it is ready (design review K12, worked by hand, not measured). The specification excepts that recovery from its promise |
