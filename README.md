@@ -103,14 +103,13 @@ message otherwise (`CI_BUILD_GB` and `CI_TMP_GB` change the figures). A step
 that fails names the builds and tests that failed and their logs, and every
 step has a limit of 90 minutes.
 
-A run of `.ci/run` on a clean clone with an empty HOME, on 8 cores shared
-with other work, took 25 minutes: 31 s of lint, 20 minutes of `make test
-COVERAGE=1` (308 tests, 7,168 s of user and system time in builds and tests),
-6 s of `make coverage`, 2 s of `make elab` and 5 minutes of `make mutants`. It
-ran on the tree before the last fixes of this release and failed 27 tests and
-two cover points, which those fixes address (see Known issues for what they
-leave). From its user time a machine with 2 cores would need about 70
-minutes; that was estimated, not measured.
+The last run of `.ci/run` on a clean clone of this release, with an empty
+HOME, on 8 cores, passed in about 24 minutes: 18 s of lint, 18 minutes of
+`make test COVERAGE=1` (310 tests, the listed known issues failing as listed,
+7,949 s of user and system time in builds and tests), 8 s of `make coverage`,
+3 s of `make elab` and 5 minutes of `make mutants`. From its user time a
+machine with 2 cores would need about 75 minutes; that was estimated, not
+measured.
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/tests/cases`.
@@ -163,9 +162,9 @@ reach advances by one.
 | Layout, 640 x 1200 x 32 | every net routed, no DRC violation, no negative slack at WC and BC | not met: detailed routing stopped unfinished (16,888 violations after six passes); after global routing +151 ps setup and +20 ps hold over both corners with estimated wires. Synthesis at this size: 374,844 cells, 326,112 um2 of which 313 macros take 271,594 | `make pnr` |
 | Equivalence with the RTL, layout size | proven | the netlist after global routing and the synthesized netlist both proven equivalent; the final routed netlist was never written | `make eqcheck`, `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset` passes); the top-level case was not run, the four-state simulator managing about 150 cycles a second | `make gate-reset`, `make gate-level` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines and 99.6% of branches over 183 runs, every file at 90% or more; two cover points were missed in that run (a short last frame on the right eye and backpressure on the odd last row), whose cases were then fixed and rerun | `make test COVERAGE=1`, then `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines and 99.6% of branches over 205 runs, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the pacer, the engine's ports and its deadline rule proven (k-induction or PDR), the source rule bounded to 30 steps; the census ring (induction undecided), the drain time and the lag targets fail on the new pacer and census | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 37 rows, 18 control and 19 data: 33 killed, 2 proved equivalent by eqy (M16, M19), 2 waived (M13, M42) in the run above; M30, waived, was killed there only because its test failed on the design itself | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 37 rows, 18 control and 19 data: 32 killed, 2 proved equivalent by eqy (M16, M19), 3 waived (M13, M30, M42), one over the limit | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -196,4 +195,4 @@ target and the layout.
 | Equivalence and gate level | Not complete | The equivalence checker proved the netlist after global routing and the synthesized netlist, not a final routed netlist. The top-level case on the synthesized netlist (`make gate-level`) was not run to its end |
 | Mutant table | Weakness | 37 rows, 18 in control logic and 19 in data logic, after M10 left with its line. M42 (the DMA's drop flag) survives its test and is equivalent by reasoning, but its equivalence run of 6,284 partitions did not finish (1,571 proven, none failed), so it is waived as a third row, one over the limit of two |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures. Four arms of the rectifier grid unit, two of the census, one of the pacer and one branch of `gsn_top.v` (both eyes underrunning together for four cycles or more) are not hit, and `min_pair` of `gsn_agg_path.v` is never called |
-| CI time | Not measured on 2 cores | `.ci/run` took 25 minutes on 8 cores, within the half hour aimed at. The 2-core figure of about 70 minutes is an estimate from user time. The long lag cases moved to `make test-long`, listed with their reasons in `dv/release_tests.mk`, were last run by this release's verification runs, not by a `make test-long` run |
+| CI time | Not measured on 2 cores | `.ci/run` took about 24 minutes on 8 cores, within the half hour aimed at. The 2-core figure of about 75 minutes is an estimate from user time. The long lag cases moved to `make test-long`, listed with their reasons in `dv/release_tests.mk`, were last run by this release's verification runs, not by a `make test-long` run |
