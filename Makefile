@@ -353,13 +353,15 @@ $(test_times); \
 endef
 
 # Wall and user time of the builds and tests, from their .time files, and the
-# ten that took the most user time
+# ten that took the most user time. The last stage reads the whole list,
+# because a reader that stops early (head) can kill sort with SIGPIPE, which
+# pipefail turns into a failed test step.
 define test_times
 for file in $(TEST_BUILD_DIR)/*.time $(TEST_DIR)/*.time; do \
   [ -s "$$file" ] && echo "$$(basename $${file%.time}) $$(tail -n 1 $$file)"; \
 done 2>/dev/null | awk '{ user = $$3 + $$4; total += user; print user, $$2, $$1 } \
   END { printf "%.0f s of user and system time in builds and tests\n", total > "/dev/stderr" }' \
-  | sort -rn | head -n 10 | awk '{ printf "  %7.0f s user, %6.0f s wall  %s\n", $$1, $$2, $$3 }'
+  | sort -rn | awk 'NR <= 10 { printf "  %7.0f s user, %6.0f s wall  %s\n", $$1, $$2, $$3 }'
 endef
 
 # Coverage report
