@@ -35,6 +35,10 @@ module gsn_formal_engine_checker #(
 
     input logic        out_valid,
     input logic        out_ready,
+    input logic [`GSN_WORD_W-1:0] out_word,
+    input logic [11:0] fill_row,
+    input logic [11:0] fill_col,
+    input logic        fill_tag,
     input logic        target_pop,
     input logic [76:0] target_data,
     input logic [64:0] target_late,
@@ -134,6 +138,137 @@ module gsn_formal_engine_checker #(
         need_row,
         left_rows[map_tag],
         right_rows[map_tag]
+    );
+
+  // Refinement as the engine harness models it
+  // The proof black-boxes the datapath and assumes four things of the words
+  // refinement hands the pacer. We check each on the real datapath here: one
+  // word per pixel in raster order with frame tags 0, 1, 0, a stalled word
+  // held, a row's words only once the sequencer has started that row, and
+  // only after both eyes have handed over the row's source row Rc(y).
+  logic [11:0] fill_col_next;
+  logic [11:0] fill_row_next;
+  logic        fill_tag_next;
+  int unsigned fill_rows;
+  int unsigned starts;
+  logic        past_fill_stall;
+  logic [`GSN_WORD_W-1:0] past_fill_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_col_next <= '0;
+      fill_row_next <= '0;
+      fill_tag_next <= 1'b0;
+      fill_rows <= 0;
+      starts <= 0;
+      past_fill_stall <= 1'b0;
+    end else begin
+      if (out_valid && out_ready) begin
+        fill_col_next <= (fill_col_next == LastCol) ? '0 : fill_col_next + 1'b1;
+        if (fill_col_next == LastCol) begin
+          fill_rows <= fill_rows + 1;
+          fill_row_next <= (fill_row_next == LastRow) ? '0 : fill_row_next + 1'b1;
+          if (fill_row_next == LastRow) fill_tag_next <= ~fill_tag_next;
+        end
+      end
+      if (queue_push) starts <= starts + 1;
+      past_fill_stall <= out_valid && !out_ready;
+    end
+    past_fill_word <= out_word;
+  end
+
+  a_engine_fill_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> fill_col == fill_col_next && fill_row == fill_row_next && fill_tag == fill_tag_next)
+  else
+    $error(
+        "%m: refinement offers (%0d, %0d) of tag %0d, (%0d, %0d) of tag %0d expected",
+        fill_col,
+        fill_row,
+        fill_tag,
+        fill_col_next,
+        fill_row_next,
+        fill_tag_next
+    );
+
+  a_engine_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_fill_stall |-> out_valid && out_word == past_fill_word)
+  else $error("%m: refinement dropped or changed a stalled word");
+
+  a_engine_fill_started :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> starts > fill_rows)
+  else $error("%m: a word of row %0d offered with %0d rows started", fill_rows, starts);
+
+  wire [11:0] fill_need = reach_row[fill_tag][fill_row[RowIndexW-1:0]];
+
+  a_engine_fill_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> left_rows[fill_tag] > 13'(fill_need) && right_rows[fill_tag] > 13'(fill_need))
+  else
+    $error(
+        "%m: a word of row %0d offered before its source row %0d (left has %0d rows, right %0d)",
+        fill_row,
+        fill_need,
+        left_rows[fill_tag],
+        right_rows[fill_tag]
+    );
+
+  // Target entries in row order
+  // The pacer pops the reach queue and the target queue together, so the
+  // n-th target entry it takes must be for the n-th row the sequencer
+  // started. We stop at a frame cancel, after which the target engine drops
+  // the offers of the cancelled frame's tag.
+  logic        pushed_tag[256];
+  logic [11:0] pushed_row[256];
+  logic [7:0]  take_index;
+  logic        taken;
+  logic        order_cancelled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_index <= '0;
+      taken <= 1'b0;
+      order_cancelled <= 1'b0;
+    end else begin
+      taken <= target_pop;
+      if (taken) take_index <= take_index + 1'b1;
+      if (frame_cancel) order_cancelled <= 1'b1;
+    end
+    if (rst_n && queue_push) begin
+      pushed_tag[8'(starts)] <= queue_push_tag;
+      pushed_row[8'(starts)] <= queue_push_row;
+    end
+  end
+
+  int unsigned fills_checked;
+  int unsigned takes_checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fills_checked <= 0;
+      takes_checked <= 0;
+    end else begin
+      if (out_valid && out_ready) fills_checked <= fills_checked + 1;
+      if (taken && !order_cancelled) takes_checked <= takes_checked + 1;
+    end
+  end
+
+  final
+    $display("Engine harness model %m: %0d refinement words and %0d target entries checked", fills_checked,
+             takes_checked);
+
+  a_engine_target_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken && !order_cancelled |-> target_data[76] == pushed_tag[take_index] &&
+          target_data[75:64] == pushed_row[take_index])
+  else
+    $error(
+        "%m: target entry of row %0d tag %0d taken for row %0d tag %0d",
+        target_data[75:64],
+        target_data[76],
+        pushed_row[take_index],
+        pushed_tag[take_index]
     );
 
   // Words held for the output
@@ -488,6 +623,10 @@ bind gsn_top gsn_formal_engine_checker #(
     .queue_push_reach (queue_push_reach),
     .out_valid        (out_valid),
     .out_ready        (out_ready),
+    .out_word         (out_word),
+    .fill_row         (out_row),
+    .fill_col         (out_col),
+    .fill_tag         (out_tag),
     .target_pop       (target_pop),
     .target_data      (target_data),
     .target_late      (target_late),
