@@ -7,8 +7,8 @@ cover
 [options]
 ports: mode prove
 ports: depth 4
-source: mode bmc
-source: depth 30
+source: mode prove
+source: depth 4
 deadline: mode prove
 deadline: depth 4
 cover: mode cover
@@ -17,23 +17,20 @@ cover: vcd off
 
 [engines]
 ports: smtbmc bitwuzla
-source: abc bmc3
+source: smtbmc bitwuzla
 deadline: smtbmc yices
 cover: smtbmc yices
 
 [script]
-ports: read_slang -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_top_target --blackboxed-module gsn_dma
+ports: read_slang -D GSN_FORMAL_PORTS -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_dma
 source: read_slang -D GSN_FORMAL_SOURCE -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_top_target --blackboxed-module gsn_dma
 deadline: read_slang -D GSN_FORMAL_DEADLINE -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_top_target --blackboxed-module gsn_dma
 cover: read_slang -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_top_target --blackboxed-module gsn_dma
 cutpoint -blackbox
 prep -top gsn_formal_engine
 ports: flatten
-ports: cutpoint gsn_formal_engine/u_top.u_pacer.start_ok_reg
 source: flatten
-source: cutpoint gsn_formal_engine/u_top.u_pacer.start_ok_reg
 cover: flatten
-cover: cutpoint gsn_formal_engine/u_top.u_pacer.start_ok_reg
 
 [files]
 rtl ../rtl

@@ -2,9 +2,10 @@
 `include "gsn_defs.vh"
 
 // We drive gsn_top at its ports and check the frame marks of the output, that
-// no pixel leaves before its row is in on both eyes, and the deadline rule of
-// the pacer. The units from the rectifiers to refinement, the target engine
-// and the DMA are black boxes (see the script), and the assumptions below give
+// every target entry is the row's own, that no pixel leaves before its row is
+// in on both eyes, and the deadline rule of the pacer. The units from the
+// rectifiers to refinement and the DMA are black boxes (see the script), and
+// so is the target engine in every task but ports. The assumptions below give
 // their outputs what their documented interfaces allow.
 module gsn_formal_engine #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
@@ -312,6 +313,8 @@ module gsn_formal_engine #(
   reg [COUNT_W-1:0] fill_rows_reg;
   wire fill = u_top.out_valid && u_top.out_ready;
   wire [COUNT_W-1:0] fill_ahead = rows_started_reg - fill_rows_reg;
+  wire [COUNT_W-1:0] left_fill_lead = left_rows_reg - fill_rows_reg;
+  wire [COUNT_W-1:0] right_fill_lead = right_rows_reg - fill_rows_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -345,9 +348,38 @@ module gsn_formal_engine #(
 
     if (u_top.out_valid) assume (fill_ahead != {COUNT_W{1'b0}} && !fill_ahead[COUNT_W-1]);
 `ifdef GSN_FORMAL_SOURCE
-    if (u_top.out_valid) assume (left_rows_reg > fill_rows_reg && right_rows_reg > fill_rows_reg);
+    if (u_top.out_valid) assume (left_fill_lead != {COUNT_W{1'b0}} && !left_fill_lead[COUNT_W-1]);
+    if (u_top.out_valid) assume (right_fill_lead != {COUNT_W{1'b0}} && !right_fill_lead[COUNT_W-1]);
 `endif
     if (running && past_fill_stall_reg) assume (u_top.out_valid && u_top.out_word == past_fill_word_reg);
+  end
+
+  // Look-ahead offers
+  // With RECT_EN clear both rectifiers offer every row in raster order with
+  // its own row as its reach. Frames take tags 0, 1, 0 from reset, as the
+  // sequencer gives them. An offer may come at any time. The target engine
+  // leaves reset a cycle after the pacer (bit 3 of the unit resets), so its
+  // counts here follow that reset.
+  reg [COUNT_W-1:0] offers_reg;
+  wire offer = u_top.pace_ahead_valid && u_top.pace_ahead_ready;
+  wire [ROW_W-1:0] offer_row = {{(ROW_W - $clog2(IMG_HEIGHT)) {1'b0}}, offers_reg[$clog2(IMG_HEIGHT)-1:0]};
+  wire offer_tag = offers_reg[$clog2(IMG_HEIGHT)];
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_top.unit_rst_n_reg[3]) offers_reg <= {COUNT_W{1'b0}};
+    else if (offer) offers_reg <= offers_reg + 1'b1;
+  end
+
+  // In ports both eyes start each frame within the SOF window of the other,
+  // so no frame is cancelled.
+  always @(*) begin
+`ifdef GSN_FORMAL_PORTS
+    if (running) assume (!u_top.frame_cancel);
+`endif
+    if (u_top.ahead_valid_left) assume (u_top.ahead_row_left == offer_row && u_top.ahead_tag_left == offer_tag);
+    if (u_top.ahead_valid_right) assume (u_top.ahead_row_right == offer_row && u_top.ahead_tag_right == offer_tag);
+    if (u_top.ahead_valid_left) assume (u_top.ahead_reach_left == {1'b0, offer_row});
+    if (u_top.ahead_valid_right) assume (u_top.ahead_reach_right == {1'b0, offer_row});
   end
 
   // Target of the next row
@@ -432,7 +464,6 @@ module gsn_formal_engine #(
   wire [COUNT_W-1:0] pacer_accepted = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.count_reg};
   wire [COUNT_W-1:0] pacer_stored = {{(COUNT_W - 6) {1'b0}}, u_top.u_pacer.stored_reg} + skid_used;
 
-`ifndef GSN_FORMAL_SOURCE
   always @(*) begin
     if (running) begin
       assert (fill_written_reg == u_top.u_pacer.write_reg);
@@ -453,21 +484,11 @@ module gsn_formal_engine #(
       else assert (buffer_span == u_top.u_pacer.stored_reg);
     end
   end
-`endif
 
   // Properties
-  // Each group has its own task. The source rows are a bounded check,
-  // because their induction would need invariants through the framers, the
-  // row events and the sequencer's start compare. The other groups go by
-  // induction.
-`ifdef GSN_FORMAL_SOURCE
-  always @(*) begin
-    if (running) begin
-      if (m_axis_out_tvalid) assert (left_rows_reg > out_rows_reg);
-      if (m_axis_out_tvalid) assert (right_rows_reg > out_rows_reg);
-    end
-  end
-`elsif GSN_FORMAL_DEADLINE
+  // Each group has its own task, and every task goes by induction. The
+  // source task shares the invariants of the ports task and adds its own.
+`ifdef GSN_FORMAL_DEADLINE
   always @(*) begin
     if (running) begin
       if (row_first_beat) assert (target_held_reg);
@@ -566,6 +587,13 @@ module gsn_formal_engine #(
     end
   endfunction
 
+  function tag_of;
+    input [COUNT_W-1:0] count;
+    begin
+      tag_of = count[ROW_BITS];
+    end
+  endfunction
+
   wire [COUNT_W-1:0] queued = rows_started_reg - pops_reg;
   wire [COUNT_W-1:0] drained = out_rows_reg + {{(COUNT_W - 1) {1'b0}}, out_col_reg != {COL_W{1'b0}}};
   wire entry_loading = u_top.u_pacer.derive_reg || u_top.u_pacer.cap_derive_reg || u_top.u_pacer.sched_valid_reg;
@@ -602,11 +630,161 @@ module gsn_formal_engine #(
       wire [QUEUE_W-1:0] word = u_top.u_queue.u_ram.g_array.mem[entry];
 
       always @(*) begin
-        if (running && {1'b0, place} < u_top.u_queue.count_reg)
+        if (running && {1'b0, place} < u_top.u_queue.count_reg) begin
           assert (word[QUEUE_W-2-:ROW_W] == row_of(pops_reg + place));
+          assert (word[QUEUE_W-1] == tag_of(pops_reg + place));
+        end
       end
     end
   endgenerate
+
+  always @(*) begin
+    if (running) begin
+      assert (u_top.u_seq.rect_tag_reg == tag_of(rows_started_reg));
+      if (u_top.u_pacer.take_reg) assert (queue_head[QUEUE_W-1] == tag_of(pops_reg - 1'b1));
+    end
+  end
+
+`ifdef GSN_FORMAL_PORTS
+  // Target entries
+  // The pacer pops the reach queue and the target queue together, so the
+  // entry it takes must name the row and tag of the started row it takes
+  // with it. The target engine keeps offers in its look-ahead buffer, walks
+  // the head row and pushes its result, and every row in each of these
+  // places is the next one in raster order.
+  localparam TARGET_DEPTH = 1 << $clog2(2 * (IMG_WIDTH + `GSN_LOOK_ROWS) + 16);
+  localparam TARGET_ADDR_W = $clog2(TARGET_DEPTH);
+  localparam RESULT_DEPTH = 4;
+  localparam ENTRY_W = 1 + 2 * ROW_W;
+  localparam RESULT_W = 1 + ROW_W + 2 * TIME_W + 1 + 2 * TIME_W;
+
+  reg [COUNT_W-1:0] results_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_top.unit_rst_n_reg[3]) results_reg <= {COUNT_W{1'b0}};
+    else if (u_top.u_target.free_head) results_reg <= results_reg + 1'b1;
+  end
+
+  wire [COUNT_W-1:0] offers_held = offers_reg - results_reg;
+  wire [COUNT_W-1:0] results_held = results_reg - pops_reg;
+  wire [TARGET_ADDR_W:0] target_count = u_top.u_target.count_reg;
+  wire [2:0] result_count = u_top.u_target.u_results.count_reg;
+  wire [ENTRY_W-1:0] head_entry = u_top.u_target.u_buffer.g_array.rd_data_reg;
+  wire [RESULT_W-1:0] result_head = u_top.u_target.u_results.u_ram.g_array.rd_data_reg;
+  wire [3:0] walk_state = u_top.u_target.walk_state_reg;
+
+  always @(*) begin
+    if (running) begin
+      if (u_top.u_pacer.take_reg)
+        assert (u_top.target_data[2*TIME_W+ROW_W:2*TIME_W] == {queue_head[QUEUE_W-1], queue_head[QUEUE_W-2-:ROW_W]});
+    end
+  end
+
+  // Invariants for the induction
+  always @(*) begin
+    if (running) begin
+      assert ({{(COUNT_W - TARGET_ADDR_W - 1) {1'b0}}, target_count} == offers_held);
+      assert (target_count <= TARGET_DEPTH);
+      assert (u_top.u_target.wr_addr_reg - u_top.u_target.head_addr_reg == target_count[TARGET_ADDR_W-1:0]);
+      assert ({{(COUNT_W - 3) {1'b0}}, result_count} == results_held);
+      assert (result_count <= RESULT_DEPTH);
+      assert (u_top.u_target.u_results.wr_addr_reg - u_top.u_target.u_results.rd_addr_reg == result_count[1:0]);
+      assert (walk_state <= 4'd8);
+      if (walk_state != 4'd0) assert (target_count != 0 && result_count < RESULT_DEPTH);
+      if (walk_state == 4'd1)
+        assert (head_entry == {tag_of(results_reg), row_of(results_reg), row_of(results_reg)});
+      if (walk_state > 4'd1)
+        assert (u_top.u_target.row_tag_reg == tag_of(results_reg) &&
+            u_top.u_target.row_index_reg == row_of(results_reg));
+      if (u_top.u_pacer.take_reg)
+        assert (result_head[2*TIME_W+ROW_W:2*TIME_W] == {tag_of(pops_reg - 1'b1), row_of(pops_reg - 1'b1)});
+    end
+  end
+
+  genvar offer_entry;
+  generate
+    for (offer_entry = 0; offer_entry < TARGET_DEPTH; offer_entry = offer_entry + 1) begin : g_offer_entry
+      wire [TARGET_ADDR_W-1:0] place = offer_entry - u_top.u_target.head_addr_reg;
+      wire [ENTRY_W-1:0] word = u_top.u_target.u_buffer.g_array.mem[offer_entry];
+      wire [COUNT_W-1:0] count = results_reg + place;
+
+      always @(*) begin
+        if (running && {1'b0, place} < target_count) assert (word == {tag_of(count), row_of(count), row_of(count)});
+      end
+    end
+  endgenerate
+
+  genvar result_entry;
+  generate
+    for (result_entry = 0; result_entry < RESULT_DEPTH; result_entry = result_entry + 1) begin : g_result_entry
+      wire [1:0] place = result_entry - u_top.u_target.u_results.rd_addr_reg;
+      wire [RESULT_W-1:0] word = u_top.u_target.u_results.u_ram.g_array.mem[result_entry];
+      wire [COUNT_W-1:0] count = pops_reg + place;
+
+      always @(*) begin
+        if (running && {1'b0, place} < result_count)
+          assert (word[2*TIME_W+ROW_W:2*TIME_W] == {tag_of(count), row_of(count)});
+      end
+    end
+  endgenerate
+`endif
+
+`ifdef GSN_FORMAL_SOURCE
+  // Source rows
+  // Rows are counted per eye from the first beat of each frame, so a
+  // count is its frames times H less the rows still to come. Frames done are
+  // at most one behind the output and one frame end ripples through them at
+  // a time. With at most two frames ahead of the output, no count gets 128
+  // rows ahead of another and the differences below never wrap.
+  wire [COUNT_W-1:0] left_out_lead = left_rows_reg - out_rows_reg;
+  wire [COUNT_W-1:0] right_out_lead = right_rows_reg - out_rows_reg;
+  wire [COUNT_W-1:0] fill_out_lead = fill_rows_reg - out_rows_reg;
+  wire [COUNT_W-1:0] fill_position = {fill_out_lead[4:0], 3'b000} + {fill_out_lead[5:0], 2'b00} +
+      fill_col_reg[COUNT_W-1:0] - out_col_reg[COUNT_W-1:0];
+  wire left_at_start = (left_col_reg == {COL_W{1'b0}}) && (left_row_reg == {ROW_W{1'b0}});
+  wire right_at_start = (right_col_reg == {COL_W{1'b0}}) && (right_row_reg == {ROW_W{1'b0}});
+  wire [COUNT_W-1:0] left_frame_rows = {left_frames_reg[COUNT_W-ROW_BITS-1:0], {ROW_BITS{1'b0}}};
+  wire [COUNT_W-1:0] right_frame_rows = {right_frames_reg[COUNT_W-ROW_BITS-1:0], {ROW_BITS{1'b0}}};
+  wire [COUNT_W-1:0] out_frame_rows = {out_frames_reg[COUNT_W-ROW_BITS-1:0], {ROW_BITS{1'b0}}};
+  wire [COUNT_W-1:0] frame_rows = IMG_HEIGHT;
+  wire [COUNT_W-1:0] done_step1 = out_frames_reg - done_frames1_reg;
+  wire [COUNT_W-1:0] done_step2 = done_frames1_reg - done_frames2_reg;
+  wire [COUNT_W-1:0] done_step3 = done_frames2_reg - done_frames_reg;
+
+  always @(*) begin
+    if (running) begin
+      if (m_axis_out_tvalid) assert (left_out_lead != {COUNT_W{1'b0}} && !left_out_lead[COUNT_W-1]);
+      if (m_axis_out_tvalid) assert (right_out_lead != {COUNT_W{1'b0}} && !right_out_lead[COUNT_W-1]);
+    end
+  end
+
+  // Invariants for the induction
+  always @(*) begin
+    if (running) begin
+      assert (left_col_reg <= LAST_COL && left_row_reg <= LAST_ROW);
+      assert (right_col_reg <= LAST_COL && right_row_reg <= LAST_ROW);
+      assert (fill_col_reg <= LAST_COL);
+      if (left_at_start) assert (left_rows_reg == left_frame_rows);
+      else assert (left_rows_reg == left_frame_rows - frame_rows + left_row_reg[COUNT_W-1:0]);
+      if (right_at_start) assert (right_rows_reg == right_frame_rows);
+      else assert (right_rows_reg == right_frame_rows - frame_rows + right_row_reg[COUNT_W-1:0]);
+      assert (out_rows_reg == out_frame_rows + out_row_reg[COUNT_W-1:0]);
+      assert (done_step1 <= 1 && done_step2 <= 1 && done_step3 <= 1);
+      if (out_frames_reg != done_frames1_reg)
+        assert (done_frames1_reg == done_frames2_reg && done_frames2_reg == done_frames_reg &&
+            out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}});
+      if (done_frames1_reg != done_frames2_reg)
+        assert (done_frames2_reg == done_frames_reg && out_col_reg <= 1 && out_row_reg == {ROW_W{1'b0}});
+      if (done_frames2_reg != done_frames_reg) assert (out_col_reg <= 2 && out_row_reg == {ROW_W{1'b0}});
+      assert (left_frames_ahead <= 2 && right_frames_ahead <= 2);
+      assert (left_out_lead <= 3 * IMG_HEIGHT && right_out_lead <= 3 * IMG_HEIGHT);
+      assert (fill_out_lead <= `GSN_OUT_BUFFER_ROWS + 1);
+      assert (fill_position == accepted_words);
+      if (fill_col_reg != {COL_W{1'b0}}) assert (left_fill_lead != {COUNT_W{1'b0}} && right_fill_lead != {COUNT_W{1'b0}});
+      assert (!left_fill_lead[COUNT_W-1] && !right_fill_lead[COUNT_W-1]);
+    end
+  end
+`endif
 `endif
 
   // Reachability
