@@ -651,7 +651,9 @@ module gsn_formal_engine #(
   // entry it takes must name the row and tag of the started row it takes
   // with it. The target engine keeps offers in its look-ahead buffer, walks
   // the head row and pushes its result, and every row in each of these
-  // places is the next one in raster order.
+  // places is the next one in raster order. Offer n is written at address n
+  // modulo 64, and 2H divides 64, so the row and tag of a held entry follow
+  // from its address alone.
   localparam TARGET_DEPTH = 1 << $clog2(2 * (IMG_WIDTH + `GSN_LOOK_ROWS) + 16);
   localparam TARGET_ADDR_W = $clog2(TARGET_DEPTH);
   localparam RESULT_DEPTH = 4;
@@ -685,7 +687,8 @@ module gsn_formal_engine #(
     if (running) begin
       assert ({{(COUNT_W - TARGET_ADDR_W - 1) {1'b0}}, target_count} == offers_held);
       assert (target_count <= TARGET_DEPTH);
-      assert (u_top.u_target.wr_addr_reg - u_top.u_target.head_addr_reg == target_count[TARGET_ADDR_W-1:0]);
+      assert (u_top.u_target.wr_addr_reg == offers_reg[TARGET_ADDR_W-1:0]);
+      assert (u_top.u_target.head_addr_reg == results_reg[TARGET_ADDR_W-1:0]);
       assert ({{(COUNT_W - 3) {1'b0}}, result_count} == results_held);
       assert (result_count <= RESULT_DEPTH);
       assert (u_top.u_target.u_results.wr_addr_reg - u_top.u_target.u_results.rd_addr_reg == result_count[1:0]);
@@ -706,10 +709,11 @@ module gsn_formal_engine #(
     for (offer_entry = 0; offer_entry < TARGET_DEPTH; offer_entry = offer_entry + 1) begin : g_offer_entry
       wire [TARGET_ADDR_W-1:0] place = offer_entry - u_top.u_target.head_addr_reg;
       wire [ENTRY_W-1:0] word = u_top.u_target.u_buffer.g_array.mem[offer_entry];
-      wire [COUNT_W-1:0] count = results_reg + place;
+      localparam [TARGET_ADDR_W-1:0] ADDRESS = offer_entry;
+      wire [ROW_W-1:0] address_row = {{(ROW_W - ROW_BITS) {1'b0}}, ADDRESS[ROW_BITS-1:0]};
 
       always @(*) begin
-        if (running && {1'b0, place} < target_count) assert (word == {tag_of(count), row_of(count), row_of(count)});
+        if (running && {1'b0, place} < target_count) assert (word == {ADDRESS[ROW_BITS], address_row, address_row});
       end
     end
   endgenerate
