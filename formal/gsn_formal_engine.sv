@@ -784,7 +784,8 @@ module gsn_formal_engine #(
       assert (left_out_lead <= 3 * IMG_HEIGHT && right_out_lead <= 3 * IMG_HEIGHT);
       assert (fill_out_lead <= `GSN_OUT_BUFFER_ROWS + 1);
       assert (fill_position == accepted_words);
-      if (fill_col_reg != {COL_W{1'b0}}) assert (left_fill_lead != {COUNT_W{1'b0}} && right_fill_lead != {COUNT_W{1'b0}});
+      if (fill_col_reg != {COL_W{1'b0}})
+        assert (left_fill_lead != {COUNT_W{1'b0}} && right_fill_lead != {COUNT_W{1'b0}});
       assert (!left_fill_lead[COUNT_W-1] && !right_fill_lead[COUNT_W-1]);
     end
   end
