@@ -420,7 +420,7 @@ FORMAL_BUDGET ?= 360
 FORMAL_LONG_TIMEOUT ?= 2400
 FORMAL_JOBS ?= 2
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
-FORMAL_RUNS := engine:source dma:cover dma:prove lag:target pacer:drain engine:ports census:cover \
+FORMAL_RUNS := engine:ports engine:source dma:cover dma:prove lag:target pacer:drain census:cover \
   census:prove pacer:cover dma:cover_read rlc:cover agg:word engine:deadline pacer:prove agg:skew \
   rlc:prove4 rlc:prove agg:timing
 FORMAL_LONG_RUNS := agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
