@@ -18,7 +18,7 @@ cover: vcd off
 [engines]
 ports: smtbmc bitwuzla
 source: smtbmc bitwuzla
-deadline: smtbmc yices
+deadline: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
