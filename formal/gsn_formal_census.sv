@@ -168,6 +168,9 @@ module gsn_formal_census #(
   reg [SEQ_W-1:0] run_base_reg;
   reg [ROW_W-1:0] prev_pair_reg;
   reg [SEQ_W-1:0] prev_base_reg;
+  reg taken_reg;
+  reg taken_twice_reg;
+  reg issued_any_reg;
 
   always @(posedge clk) begin
     if (pair_go) begin
@@ -177,6 +180,15 @@ module gsn_formal_census #(
     if (pipe_en && u_census.setup_state_reg == 2'd0 && u_census.start_pending_reg) begin
       setup_pair_reg <= issued_pair_reg;
       setup_base_reg <= issued_base_reg;
+    end
+    if (!rst_n) begin
+      taken_reg <= 1'b0;
+      taken_twice_reg <= 1'b0;
+      issued_any_reg <= 1'b0;
+    end else begin
+      if (u_census.take) taken_reg <= 1'b1;
+      if (u_census.take && taken_reg) taken_twice_reg <= 1'b1;
+      if (pair_go) issued_any_reg <= 1'b1;
     end
     if (u_census.take) begin
       run_pair_reg <= setup_pair_reg;
@@ -399,6 +411,130 @@ module gsn_formal_census #(
       if (expect_left_reg) assert (u_census.phase_reg == 2'd1);
       if (expect_right_reg) assert (u_census.phase_reg == 2'd2);
 
+    end
+  end
+
+  // Two pairs in flight
+  // The census runs the current pair and, for its last steps, the previous
+  // one, while the next pair waits in set-up. All of them belong to one frame
+  // except a set-up pair of the next frame, which is taken only once both
+  // have ended. frame_base_reg is then already the new frame's base.
+  function [ROW_W+SEQ_W-1:0] next_pair;
+    input [ROW_W-1:0] pair;
+    input [SEQ_W-1:0] base;
+    begin
+      if (pair == LAST_PAIR) next_pair = {{ROW_W{1'b0}}, base + FRAME_ROWS};
+      else next_pair = {pair + 1'b1, base};
+    end
+  endfunction
+
+  wire cur_active = u_census.cur_active_reg;
+  wire prev_active = u_census.prev_active_reg;
+  wire [ROW_W+SEQ_W-1:0] after_run = next_pair(run_pair_reg, run_base_reg);
+  wire [ROW_W+SEQ_W-1:0] after_issued = next_pair(issued_pair_reg, issued_base_reg);
+  wire [ROW_W+SEQ_W-1:0] first_pair = {(ROW_W + SEQ_W) {1'b0}};
+  wire [SEQ_W-1:0] idle_base = (run_pair_reg == LAST_PAIR) ? run_base_reg + FRAME_ROWS : run_base_reg;
+  wire setup_busy = u_census.setup_state_reg != 2'd0;
+  localparam [COL_W-1:0] STEP_LAST = IMG_WIDTH + `GSN_SKEW + 4 - 1;
+  wire [ROW_W+SEQ_W-1:0] next_run = taken_reg ? after_run : first_pair;
+  wire [SEQ_W-1:0] after_run_low = window_seq(after_run[ROW_W+SEQ_W-1:SEQ_W], after_run[SEQ_W-1:0], 0);
+  wire [SEQ_W-1:0] next_low = window_seq(next_run[ROW_W+SEQ_W-1:SEQ_W], next_run[SEQ_W-1:0], 0);
+  wire [SEQ_W-1:0] oldest_low = prev_active ? prev_seq[0] : (cur_active ? run_seq[0] : next_low);
+  // The last right read of a pair may come in the cycle after its last step
+  wire run_kept = cur_active || (taken_reg && u_census.right_read_reg && u_census.phase_reg == 2'd1 &&
+      !u_census.right_prev_reg);
+
+  function row_complete;
+    input [SEQ_W-1:0] seq;
+    reg [SEQ_W-1:0] lag;
+    begin
+      lag = u_census.u_ring.written_seq - seq;
+      row_complete = (lag != {SEQ_W{1'b0}} && !lag[SEQ_W-1]) ||
+          (lag == {SEQ_W{1'b0}} && u_census.u_ring.written_col == LAST_COL[ADDR_W-1:0]);
+    end
+  endfunction
+
+  generate
+    for (win = 0; win < WIN_ROWS; win = win + 1) begin : g_flight
+      always @(*) begin
+        if (started_reg && rst_n) begin
+          if (taken_reg) assert (u_census.cur_slot_reg[win*4+:4] == run_seq[win][3:0]);
+          if (taken_twice_reg) assert (u_census.prev_slot_reg[win*4+:4] == prev_seq[win][3:0]);
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      if (prev_active) assert (cur_active);
+      if (cur_active) assert (taken_reg);
+      if (prev_active) assert (taken_twice_reg);
+      if (taken_twice_reg) assert (taken_reg);
+      if (taken_reg && !taken_twice_reg) assert ({run_pair_reg, run_base_reg} == first_pair);
+      if (prev_active) assert ({run_pair_reg, run_base_reg} == next_pair(prev_pair_reg, prev_base_reg));
+      if (prev_active) assert (run_base_reg == prev_base_reg);
+      if (cur_active) assert (u_census.frame_base_reg == run_base_reg);
+      if (!cur_active && taken_reg) assert (u_census.frame_base_reg == idle_base);
+      if (!taken_reg) assert (u_census.frame_base_reg == {SEQ_W{1'b0}});
+      if (cur_active) assert (u_census.cur_tag_reg == run_base_reg[3]);
+      if (prev_active) assert (u_census.prev_tag_reg == prev_base_reg[3]);
+      if (setup_busy) assert (u_census.setup_tag_reg == setup_base_reg[3]);
+      if (setup_busy) assert (u_census.setup_pair_reg == setup_pair_reg);
+      if (setup_busy && taken_reg) assert ({setup_pair_reg, setup_base_reg} == after_run);
+      if (setup_busy && !taken_reg) assert ({setup_pair_reg, setup_base_reg} == first_pair);
+      if (setup_busy) assert (issued_any_reg && {issued_pair_reg, issued_base_reg} == {setup_pair_reg, setup_base_reg});
+      if (setup_busy) assert (!u_census.start_pending_reg);
+      if (u_census.setup_state_reg > 2'd1) assert (u_census.setup_last_pair_reg == (setup_pair_reg == LAST_PAIR));
+      if (u_census.start_pending_reg) assert (issued_any_reg);
+      if (u_census.start_pending_reg) assert (u_census.start_index_reg == issued_pair_reg);
+      if (u_census.start_pending_reg) assert (u_census.start_tag_reg == issued_base_reg[3]);
+      if (u_census.start_pending_reg && taken_reg) assert ({issued_pair_reg, issued_base_reg} == after_run);
+      if (u_census.start_pending_reg && !taken_reg) assert ({issued_pair_reg, issued_base_reg} == first_pair);
+      if (issued_any_reg) assert ({pair_reg, pair_base_reg} == after_issued);
+      if (!issued_any_reg) assert ({pair_reg, pair_base_reg} == first_pair && !taken_reg);
+      if (!issued_any_reg) assert (!setup_busy && !u_census.start_pending_reg);
+      if (issued_any_reg && !setup_busy && !u_census.start_pending_reg) assert (taken_reg && {run_pair_reg, run_base_reg} == {issued_pair_reg, issued_base_reg});
+      assert (pair_reg <= LAST_PAIR);
+      if (issued_any_reg) assert (issued_pair_reg <= LAST_PAIR && issued_base_reg[2:0] == 3'd0);
+      if (taken_reg) assert (run_pair_reg <= LAST_PAIR && run_base_reg[2:0] == 3'd0);
+      if (taken_twice_reg) assert (prev_pair_reg <= LAST_PAIR && prev_base_reg[2:0] == 3'd0);
+      if (cur_active) assert (u_census.cur_last_pair_reg == (run_pair_reg == LAST_PAIR));
+      if (prev_active) assert (u_census.prev_last_pair_reg == (prev_pair_reg == LAST_PAIR));
+      if (cur_active && run_pair_reg == LAST_PAIR) assert (u_census.cur_low_next_reg == run_base_reg + FRAME_ROWS);
+      if (prev_active && prev_pair_reg == LAST_PAIR) assert (u_census.prev_low_next_reg == prev_base_reg + FRAME_ROWS);
+      assert (pair_base_reg[4:3] == pair_frame_reg);
+      assert (pair_base_reg[2:0] == 3'd0);
+      // Ring rows of the pairs
+      // A pair is taken only once its newest row is complete, so every row
+      // of a running pair is in the ring, and low_reg, the first row of the
+      // oldest pair, keeps a later row from replacing one of them.
+      assert (u_census.low_reg == oldest_low);
+      if (taken_reg) assert (u_census.cur_low_next_reg == after_run_low);
+      if (taken_reg) assert (u_census.cur_top_seq_reg == run_seq[7]);
+      if (prev_active) assert (u_census.prev_low_next_reg == run_seq[0]);
+      assert (newest_started + 1'b1 - u_census.low_reg <= 6'd15);
+      if (taken_reg) assert (row_complete(run_seq[7]));
+      if (prev_active) assert (row_complete(prev_seq[7]));
+      if (run_kept) assert (newest_started - run_seq[0] < 6'd15);
+      if (prev_active) assert (newest_started - prev_seq[0] < 6'd15);
+      if (cur_active) assert (u_census.cur_step_reg <= STEP_LAST);
+      if (prev_active) assert (u_census.prev_step_reg <= STEP_LAST && u_census.prev_step_reg >= u_census.cur_step_reg + IMG_WIDTH);
+      assert (frames_ahead <= 2'd2);
+      assert (started_seq_reg - rect_row_reg[SEQ_W-1:0] == pair_base_reg + frames_ahead * FRAME_ROWS);
+
+      // Early rows, before row numbers wrap
+      if (rows_seen_reg <= 5'd16) begin
+        assert (pair_base_reg <= started_seq_reg);
+        assert (u_census.low_reg <= started_seq_reg);
+        if (taken_reg) assert (run_seq[7] <= newest_started && run_base_reg <= pair_base_reg);
+        if (watch_valid_reg) assert (watch_seq_reg <= seq_reg && rows_seen_reg != 5'd0);
+      end
+
+      if (u_census.right_read_reg && u_census.phase_reg == 2'd1) begin
+        if (u_census.right_prev_reg) assert (prev_active);
+        else assert (taken_reg);
+      end
     end
   end
 
