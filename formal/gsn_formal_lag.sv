@@ -2,10 +2,18 @@
 `include "gsn_defs.vh"
 
 // We drive the target engine with row offers and source row events of two
-// frame tags, and check each entry it hands the pacer against a watched
-// output row: the entry comes in row order, its base is the event of the
-// row's clamped reach, and its target is no later than that event plus
-// 12 P + PACE_CONST, with P the line period the events unit reports.
+// frame tags and check every entry it hands the pacer. Entries come in
+// raster order with their tags. For a watched output row y the entry's base
+// is Ev(y) = E(Rc(y)), the event of its clamped reach. Every entry carries
+// U16(y), the upper schedule walked from Ev + 16P - 64, no later than
+// Ev(y) + 16P - 64, so U(y) = U16(y) - 16P + 64 + L is no later than
+// Ev(y) + L. Its target is the later of U(y) and the floor schedule Lo(y),
+// with L = 12P + PACE_CONST and P the line period the events unit reports.
+// For the watched row the late-row fields hold the specification's rule:
+// the reach advances by one at row y exactly when the flag is set, and the
+// gap is Ev(y) minus the base of the entry before it. The value of Lo(y)
+// itself is not checked, because the products of the prediction and of the
+// floor's cone term are cut to free values.
 module gsn_formal_lag #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -31,6 +39,8 @@ module gsn_formal_lag #(
   localparam ROW_W = `GSN_ROW_W;
   localparam TIME_W = `GSN_TIME_W;
   localparam RESULT_W = 1 + ROW_W + 2 * TIME_W;
+  localparam LATE_W = 1 + 2 * TIME_W;
+  localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [ROW_W:0] ROWS = IMG_HEIGHT;
   localparam [ROW_W-1:0] PERIOD_ROWS = `GSN_PERIOD_ROWS(IMG_HEIGHT);
@@ -64,6 +74,7 @@ module gsn_formal_lag #(
   wire ahead_ready;
   wire target_empty;
   wire [RESULT_W-1:0] target_data;
+  wire [LATE_W-1:0] target_late;
   reg taken_reg;
   reg [ROW_W-1:0] offer_row_reg;
   reg offer_tag_reg;
@@ -144,6 +155,19 @@ module gsn_formal_lag #(
     if (offer_watched) watch_reach_reg <= clamped_reach;
   end
 
+  // The row before it in its frame, for the late-row flag
+  reg before_offered_reg;
+  reg [ROW_W-1:0] before_reach_reg;
+  wire offer_before = offer && offer_tag_reg == watch_tag_reg && watch_row_reg != {ROW_W{1'b0}} &&
+      offer_row_reg == watch_row_reg - 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || (offer_first && offer_tag_reg == watch_tag_reg && !offer_before))
+      before_offered_reg <= 1'b0;
+    else if (offer_before) before_offered_reg <= 1'b1;
+    if (offer_before) before_reach_reg <= clamped_reach;
+  end
+
   gsn_top_target #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
@@ -170,7 +194,8 @@ module gsn_formal_lag #(
       .ring_rd_data (ring_data_reg),
       .target_pop   (target_pop),
       .target_empty (target_empty),
-      .target_data  (target_data)
+      .target_data  (target_data),
+      .target_late  (target_late)
   );
 
   // Environment
@@ -222,53 +247,84 @@ module gsn_formal_lag #(
   wire [ROW_W-1:0] entry_row = target_data[RESULT_W-2-:ROW_W];
   wire [TIME_W-1:0] entry_target = target_data[2*TIME_W-1:TIME_W];
   wire [TIME_W-1:0] entry_base = target_data[TIME_W-1:0];
+  wire entry_step_one = target_late[2*TIME_W];
+  wire [TIME_W-1:0] entry_gap = target_late[2*TIME_W-1:TIME_W];
+  wire [TIME_W-1:0] entry_cap = target_late[TIME_W-1:0];
   wire [TIME_W-1:0] entry_period = entry_tag ? period1 : period0;
   wire [TIME_W-1:0] entry_lag = {entry_period[TIME_W-4:0], 3'b000} + {entry_period[TIME_W-3:0], 2'b00} +
       PACE_CONST;
-  wire entry_watched = watch_offered_reg && entry_tag == watch_tag_reg && entry_row == watch_row_reg &&
-      watch_reach_reg == watch_source_reg;
+  wire [TIME_W-1:0] entry_late_limit = {entry_period[TIME_W-5:0], 4'b0000} - LAG_STEP;
+  wire entry_is_watch = watch_offered_reg && entry_tag == watch_tag_reg && entry_row == watch_row_reg;
+  wire entry_watched = entry_is_watch && watch_reach_reg == watch_source_reg;
+  wire watch_step_one = watch_row_reg != {ROW_W{1'b0}} && before_offered_reg &&
+      watch_reach_reg == before_reach_reg + 1'b1;
 
   reg [ROW_W-1:0] taken_row_reg;
   reg taken_tag_reg;
+  reg [TIME_W-1:0] taken_base_reg;
+  reg taken_any_reg;
+
   always @(posedge clk) begin
     if (target_pop) begin
       taken_row_reg <= pop_row_reg;
       taken_tag_reg <= pop_tag_reg;
     end
+    if (!rst_n) taken_any_reg <= 1'b0;
+    else if (taken_reg) taken_any_reg <= 1'b1;
+    if (taken_reg) taken_base_reg <= entry_base;
   end
 
-  // The walk's offset of every result, kept beside the result queue, so a
-  // target can be checked as its base plus the lag plus an offset that is
-  // zero or negative, which is the same as a target no later than the base
-  // plus the lag.
+  // The walk's upper and lower offsets and its lag of every result, kept
+  // beside the result queue. U(y) is the base plus the lag plus the upper
+  // offset, which is zero or negative, and Lo(y) the base plus the lag plus
+  // the lower offset.
   reg [TIME_W-1:0] offset_ghost_reg[0:3];
+  reg [TIME_W-1:0] lower_ghost_reg[0:3];
   reg [TIME_W-1:0] lag_ghost_reg[0:3];
   reg [TIME_W-1:0] taken_offset_reg;
+  reg [TIME_W-1:0] taken_lower_reg;
   reg [TIME_W-1:0] taken_lag_reg;
 
   always @(posedge clk) begin
     if (u_target.u_results.do_push) begin
       offset_ghost_reg[u_target.u_results.wr_addr_reg] <= u_target.offset_reg;
+      lower_ghost_reg[u_target.u_results.wr_addr_reg] <= u_target.lower_reg;
       lag_ghost_reg[u_target.u_results.wr_addr_reg] <= u_target.lag_reg;
     end
     if (u_target.u_results.do_pop) begin
       taken_offset_reg <= offset_ghost_reg[u_target.u_results.rd_addr_reg];
+      taken_lower_reg <= lower_ghost_reg[u_target.u_results.rd_addr_reg];
       taken_lag_reg <= lag_ghost_reg[u_target.u_results.rd_addr_reg];
     end
   end
 
+  function [TIME_W-1:0] later;
+    input [TIME_W-1:0] first;
+    input [TIME_W-1:0] second;
+    begin
+      later = ($signed(first) > $signed(second)) ? first : second;
+    end
+  endfunction
+
   // Properties
   always @(*) begin
     if (running && taken_reg) begin
+      // Order
       assert (entry_row == taken_row_reg);
       assert (entry_tag == taken_tag_reg);
+
+      // Upper schedule and target
+      assert (taken_lag_reg == entry_lag);
+      assert (taken_offset_reg == {TIME_W{1'b0}} || taken_offset_reg[TIME_W-1]);
+      assert (entry_cap == entry_base + entry_late_limit + taken_offset_reg);
+      assert (entry_target == entry_base + entry_lag + later(taken_lower_reg, taken_offset_reg));
+
+      // Base and late-row fields of the watched row
       if (entry_watched) assert (entry_base == watch_event_reg);
-      if (entry_watched) assert (entry_target == entry_base + taken_lag_reg + taken_offset_reg);
-      if (entry_watched) assert (taken_lag_reg == entry_lag);
-      if (entry_watched) assert (taken_offset_reg == {TIME_W{1'b0}} || taken_offset_reg[TIME_W-1]);
+      if (entry_is_watch) assert (entry_step_one == watch_step_one);
+      if (taken_any_reg) assert (entry_gap == entry_base - taken_base_reg);
     end
   end
-
 
   // Reachability
   always @(*) begin
@@ -287,20 +343,21 @@ module gsn_formal_lag #(
   localparam ROW_BITS = $clog2(IMG_HEIGHT);
   localparam INDEX_W = ROW_BITS + 1;
   localparam AHEAD = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
-  localparam AHEAD_DEPTH = 1 << $clog2(2 * AHEAD + 16);
+  localparam AHEAD_DEPTH = 1 << $clog2(2 * (AHEAD + `GSN_LOOK_ROWS) + 16);
   localparam AHEAD_ADDR_W = $clog2(AHEAD_DEPTH);
   localparam RESULT_DEPTH = 4;
   localparam RESULT_ADDR_W = 2;
   localparam ENTRY_W = 1 + 2 * ROW_W;
 
-  localparam WALK_IDLE = 3'd0;
-  localparam WALK_HEAD = 3'd1;
-  localparam WALK_WAIT = 3'd2;
-  localparam WALK_LOAD = 3'd3;
-  localparam WALK_STEP = 3'd4;
-  localparam WALK_DRAIN = 3'd5;
-  localparam WALK_SUM = 3'd6;
-  localparam WALK_DONE = 3'd7;
+  localparam WALK_IDLE = 4'd0;
+  localparam WALK_HEAD = 4'd1;
+  localparam WALK_WAIT = 4'd2;
+  localparam WALK_LOAD = 4'd3;
+  localparam WALK_STEP = 4'd4;
+  localparam WALK_DRAIN = 4'd5;
+  localparam WALK_PICK = 4'd6;
+  localparam WALK_SUM = 4'd7;
+  localparam WALK_DONE = 4'd8;
 
   function [INDEX_W-1:0] index_of;
     input tag_bit;
@@ -310,10 +367,10 @@ module gsn_formal_lag #(
     end
   endfunction
 
-  wire [2:0] walk_state = u_target.walk_state_reg;
+  wire [3:0] walk_state = u_target.walk_state_reg;
   wire walking = (walk_state != WALK_IDLE);
-  wire walk_loaded = (walk_state == WALK_STEP) || (walk_state == WALK_DRAIN) ||
-      (walk_state == WALK_SUM) || (walk_state == WALK_DONE);
+  wire walk_ending = (walk_state == WALK_PICK) || (walk_state == WALK_SUM) || (walk_state == WALK_DONE);
+  wire walk_loaded = (walk_state == WALK_STEP) || (walk_state == WALK_DRAIN) || walk_ending;
   wire [AHEAD_ADDR_W:0] ahead_count = u_target.count_reg;
   wire [RESULT_ADDR_W:0] result_count = u_target.u_results.count_reg;
   wire [INDEX_W-1:0] offer_index = index_of(offer_tag_reg, offer_row_reg);
@@ -323,6 +380,15 @@ module gsn_formal_lag #(
   wire head_watched = watch_offered_reg && head_index == watch_index && watch_reach_reg == watch_source_reg;
   wire [ENTRY_W-1:0] head_entry = u_target.u_buffer.g_array.mem[u_target.head_addr_reg];
   wire [TIME_W-1:0] walk_period = u_target.row_tag_reg ? period1 : period0;
+  wire [TIME_W-1:0] walk_late_limit = {u_target.period_reg[TIME_W-5:0], 4'b0000} - LAG_STEP;
+  wire head_is_watch = watch_offered_reg && head_index == watch_index;
+  wire [INDEX_W-1:0] before_index = watch_index - 1'b1;
+  wire before_watched = before_offered_reg && watch_row_reg != {ROW_W{1'b0}} &&
+      index_of(u_target.prev_tag_reg, u_target.prev_row_reg) == before_index;
+  wire [TIME_W-1:0] g_result_base[0:RESULT_DEPTH-1];
+  wire [TIME_W-1:0] popped_base = taken_reg ? entry_base : taken_base_reg;
+  wire [TIME_W-1:0] newest_base = (result_count == 3'd0) ? popped_base :
+      g_result_base[result_count[RESULT_ADDR_W-1:0] - 1'b1];
   wire [TIME_W-1:0] walk_lag = {u_target.period_reg[TIME_W-4:0], 3'b000} +
       {u_target.period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
 
@@ -395,11 +461,40 @@ module gsn_formal_lag #(
       if (walk_state == WALK_DRAIN) assert (head_stage_reg == stage_lowest);
       if (walk_state == WALK_DRAIN) assert (head_past4_reg == (head_stage_reg[5:4] != 2'd0 || stage_valid == 6'd0));
       if (walk_state == WALK_DRAIN) assert (head_past6_reg == (stage_valid == 6'd0));
-      if (walk_state == WALK_SUM || walk_state == WALK_DONE) assert (head_past6_reg && head_stage_reg == 6'd0);
+      assert (walk_state <= WALK_DONE);
+      if (walk_ending) assert (head_past6_reg && head_stage_reg == 6'd0);
       if (head_past6_reg) assert (head_past4_reg);
       if (head_past4_reg) assert (u_target.own_reg == u_target.event_next_reg + u_target.lag_reg);
       if (head_past6_reg) assert (u_target.offset_reg == {TIME_W{1'b0}} || u_target.offset_reg[TIME_W-1]);
-      if (walk_state == WALK_DONE) assert (u_target.target_reg == u_target.own_reg + u_target.offset_reg);
+      if (walk_loaded) assert (u_target.late_limit_reg == walk_late_limit);
+      if (walk_state == WALK_SUM || walk_state == WALK_DONE) begin
+        assert (u_target.pick_reg == later(u_target.lower_reg, u_target.offset_reg));
+        assert (u_target.cap_offset_reg == u_target.offset_reg + u_target.late_limit_reg);
+      end
+      if (walk_state == WALK_DONE) begin
+        assert (u_target.target_reg == u_target.own_reg + u_target.pick_reg);
+        assert (u_target.cap_reg == u_target.event_next_reg + u_target.cap_offset_reg);
+        if (u_target.prev_valid_reg) assert (u_target.gap_reg == u_target.event_next_reg - u_target.prev_base_reg);
+        if (head_is_watch) assert (u_target.step_one_reg == watch_step_one);
+      end
+
+      // The row walked before the head
+      if (u_target.prev_valid_reg) begin
+        assert (index_of(u_target.prev_tag_reg, u_target.prev_row_reg) == head_index - 1'b1);
+        assert (u_target.prev_row_reg <= LAST_ROW);
+        assert (u_target.prev_base_reg == newest_base);
+        if (before_watched) assert (u_target.prev_reach_reg == before_reach_reg);
+      end else begin
+        assert (head_index == {INDEX_W{1'b0}} && result_count == 3'd0 && !taken_reg && !taken_any_reg);
+      end
+      if (offer_tag_reg == watch_tag_reg && offer_row_reg != {ROW_W{1'b0}})
+        assert (watch_offered_reg == (offer_row_reg > watch_row_reg));
+      if (watch_row_reg != {ROW_W{1'b0}} && offer_tag_reg == watch_tag_reg && offer_row_reg != {ROW_W{1'b0}})
+        assert (before_offered_reg == (offer_row_reg >= watch_row_reg));
+      else if (watch_row_reg != {ROW_W{1'b0}})
+        assert (before_offered_reg == watch_offered_reg);
+      if (head_is_watch && walking && walk_state != WALK_HEAD) assert (u_target.row_reach_reg == watch_reach_reg);
+      if (taken_reg || taken_any_reg) assert (u_target.prev_valid_reg);
 
       // The watched source row
       assert (watch_event_seen_reg == (done_reg[watch_tag_reg] > watch_source_reg));
@@ -434,6 +529,8 @@ module gsn_formal_lag #(
           assert (entry[ENTRY_W-2-:ROW_W] <= LAST_ROW);
           assert (entry[ROW_W-1:0] <= LAST_ROW);
           if (watch_offered_reg && index == watch_index) assert (entry[ROW_W-1:0] == watch_reach_reg);
+          if (before_offered_reg && watch_row_reg != {ROW_W{1'b0}} && index == before_index)
+            assert (entry[ROW_W-1:0] == before_reach_reg);
         end
       end
     end
@@ -446,19 +543,29 @@ module gsn_formal_lag #(
       wire [INDEX_W-1:0] index = pop_index + place;
       wire [TIME_W-1:0] period = result[RESULT_W-1] ? period1 : period0;
       wire [TIME_W-1:0] lag = {period[TIME_W-4:0], 3'b000} + {period[TIME_W-3:0], 2'b00} + PACE_CONST;
+      wire [RESULT_W+LATE_W-1:0] full_result = u_target.u_results.u_ram.g_array.mem[address];
       wire [TIME_W-1:0] offset = offset_ghost_reg[address];
+      wire [TIME_W-1:0] lower = lower_ghost_reg[address];
       wire [TIME_W-1:0] walked_lag = lag_ghost_reg[address];
+      wire [TIME_W-1:0] late_limit = {period[TIME_W-5:0], 4'b0000} - LAG_STEP;
+      wire [TIME_W-1:0] base = result[TIME_W-1:0];
+      wire [TIME_W-1:0] before_base = (place == 0) ? popped_base : g_result_base[place-1];
+      assign g_result_base[place] = base;
 
       always @(*) begin
         if (running && place < result_count) begin
           assert (index_of(result[RESULT_W-1], result[RESULT_W-2-:ROW_W]) == index);
           assert (result[RESULT_W-2-:ROW_W] <= LAST_ROW);
           assert (done_reg[result[RESULT_W-1]] > PERIOD_ROWS);
+          assert (walked_lag == lag);
+          assert (offset == {TIME_W{1'b0}} || offset[TIME_W-1]);
+          assert (full_result[TIME_W-1+RESULT_W:RESULT_W] == base + late_limit + offset);
+          assert (result[2*TIME_W-1:TIME_W] == base + lag + later(lower, offset));
+          if (place != 0 || taken_reg || taken_any_reg)
+            assert (full_result[2*TIME_W-1+RESULT_W:TIME_W+RESULT_W] == base - before_base);
+          if (watch_offered_reg && index == watch_index) assert (full_result[RESULT_W+LATE_W-1] == watch_step_one);
           if (watch_offered_reg && index == watch_index && watch_reach_reg == watch_source_reg) begin
             assert (result[TIME_W-1:0] == watch_event_reg);
-            assert (result[2*TIME_W-1:TIME_W] == result[TIME_W-1:0] + walked_lag + offset);
-            assert (walked_lag == lag);
-            assert (offset == {TIME_W{1'b0}} || offset[TIME_W-1]);
             assert (watch_event_seen_reg);
           end
         end
