@@ -240,127 +240,198 @@ module gsn_formal_pacer #(
 
 `ifdef GSN_FORMAL_DRAIN
   // Drain time
-  // With the output always ready, every target entry taken more than 2W + 8
-  // cycles ahead of its target, and every word of a row accepted by its
-  // floor, 2(W - 1) + 4 cycles before its target, the last pixel of each row
-  // leaves by the later of its target plus one and the previous row's last
-  // pixel plus 2W. Times compare modulo 2^32, so entries lie within 2^30
-  // cycles of the current cycle.
-  localparam [`GSN_TIME_W-1:0] ROW_TIME = 2 * IMG_WIDTH;
-  localparam [`GSN_TIME_W-1:0] FIRST_LEAD = 2 * (IMG_WIDTH - 1);
-  localparam [`GSN_TIME_W-1:0] FLOOR_LEAD = FIRST_LEAD + 4;
+  // The deadline of row y is the later of its target, the previous row's
+  // last pixel plus W and, where the reach advances by one at y, the
+  // late-row term min(leave(y-1) + gap - 64, U16(y)), with gap =
+  // Ev(y) - Ev(y-1). The drain task states that the last pixel of every row
+  // leaves no later than its deadline when the output is always ready, every target
+  // entry is taken more than 2W + 8 cycles ahead of its target, every word
+  // of a row has been accepted by its floor, 2(W - 1) + 4 cycles before its
+  // target, and a gap is at least one line of the sensors' fastest line,
+  // 2W + 128. Times compare modulo 2^32, so the times of the held entry and
+  // the previous row's end lie within 2^28 cycles of the current cycle.
+  localparam TIME_W = `GSN_TIME_W;
+  localparam [TIME_W-1:0] ROW_GAP = IMG_WIDTH;
+  localparam [TIME_W-1:0] FIRST_LEAD = 2 * (IMG_WIDTH - 1);
+  localparam [TIME_W-1:0] FLOOR_LEAD = FIRST_LEAD + 4;
+  localparam [TIME_W-1:0] FAST_LINE = 2 * IMG_WIDTH + 128;
+  localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
+  localparam [TIME_W-1:0] WINDOW = 32'h1000_0000;
+  localparam [TIME_W-1:0] REACH = 32'h2000_0000;
 
+  // Modulo-2^32 order, a before b
+`define GSN_FORMAL_EARLIER(a, b) `GSN_WRAP_BEFORE(a, b, TIME_W)
 
-  // Differences for the modulo-2^32 order: a comes before b when a - b is negative
-  wire [`GSN_TIME_W-1:0] late_0;
-  wire [`GSN_TIME_W-1:0] late_1;
-  wire [`GSN_TIME_W-1:0] late_2;
-  wire [`GSN_TIME_W-1:0] late_3;
-  wire [`GSN_TIME_W-1:0] late_4;
-  wire [`GSN_TIME_W-1:0] late_5;
-  wire [`GSN_TIME_W-1:0] late_6;
-  wire [`GSN_TIME_W-1:0] late_7;
-  wire [`GSN_TIME_W-1:0] late_8;
+  function near;
+    input [TIME_W-1:0] time_value;
+    input [TIME_W-1:0] now;
+    begin
+      near = (time_value - now < WINDOW) || (now - time_value < WINDOW);
+    end
+  endfunction
 
-  reg [`GSN_TIME_W-1:0] past_cycle_reg;
+  function close_to;
+    input [TIME_W-1:0] time_value;
+    input [TIME_W-1:0] now;
+    begin
+      close_to = (time_value - now < REACH) || (now - time_value < REACH);
+    end
+  endfunction
+
+  reg [TIME_W-1:0] past_cycle_reg;
   reg drain_take_reg;
   reg sched_held_reg;
-  reg [`GSN_TIME_W-1:0] sched_time_reg;
-  reg [`GSN_TIME_W-1:0] row_target_reg;
-  reg [`GSN_TIME_W-1:0] row_first_reg;
-  reg [`GSN_TIME_W-1:0] prev_end_reg;
+  reg taken_any_reg;
+  reg sched_first_reg;
+  reg [TIME_W-1:0] sched_time_reg;
+  reg sched_step_reg;
+  reg [TIME_W-1:0] sched_gap_reg;
+  reg [TIME_W-1:0] sched_cap_reg;
+  reg [TIME_W-1:0] prev_end_reg;
   reg prev_end_valid_reg;
+  reg [TIME_W-1:0] row_bound_reg;
 
-  // A row end older than 2^30 cycles is forgotten, so that the order of
-  // times modulo 2^32 never wraps. No row can wait that long behind it.
-  localparam [`GSN_TIME_W-1:0] AGE_LIMIT = 32'h4000_0000;
-  wire [`GSN_TIME_W-1:0] prev_age = cycle - prev_end_reg;
   wire row_first_beat = beat && out_col_reg == {COL_W{1'b0}};
-  // Words of the row being drained that have not left
+  wire row_last_beat = beat && out_col_reg == LAST_COL;
   wire [COUNT_W-1:0] row_rest = (out_col_reg == {COL_W{1'b0}}) ? {COUNT_W{1'b0}} :
       IMG_WIDTH - out_col_reg[COUNT_W-1:0];
-  wire row_last_beat = beat && out_col_reg == LAST_COL;
-  wire [`GSN_TIME_W-1:0] entry_lead = target_time - cycle;
-  wire [`GSN_TIME_W-1:0] sched_lead = sched_time_reg - cycle;
-  wire [`GSN_TIME_W-1:0] prev_next = prev_end_reg + ROW_TIME;
-  wire [`GSN_TIME_W-1:0] stated_bound = (prev_end_valid_reg && late_0[`GSN_TIME_W-1]) ?
-      prev_next : row_target_reg + 1'b1;
+  wire [TIME_W-1:0] take_lead = target_time - cycle;
+
+  // Deadline of the row the held entry belongs to, from the last row end
+  wire [TIME_W-1:0] spaced_time = prev_end_reg + ROW_GAP;
+  wire [TIME_W-1:0] late_sum = prev_end_reg + sched_gap_reg - LAG_STEP;
+  wire [TIME_W-1:0] late_time = `GSN_FORMAL_EARLIER(late_sum, sched_cap_reg) ? late_sum : sched_cap_reg;
+  wire [TIME_W-1:0] after_prev = (sched_step_reg ? (`GSN_FORMAL_EARLIER(spaced_time, late_time) ? late_time : spaced_time) : spaced_time);
+  wire [TIME_W-1:0] deadline = prev_end_valid_reg ? (`GSN_FORMAL_EARLIER(sched_time_reg, after_prev) ? after_prev : sched_time_reg) : sched_time_reg;
 
   always @(posedge clk) begin
     past_cycle_reg <= cycle;
     if (!rst_n) begin
       drain_take_reg <= 1'b0;
       sched_held_reg <= 1'b0;
+      taken_any_reg <= 1'b0;
       prev_end_valid_reg <= 1'b0;
     end else begin
       drain_take_reg <= target_pop;
+      if (drain_take_reg) taken_any_reg <= 1'b1;
       if (drain_take_reg) sched_held_reg <= 1'b1;
       else if (row_first_beat) sched_held_reg <= 1'b0;
       if (row_last_beat) prev_end_valid_reg <= 1'b1;
-      else if (prev_age == AGE_LIMIT) prev_end_valid_reg <= 1'b0;
     end
-    if (drain_take_reg) sched_time_reg <= target_time;
-    if (row_first_beat) begin
-      row_target_reg <= sched_time_reg;
-      row_first_reg <= cycle;
+    if (drain_take_reg) begin
+      sched_first_reg <= !taken_any_reg;
+      sched_time_reg <= target_time;
+      sched_step_reg <= target_step_one;
+      sched_gap_reg <= target_gap;
+      sched_cap_reg <= target_cap;
     end
+    if (row_first_beat) row_bound_reg <= deadline;
     if (row_last_beat) prev_end_reg <= cycle;
   end
 
   always @(*) begin
     if (started_reg && past_rst_n_reg && rst_n) assume (cycle == past_cycle_reg + 1'b1);
     assume (m_axis_out_tready);
-    if (drain_take_reg) assume (entry_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b00 && entry_lead > ROW_TIME + 4'd8);
-    if (sched_held_reg) assume (sched_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b00 || sched_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b11);
-    if (sched_held_reg && !late_1[`GSN_TIME_W-1]) assume (held >= row_rest + IMG_WIDTH);
+    if (drain_take_reg) begin
+      assume (take_lead > 2 * IMG_WIDTH + 8 && take_lead < WINDOW);
+      assume (near(target_cap, cycle));
+      if (target_step_one) assume (taken_any_reg && target_gap >= FAST_LINE && target_gap < WINDOW);
+    end
+    if (sched_held_reg) assume (near(sched_time_reg, cycle) && near(sched_cap_reg, cycle));
+    if (prev_end_valid_reg) assume (near(prev_end_reg, cycle));
+    if (sched_held_reg && !`GSN_FORMAL_EARLIER(cycle, sched_time_reg - FLOOR_LEAD)) assume (held >= row_rest + IMG_WIDTH);
   end
-
-  // Invariants for the induction
-  // The next row's first pixel leaves by the later of its first-pixel time
-  // and two cycles after the previous row's last pixel, and the pixels of a
-  // row leave two cycles apart.
-  wire [`GSN_TIME_W-1:0] own_first = sched_time_reg - FIRST_LEAD;
-  wire [`GSN_TIME_W-1:0] next_first = (prev_end_valid_reg && late_2[`GSN_TIME_W-1]) ?
-      prev_end_reg + 2'd2 : own_first;
-  wire [`GSN_TIME_W-1:0] row_own_first = row_target_reg - FIRST_LEAD;
-  wire [`GSN_TIME_W-1:0] row_first_limit = (prev_end_valid_reg && late_3[`GSN_TIME_W-1]) ?
-      prev_end_reg + 2'd2 : row_own_first;
-  wire [`GSN_TIME_W-1:0] row_elapsed = cycle - row_first_reg;
-  wire [`GSN_TIME_W-1:0] row_lead = row_target_reg - row_first_reg;
-  wire [COUNT_W-1:0] readable = {{(COUNT_W - $clog2(BUFFER_WORDS) - 1) {1'b0}}, u_pacer.stored_reg} +
-      {{(COUNT_W - 1) {1'b0}}, u_pacer.loaded_reg};
-  wire [COUNT_W-1:0] row_left = IMG_WIDTH - out_col_reg[COUNT_W-1:0];
-
-  assign late_0 = row_target_reg + 1'b1 - (prev_next);
-  assign late_1 = cycle - (sched_time_reg - FLOOR_LEAD);
-  assign late_2 = own_first - (prev_end_reg + 2'd2);
-  assign late_3 = row_own_first - (prev_end_reg + 2'd2);
-  assign late_4 = stated_bound - (cycle);
-  assign late_5 = cycle - 1'b1 - (u_pacer.sched_start_reg);
-  assign late_6 = next_first - (cycle);
-  assign late_7 = cycle - (sched_time_reg - FLOOR_LEAD + 2'd2);
-  assign late_8 = row_first_limit - (row_first_reg);
 
   always @(*) begin
     if (started_reg && rst_n) begin
-      if (row_last_beat) assert (!late_4[`GSN_TIME_W-1]);
-      cover (row_last_beat);
+      if (row_last_beat) assert (!`GSN_FORMAL_EARLIER(row_bound_reg, cycle));
+      cover (row_last_beat && prev_end_valid_reg);
+    end
+  end
 
+  // Invariants for the induction
+  localparam [TIME_W-1:0] LEAD_OFFSET = 2 * IMG_WIDTH - 1;
+  wire entry_loaded = u_pacer.derive_reg || u_pacer.cap_derive_reg || u_pacer.sched_valid_reg;
+  wire late_stepped = u_pacer.late_state_reg == 3'd5;
+  wire [TIME_W-1:0] own_lead = sched_time_reg - LEAD_OFFSET;
+  wire [TIME_W-1:0] cap_lead = sched_cap_reg - LEAD_OFFSET;
+  wire [TIME_W-1:0] capped_lead = `GSN_FORMAL_EARLIER(cap_lead, own_lead) ? own_lead : cap_lead;
+  wire [TIME_W-1:0] late_lead = `GSN_FORMAL_EARLIER(late_time - LEAD_OFFSET, own_lead) ? own_lead :
+      late_time - LEAD_OFFSET;
+  wire waiting = sched_held_reg && out_col_reg == {COL_W{1'b0}} && !u_pacer.tvalid_reg;
+  wire fsm_busy = u_pacer.sched_valid_reg && sched_step_reg && !u_pacer.late_done && !u_pacer.cap_passed;
+  wire [TIME_W-1:0] floor_time = sched_time_reg - FLOOR_LEAD;
+  wire [TIME_W-1:0] line_left = {{(TIME_W - COL_W - 1) {1'b0}}, LAST_COL - out_col_reg, 1'b0};
+  wire [TIME_W-1:0] beats_left = {{(TIME_W - COL_W) {1'b0}}, LAST_COL - out_col_reg};
+
+  always @(*) begin
+    if (started_reg && rst_n) begin
       assert (drain_take_reg == u_pacer.take_reg);
-      assert (sched_held_reg == u_pacer.sched_valid_reg);
-      if (sched_held_reg) assert (u_pacer.sched_start_reg == sched_time_reg - ROW_TIME);
-      if (u_pacer.start_ok_reg) assert (sched_held_reg && !late_5[`GSN_TIME_W-1]);
-      if (sched_held_reg && out_col_reg == {COL_W{1'b0}}) assert (!late_6[`GSN_TIME_W-1]);
-      if (sched_held_reg && !late_7[`GSN_TIME_W-1]) assert (readable >= row_rest + IMG_WIDTH);
-      if (out_col_reg != {COL_W{1'b0}}) begin
-        assert (row_elapsed == {out_col_reg, 1'b0} - 1'b1 + u_pacer.tvalid_reg);
-        assert (!late_8[`GSN_TIME_W-1]);
-        assert (readable >= row_left);
-        assert (!u_pacer.tvalid_reg || u_pacer.loaded_reg);
-        assert (row_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b00 || row_lead[`GSN_TIME_W-1:`GSN_TIME_W-2] == 2'b11);
-        if (prev_end_valid_reg) assert (row_first_reg - prev_end_reg >= 2'd2 && row_first_reg - prev_end_reg < AGE_LIMIT);
+      assert (sched_held_reg == (u_pacer.derive_reg || u_pacer.cap_derive_reg || u_pacer.sched_valid_reg));
+      if (!taken_any_reg) assert (!prev_end_valid_reg && out_col_reg == {COL_W{1'b0}} && !u_pacer.tvalid_reg);
+      if (sched_held_reg) assert (taken_any_reg);
+      if (sched_held_reg && !drain_take_reg && sched_first_reg) assert (!prev_end_valid_reg && out_col_reg == {COL_W{1'b0}});
+      if (sched_held_reg && !drain_take_reg && !sched_first_reg) assert (prev_end_valid_reg || out_col_reg != {COL_W{1'b0}});
+      if (sched_held_reg && !drain_take_reg && sched_first_reg) assert (!sched_step_reg);
+      if (taken_any_reg && !sched_held_reg) assert (prev_end_valid_reg || out_col_reg != {COL_W{1'b0}});
+      if (sched_held_reg && sched_step_reg) assert (sched_gap_reg >= FAST_LINE && sched_gap_reg < WINDOW);
+      if (prev_end_valid_reg) assert (cycle - prev_end_reg < REACH && cycle != prev_end_reg);
+      // The held entry
+      if (entry_loaded) begin
+        assert (u_pacer.sched_target_reg == sched_time_reg);
+        assert (u_pacer.sched_step_one_reg == sched_step_reg);
+        assert (u_pacer.sched_gap_reg == sched_gap_reg);
+        assert (u_pacer.sched_cap_reg == sched_cap_reg);
       end
-      if (prev_end_valid_reg) assert (prev_age != {`GSN_TIME_W{1'b0}} && prev_age <= AGE_LIMIT);
+      if (u_pacer.cap_derive_reg || u_pacer.sched_valid_reg) begin
+        assert (u_pacer.late_gap_reg == sched_gap_reg - LAG_STEP - LEAD_OFFSET);
+        assert (u_pacer.late_cap_reg == sched_cap_reg - LEAD_OFFSET);
+        assert (u_pacer.row_lead2_reg == u_pacer.row_lead_reg + 2'd2);
+        assert (!`GSN_FORMAL_EARLIER(u_pacer.row_lead_reg, own_lead));
+        if (!late_stepped) assert (u_pacer.row_lead_reg == own_lead);
+      end
+      if (u_pacer.sched_valid_reg) begin
+        assert (u_pacer.capped_lead_reg == capped_lead);
+        assert (u_pacer.capped_lead2_reg == capped_lead + 2'd2);
+      end
+      if (!u_pacer.sched_valid_reg || !sched_step_reg || out_col_reg != {COL_W{1'b0}})
+        assert (u_pacer.late_state_reg == 3'd0);
+      assert (u_pacer.late_state_reg <= 3'd5);
+      if (prev_end_valid_reg) assert (u_pacer.leave_reg == prev_end_reg);
+      if (u_pacer.late_state_reg != 3'd0) assert (prev_end_valid_reg);
+      if (u_pacer.late_state_reg == 3'd2) assert (u_pacer.late_lead_reg == late_sum - LEAD_OFFSET);
+      if (u_pacer.late_state_reg == 3'd3) assert (u_pacer.late_lead_reg == late_time - LEAD_OFFSET);
+      if (u_pacer.late_state_reg >= 3'd4) assert (u_pacer.late_lead_reg == late_lead);
+      if (u_pacer.late_state_reg == 3'd5) assert (u_pacer.row_lead_reg == late_lead);
+      if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
+        assert (u_pacer.sched_valid_reg && !`GSN_FORMAL_EARLIER(cycle - 1'b1, own_lead));
+
+      // The next row while it waits
+      if (u_pacer.derive_reg || u_pacer.cap_derive_reg)
+        assert (sched_time_reg - cycle > 2 * IMG_WIDTH + 5 && sched_time_reg - cycle < WINDOW);
+      if (u_pacer.sched_valid_reg && out_col_reg == {COL_W{1'b0}} && (u_pacer.late_clear || u_pacer.late_done))
+        assert (!`GSN_FORMAL_EARLIER(deadline - LEAD_OFFSET, u_pacer.first_lead));
+      if (waiting && fsm_busy && u_pacer.late_state_reg <= 3'd4)
+        assert (prev_end_reg == cycle - 1'b1 - u_pacer.late_state_reg ||
+            (sched_time_reg - cycle > 2 * IMG_WIDTH + 4 - u_pacer.late_state_reg &&
+            sched_time_reg - cycle < WINDOW));
+      if (waiting && fsm_busy) assert (!`GSN_FORMAL_EARLIER(deadline, cycle + IMG_WIDTH + 7));
+      if (waiting && !fsm_busy && u_pacer.sched_valid_reg)
+        assert (!`GSN_FORMAL_EARLIER(u_pacer.first_lead + 1'b1, cycle) ||
+            !`GSN_FORMAL_EARLIER(deadline, cycle + IMG_WIDTH + 7));
+      if (sched_held_reg && out_col_reg == {COL_W{1'b0}} && !`GSN_FORMAL_EARLIER(cycle, floor_time + 3'd4))
+        assert (u_pacer.skid_count_reg + u_pacer.landing_reg >= 2'd2);
+
+      if (out_col_reg != {COL_W{1'b0}}) begin
+        assert (u_pacer.head_lead2_reg == u_pacer.head_lead_reg + 2'd2);
+        assert (u_pacer.skid_count_reg + u_pacer.landing_reg >= ((row_rest > 2) ? 2 : row_rest));
+        assert (row_bound_reg - cycle < REACH);
+        assert (close_to(u_pacer.head_lead_reg, cycle));
+        assert (!`GSN_FORMAL_EARLIER(row_bound_reg - line_left - 1'b1, u_pacer.head_lead_reg));
+        if (u_pacer.tvalid_reg) assert (!`GSN_FORMAL_EARLIER(row_bound_reg, cycle + beats_left));
+        else assert (!`GSN_FORMAL_EARLIER(u_pacer.head_lead_reg, cycle) || !`GSN_FORMAL_EARLIER(row_bound_reg, cycle + beats_left + 1'b1));
+        assert (held >= row_rest);
+      end
     end
   end
 `endif
