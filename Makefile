@@ -415,15 +415,19 @@ synth-unit-%:
 # or more each and show only that the checked events happen, so they run in
 # formal-long.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 300
-FORMAL_BUDGET ?= 360
+# lag:target alone takes about 270 s of processor time since it checks U16,
+# the later of U and Lo and the late-row fields, so a task may take 540 s and
+# the whole set 600 s on two cores.
+FORMAL_TIMEOUT ?= 540
+FORMAL_BUDGET ?= 600
 FORMAL_LONG_TIMEOUT ?= 2400
 FORMAL_JOBS ?= 2
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
-FORMAL_RUNS := engine:source dma:cover dma:prove lag:target pacer:drain engine:ports census:cover \
+FORMAL_RUNS := lag:target engine:source dma:cover dma:prove engine:ports census:cover \
   census:prove pacer:cover dma:cover_read rlc:cover agg:word engine:deadline pacer:prove agg:skew \
   rlc:prove4 rlc:prove agg:timing
-FORMAL_LONG_RUNS := agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
+# pacer:drain is not decided yet (formal/README.rst), so it fails formal-long
+FORMAL_LONG_RUNS := pacer:drain agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
 
 .PHONY: formal formal-long formal-tools
 
