@@ -357,6 +357,51 @@ module gsn_formal_engine_checker #(
   else $error("%m: row %0d has target %0d, after E + 12P + %0d = %0d", bound_row, bound_target,
               PaceConst, bound_time);
 
+  // Upper schedule and late-row fields
+  // U16(y) is no later than the base plus 16P - 64, and the target no
+  // earlier than U(y) = U16(y) - 16P + 64 + L. The late-row flag is set
+  // exactly where y > 0 and the reach advances by one at y, and the gap is
+  // the base less the base of the entry before it.
+  wire [31:0] entry_cap = target_late[31:0];
+  wire [31:0] entry_gap = target_late[63:32];
+  wire        entry_step_one = target_late[64];
+  wire [31:0] entry_late_limit = 32'd16 * entry_period - 32'd64;
+  wire [31:0] entry_lag = 32'd12 * entry_period + PaceConst;
+  wire [11:0] entry_row_before = entry_row - 1'b1;
+  wire [11:0] entry_reach_before = offer_reach[entry_tag][entry_row_before[RowIndexW-1:0]];
+  wire        entry_advance = entry_row != '0 && entry_reach == entry_reach_before + 1'b1;
+
+  logic        last_taken;
+  logic [31:0] last_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_taken <= 1'b0;
+    else if (take) last_taken <= 1'b1;
+    if (take) last_base <= entry_base;
+  end
+
+  a_engine_target_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !cancel_seen |-> $signed(entry_cap - entry_base - entry_late_limit) <= 0)
+  else $error("%m: row %0d has U16 %0d, after its base %0d plus 16P - 64", entry_row, entry_cap, entry_base);
+
+  a_engine_target_upper :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !cancel_seen |-> $signed(entry_target - (entry_cap - entry_late_limit + entry_lag)) >= 0)
+  else $error("%m: row %0d has target %0d, before U = %0d", entry_row, entry_target,
+              entry_cap - entry_late_limit + entry_lag);
+
+  a_engine_target_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !cancel_seen && last_taken |-> entry_gap == entry_base - last_base)
+  else $error("%m: row %0d has gap %0d, not %0d", entry_row, entry_gap, $sampled(entry_base - last_base));
+
+  a_engine_target_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !cancel_seen && last_taken |-> entry_step_one == entry_advance)
+  else $error("%m: row %0d has the late-row flag %b, reaches %0d and %0d", entry_row, entry_step_one,
+              entry_reach_before, entry_reach);
+
   a_engine_offer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_valid && ahead_ready && !cancel_seen |-> ahead_row == next_offer)
@@ -373,22 +418,24 @@ module gsn_formal_engine_checker #(
   else $error("%m: line period of tag 1 changed after %0d rows", rows_done1);
 
   // Drain time
-  // A row ends by the latest of its target plus one, the previous row's end
-  // plus W and the late-row term, when its entry was taken more than 2W + 8
-  // cycles ahead, all its words were accepted by its floor, B(y) - 2(W - 1) -
-  // 4, and tready stayed high from the floor to the row's end. Rows that miss
-  // any of these are not checked. The late-row term is taken as the previous
-  // row's lag on this row's base, without the 64-cycle step and the 16P cap,
-  // which only lower it.
+  // The deadline of a row is the latest of its target, the previous row's
+  // end plus W and, where the entry's late-row flag is set, the late-row
+  // term min(previous end + gap - 64, U16). The last pixel leaves no later
+  // than the deadline when the entry was taken more than 2W + 8 cycles
+  // ahead, all its words were accepted by its floor, B(y) - 2(W - 1) - 4,
+  // tready stayed high from the floor to the row's end and a flagged row's
+  // gap is at least 2W + 128. Rows that miss any of these are not checked.
   localparam logic [31:0] FloorLead = FirstLead + 32'd4;
   localparam logic [31:0] RowTime = 32'(2 * IMG_WIDTH);
   localparam logic [31:0] RowGap = 32'(IMG_WIDTH);
+  localparam logic [31:0] FastLine = 32'(2 * IMG_WIDTH + 128);
+  localparam logic [31:0] LagStep = 32'(`GSN_LAG_STEP);
 
   logic        sched_ok;
+  logic [31:0] sched_gap;
+  logic [31:0] sched_cap;
   logic        row_ok;
-  logic [31:0] row_target;
-  logic [31:0] row_base;
-  logic [31:0] prev_base;
+  logic [31:0] row_deadline;
   logic [31:0] prev_end;
   logic        prev_end_valid;
   int unsigned drain_checked;
@@ -398,10 +445,10 @@ module gsn_formal_engine_checker #(
   wire        at_floor = target_held && cycle == target_time - FloorLead;
   wire        after_floor = target_held && !cycle_before(cycle, target_time - FloorLead);
   wire [31:0] spaced_end = prev_end + RowGap;
-  wire [31:0] late_end = prev_end - prev_base + row_base;
-  wire [31:0] prev_bound = cycle_before(spaced_end, late_end) ? late_end : spaced_end;
-  wire [31:0] drain_bound = (prev_end_valid && cycle_before(row_target + 1'b1, prev_bound)) ?
-      prev_bound : row_target + 1'b1;
+  wire [31:0] late_sum = prev_end + sched_gap - LagStep;
+  wire [31:0] late_end = cycle_before(late_sum, sched_cap) ? late_sum : sched_cap;
+  wire [31:0] prev_bound = (target_step_one && cycle_before(spaced_end, late_end)) ? late_end : spaced_end;
+  wire [31:0] deadline = (prev_end_valid && cycle_before(target_time, prev_bound)) ? prev_bound : target_time;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -410,34 +457,41 @@ module gsn_formal_engine_checker #(
       prev_end_valid <= 1'b0;
       drain_checked <= 0;
     end else begin
-      if (take) sched_ok <= take_lead > RowTime + 32'd8 && take_lead < 32'h4000_0000;
-      else if (at_floor && fills - beats < row_rest + IMG_WIDTH) sched_ok <= 1'b0;
-      else if (after_floor && !m_axis_out_tready) sched_ok <= 1'b0;
+      if (take) begin
+        sched_ok <= take_lead > RowTime + 32'd8 && take_lead < 32'h4000_0000 &&
+            (!target_late[64] || target_late[63:32] >= FastLine);
+      end else if (at_floor && fills - beats < row_rest + IMG_WIDTH) begin
+        sched_ok <= 1'b0;
+      end else if (after_floor && !m_axis_out_tready) begin
+        sched_ok <= 1'b0;
+      end
       if (beat && out_col == '0) begin
         row_ok <= sched_ok && m_axis_out_tready;
-        row_target <= target_time;
-        row_base <= target_base;
+        row_deadline <= deadline;
       end else if (!m_axis_out_tready) begin
         row_ok <= 1'b0;
       end
       if (beat && out_col == LastCol) begin
         prev_end <= cycle;
-        prev_base <= row_base;
         prev_end_valid <= 1'b1;
         if (row_ok) drain_checked <= drain_checked + 1;
       end
+    end
+    if (take) begin
+      sched_gap <= target_late[63:32];
+      sched_cap <= target_late[31:0];
     end
   end
 
   a_engine_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat && out_col == LastCol && row_ok |-> !cycle_before(drain_bound, cycle))
+      beat && out_col == LastCol && row_ok |-> !cycle_before(row_deadline, cycle))
   else
     $error(
         "%m: row %0d ended at cycle %0d, after %0d",
         $sampled(out_row),
         $sampled(cycle),
-        $sampled(drain_bound)
+        $sampled(row_deadline)
     );
   // Run report, read by make formal-sva
   int unsigned report_cycles;
