@@ -9,9 +9,9 @@
 // Ev(y) + 16P - 64, so U(y) = U16(y) - 16P + 64 + L is no later than
 // Ev(y) + L. Its target is the later of U(y) and the floor schedule Lo(y),
 // with L = 12P + PACE_CONST and P the line period the events unit reports.
-// For the watched row the late-row fields hold the specification's rule:
-// the reach advances by one at row y exactly when the flag is set, and the
-// gap is Ev(y) minus the base of the entry before it. The value of Lo(y)
+// The late-row flag of the watched row is set exactly where y > 0 and the
+// reach advances by one at y, and the gap of every entry is its base less
+// the base of the entry before it. The value of Lo(y)
 // itself is not checked, because the products of the prediction and of the
 // floor's cone term are cut to free values.
 module gsn_formal_lag #(
