@@ -8,3 +8,5 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 KNOWN_FAILING += tb_out_hold_shift_down_future
 # Identity frame, then v = y - 4 after one line period of vertical blanking at P = 3968, where the seam needs 5,056 cycles: words bit-exact and tready high, but row 4 of the second frame leaves 66,157 cycles after its source row against the paced 64,576 (L + 5W - P - V), and rows 5 to 24 then leave 2W apart, the lag falling 128 cycles a row (row 5 at 66,029 against 63,424, 16P only at row 25, L at row 34), where the deadline rule has them at 16P - 64 on row 5 and at L by row 13. Rows 0 to 3 leave on their deadlines, W apart, and row 4 comes 3,501 cycles after row 3
 KNOWN_FAILING += tb_seam_short_blank_future
+# Left eye at v = y - 70 and right eye the identity on 160-row frames at one pixel a cycle without blanking: the right rectifier's checker stops the run at cycle 22,313 of frame 0 (a_start_reach, row 104 started without its reach), after 2,581 of 15,360 words, all exact. The 2,272 refused cycles logged up to then are within the hold rule (smallest margin 0 rows)
+KNOWN_FAILING += tb_gate_pair_far

@@ -84,6 +84,14 @@ TB_OWN_wide := $(addprefix rect_stress_wide_,3 5 8 12) rect_mirror_newest_wide
 TB_OWN_tall += rect_mirror_newest_tall
 TB_OWN_lag += lag_lines1to4_gap
 
+# Write gate windows at the top level: a drop of the pair reach, one eye far above the pair's
+# span and a cancelled frame
+TB_OWN_tall += gate_fold gate_pair_fold gate_pair_far gate_pair_cancel
+
+# Late grid rows at 1920 x 72, where the first row waits for the whole frame's reach and the input
+# reaches the write gate
+TB_OWN_lag += rect_late_grid_held_future rect_left_grid_underrun_held
+
 # Input lines that pause part way or arrive slower than the census reads them
 TB_OWN_small += $(addprefix line_,$(addsuffix _small,pause_identity pause_grid slow_identity slow_grid))
 TB_OWN_mid += $(addprefix line_,$(addsuffix _mid,pause_identity pause_grid slow_identity slow_grid))

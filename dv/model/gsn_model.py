@@ -8,6 +8,9 @@ import numpy as np
 from . import gsn_input, gsn_match, gsn_out, gsn_pace, gsn_rect, gsn_refine
 from .gsn_regs import BY_ADDRESS, ERROR_BITS, SOF_WINDOW, RegisterFile, load_bank
 
+# Rows of the census window below its centre
+CENSUS_ROWS = 3
+
 
 @dataclass
 class ModelOptions:
@@ -43,10 +46,28 @@ class FrameResult:
     words: np.ndarray
     reach: np.ndarray
     bound: tuple = ()
+    read: np.ndarray = None
     run_overflows: int = 0
     grid_underruns: int = 0
     prev_underruns: int = 0
     detail: dict = field(default_factory=dict)
+
+
+def read_bound(height, down_arm=None):
+    """Last rectified row that both eyes have read once output row y has left.
+
+    Rows are read in order, column by column, both eyes in step. The last word
+    of row y needs the census of its own pixel, which reads the last column of
+    row y + 3. With the vertical vote each word also needs the census of every
+    row of its segment, so some column of row y + 3 + down arm is read and the
+    rows above it are complete.
+    """
+    rows = np.arange(height)
+    census = np.minimum(rows + CENSUS_ROWS, height - 1)
+    if down_arm is None:
+        return census
+    deepest = np.minimum(rows + CENSUS_ROWS + np.asarray(down_arm).max(axis=1), height - 1)
+    return np.maximum.accumulate(np.maximum(census, deepest - 1))
 
 
 def identity_rows(options, tag):
@@ -116,7 +137,9 @@ def process_frame(left_raw, right_raw, bank, num_disp, memory=None, options=None
             disparity, valid, dstar, luma8, bank, num_disp, vertical=options.vertical_vote)
         detail.update(votes)
     words = gsn_out.output_words(disparity, confidence, luma8)
-    return FrameResult(words=words, reach=np.asarray(reach), bound=bound, run_overflows=run_overflows,
+    read = read_bound(height, detail.get("down_arm"))
+    return FrameResult(words=words, reach=np.asarray(reach), bound=bound, read=read,
+                       run_overflows=run_overflows,
                        grid_underruns=grid_underruns, prev_underruns=prev_underruns, detail=detail)
 
 

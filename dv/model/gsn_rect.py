@@ -66,26 +66,24 @@ def _ceil_div(a, b):
     return -((-a) // b)
 
 
-def eye_reach(grid, width, height):
-    """Reach of every output row for one eye (unclamped)."""
+def _node_columns(grid, width):
+    """Vertically interpolated node columns Vn of every output row, in 1/16384 pixel."""
     grid = np.asarray(grid, dtype=np.int64)
     last_node = (width - 1) // 32 + 1
-    y = np.arange(height)
+    y = np.arange(32 * (grid.shape[0] - 1))
     j, b = y // 32, y % 32
     v = grid[:, : last_node + 1, 1]
-    vn = 32 * ((32 - b)[:, None] * v[j] + b[:, None] * v[j + 1])
-    return _ceil_div(vn, ONE).max(axis=1)
+    return 32 * ((32 - b)[:, None] * v[j] + b[:, None] * v[j + 1])
+
+
+def eye_reach(grid, width, height):
+    """Reach of every output row for one eye (unclamped)."""
+    return _ceil_div(_node_columns(grid, width)[:height], ONE).max(axis=1)
 
 
 def eye_floor(grid, width, height):
     """Node floor m(y) of every output row for one eye, limited to the frame."""
-    grid = np.asarray(grid, dtype=np.int64)
-    last_node = (width - 1) // 32 + 1
-    y = np.arange(height)
-    j, b = y // 32, y % 32
-    v = grid[:, : last_node + 1, 1]
-    vn = 32 * ((32 - b)[:, None] * v[j] + b[:, None] * v[j + 1])
-    return np.clip((vn // ONE).min(axis=1), 0, height - 1)
+    return np.clip((_node_columns(grid, width)[:height] // ONE).min(axis=1), 0, height - 1)
 
 
 def write_bound(grid, width, height, identity_rows=(), newest=None):

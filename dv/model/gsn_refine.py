@@ -99,4 +99,4 @@ def refine(disparity, valid, dstar, luma8, bank, num_disp, vertical=True):
     target = (bank.search_offset + vote) * 16
     keep = valid & (np.abs(disparity - target) <= 16)
     refined = np.where((vote == NO_VOTE) | keep, disparity, target)
-    return refined.astype(np.int32), overflows, dict(h=h, vote=vote)
+    return refined.astype(np.int32), overflows, dict(h=h, vote=vote, down_arm=down_arm if vertical else None)

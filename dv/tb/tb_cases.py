@@ -314,7 +314,9 @@ GRID_BASE_SHIFT_R = 0x00203000
 
 def misaligned_case(name, description, **cfg):
     c = Case(name, description, future=True, **cfg)
-    c.shift = grids(c, MISALIGN)
+    # MISALIGN spread over the node columns of any width
+    columns = gsn_rect.grid_shape(c.width, c.height)[0]
+    c.shift = grids(c, np.linspace(MISALIGN[0], MISALIGN[-1], columns))
     today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=GRID_BASE_L, GRID_BASE_R=GRID_BASE_R)
     return c
 
@@ -337,11 +339,15 @@ def rect_rresp_error_future(seed, outdir):
     return info
 
 
-@case("rect_late_grid_future")
-def rect_late_grid_future(seed, outdir):
-    c = misaligned_case("rect_late_grid_future", "The memory holds every grid read until frame 0 has "
-                        "left: its rows take the identity map, flagged, and count 48 underruns (24 on each "
-                        "eye) without a stall; frame 1 is rectified as usual (needs the rectifier).", frame_blank=12000)
+# Frame 0 leaves about 16 line periods after its last source row, and frame 1 must come after that.
+LATE_HELD = dict(width=1920, height=72, num_disp=128, frame_blank=20 * 3968)
+
+
+def late_grid_case(seed, outdir, name, size):
+    c = misaligned_case(name, f"The memory holds every grid read until frame 0 has left: its rows take the "
+                        f"identity map, flagged, and count {2 * size.get('height', 24)} underruns "
+                        f"({size.get('height', 24)} on each eye) without a stall; frame 1 is rectified as "
+                        f"usual (needs the rectifier).", **dict(dict(frame_blank=12000), **size))
     c.options.grid_identity_rows = {0: tuple(range(c.height))}
     add_misaligned(c, seed, edits=(None, None))
     add_misaligned(c, seed + 1)
@@ -356,6 +362,19 @@ def rect_late_grid_future(seed, outdir):
     add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
+
+
+@case("rect_late_grid_future")
+def rect_late_grid_future(seed, outdir):
+    return late_grid_case(seed, outdir, "rect_late_grid_future", {})
+
+
+@case("rect_late_grid_held_future")
+def rect_late_grid_held_future(seed, outdir):
+    # At 1920 columns the look-ahead covers the whole 72-row frame, so the first row waits for
+    # the reach of the last one. The late rows are offered only as their source rows come in,
+    # which runs the input past the 64-row cache while the first rows are still unread.
+    return late_grid_case(seed, outdir, "rect_late_grid_held_future", LATE_HELD)
 
 
 @case("rect_reset_mid_read_future")
@@ -844,36 +863,34 @@ def seam_down5_p6666(seed, outdir):
     return info
 
 
-@case("rect_left_grid_late")
-def rect_left_grid_late(seed, outdir):
-    # Frame 0's left grid bursts return about 2,600 cycles after the right ones, still before
-    # source row 0 is complete, so no row is an underrun and the words do not depend on timing.
-    c = misaligned_case("rect_left_grid_late", "Misaligned grids with the left grid's reads of "
-                        "frame 0 held about 3000 cycles past its acceptance and the right grid's "
-                        "answered at latency 400: the eyes get their reach in different cycles, yet "
-                        "every word is bit-exact and GRID_UNDERRUNS stays 0.", axi_rd_latency=400)
+def eye_grid_late(seed, outdir, name, description, hold_ids):
+    c = misaligned_case(name, description, axi_rd_latency=400)
     hold = c.frame_start(0) + 3000
     for k in range(2):
         add_misaligned(c, seed + k)
     info = c.build(outdir)
-    add_config(outdir, axi_rd_hold_ids=0b0010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c))
+    add_config(outdir, axi_rd_hold_ids=hold_ids, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c))
     return info
+
+
+@case("rect_left_grid_late")
+def rect_left_grid_late(seed, outdir):
+    # Frame 0's left grid bursts return about 2,600 cycles after the right ones, still before
+    # source row 0 is complete, so no row is an underrun and the words do not depend on timing.
+    return eye_grid_late(seed, outdir, "rect_left_grid_late", "Misaligned grids with the left grid's reads of "
+                         "frame 0 held about 3000 cycles past its acceptance and the right grid's answered "
+                         "at latency 400: the eyes get their reach in different cycles, yet every word is "
+                         "bit-exact and GRID_UNDERRUNS stays 0.", 0b0010)
 
 
 @case("rect_right_grid_late")
 def rect_right_grid_late(seed, outdir):
     # The right grid carries the larger reach (its eye is 2.5 to 4 rows low), so holding it
     # is what tells a sequencer that waits for both answers from one that takes the first.
-    c = misaligned_case("rect_right_grid_late", "Misaligned grids with the right grid's reads of "
-                        "frame 0 held about 3000 cycles past its acceptance and the left grid's "
-                        "answered at latency 400: the eye with the larger reach answers last, yet "
-                        "every word is bit-exact and GRID_UNDERRUNS stays 0.", axi_rd_latency=400)
-    hold = c.frame_start(0) + 3000
-    for k in range(2):
-        add_misaligned(c, seed + k)
-    info = c.build(outdir)
-    add_config(outdir, axi_rd_hold_ids=0b0100, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c))
-    return info
+    return eye_grid_late(seed, outdir, "rect_right_grid_late", "Misaligned grids with the right grid's reads "
+                         "of frame 0 held about 3000 cycles past its acceptance and the left grid's answered "
+                         "at latency 400: the eye with the larger reach answers last, yet every word is "
+                         "bit-exact and GRID_UNDERRUNS stays 0.", 0b0100)
 
 
 @case("rect_seam_grid_late")
@@ -940,17 +957,16 @@ def seam_period_change(seed, outdir):
                min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
     return info
 
-@case("rect_left_grid_underrun")
-def rect_left_grid_underrun(seed, outdir):
+def left_underrun_case(seed, outdir, name, size):
     # The left grid (v = y - 4) is held until frame 0 has left, so every left row of frame 0
     # is an underrun and answers the reach query only once source row y is in. The right
     # grid is the identity and answers as soon as it is asked, with the same reach y, so the
     # model's identity rows give frame 0 exactly. Frame 1 has both grids in time.
-    c = Case("rect_left_grid_underrun", "Left grid at v = y - 4 with its reads of frame 0 held until "
-             "the frame has left, right grid the identity in time: every left row of frame 0 is an "
-             "underrun that answers the reach query later than the right eye, the words are "
-             "bit-exact, GRID_UNDERRUNS counts 24 and frame 1 is rectified as usual.",
-             frame_blank=12000)
+    c = Case(name, "Left grid at v = y - 4 with its reads of frame 0 held until the frame has left, right "
+             "grid the identity in time: every left row of frame 0 is an underrun that answers the reach "
+             "query later than the right eye, the words are bit-exact, GRID_UNDERRUNS counts "
+             f"{size.get('height', 24)} and frame 1 is rectified as usual.",
+             **dict(dict(frame_blank=12000), **size))
     set_grids(c, shift_grid(c, -4.0), map_grid(c))
     c.options.grid_identity_rows = {0: tuple(range(c.height))}
     for k in range(2):
@@ -967,6 +983,17 @@ def rect_left_grid_underrun(seed, outdir):
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
+
+@case("rect_left_grid_underrun")
+def rect_left_grid_underrun(seed, outdir):
+    return left_underrun_case(seed, outdir, "rect_left_grid_underrun", {})
+
+
+@case("rect_left_grid_underrun_held")
+def rect_left_grid_underrun_held(seed, outdir):
+    # At 1920 x 72 the first row waits for the reach of the last, as in
+    # rect_late_grid_held_future, so the input runs into the write gate.
+    return left_underrun_case(seed, outdir, "rect_left_grid_underrun_held", LATE_HELD)
 
 
 @case("rect_left_grid_row1")
@@ -1402,6 +1429,96 @@ def gate_mirror_release(seed, outdir):
     return info
 
 
+# Write gate windows at the top level, each refused beat held to the specification's rule
+def fold_grid(c, ahead, fall, up=0):
+    """v = y + ahead, with grid row 4 lowered by fall rows and node column 0 reading up rows higher.
+
+    The reach falls from row 96 to row 127 and climbs back from row 128. Every row reads at or
+    below the span floor of the rows before it, so no row is the exception of the
+    specification and every word is fixed by the sample rule alone.
+    """
+    grid = map_grid(c, offset=ahead)
+    grid[4, :, 1] -= int(fall * 16)
+    grid[:, 0, 1] -= int(up * 16)
+    return grid
+
+
+def gate_window_case(c, seed, outdir, left, right, frames=2, edits=GRID_WAIT_EDITS):
+    set_grids(c, left, right)
+    for k in range(frames):
+        c.add_scene(random_scene(c, seed + k), edits=edits[k] if isinstance(edits, list) else edits)
+    info = c.build(outdir)
+    add_config(outdir, expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
+# One pixel a cycle without blanking, so the input always waits at the write gate
+GATE_FAST = dict(pixel_gap=1, line_blank=0, frame_blank=0, check_lag=0, check_tready=0, **TALL)
+
+
+@case("gate_fold")
+def gate_fold(seed, outdir):
+    # The window after a drop of the pair reach (design review G3): both eyes fall by 12 rows
+    # over rows 96 to 127, while rows of the frame's next rows wait to be decided.
+    c = Case("gate_fold", "Both eyes at v = y + 6 with node column 0 reading 48 rows higher and the "
+             "reach falling by 12 rows over rows 96 to 127, 160-row frames at one pixel per cycle "
+             "without blanking: every word as the model gives it and every refused beat within the "
+             "hold rule.", **GATE_FAST)
+    c.done_slack = 50000
+    grid = fold_grid(c, 6.0, 44.0, up=48.0)
+    return gate_window_case(c, seed, outdir, grid, grid)
+
+
+@case("gate_pair_fold")
+def gate_pair_fold(seed, outdir):
+    # The left eye alone reads 40 rows low and falls by 36 rows over rows 96 to 127, so the
+    # pair reach, the larger of the two, falls from 136 to about 115 and then follows the
+    # right eye's identity.
+    c = Case("gate_pair_fold", "Left eye at v = y + 40 falling by 36 rows over rows 96 to 127, right eye "
+             "the identity, 160-row frames at one pixel per cycle without blanking: every word as the "
+             "model gives it and every refused beat within the hold rule.", **GATE_FAST)
+    c.done_slack = 50000
+    return gate_window_case(c, seed, outdir, fold_grid(c, 40.0, 68.0), map_grid(c))
+
+
+@case("gate_pair_far")
+def gate_pair_far(seed, outdir):
+    # The left eye reads 70 rows up, so every left sample is clamped to the pair's span floor
+    # y - 62 and the left eye's own bound lies far below the pair's. Each frame starts with
+    # rows whose own reach is above the image, before the first row is asked for.
+    c = Case("gate_pair_far", "Left eye at v = y - 70, right eye the identity, 160-row frames at one "
+             "pixel per cycle without blanking: the left words come from the span floor of the pair, "
+             "every word as the model gives it and every refused beat within the hold rule.", **GATE_FAST)
+    c.done_slack = 50000
+    return gate_window_case(c, seed, outdir, map_grid(c, offset=-70.0), map_grid(c), frames=3)
+
+
+CANCEL_HOLD_LINES = 260
+
+
+@case("gate_pair_cancel")
+def gate_pair_cancel(seed, outdir):
+    # Frame 1's right start of frame comes 1,500 cycles before its left one, so it is cancelled
+    # after the pairing window, while the output hold keeps the rectifiers well behind frame 0's
+    # input. The hold lasts into frame 2, whose input then waits at the write gate.
+    c = Case("gate_pair_cancel", "The maps of gate_pair_far at sensor rate, m_axis_out_tready low for "
+             "260 line periods from row 100 of frame 0, and frame 1 cancelled by an unpaired start of "
+             "frame: frames 0 and 2 bit-exact, SOF_UNPAIRED raised and every refused beat within the "
+             "hold rule.", check_lag=0, check_tready=0, **TALL)
+    c.done_slack = CANCEL_HOLD_LINES * c.line_period + 50000
+    late = 1500
+    early = [("gap", late)]
+    edits = [GRID_WAIT_EDITS, (lambda items: early + list(items), hold_first_line(late)), GRID_WAIT_EDITS]
+    set_grids(c, map_grid(c, offset=-70.0), map_grid(c))
+    for k in range(3):
+        c.add_scene(random_scene(c, seed + k), edits=edits[k])
+    start = int(c.simulate().output_frames()[0].deadline[100]) - c.width
+    info = c.build(outdir)
+    add_config(outdir, out_hold_start=start, out_hold_cycles=CANCEL_HOLD_LINES * c.line_period,
+               expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
 # Output-side catch-up: lag cases checked at the ports against the model's reach and envelope
 PACE_CHECKS = dict(check_pace=1, lag_register_slack=0, check_lag_rule=0)
 
@@ -1661,7 +1778,8 @@ HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_h
               "seam_short_blank_future", "seam_down4_no_blank", "seam_down5_p6666", "seam_period_change",
               "temporal_seam_future", "rect_late_grid_future", "rect_left_grid_late", "rect_right_grid_late",
               "rect_seam_grid_late", "rect_left_grid_underrun", "rect_left_grid_row1",
-              "out_hold_shift_down_future")
+              "out_hold_shift_down_future", "rect_late_grid_held_future", "rect_left_grid_underrun_held",
+              "gate_fold", "gate_pair_fold", "gate_pair_far", "gate_pair_cancel")
 
 
 def main():

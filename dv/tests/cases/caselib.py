@@ -222,7 +222,7 @@ class Case:
             items = gsn_input.frame_beats(image)
             if edits[eye] is not None:
                 items = edits[eye](items)
-            natural = self._natural_start(eye, items[0])
+            natural = self._natural_start(eye, next(item for item in items if item[0] != "gap"))
             # Keep every frame at its nominal start whatever the edits removed.
             if natural < start:
                 self._append(eye, [("gap", start - natural)])
@@ -346,6 +346,7 @@ class Case:
             arrays[f"checked_{index}"] = detail["checked"]
             arrays[f"dstar_{index}"] = detail["selection"]["dstar"]
             arrays[f"reach_{index}"] = result.reach
+            arrays[f"read_{index}"] = result.read
             for eye, name in enumerate(("left", "right")):
                 arrays[f"bound_{name}_{index}"] = result.bound[eye]
             arrays[f"fit_{index}"] = gsn_match.subpixel_float(detail["total"], detail["selection"]["dstar"],

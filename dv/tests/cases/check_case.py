@@ -26,73 +26,52 @@ class CaseError(Exception):
     pass
 
 
-def read_config(path):
-    config = {}
+def read_fields(path, count, base, what, skip=None, keys=0):
+    """Line number and fields of every non-blank line of exactly count fields.
+
+    The first keys fields stay text and the others are numbers in base.
+    """
     with open(path) as source:
         for number, line in enumerate(source, 1):
             fields = line.split()
-            if not fields:
+            if not fields or fields[0] == skip:
                 continue
-            if len(fields) != 2:
-                raise CaseError(f"{path}:{number}: expected 'key value'")
-            config[fields[0]] = int(fields[1])
-    return config
+            if len(fields) != count:
+                raise CaseError(f"{path}:{number}: expected '{what}'")
+            try:
+                yield number, tuple(fields[:keys]) + tuple(int(field, base) for field in fields[keys:])
+            except ValueError as error:
+                raise CaseError(f"{path}:{number}: {error}") from None
+
+
+def read_config(path):
+    return {key: value for _, (key, value) in read_fields(path, 2, 10, "key value", keys=1)}
 
 
 def read_words(path):
-    words = []
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 3:
-                raise CaseError(f"{path}:{number}: expected 'word tuser tlast'")
-            try:
-                words.append(tuple(int(field, 16) for field in fields))
-            except ValueError as error:
-                raise CaseError(f"{path}:{number}: {error}") from None
-    return words
+    return [fields for _, fields in read_fields(path, 3, 16, "word tuser tlast")]
 
 
 def read_lags(path):
     lags = {}
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 3:
-                raise CaseError(f"{path}:{number}: expected 'frame row lag_cycles'")
-            try:
-                frame, row, lag = (int(field) for field in fields)
-            except ValueError as error:
-                raise CaseError(f"{path}:{number}: {error}") from None
-            if (frame, row) in lags:
-                raise CaseError(f"{path}:{number}: frame {frame} row {row} appears twice")
-            lags[frame, row] = lag
+    for number, (frame, row, lag) in read_fields(path, 3, 10, "frame row lag_cycles"):
+        if (frame, row) in lags:
+            raise CaseError(f"{path}:{number}: frame {frame} row {row} appears twice")
+        lags[frame, row] = lag
     return lags
 
 
 def read_beats(path):
     """(tuser, tlast) of every beat an eye offers, gaps left out."""
-    beats = []
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields or fields[0] == "GAP":
-                continue
-            if len(fields) != 3:
-                raise CaseError(f"{path}:{number}: expected 'data tuser tlast'")
-            beats.append((int(fields[1], 16), int(fields[2], 16)))
-    return beats
+    return [fields[1:] for _, fields in read_fields(path, 3, 16, "data tuser tlast", skip="GAP")]
 
 
-def source_rows(beats, width, height, name):
-    """Source row of every beat, numbered across frames.
+def source_rows(beats, width, height, name, accepted):
+    """Source row of every beat, numbered across accepted frames, and -1 for a discarded frame.
 
-    The hold rule leaves out the padding of short lines and frames, so the
-    check takes only inputs whose frames are exactly H lines of W pixels.
+    accepted maps an input frame to its output frame. The hold rule leaves out the
+    padding of short lines and frames, so the check takes only inputs whose frames
+    are exactly H lines of W pixels.
     """
     rows = np.empty(len(beats), dtype=np.int64)
     frame = -1
@@ -106,7 +85,7 @@ def source_rows(beats, width, height, name):
             raise CaseError(f"{name}: beat {index} comes before the first start of frame")
         if position >= width * height or bool(last) != (position % width == width - 1):
             raise CaseError(f"{name}: beat {index} breaks the line structure, the hold check needs whole lines")
-        rows[index] = frame * height + position // width
+        rows[index] = accepted[frame] * height + position // width if frame in accepted else -1
         position += 1
     if frame >= 0 and position != width * height:
         raise CaseError(f"{name}: the last frame has {position} pixels, the hold check needs whole frames")
@@ -114,19 +93,7 @@ def source_rows(beats, width, height, name):
 
 
 def read_holds(path):
-    holds = []
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 4:
-                raise CaseError(f"{path}:{number}: expected 'cycle eye beat words_out'")
-            try:
-                holds.append(tuple(int(field) for field in fields))
-            except ValueError as error:
-                raise CaseError(f"{path}:{number}: {error}") from None
-    return holds
+    return [fields for _, fields in read_fields(path, 4, 10, "cycle eye beat words_out")]
 
 
 def read_times(path):
@@ -260,8 +227,9 @@ class Checker:
         """Every refused input beat against the specification's hold rule.
 
         With the FIFO full, beat k - 512 is the next one the cache takes, and its
-        source row s overwrites row s - 64. Some output row y not yet sent must
-        still need that row, s - 64 >= B(y), with B from the eye's own map.
+        source row s overwrites row s - 64. Some row y not yet read must still
+        need that row, s - 64 >= B(y), with B from the eye's own map. Once output
+        row y has left, the rows through the model's read bound of y are read.
         """
         if not os.path.exists(self.path("holds.txt")):
             raise CaseError("holds.txt is missing")
@@ -270,29 +238,34 @@ class Checker:
             raise CaseError("the hold check numbers beats from the start, so it takes no case with a reset")
         width, height = self.info["width"], self.info["height"]
         frames = self.info["frames_out"]
-        if self.info["frames_in"] != frames or any(
-                entry["input_frame"] != index for index, entry in enumerate(self.info["frames"])):
-            raise CaseError(f"{self.info['frames_in']} input frames for {frames} output frames, the hold "
-                            f"check numbers source rows by accepted frames alone")
+        accepted = {entry["input_frame"]: index for index, entry in enumerate(self.info["frames"])}
+        if sorted(accepted) != [entry["input_frame"] for entry in self.info["frames"]]:
+            raise CaseError("output frames out of the order of their input frames")
         for frame in range(frames):
             if self.model[f"reach_{frame}"][0] >= SPAN_BACK:
                 raise CaseError(f"frame {frame}: row 0 reaches {self.model[f'reach_{frame}'][0]}, outside the "
                                 f"frames the hold rule covers")
         holds = read_holds(self.path("holds.txt"))
+        read = np.concatenate([frame * height + self.model[f"read_{frame}"] for frame in range(frames)])
         failures = 0
         waived = 0
         margin = None
         refused = set()
         for eye, name in enumerate(("left", "right")):
             beats = read_beats(self.path(f"{name}.txt"))
-            rows, frames_in = source_rows(beats, width, height, name)
-            if frames_in != frames:
-                raise CaseError(f"{name}: {frames_in} frames offered, {frames} expected out")
+            rows, frames_in = source_rows(beats, width, height, name, accepted)
+            if frames_in != self.info["frames_in"]:
+                raise CaseError(f"{name}: {frames_in} frames offered, {self.info['frames_in']} expected")
+            # A discarded frame's beats never wait for the cache, so the FIFO counts accepted beats.
+            kept = rows >= 0
+            order = np.cumsum(kept) - kept
+            taken = rows[kept]
             starts = np.concatenate(([0], np.cumsum([user for user, _ in beats])))
             bound = np.concatenate([frame * height + self.model[f"bound_{name}_{frame}"]
                                     for frame in range(frames)]).astype(np.int64)
             # Lowest bound over the rows from n on; no row left past the last
             lowest = np.append(np.minimum.accumulate(bound[::-1])[::-1], np.iinfo(np.int64).max)
+            unread = np.concatenate(([0], read + 1))
             for cycle, hold_eye, beat, words in holds:
                 if hold_eye != eye:
                     continue
@@ -303,16 +276,19 @@ class Checker:
                     waived += 1
                     continue
                 sent = min(words // width, len(bound))
-                if beat < INPUT_FIFO:
-                    text = f"only {beat} beats taken, the input FIFO cannot be full"
+                first = int(unread[sent])
+                if not kept[beat]:
+                    text = "the beat belongs to a discarded frame, whose input is taken at full rate"
+                elif order[beat] < INPUT_FIFO:
+                    text = f"only {order[beat]} beats of accepted frames taken, the input FIFO cannot be full"
                 else:
-                    slack = int(rows[beat - INPUT_FIFO] - CACHE_ROWS - lowest[sent])
+                    source = int(taken[order[beat] - INPUT_FIFO])
+                    slack = int(source - CACHE_ROWS - lowest[first])
                     margin = slack if margin is None else min(margin, slack)
                     if slack >= 0:
                         continue
-                    text = (f"source row {rows[beat - INPUT_FIFO]} would overwrite row "
-                            f"{rows[beat - INPUT_FIFO] - CACHE_ROWS}, and the rows not yet sent (from row "
-                            f"{sent}) need rows from {lowest[sent]} on")
+                    text = (f"source row {source} would overwrite row {source - CACHE_ROWS}, and the rows "
+                            f"not yet read (from row {first}) need rows from {lowest[first]} on")
                 failures += 1
                 if failures <= 5:
                     self.fail(f"cycle {cycle}: {name} tready low for beat {beat} with {sent} rows sent: {text}")
