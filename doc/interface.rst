@@ -408,18 +408,23 @@ W apart.
 Floor
 ^^^^^
 
-The words of row y are ready about ``2W + 4D + 240`` cycles after source row
-``Rc(y + 12)`` is in, because the pair that votes row y starts with rectified
-row y + 12, which streams behind its newest source row, and then takes 4W.
-The schedule never asks a row to leave before this floor::
+The words of row y are ready about ``4W + 4D + 250`` cycles after source row
+``Rc(y + 12)`` is in. The pair that votes row y has rectified row y + 12 as its
+newest row, which streams behind its newest source row and is complete about
+14 cycles after it. The census takes a pair only once its newest row is
+complete, so that a slow or paused line never makes it wait inside a row, and
+the pair then takes 4W. The schedule never asks a row to leave before this
+floor::
 
-    PACE_FLOOR = 2W + 4D + 384
+    PACE_FLOOR = 4W + 4D + 384
     F(y) = Ev(y) + max(Rc(min(y + 12, H - 1)) - Rc(y), 0) * P + PACE_FLOOR
 
-At full size PACE_FLOOR is 4,736, so with the identity map the floor lies
-12P + 4,736 after a row's source row, 10,560 cycles inside L at P = 3968. A
+At full size PACE_FLOOR is 8,576, so with the identity map the floor lies
+12P + 8,576 after a row's source row, 6,720 cycles inside L at P = 3968. A
 reach step of two inside the rows y to y + 12 raises the floor by P. At the
-proof size PACE_FLOOR is 440, still 104 cycles inside PACE_CONST.
+layout size PACE_FLOOR is 3,072 and at the proof size 464, 2,496 and 80
+cycles inside PACE_CONST, so the floor never decides the target of a row on
+the identity map.
 
 Targets
 ^^^^^^^
@@ -488,8 +493,8 @@ than ``deadline(y) - 2(W - 1 - k)`` and later than the cycle in which pixel
 k - 1 left, in which its word is ready and ``m_axis_out_tready`` is high. A
 row whose data is ready in time therefore ends exactly on its deadline, and a
 row whose data or output is late leaves as soon as it can, at up to one pixel
-per cycle, and the rule continues from the cycle its last pixel actually
-left.
+per cycle (see Late rows), and the rule continues from the cycle its last
+pixel actually left.
 
 The engine computes the target of row y once source row ``Rc(y)`` has
 arrived, the look-ahead has offered rows up to ``min(n + 12, H - 1)``, and the
@@ -507,17 +512,62 @@ The row lag of row y is the cycle its last pixel leaves minus ``Ev(y)``.
 ``MAX_ROW_LAG`` holds the largest. With the identity map and a constant line
 period every row's lag is L.
 
+Late rows
+^^^^^^^^^
+
+A row ends after its deadline only when its words are late, because the
+output was held or because the pairs that make them fell behind their source
+rows. Behind their source rows the pairs run back to back, one pair every 4W
+cycles, and a pair completes the words of two rows, so the rows then leave 2W
+apart on average, each as soon as its words are ready. The rule for a late
+row is therefore a bound from the row two above it::
+
+    leave(y) <= max(deadline(y), leave(y-2) + 4W + 16)
+
+``leave(y-2)`` is taken across the frame seam as ``leave(y-1)`` is, and is
+minus infinity for the first two rows after reset. The 16 cycles cover the
+pipeline from refinement to the port. The bound holds with
+``m_axis_out_tready`` high in every cycle from the first line time of row
+y - 2, ``deadline(y-2) - 2(W - 1)``, to the end of row y, for every row of a
+frame whose grid rows arrive in time, but rows 0 and 1 of a frame whose map is
+outside the envelope below. With the deadline rule it gives each row's latest
+end: a row never ends before its deadline, never after the bound, and ends
+exactly on its deadline wherever the bound is not later.
+
+Each new source row gives the pairs P cycles and each row costs them 2W, so a
+backlog falls by ``P - 2W`` cycles a row, and the lag of the late rows with it.
+That is 128 cycles at full size with P = 3968 and at the layout size with
+P = 1,408, but 1,160 at P = 5,000 and 2,826 at P = 6,666. Once a row's bound
+is no later than its deadline the rows are back on the rule, and K takes the
+lag down from at most 16P - 64 (the cap U16) to the target at 64 cycles a row
+where the reach advances by one. That takes ``(16P - 64 - L) / 64`` rows,
+8 at full size with P = 3968 and none at the layout size, where
+L = 16P - 64.
+
+For example, an identity frame followed by a frame at v = y - 4 after one line
+period of blanking, short of the 5,056 cycles the seam needs at full size with
+P = 3968, sends rows 0 to 3 of the later frame on their deadlines, W apart. The pairs are behind by then, so
+row 4 comes 3,501 cycles after row 3 and rows 5 to 24 follow 2W apart, their
+lag falling by 128 cycles a row from 66,029 on row 5. Row 25 is within 16P,
+and K brings the lag down to L by row 34 (``make test
+ONLY=tb_seam_short_blank_future``). After 20 line periods of output
+backpressure at the layout size with v = y + 4, the rows that were voted
+already leave W apart as soon as the output is ready, and the rows behind them
+leave 2W apart with their lag falling by 128 cycles a row
+(``make test ONLY=tb_out_hold_shift_down_future``).
+
 Output backpressure holds the output and, once the engine's buffers are full,
 the whole pipeline, and finally the inputs. It never loses or reorders data.
-With ``m_axis_out_tready`` high and a map inside the envelope below, the
-pipeline is not held by the output, except while the lag comes back down after
-a late row. After a late row, for example after 20 line periods of output
-backpressure, K keeps the lag near 16P and lowers it by 64 cycles a row, while
-the words of the rows after it are ready near their floors, about 4P earlier.
-At P = 5,000 and P = 6,666 those rows then need about 4.1 and 4.5 rows of
-output buffer. The four-row buffer fills, and the pipeline is held by the
-output although ``m_axis_out_tready`` is high. No data is lost and the rows
-keep their deadlines.
+While the rows are late, each leaves as soon as its words are ready, so the
+four-row output buffer holds little more than the row being sent. Once they
+are back on the rule, K holds them above their data, whose lag has fallen to
+about ``12P + PACE_FLOOR``, and their words wait in the output buffer and
+then in refinement's record ring of 16 rows. With ``m_axis_out_tready`` high
+and a map inside the envelope, the output holds the pipeline only when that
+ring is full too. The specification makes no promise on that while the lag
+comes back down after a late row. At full size the words then wait up to
+about ``4P - PACE_FLOOR`` cycles, 7,300 at P = 3968, 11,400 at P = 5,000 and
+18,100 at P = 6,666.
 
 Map envelope
 ~~~~~~~~~~~~
@@ -529,24 +579,28 @@ reach and P:
 - Ends. The first row reaches no more than 4 rows above the image
   (``r(0) >= -4``) and the last row no more than 4 rows below it
   (``r(H - 1) <= H + 3``).
-- Backlog. Each rectified row costs the pair schedule 2W cycles and each new
-  source row gives it P. The backlog X measures how far the data falls behind
-  its floor, and must stay at or below ``4P - PACE_FLOOR`` on every row
-  (11,136 cycles at full size with P = 3968)::
+- Backlog. The backlog X measures how far the pairs fall behind their
+  source rows, and with them the data behind its floor. Rows 1 to 4 come
+  before the first pair and cost the rectifier W cycles each, every later
+  rectified row costs the pair schedule 2W, and each new source row gives
+  back P::
 
-      X(y) = (y + 1) * W                                 where Rc(y) = 0
+      X(0) = 0
       X(y) = X(y-1)                                      where Rc(y) = Rc(y-1) = H - 1
-      X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P) otherwise
+      X(y) = max(0, X(y-1) + W - (Rc(y) - Rc(y-1)) * P)  for y from 1 to 4
+      X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P) for y from 5 on
 
-  with ``X(-1) = 0`` and ``Rc(-1) = Rc(0)`` where row 0 reaches past source
-  row 0. The rows that share source row 0 leave W apart once it is in, and
-  their cost is carried into the pairs that follow, so each of them is charged
-  W. The rows that share source row H - 1 leave X unchanged, because the first
-  condition covers them.
+  X must stay at or below ``4P - PACE_FLOOR`` on every row from row 12 on
+  (7,296 cycles at full size with P = 3968, 2,560 at the layout size with
+  P = 1,408). Rectified row y is the newest row of the pair that votes output
+  rows y - 12 and y - 11, so the rows above row 12 reach the output only
+  through the rows that follow them. The rows that share source row H - 1
+  leave X unchanged, because the first condition covers them.
 - Cone. No row's floor may lie past the limit:
   ``(Rc(min(y + 12, H - 1)) - Rc(y)) * P + PACE_FLOOR <= 16P`` on every row.
-  At full size with P = 3968 this allows a reach that gains at most 14 rows
-  over any 12, that is, at most two steps of two in any 13 rows.
+  At full size with P = 3968, and at the layout size, this allows a reach
+  that gains at most 13 rows over any 12, that is, at most one step of two in
+  any 13 rows.
 
 A steady magnification of up to 3% stays inside (at P = 3968 the backlog then
 never grows), and so do reach stalls at least 31 rows apart, which add 2W to
@@ -558,22 +612,30 @@ builds a backlog of about 12,000 cycles at P = 3968, so it is outside.
 
 The 64-cycle promise between consecutive rows whose reach advances by one is
 made for maps inside the envelope whose reach stalls (two rows with one reach
-inside the image) at least 31 rows apart, and steps by two nowhere in the 16
-rows above a group of rows that share source row H - 1, where the floor of
-the step and the ramp ahead of the group cannot both be met. A stall costs
-the rows ahead of it W, which 30 rows at 64 cycles make up. For example, a
-reach of ``y - y // 31`` keeps every lag within L and moves it by at most 64
-cycles where the reach advances by one.
+inside the image) at least 31 rows apart, and whose floors lie at or below
+the upper schedule, ``F(y) <= U(y)`` on every row. A stall costs the rows
+ahead of it W, which 30 rows at 64 cycles make up. For example, a reach of
+``y - y // 31`` keeps every lag within L and moves it by at most 64 cycles
+where the reach advances by one. Where a floor lies above U, the target
+follows the floor and the lag falls back to U below it by more than 64 cycles
+a row. This happens where a step of two comes shortly above a group of rows
+that share source row H - 1. The step puts the 12 rows above it on a floor
+13P + PACE_FLOOR after their source rows (60,160 cycles at full size with
+P = 3968), while the ramp ahead of a bottom group of five rows has row
+H - 5 - k at L - 4W + 64k. So at full size a step of two in the 76 rows above
+such a group breaks the promise, and at the layout size one in the 22 rows
+above it.
 
 At the top and bottom of a frame the groups are limited by their data. With
-both eyes at v = y - 4, rows 0 to 4 share source row 0, X(4) = 9,600 at full
-size, and the pairs run back to back until they have caught up with the source
-rows. Two maps just past that top show why the top group is charged. With a
-reach stall at row 8 of the same map, X(8) = 13,056 and row 8 is ready about
-63,700 cycles after its source row. With reaches -4, -3, -2, -2, -1 and 0 on
-rows 0 to 5 and ``r(y) = y - 5`` below, six rows share source row 0,
-X(5) = 11,520, and row 6 is ready about 64,000 cycles after its source row.
-Both are outside the envelope and past 16P. With both eyes at
+both eyes at v = y - 4, rows 0 to 4 share source row 0, X(4) = 7,680 and
+X(12) = 6,656 at full size, and the pairs run back to back until they have
+caught up with the source rows. Two maps just past that top show why the top
+rows are charged. With a reach stall at row 8 of the same map,
+X(12) = 10,624, and the recursion puts the words of row 8 about 65,800 cycles
+after its source row. With reaches -4, -3, -2, -2, -1 and 0 on rows 0 to 5 and
+``r(y) = y - 5`` below, six rows share source row 0, X(5) = 11,520,
+X(12) = 10,624, and the words of row 6 come about 66,000 cycles after its
+source row. Both are outside the envelope and past 16P. With both eyes at
 v = y + 4, rows H - 5 to H - 1 share source row H - 1, and the 17 rows from
 H - 17 on all need it through the census window and the vertical vote. The
 rows ahead of that group leave up to 4W early, at 64 cycles a row, so that
@@ -627,15 +689,16 @@ Beyond the envelope
 
 A map that magnifies more asks for source rows faster than the pairs can use
 them. Its rows then find their data late, the backlog grows until the frame
-ends, and each late row leaves as soon as its data is ready. The next frame
-starts from the cycle the last row actually left, and K lets the lag fall by
-64 cycles a row from there, within 16P. No data is lost, because the input is
-held rather than a source row overwritten while it is still needed. A row
-whose cone breaks the bound leaves on its floor, past the limit, and the rows
-ahead of it raise their lag by 64 cycles a row to meet it. With steps of two
-at rows 604, 608 and 612, row 600 depends on source row 615 and leaves
-15P + PACE_FLOOR = 64,256 cycles after its source row at full size with
-P = 3968 (``make pace_crowd``).
+ends, and each late row leaves as soon as its data is ready, within the bound
+under Late rows. The next frame starts from the cycle the last row actually
+left, its rows leave by the same bound while the pairs are behind, and once
+they are back on the rule K lets the lag fall by 64 cycles a row, within 16P.
+No data is lost, because the input is held rather than a source row
+overwritten while it is still needed. A row whose cone breaks the bound leaves
+on its floor, past the limit, and the rows ahead of it raise their lag by 64
+cycles a row to meet it. With steps of two at rows 604, 608 and 612, row 600
+depends on source row 615 and leaves 15P + PACE_FLOOR = 68,096 cycles after
+its source row at full size with P = 3968 (``make pace_crowd``).
 
 Frames sent back to back without vertical blanking stay bit-exact and keep
 ``tready`` high while the output is ready, but without a lag promise. At such
