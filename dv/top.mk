@@ -92,6 +92,9 @@ TB_OWN_tall += gate_fold gate_pair_fold gate_pair_far gate_pair_cancel
 # reaches the write gate
 TB_OWN_lag += rect_late_grid_held_future rect_left_grid_underrun_held
 
+# Output held for 20 line periods at P = 6,666, where the output buffer fills during the recovery
+TB_OWN_lag += out_hold_p6666
+
 # Input lines that pause part way or arrive slower than the census reads them
 TB_OWN_small += $(addprefix line_,$(addsuffix _small,pause_identity pause_grid slow_identity slow_grid))
 TB_OWN_mid += $(addprefix line_,$(addsuffix _mid,pause_identity pause_grid slow_identity slow_grid))

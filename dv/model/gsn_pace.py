@@ -13,6 +13,8 @@ PACE_AHEAD = 320
 PERIOD_LINES = 4
 PACE_MARGIN = 1344
 LINE_BLANK_MIN = 128
+# Refinement to the port, on top of a pair's 4W for the rows two apart
+PIPE_CYCLES = 16
 
 
 def pace_const(width, num_disp):
@@ -40,33 +42,37 @@ def clamped_reach(reach, height):
 
 
 def pace_floor(width, num_disp):
-    """PACE_FLOOR, from the newest source row of a row's cone to its words being ready."""
-    return 2 * width + 4 * num_disp + FLOOR_MARGIN
+    """PACE_FLOOR, from the newest source row of a row's cone to its words being ready.
+
+    The census takes a pair once its newest rectified row is complete, and the pair takes 4W.
+    """
+    return 4 * width + 4 * num_disp + FLOOR_MARGIN
 
 
 def envelope(reach, period, width, num_disp):
     """Where a frame's map stands against the envelope bounds.
 
-    The backlog grows by 2W less P times the reach advance on every row and
-    never falls below zero. It must stay at or below 4P - PACE_FLOOR. Each row on
-    source row 0 is charged W, and a row that shares source row H - 1 with the
-    row before it leaves the backlog as it is. The cone of row y,
-    (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay within 16P.
+    The backlog starts at 0 on row 0, grows by W on rows 1 to 4 and by 2W from
+    row 5 on, less P times the reach advance, and never falls below zero. It
+    must stay at or below 4P - PACE_FLOOR from row 12 on. A row that shares
+    source row H - 1 with the row before it leaves the backlog as it is. The
+    cone of row y, (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay
+    within 16P. The 64-cycle promise also asks every floor to lie at or below
+    the upper schedule, F(y) <= U(y).
     """
     reach = np.asarray(reach, dtype=np.int64)
     height = len(reach)
     rc = clamped_reach(reach, height)
     margin = 4 * period - pace_floor(width, num_disp)
     backlog = np.zeros(height, dtype=np.int64)
-    before, above = 0, rc[0]
-    for y in range(height):
-        if rc[y] == 0:
-            backlog[y] = (y + 1) * width
-        elif rc[y] == above == height - 1:
+    for y in range(1, height):
+        before = int(backlog[y - 1])
+        if rc[y] == rc[y - 1] == height - 1:
             backlog[y] = before
         else:
-            backlog[y] = max(0, before + 2 * width - period * int(rc[y] - above))
-        before, above = backlog[y], rc[y]
+            cost = width if y <= EDGE_ROWS else 2 * width
+            backlog[y] = max(0, before + cost - period * int(rc[y] - rc[y - 1]))
+    counted = backlog[min(CONE_ROWS, height - 1):]
     ahead = rc[np.minimum(np.arange(height) + CONE_ROWS, height - 1)]
     cone = (ahead - rc) * period + pace_floor(width, num_disp)
 
@@ -79,9 +85,9 @@ def envelope(reach, period, width, num_disp):
         reasons.append(f"row 0 reaches {reach[0]}, more than {EDGE_ROWS} rows above the image")
     if reach[-1] > height - 1 + EDGE_ROWS:
         reasons.append(f"row {height - 1} reaches {reach[-1]}, more than {EDGE_ROWS} rows below the image")
-    if backlog.max() > margin:
-        row = int(backlog.argmax())
-        reasons.append(f"backlog {int(backlog.max())} cycles at row {row}, margin {margin}")
+    if counted.max() > margin:
+        row = int(counted.argmax()) + min(CONE_ROWS, height - 1)
+        reasons.append(f"backlog {int(counted.max())} cycles at row {row}, margin {margin}")
     if cone.max() > LAG_LINES * period:
         row = int(cone.argmax())
         reasons.append(f"cone of row {row} {int(cone.max())} cycles, over {LAG_LINES * period}")
@@ -93,16 +99,22 @@ def envelope(reach, period, width, num_disp):
     if group.size >= 2:
         crowded = steps[(steps >= group[0] - GROUP_ROWS) & (steps < group[0])].tolist()
     gaps = np.diff(stalls)
-    return dict(inside=not reasons, reasons=reasons, margin=margin, backlog=int(backlog.max()),
-                backlog_row=int(backlog.argmax()), cone=int(cone.max()), cone_row=int(cone.argmax()),
-                stalls=stalls.tolist(), stall_gap=int(gaps.min()) if gaps.size else None,
-                steps_of_two=steps.tolist(), steps_above_group=crowded)
+
+    # Floors above the upper schedule, on row events of a constant line period
+    events = np.arange(height, dtype=np.int64) * period
+    upper, _ = schedules(events, reach, width, num_disp)
+    high = np.flatnonzero(floors(events, rc, period, width, num_disp) > upper)
+    return dict(inside=not reasons, reasons=reasons, margin=margin, backlog=int(counted.max()),
+                backlog_row=int(counted.argmax()) + min(CONE_ROWS, height - 1), cone=int(cone.max()),
+                cone_row=int(cone.argmax()), stalls=stalls.tolist(),
+                stall_gap=int(gaps.min()) if gaps.size else None, steps_of_two=steps.tolist(),
+                steps_above_group=crowded, floors_above_upper=high.tolist())
 
 
 def step_promised(report):
-    """The 64-cycle promise: inside, stalls at least 31 rows apart, no step of two above the bottom group."""
+    """The 64-cycle promise: inside, stalls at least 31 rows apart and every floor at or below U."""
     sparse = report["stall_gap"] is None or report["stall_gap"] >= STALL_GAP
-    return report["inside"] and sparse and not report["steps_above_group"]
+    return report["inside"] and sparse and not report["floors_above_upper"]
 
 
 def row_events(left, right):
@@ -158,6 +170,19 @@ def schedules(events, reach, width, num_disp):
 def targets(events, reach, width, num_disp):
     """target(y) = max(U(y), Lo(y))."""
     return np.maximum(*schedules(events, reach, width, num_disp))
+
+
+def late_bound(due, leave, width, previous=(None, None)):
+    """Latest end of every row, max(deadline(y), leave(y - 2) + 4W + 16).
+
+    The pairs behind their source rows complete two rows every 4W cycles.
+    previous holds the cycles the last two rows of the frame before left, None
+    after reset.
+    """
+    leave = np.asarray(leave, dtype=np.int64)
+    before = [np.iinfo(np.int64).min // 2 if value is None else int(value) for value in previous]
+    two_above = np.concatenate((np.array(before, dtype=np.int64), leave))[:len(leave)]
+    return np.maximum(np.asarray(due, dtype=np.int64), two_above + 4 * width + PIPE_CYCLES)
 
 
 def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, plan=None):

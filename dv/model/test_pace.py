@@ -24,16 +24,23 @@ class DeadlineTest(unittest.TestCase):
         _, lag = lags(np.arange(H), 3968)
         self.assertTrue((lag == 62912).all())
 
-    def test_shift_down_group_meets_target(self):
-        # The rows ahead of the bottom group leave early at 64 cycles a row, and the group W apart.
+    def test_shift_down_group_above_floor(self):
+        # The rows ahead of the bottom group would leave early at 64 cycles a row, down to
+        # L - 4W = 55,232 on row 1195. Rows 1180 to 1183 see source row H - 1 in their cone,
+        # so their floor is 12P + PACE_FLOOR = 56,192, 64 to 192 cycles above that ramp on rows
+        # 1181 to 1183. K then lets the lag fall by 64 a row to 55,424 on row 1195, and the
+        # group, W apart, ends at L + 192, still inside 16P.
         reach = np.arange(H) + 4
         due, lag = lags(reach, 3968)
-        self.assertLessEqual(lag.max(), 62912)
-        self.assertEqual(lag[-1], 62912)
+        self.assertEqual((int(lag.min()), int(lag.max()), int(lag[-1])), (55424, 63104, 63104))
+        self.assertEqual(int(lag[1183]), 12 * 3968 + 8576)
+        self.assertLessEqual(lag.max(), 16 * 3968)
         self.assertTrue((np.diff(due[-5:]) == W).all())
         advance = np.diff(gsn_pace.clamped_reach(reach, H)) == 1
         self.assertLessEqual(np.abs(np.diff(lag))[advance].max(), 64)
-        self.assertEqual(62912 - lag.min(), 4 * W)
+        report = gsn_pace.envelope(reach, 3968, W, D)
+        self.assertEqual(report["floors_above_upper"], [1181, 1182, 1183])
+        self.assertFalse(gsn_pace.step_promised(report))
 
     def test_seam_at_60_fps(self):
         # Identity, then v = y - 4 after 800 cycles of blanking at P = 6666: row 4 at L + 2134,
@@ -70,7 +77,7 @@ class DeadlineTest(unittest.TestCase):
 
 class SmallFrameTest(unittest.TestCase):
     # W 64, D 16 and P 400 give L = 4800 + 960 = 5760, with PACE_CONST at its cap
-    # 4 (2W + 128) - 64 = 960, below 7W + 4D + 1344 = 1856. PACE_FLOOR is 576, so
+    # 4 (2W + 128) - 64 = 960, below 7W + 4D + 1344 = 1856. PACE_FLOOR is 704, so
     # no floor reaches L here.
     WIDTH, DISP, PERIOD = 64, 16, 400
     LAG = 5760
@@ -85,8 +92,9 @@ class SmallFrameTest(unittest.TestCase):
         self.assertEqual(gsn_pace.lag_target(3968, 1920, 128), 62912)
         self.assertEqual(gsn_pace.pace_const(640, 32), 5568)
         self.assertEqual(gsn_pace.pace_const(12, 8), 544)
-        self.assertEqual(gsn_pace.pace_floor(1920, 128), 4736)
-        self.assertEqual(gsn_pace.pace_floor(12, 8), 440)
+        self.assertEqual(gsn_pace.pace_floor(1920, 128), 8576)
+        self.assertEqual(gsn_pace.pace_floor(640, 32), 3072)
+        self.assertEqual(gsn_pace.pace_floor(12, 8), 464)
         self.assertEqual(gsn_pace.look_ahead(self.WIDTH), 64)
         self.assertEqual(gsn_pace.look_ahead(1920), 320)
 
@@ -159,10 +167,20 @@ class SmallFrameTest(unittest.TestCase):
             lag = gsn_pace.port_lags(e, leave, np.arange(20))
             self.assertEqual(int(lag[5] - lag[4]), late)
 
+    def test_late_bound(self):
+        # Each row is bounded by its deadline or 4W + 16 after the row two above it, whichever
+        # is later, and rows 0 and 1 by the last two rows of the frame before.
+        step = 4 * self.WIDTH + 16
+        due = np.array([100, 200, 300, 400])
+        leave = np.array([100, 900, 950, 1300])
+        self.assertEqual(gsn_pace.late_bound(due, leave, self.WIDTH).tolist(), [100, 200, 372, 900 + step])
+        self.assertEqual(gsn_pace.late_bound(due, leave, self.WIDTH, (-200, 50)).tolist(),
+                         [100, 50 + step, 372, 900 + step])
+
     def test_group_past_look_ahead(self):
         # Rows 59 to 99 share reach 59, and the look-ahead is 64 rows. From row 28 on the
         # targets fall as more of the group comes into view, down to the identity floor
-        # 12P + 576 = 5376 until row 47 and then to the group's ramp. K would hold the
+        # 12P + 704 = 5504 until row 47 and then to the group's ramp. K would hold the
         # fall of the lags to 64 cycles a row, but U16, 576 cycles above U here, bounds it,
         # so from row 48 the rows leave W apart and the group ends on 16P - 64. The map is
         # outside the envelope.
@@ -171,11 +189,11 @@ class SmallFrameTest(unittest.TestCase):
         target = gsn_pace.targets(e, reach, self.WIDTH, self.DISP)
         ev = e[gsn_pace.clamped_reach(reach, 100)]
         self.assertEqual([int(target[y] - ev[y]) for y in (27, 28, 29, 31, 47, 48, 51, 59, 99)],
-                         [self.LAG, self.LAG - 64, self.LAG - 192, 5376, 5376, 4976, 3776,
+                         [self.LAG, self.LAG - 64, self.LAG - 192, 5504, 5504, 5104, 3904,
                           self.LAG - 2560, self.LAG])
         _, _, lag = self.pace(reach)
         self.assertEqual([int(lag[y]) for y in (0, 27, 28, 33, 47, 48, 58, 59, 99)],
-                         [self.LAG, self.LAG, self.LAG - 64, 5376, 5376, 5040, 3840, 3776,
+                         [self.LAG, self.LAG, self.LAG - 64, 5504, 5504, 5168, 3840, 3776,
                           16 * self.PERIOD - 64])
         self.assertFalse(gsn_pace.envelope(reach, self.PERIOD, self.WIDTH, self.DISP)["inside"])
 
@@ -235,7 +253,7 @@ class TargetTest(unittest.TestCase):
 class EnvelopeTest(unittest.TestCase):
     def test_full_size_margin(self):
         report = gsn_pace.envelope(np.arange(H), 3968, W, D)
-        self.assertEqual(report["margin"], 11136)
+        self.assertEqual(report["margin"], 7296)
         self.assertTrue(report["inside"])
 
     def test_band_outside(self):
@@ -246,15 +264,15 @@ class EnvelopeTest(unittest.TestCase):
         report = gsn_pace.envelope(reach, 3968, W, D)
         self.assertFalse(report["inside"])
 
-    def test_cone_allows_two_steps_of_two_in_13_rows(self):
+    def test_cone_allows_one_step_of_two_in_13_rows(self):
         step = np.ones(H, dtype=np.int64)
         step[0] = 0
-        step[[604, 608]] = 2
+        step[604] = 2
         self.assertTrue(gsn_pace.envelope(np.cumsum(step), 3968, W, D)["inside"])
-        step[612] = 2
+        step[608] = 2
         report = gsn_pace.envelope(np.cumsum(step), 3968, W, D)
         self.assertFalse(report["inside"])
-        self.assertEqual(report["cone"], 15 * 3968 + 4736)
+        self.assertEqual(report["cone"], 14 * 3968 + 8576)
 
     def test_stalls_31_apart_inside(self):
         step = np.ones(H, dtype=np.int64)
@@ -265,16 +283,17 @@ class EnvelopeTest(unittest.TestCase):
         self.assertFalse(gsn_pace.envelope(np.cumsum(step) , 3968, W, D)["inside"])
 
     def test_top_group_charged(self):
-        # v = y - 4 has X(4) = 5W. A stall at row 8, or six rows on source row 0, is outside.
+        # v = y - 4 has X(4) = 4W and X(12) = 6,656, the largest from row 12 on. A stall at
+        # row 8, or six rows on source row 0, gives X(12) = 10,624, outside.
         reach = np.arange(H) - 4
-        self.assertEqual(gsn_pace.envelope(reach, 3968, W, D)["backlog"], 9600)
+        self.assertEqual(gsn_pace.envelope(reach, 3968, W, D)["backlog"], 6656)
         stall = reach.copy()
         stall[8:] -= 1
         report = gsn_pace.envelope(stall, 3968, W, D)
-        self.assertEqual((report["inside"], report["backlog"]), (False, 13056))
+        self.assertEqual((report["inside"], report["backlog"]), (False, 10624))
         six = np.concatenate([[-4, -3, -2, -2, -1, 0], np.arange(6, H) - 5])
         report = gsn_pace.envelope(six, 3968, W, D)
-        self.assertEqual((report["inside"], report["backlog"]), (False, 11520))
+        self.assertEqual((report["inside"], report["backlog"]), (False, 10624))
 
     def test_shift_ends_inside(self):
         for offset in (-4, 4):

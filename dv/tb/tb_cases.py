@@ -664,11 +664,13 @@ def seam_short_blank_future(seed, outdir):
     # pacing rule alone.
     c = Case("seam_short_blank_future", "An identity frame, then a v = y - 4 frame after one line period "
              "of vertical blanking, at full width with AXI read latency 400: bit-exact, tready high and "
-             "every row at the lag of the pacing rule (needs the rectifier).", future=True,
+             "every row between its deadline and the bound on late rows (needs the rectifier).", future=True,
              axi_rd_latency=400, frame_blank=3968, **LAG)
     seam_case(c, seed)
     info = c.build(outdir)
-    add_config(outdir, lag_register_slack=0, check_lag_limit=0, check_lag_step=0,
+    # The late rows are held to the specification's bound on rows whose words are late, at the ports.
+    add_config(outdir, lag_register_slack=0, check_lag_limit=0, check_lag_step=0, check_lag_rule=0,
+               check_pace=1, check_pace_limit=0, check_pace_step=0,
                min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
     return info
 
@@ -680,7 +682,7 @@ BAND = dict(width=1920, height=128, num_disp=128)
 @case("lag_band_step_future")
 def lag_band_step_future(seed, outdir):
     # The reach goes from 0 to 123 over 127 rows, but its four stalls 8 rows apart build a
-    # backlog of 12,672 cycles against the envelope's 4P - PACE_FLOOR = 11,136, so the map is
+    # backlog of 12,672 cycles against the envelope's 4P - PACE_FLOOR = 7,296, so the map is
     # outside the envelope and neither the 16P limit nor the 64-cycle change is promised.
     c = Case("lag_band_step_future", "Both eyes at v = y down to row 64 and at v = y - 4 from row 96, "
              "at full width with AXI read latency 400, outside the map envelope by its backlog: "
@@ -1515,7 +1517,7 @@ def gate_pair_cancel(seed, outdir):
     start = int(c.simulate().output_frames()[0].deadline[100]) - c.width
     info = c.build(outdir)
     add_config(outdir, out_hold_start=start, out_hold_cycles=CANCEL_HOLD_LINES * c.line_period,
-               expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+               min_read_bursts=2 * grid_bursts(c))
     return info
 
 
@@ -1677,8 +1679,33 @@ def out_hold_shift_down_future(seed, outdir):
     start = source_row + gsn_pace.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
     hold = OUT_HOLD_LINES * c.line_period
     c.add_scene(random_scene(c, seed))
-    return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_pace_ready=0,
-                     check_lag_limit=0, check_lag_step=0, pace_hold_row=OUT_HOLD_ROW)
+    return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_lag_limit=0,
+                     check_lag_step=0, pace_hold_row=OUT_HOLD_ROW)
+
+
+SLOW_HOLD_ROW = 12
+SLOW_PERIOD = 6666
+
+
+@case("out_hold_p6666")
+def out_hold_p6666(seed, outdir):
+    # At P = 6,666 the rows after the late ones wait for K up to about 4P - PACE_FLOOR, more
+    # than the four-row output buffer holds, so their words wait in refinement's record ring.
+    # The frame ends before the lag is back at L, so the limit is checked from the first row
+    # back within 16P.
+    c = Case("out_hold_p6666", "Identity grids at 1920 x 72 and line period 6666, m_axis_out_tready low "
+             f"for 20 line periods from row {SLOW_HOLD_ROW} and then high: every word bit-exact, no input "
+             "beat refused, and the rows after the release within the bound on late rows and back on "
+             "their deadlines once it is no later.", line_blank=SLOW_PERIOD - 2 * 1920, axi_rd_latency=400,
+             check_tready=0, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    c.done_slack = OUT_HOLD_LINES * c.line_period + 20000
+    source_row = c.frame_start(0) + SLOW_HOLD_ROW * c.line_period + 2 * (c.width - 1)
+    start = source_row + gsn_pace.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
+    c.add_scene(random_scene(c, seed))
+    return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=OUT_HOLD_LINES * c.line_period,
+                     check_lag_limit=0, check_lag_step=0, pace_hold_row=SLOW_HOLD_ROW)
 
 
 @case("lag_layout_crowded_steps_future")

@@ -446,12 +446,13 @@ class Checker:
             self.notes.append("input tready never low while a beat was offered")
 
     def check_deadlines(self):
-        """Every row's last pixel against the deadline rule of the specification.
+        """Every row's last pixel against the deadline rule and the late-row bound of the specification.
 
-        No row may end before its deadline. A row inside the envelope with the
-        output ready must end on it. Rows may end later only outside the
-        envelope, where their data may be late, or where the output held them,
-        up to the first row back on its deadline after the hold.
+        No row may end before its deadline. With the output ready from the first
+        line time of row y - 2 to the end of row y, row y ends by
+        max(deadline(y), leave(y - 2) + 4W + 16), so exactly on its deadline where
+        that bound is not later. Rows 0 and 1 of a frame outside the envelope and
+        frames with late grid rows have no bound.
         """
         width = self.info["width"]
         num_disp = self.info["num_disp"]
@@ -460,7 +461,11 @@ class Checker:
         hold_end = hold_start + self.config.get("out_hold_cycles", 0)
         if self.config.get("out_ready_pct", 100) != 100:
             raise CaseError("the deadline check needs the output ready outside the hold of the case")
-        previous = None
+        late_grid = "GRID_UNDERRUN" in self.info["errors"]
+        if late_grid:
+            self.notes.append("late grid rows: no late-row bound, deadlines checked as the earliest end only")
+        previous, previous_due = (None, None), (None, None)
+        never = np.iinfo(np.int64).min // 2
         for frame in sorted(self.pace):
             entry = self.pace[frame]
             if frame > 0 and frame - 1 not in self.pace:
@@ -468,37 +473,39 @@ class Checker:
             leave = entry["leave"]
             reach = self.model[f"reach_{frame}"]
             due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
-                                     previous_leave=previous)
-            previous = int(leave[-1])
-            entry["deadline"] = due
+                                     previous_leave=previous[1])
+            bound = gsn_pace.late_bound(due, leave, width, previous)
+            entry["deadline"], entry["bound"] = due, bound
+
+            # The output must be ready from the first line time of row y - 2 to the end of row y.
+            before = np.array([never if value is None else value for value in previous_due], dtype=np.int64)
+            opens = np.concatenate((before, due))[:len(due)] - 2 * (width - 1)
+            held = (opens < hold_end) & (leave >= hold_start) if hold_end > hold_start else np.zeros(len(due), bool)
+            bounded = ~held & (not late_grid)
+            if not entry["envelope"]["inside"]:
+                bounded[:2] = False
+            previous, previous_due = (int(leave[-2]), int(leave[-1])), (int(due[-2]), int(due[-1]))
+
             late = leave - due
-            held = np.zeros(len(leave), dtype=bool)
-            if hold_end > hold_start:
-                first = due - 2 * (width - 1)
-                hit = np.flatnonzero((first < hold_end) & (leave >= hold_start))
-                if hit.size:
-                    back = np.flatnonzero((np.arange(len(leave)) > hit[-1]) & (late == 0))
-                    stop = back[0] if back.size else len(leave)
-                    held[hit[0]:stop] = True
-            inside = entry["envelope"]["inside"]
             early = np.flatnonzero(late < 0)
-            excused = held | (not inside)
-            wrong = np.flatnonzero((late > 0) & ~excused)
+            over = np.flatnonzero(bounded & (leave > bound))
+            behind = bound > due
             self.notes.append(f"frame {frame}: {int((late == 0).sum())} rows end on their deadline, "
-                              f"{int((late > 0).sum())} later (up to {int(max(late.max(), 0))} cycles"
-                              + (f", rows {int(np.flatnonzero(held)[0])} to {int(np.flatnonzero(held)[-1])} "
-                                 f"held by the output" if held.any() else "")
-                              + f"), {early.size} earlier")
+                              f"{int((late > 0).sum())} later (up to {int(max(late.max(), 0))} cycles), "
+                              f"{early.size} earlier; {int(behind.sum())} rows with a late-row bound past "
+                              f"their deadline, {int((~bounded).sum())} rows without a bound"
+                              + (f" (rows {int(np.flatnonzero(held)[0])} to {int(np.flatnonzero(held)[-1])} "
+                                 f"held by the output)" if held.any() else ""))
             if not check:
                 continue
             for row in early[:5]:
                 self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {-late[row]} cycles before "
                           f"its deadline {due[row]}")
-            for row in wrong[:5]:
-                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {late[row]} cycles after its "
-                          f"deadline {due[row]}, inside the envelope with the output ready")
-            if early.size + wrong.size > 10:
-                self.fail(f"frame {frame}: {early.size} rows early and {wrong.size} late in all")
+            for row in over[:5]:
+                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {leave[row] - bound[row]} "
+                          f"cycles after max(deadline {due[row]}, leave(y - 2) + 4W + 16) = {bound[row]}")
+            if early.size + over.size > 10:
+                self.fail(f"frame {frame}: {early.size} rows early and {over.size} past their bound in all")
 
 
 def main():
