@@ -425,3 +425,48 @@ K12  With the lag held near 16P after a late row, at  Low      The specification
      fills (4.1 and 4.5 rows) and the output holds             holds the pipeline
      the pipeline although it is ready
 ==== ================================================ ======== ================================================== ==========================================
+
+Checks at the ports of the write gate and the late rows
+-------------------------------------------------------
+
+The port check of the hold rule, the top-level cases of the write gate's
+windows and the model's pacing rule were worked over once more from the
+specification alone, after the floor and the bound on late rows were restated.
+Each finding below was shown by a run, and the failing cases are in the
+known-issues list.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+V1   The hold check counted a row as needed until its Low      Fixed in the checker. A row is needed until the    ``check_case.py`` on every hold case. In a
+     last word had left the output, so a hold that             model's read bound, the last rectified row that    scratch copy a write bound 4 rows high
+     outlasted the rectifiers' read of a row by less           both eyes have read once output row y has left     fails ``tb_gate_fold`` (margin -1 row) and
+     than the rows inside the datapath passed                  (row y + 3, or y + 3 plus the longest down arm     ``tb_rect_left_grid_underrun_held``, and a
+                                                               less one with the vertical vote)                   read bound 24 rows high fails
+                                                                                                                  ``tb_gate_fold`` and ``tb_gate_pair_fold``
+V2   Left eye at v = y - 70 and right eye the         High     Open, an RTL fault for the rectifier's owner       ``tb_gate_pair_far`` (32 x 160, known
+     identity, one pixel a cycle without blanking:                                                                issue)
+     the right rectifier starts row 104 of frame 0
+     without its reach (``a_start_reach``) and the
+     run stops after 2,581 words, all exact
+V3   Left eye at v = y + 40 falling by 36 rows over   High     Open, an RTL fault. Every refused beat was within   ``tb_gate_pair_fold`` (32 x 160, known
+     rows 96 to 127, right eye the identity, one               the hold rule (smallest margin 22 rows)            issue)
+     pixel a cycle without blanking: frame 0 leaves
+     exact, frame 1 never leaves
+V4   The maps of V2 at sensor rate, output held 260   High     Open, an RTL fault. Every refused beat was within   ``tb_gate_pair_cancel`` (32 x 160, known
+     line periods from row 100 and frame 1 cancelled           the hold rule (smallest margin 59 rows)            issue)
+     by an unpaired start of frame: the left eye
+     refuses one beat of frame 2 for 90,308 cycles
+     and frame 2 never leaves
+V5   Left grid (v = y - 4) held until frame 0 has     High     Open, an RTL fault. The left luma is exact, so     ``tb_rect_left_grid_underrun_held`` (1920
+     left, right grid the identity, 1920 x 72: the             the left rows are identity underruns as specified  x 72, known issue)
+     right eye refuses a beat of row 66 for 85,838             and the fault lies elsewhere
+     cycles, until the grid reads return, while no
+     word has left; rows 58 to 71 then hold 7,562
+     wrong words and frame 1 never leaves
+V6   With the floor counted from the complete newest  Medium   Open in the specification. The rule gives the      ``test_shift_down_group_above_floor`` of
+     row, the floors of rows 1181 to 1183 of v = y +           lags 55,424 to 63,104 for this map, while the      the model's self-test (``make
+     4 at full size (P = 3968) lie 64 to 192 cycles            envelope section still quotes 55,232 to 62,912     model-selftest``)
+     above the ramp ahead of the bottom group, and K           and names only a step of two near the group as a
+     then brings row 1199 to L + 192 = 63,104                  floor above U
+==== ================================================ ======== ================================================== ==========================================
