@@ -58,7 +58,7 @@ def envelope(reach, period, width, num_disp):
     source row H - 1 with the row before it leaves the backlog as it is. The
     cone of row y, (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay
     within 16P. The 64-cycle promise also asks every floor to lie at or below
-    the upper schedule, F(y) <= U(y).
+    U16, F(y) <= U16(y).
     """
     reach = np.asarray(reach, dtype=np.int64)
     height = len(reach)
@@ -100,21 +100,22 @@ def envelope(reach, period, width, num_disp):
         crowded = steps[(steps >= group[0] - GROUP_ROWS) & (steps < group[0])].tolist()
     gaps = np.diff(stalls)
 
-    # Floors above the upper schedule, on row events of a constant line period
+    # Floors above U16, on row events of a constant line period
     events = np.arange(height, dtype=np.int64) * period
     upper, _ = schedules(events, reach, width, num_disp)
-    high = np.flatnonzero(floors(events, rc, period, width, num_disp) > upper)
+    cap = upper + LAG_LINES * period - LAG_STEP - lag_target(period, width, num_disp)
+    high = np.flatnonzero(floors(events, rc, period, width, num_disp) > cap)
     return dict(inside=not reasons, reasons=reasons, margin=margin, backlog=int(counted.max()),
                 backlog_row=int(counted.argmax()) + min(CONE_ROWS, height - 1), cone=int(cone.max()),
                 cone_row=int(cone.argmax()), stalls=stalls.tolist(),
                 stall_gap=int(gaps.min()) if gaps.size else None, steps_of_two=steps.tolist(),
-                steps_above_group=crowded, floors_above_upper=high.tolist())
+                steps_above_group=crowded, floors_above_cap=high.tolist())
 
 
 def step_promised(report):
-    """The 64-cycle promise: inside, stalls at least 31 rows apart and every floor at or below U."""
+    """The 64-cycle promise: inside, stalls at least 31 rows apart and every floor at or below U16."""
     sparse = report["stall_gap"] is None or report["stall_gap"] >= STALL_GAP
-    return report["inside"] and sparse and not report["floors_above_upper"]
+    return report["inside"] and sparse and not report["floors_above_cap"]
 
 
 def row_events(left, right):

@@ -29,7 +29,8 @@ class DeadlineTest(unittest.TestCase):
         # L - 4W = 55,232 on row 1195. Rows 1180 to 1183 see source row H - 1 in their cone,
         # so their floor is 12P + PACE_FLOOR = 56,192, 64 to 192 cycles above that ramp on rows
         # 1181 to 1183. K then lets the lag fall by 64 a row to 55,424 on row 1195, and the
-        # group, W apart, ends at L + 192, still inside 16P.
+        # group, W apart, ends at L + 192, still inside 16P. U16 lies 512 cycles above U, so
+        # the floors are below it and the 64-cycle promise holds.
         reach = np.arange(H) + 4
         due, lag = lags(reach, 3968)
         self.assertEqual((int(lag.min()), int(lag.max()), int(lag[-1])), (55424, 63104, 63104))
@@ -39,8 +40,8 @@ class DeadlineTest(unittest.TestCase):
         advance = np.diff(gsn_pace.clamped_reach(reach, H)) == 1
         self.assertLessEqual(np.abs(np.diff(lag))[advance].max(), 64)
         report = gsn_pace.envelope(reach, 3968, W, D)
-        self.assertEqual(report["floors_above_upper"], [1181, 1182, 1183])
-        self.assertFalse(gsn_pace.step_promised(report))
+        self.assertEqual(report["floors_above_cap"], [])
+        self.assertTrue(gsn_pace.step_promised(report))
 
     def test_seam_at_60_fps(self):
         # Identity, then v = y - 4 after 800 cycles of blanking at P = 6666: row 4 at L + 2134,

@@ -432,8 +432,8 @@ class Checker:
                     self.fail(f"frame {frame}: {bad.size} rows move by more than {gsn_pace.LAG_STEP} in all")
             elif check_step:
                 self.notes.append(f"frame {frame}: the 64-cycle change is not promised (reach stalls closer "
-                                  f"than {gsn_pace.STALL_GAP} rows or a step of two in the "
-                                  f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
+                                  f"than {gsn_pace.STALL_GAP} rows or floors above U16 on rows "
+                                  f"{report['floors_above_cap'][:4]})")
         self.check_deadlines()
         holds = read_holds(self.path("holds.txt"))
         if not self.config.get("check_pace_ready", 1):
