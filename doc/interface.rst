@@ -613,18 +613,19 @@ builds a backlog of about 12,000 cycles at P = 3968, so it is outside.
 The 64-cycle promise between consecutive rows whose reach advances by one is
 made for maps inside the envelope whose reach stalls (two rows with one reach
 inside the image) at least 31 rows apart, and whose floors lie at or below
-the upper schedule, ``F(y) <= U(y)`` on every row. A stall costs the rows
-ahead of it W, which 30 rows at 64 cycles make up. For example, a reach of
-``y - y // 31`` keeps every lag within L and moves it by at most 64 cycles
-where the reach advances by one. Where a floor lies above U, the target
-follows the floor and the lag falls back to U below it by more than 64 cycles
-a row. This happens where a step of two comes shortly above a group of rows
-that share source row H - 1. The step puts the 12 rows above it on a floor
-13P + PACE_FLOOR after their source rows (60,160 cycles at full size with
-P = 3968), while the ramp ahead of a bottom group of five rows has row
-H - 5 - k at L - 4W + 64k. So at full size a step of two in the 76 rows above
-such a group breaks the promise, and at the layout size one in the 22 rows
-above it.
+U16, ``F(y) <= U16(y)`` on every row. A stall costs the rows ahead of it W,
+which 30 rows at 64 cycles make up. For example, a reach of ``y - y // 31``
+keeps every lag within L and moves it by at most 64 cycles where the reach
+advances by one. A floor above U makes the target follow the floor, and K
+then holds the rows below it at most 64 cycles a row lower, so their lag can
+end above L, by at most ``16P - 64 - L``. A floor above U16 is more than K may
+hold, and the lag falls back by more than 64 cycles a row. That happens where
+a step of two comes shortly above a group of rows that share source row
+H - 1. The step puts the 12 rows above it on a floor 13P + PACE_FLOOR after
+their source rows (60,160 cycles at full size with P = 3968), while the ramp
+ahead of a bottom group of five rows has row H - 5 - k at L - 4W + 64k. So at
+full size a step of two in the 67 rows above such a group breaks the promise,
+and at the layout size, where U16 = U, a step in the 21 rows above it.
 
 At the top and bottom of a frame the groups are limited by their data. With
 both eyes at v = y - 4, rows 0 to 4 share source row 0, X(4) = 7,680 and
