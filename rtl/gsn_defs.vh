@@ -71,11 +71,12 @@
     ((`GSN_PACE_NEED(width, disp) < `GSN_PACE_CAP(width)) ? `GSN_PACE_NEED(width, disp) : \
     `GSN_PACE_CAP(width))
 
-// Data-ready floor of a row past the source row of its cone. The margin over
-// 2W + 4D covers the pipeline from the pair's last column to the pacer, and is
+// Data-ready floor of a row past the source row of its cone. The census takes
+// a pair only once its newest row is complete, and the pair then takes 4W. The
+// margin over 4W + 4D covers the rest of the pipeline up to the pacer, and is
 // calibrated on the pacing tests.
 `define GSN_PACE_FLOOR_MARGIN 384
-`define GSN_PACE_FLOOR(width, disp) (2 * (width) + 4 * (disp) + `GSN_PACE_FLOOR_MARGIN)
+`define GSN_PACE_FLOOR(width, disp) (4 * (width) + 4 * (disp) + `GSN_PACE_FLOOR_MARGIN)
 
 // P is the shortest of a frame's first min(4, H - 1) line periods
 `define GSN_PERIOD_LINES 4
