@@ -15,7 +15,7 @@ from pathlib import Path
 LAG_STEP = 64
 AHEAD_MAX = 320
 CONE_ROWS = 12
-FLOOR_MARGIN = 384      # PACE_FLOOR = 2W + 4D + FLOOR_MARGIN
+FLOOR_MARGIN = 384      # PACE_FLOOR = 4W + 4D + FLOOR_MARGIN
 FRAMER_LATENCY = 4      # a row pulse comes this long after its last beat at the ports
 SEQ_LATENCY = 8         # row event to the start of a rectified row
 PIPE_LATENCY = 712      # census, aggregation, select, left-right delay and refine
@@ -68,7 +68,7 @@ class Datapath:
     """Row starts and refine output times of the datapath, from the schedule
     of the architecture: rows stream behind their newest source row, so they
     start 2W before it is in and end no earlier than it, at one pixel a cycle
-    otherwise. Pairs start once row 2p + 4 has started (or, past the frame,
+    otherwise. Pairs start once row 2p + 4 is complete (or, past the frame,
     once the event of source row Rc(2p) + 4 has passed) and issue 4W apart. A
     word of row y is voted once row y + 8 has passed its column, and the last
     eight rows are voted by tail jobs of two rows after the last pair, at
@@ -85,17 +85,19 @@ class Datapath:
     def frame(self, events, reaches, period):
         width, height = self.width, self.height
         starts = []
+        ends = []
         for row in range(height):
             source = events[clamp(reaches[row], height)]
             start = max(source - 2 * width + SEQ_LATENCY, self.rect_free)
             starts.append(start)
             self.rect_free = max(start + width * self.rect_cycles, source + SEQ_LATENCY)
+            ends.append(self.rect_free)
         pair_time = 4 * width
         pairs = []
         for pair in range((height + 1) // 2):
             ahead = 2 * pair + 4
             if ahead <= height - 1:
-                ready = starts[ahead] + SEQ_LATENCY
+                ready = ends[ahead] + SEQ_LATENCY
             else:
                 # Past the frame the pair waits for source row Rc(2p) + 4,
                 # virtual beyond the last row
@@ -104,7 +106,7 @@ class Datapath:
                     wait = events[source]
                 else:
                     wait = events[height - 1] + (source - height + 1) * period
-                ready = max(starts[height - 1], wait) + SEQ_LATENCY
+                ready = max(ends[height - 1], wait) + SEQ_LATENCY
             start = max(ready, self.pair_free)
             pairs.append(start)
             self.pair_free = start + pair_time
@@ -131,6 +133,20 @@ class Datapath:
             else:
                 words.append((start + REFINE_LATENCY + TAIL_CYCLES * width, 1, reserve, start, 2))
         return starts, words
+
+
+def hold_window(args, frames, width, disp):
+    """The output hold, from the first line time of row hold_row of frame 0 at
+    its lag target, for hold_lines line periods, or None."""
+    if not args.hold_lines:
+        return None
+    frame = frames[0]
+    events = frame["events"]
+    period = line_period(events)
+    lag = 12 * period + min(7 * width + 4 * disp + 1344, 8 * width + 448)
+    row = args.hold_row
+    start = events[clamp(frame["reaches"][row], len(events))] + lag - 2 * (width - 1)
+    return start, start + args.hold_lines * period
 
 
 def make_case(args):
@@ -166,6 +182,10 @@ def make_case(args):
     return schedule, ahead, rows, frames
 
 
+def pace_floor(width, disp):
+    return 4 * width + 4 * disp + FLOOR_MARGIN
+
+
 def line_period(events):
     """P of a frame, the smallest of its first line periods."""
     return min(events[k] - events[k - 1] for k in range(1, min(4, len(events) - 1) + 1))
@@ -175,16 +195,15 @@ def targets(frame, width, disp):
     """target(y) of every row of one frame, from the recursion of the
     specification: the later of the upper bound U and the floor bound Lo.
     Also U16(y), the same recursion as U from Ev + 16P - 64, which caps the
-    late-row term."""
+    late-row term, and the floors."""
     height = len(frame["reaches"])
     events = frame["events"]
     period = line_period(events)
     lag = 12 * period + min(7 * width + 4 * disp + 1344, 8 * width + 448)
-    pace_floor = 2 * width + 4 * disp + FLOOR_MARGIN
     reach = [clamp(r, height) for r in frame["reaches"]]
     event = [events[r] for r in reach]
-    floor = [event[i] + max(reach[min(i + CONE_ROWS, height - 1)] - reach[i], 0) * period + pace_floor
-             for i in range(height)]
+    floor = [event[i] + max(reach[min(i + CONE_ROWS, height - 1)] - reach[i], 0) * period +
+             pace_floor(width, disp) for i in range(height)]
     result = []
     caps = []
     ahead = min(AHEAD_MAX, width)
@@ -206,47 +225,48 @@ def targets(frame, width, disp):
             lower = max(floor[i], lower - event[i + 1] + event[i] - LAG_STEP) if step_one else floor[i]
         result.append(max(upper, lower))
         caps.append(cap)
-    return result, caps, lag, reach
+    return result, caps, lag, reach, floor
 
 
-def envelope(frame, width, disp):
+def envelope(frame, width, disp, caps, floors):
     """Whether a frame's map lies inside the envelope of the specification,
     and whether the 64-cycle promise is made for it."""
     height = len(frame["reaches"])
     period = line_period(frame["events"])
-    pace_floor = 2 * width + 4 * disp + FLOOR_MARGIN
     raw = frame["reaches"]
     reach = [clamp(r, height) for r in raw]
     notes = []
     if raw[0] < -4 or raw[-1] > height + 3:
         notes.append("ends reach more than 4 rows past the image")
-    # The top group, the rows on source row 0, costs W a row. The bottom
-    # group, which shares source row H - 1, leaves the backlog unchanged.
-    backlog = width if reach[0] == 0 else 0
-    worst = backlog
+    # Rows 1 to 4 come before the first pair and cost the rectifier W each,
+    # every later row costs the pairs 2W, and the rows that share source row
+    # H - 1 leave the backlog unchanged. Only the rows from 12 on are newest
+    # rows of pairs that vote an output row.
+    backlog = 0
+    worst = 0
     for y in range(1, height):
-        if reach[y] == 0:
-            backlog = (y + 1) * width
-        elif reach[y] == reach[y - 1] == height - 1:
+        cost = width if y <= 4 else 2 * width
+        if reach[y] == reach[y - 1] == height - 1:
             continue
-        else:
-            backlog = max(0, backlog + 2 * width - (reach[y] - reach[y - 1]) * period)
-        worst = max(worst, backlog)
-    if worst > 4 * period - pace_floor:
-        notes.append(f"backlog {worst} over {4 * period - pace_floor}")
+        backlog = max(0, backlog + cost - (reach[y] - reach[y - 1]) * period)
+        if y >= CONE_ROWS:
+            worst = max(worst, backlog)
+    if worst > 4 * period - pace_floor(width, disp):
+        notes.append(f"backlog {worst} over {4 * period - pace_floor(width, disp)}")
     cone = max(reach[min(y + CONE_ROWS, height - 1)] - reach[y] for y in range(height))
-    if cone * period + pace_floor > 16 * period:
+    if cone * period + pace_floor(width, disp) > 16 * period:
         notes.append(f"a cone gains {cone} rows")
     inside = not notes
     stalls = [y for y in range(1, height) if reach[y] == reach[y - 1] and 0 < reach[y] < height - 1]
-    group = min((y for y in range(height) if reach[y] == height - 1), default=height)
-    steps = [y for y in range(1, height) if reach[y] - reach[y - 1] >= 2]
     promise = inside
     if any(later - earlier < 31 for earlier, later in zip(stalls, stalls[1:])):
         notes.append("reach stalls closer than 31 rows")
         promise = False
-    if any(group - 16 <= y < group for y in steps):
-        notes.append("a step of two in the 16 rows above the last group")
+    # K holds the rows below a floor above U at most 64 cycles a row lower,
+    # up to U16
+    above = [y for y in range(height) if floors[y] > caps[y]]
+    if above:
+        notes.append(f"{len(above)} floors above U16, from row {above[0]}")
         promise = False
     return inside, promise, notes
 
@@ -257,17 +277,25 @@ def check(args):
     leaves = {}
     lags = {}
     freezes = None
+    freeze_runs = []
+    occupancy = {}
+    hold = hold_window(args, frames, width, disp)
+    held_rows = set()
+    recovered = None
     extra = []
     shifts = {}
     with open(Path(args.out) / "rows.log") as log:
         for line in log:
             fields = line.split()
             if fields[0] == "row":
-                frame, row, leave, lag = (int(f) for f in fields[1:5])
+                frame, row, leave, lag, ring, words = (int(f) for f in fields[1:7])
                 leaves[frame, row] = leave
                 lags[frame, row] = lag
+                occupancy[frame, row] = (ring, words)
             elif fields[0] == "freezes":
                 freezes = int(fields[1])
+            elif fields[0] == "freeze_run":
+                freeze_runs.append((int(fields[1]), int(fields[2])))
             elif fields[0] == "shift":
                 shifts[int(fields[1]), int(fields[2])] = int(fields[3])
             else:
@@ -276,7 +304,7 @@ def check(args):
     height = args.height
     if freezes is None:
         failures.append("no freeze count in the log")
-    elif freezes != 0:
+    elif freezes != 0 and hold is None:
         failures.append(f"pipeline frozen for {freezes} cycles with the output ready")
     if len(leaves) != len(frames) * height:
         failures.append(f"{len(leaves)} rows left, expected {len(frames) * height}")
@@ -286,11 +314,11 @@ def check(args):
     tightest = None
     summary = []
     for index, frame in enumerate(frames):
-        target, caps, lag_target, reach = targets(frame, width, disp)
+        target, caps, lag_target, reach, floors = targets(frame, width, disp)
         limit = 16 * frame["period"]
         frame_lags = []
         events = frame["events"]
-        inside, promise, notes = envelope(frame, width, disp)
+        inside, promise, notes = envelope(frame, width, disp, caps, floors)
         if notes:
             summary.append(f"frame {index}: " + ", ".join(notes) + (
                 "" if inside else ", outside the envelope, limits not checked"))
@@ -313,6 +341,14 @@ def check(args):
                 failures.append(f"frame {index} row {y}: ROW_LAG {lags[index, y]}, expected {lag}")
             if tightest is None or deadline - data_end < tightest[0]:
                 tightest = (deadline - data_end, index, y)
+            # Rows from the first one due in the output hold up to the first
+            # one back on its deadline after it leave as the hold allows
+            if hold is not None and recovered is None and leave >= hold[0]:
+                if leave > deadline or deadline - 2 * (width - 1) < hold[1]:
+                    held_rows.add((index, y))
+                    previous_leave = leave
+                    continue
+                recovered = (index, y, leave)
             if data_end <= deadline:
                 if leave != deadline:
                     failures.append(f"frame {index} row {y}: left at {leave}, deadline {deadline}")
@@ -324,7 +360,9 @@ def check(args):
                                     f"deadline {deadline}, data in by {data_end}")
             if inside and lag > limit:
                 failures.append(f"frame {index} row {y}: lag {lag} over 16P = {limit}")
-            if (promise and y > 0 and reach[y] == reach[y - 1] + 1 and
+            # Down from the cap U16 after an output hold the lag may fall faster
+            settled = (index, y - 1) not in held_rows and frame_lags[y - 1] <= limit - LAG_STEP
+            if (promise and settled and y > 0 and reach[y] == reach[y - 1] + 1 and
                     abs(lag - frame_lags[y - 1]) > LAG_STEP):
                 failures.append(f"frame {index} row {y}: lag changes by {lag - frame_lags[y - 1]}")
             previous_leave = leave
@@ -341,6 +379,28 @@ def check(args):
         print(f"pace_golden: tightest row frame {tightest[1]} row {tightest[2]}, data in "
               f"{tightest[0]} cycles before its deadline")
     print(f"pace_golden: freeze cycles {freezes}, " + ", ".join(extra))
+    if hold is not None:
+        # After the output hold, from the first row back on its deadline: the
+        # pipeline must not freeze with the output ready, and we report what
+        # the record ring and the output buffer held at each row's end.
+        print(f"pace_golden: output held from cycle {hold[0]} to {hold[1]}, {len(held_rows)} rows "
+              f"leave as the hold allows")
+        if recovered is None:
+            failures.append("no row back on its deadline after the output hold")
+        else:
+            after = [key for key in occupancy if key[0] > recovered[0] or
+                     (key[0] == recovered[0] and key[1] >= recovered[1])]
+            ring_after = max(occupancy[key][0] for key in after)
+            words_after = max(occupancy[key][1] for key in after)
+            late_freezes = sum(end - max(begin, recovered[2]) for begin, end in freeze_runs
+                               if end > recovered[2])
+            print(f"pace_golden: from frame {recovered[0]} row {recovered[1]} on, back on its deadline "
+                  f"at {recovered[2]}: {late_freezes} freeze cycles, record ring up to {ring_after} rows "
+                  f"and output buffer up to {words_after} words ({words_after / width:.2f} rows) at row "
+                  f"ends")
+            if late_freezes:
+                failures.append(f"pipeline frozen for {late_freezes} cycles with the output ready after "
+                                f"the rows were back on their deadlines")
     for line in failures[:20]:
         print("pace_golden: " + line)
     if failures:
@@ -368,8 +428,10 @@ def generate(args):
             handle.write(f"{tag} {row} {first_word} {step} {reserve} {job} {gate}\n")
         handle.write("-1 0 0 0 0 0 0\n")
     last = rows[-1][2] + 4 * args.width + 40 * args.period
+    hold = hold_window(args, frames, args.width, args.disp)
     with open(out / "plusargs", "w") as handle:
-        handle.write(f"+rows={len(rows)} +end={last}\n")
+        handle.write(f"+rows={len(rows)} +end={last}" +
+                     (f" +hold_start={hold[0]} +hold_cycles={hold[1] - hold[0]}" if hold else "") + "\n")
     print(f"pace_golden: {len(frames)} frames, maps {args.maps}, P {args.period}, "
           f"blanking {args.blank}, gap before line 1 {args.gap}, "
           f"rectifier {args.rect_cycles} cycles a pixel")
@@ -388,6 +450,9 @@ def main():
     parser.add_argument("--blank", type=int, default=0, help="extra cycles between frames")
     parser.add_argument("--gap", type=int, default=0, help="extra cycles before line 1 of every frame")
     parser.add_argument("--rect-cycles", type=int, default=1)
+    parser.add_argument("--hold-row", type=int, default=300,
+                        help="row of frame 0 whose first line time starts the output hold")
+    parser.add_argument("--hold-lines", type=int, default=0, help="line periods of output hold, 0 for none")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if args.command == "generate":

@@ -24,8 +24,16 @@ module tb_gsn_top_pace;
   int end_cycle;
   int failures = 0;
 
+  // Output hold, m_axis_out_tready low from hold_start for hold_cycles
+  int hold_start = 0;
+  int hold_cycles = 0;
+
   // Row events
   logic [TIME_W-1:0] cycle;
+  logic out_tready;
+
+  assign out_tready = !(hold_cycles > 0 && int'(cycle) >= hold_start &&
+                        int'(cycle) < hold_start + hold_cycles);
   logic row_done_left = 1'b0;
   logic row_done_left_tag = 1'b0;
   logic row_done_right = 1'b0;
@@ -160,7 +168,7 @@ module tb_gsn_top_pace;
       .target_late      (target_late),
       .m_axis_out_tdata (tdata),
       .m_axis_out_tvalid(tvalid),
-      .m_axis_out_tready(1'b1),
+      .m_axis_out_tready(out_tready),
       .m_axis_out_tuser (tuser),
       .m_axis_out_tlast (tlast),
       .map_valid        (map_valid),
@@ -309,6 +317,8 @@ module tb_gsn_top_pace;
 
   int waits = 0;
   int freezes = 0;
+  int ring_held = 0;
+  int freeze_from = -1;
   int ring_peak = 0;
   int word_index = 0;
   int word_col = 0;
@@ -322,7 +332,7 @@ module tb_gsn_top_pace;
       int index, col, held, shift;
       index = word_index;
       col = word_col;
-      if (out_valid && !out_ready) waits++;
+      if (out_valid && !out_ready && out_tready) waits++;
       if (out_valid && out_ready) begin
         if (col == W - 1) begin
           if (word_gate[index] != 0)
@@ -359,8 +369,19 @@ module tb_gsn_top_pace;
 
       while (reserved < word_reserve.size() && word_reserve[reserved] <= int'(cycle)) reserved++;
       held = reserved - index;
+      ring_held = held;
       if (held > ring_peak) ring_peak = held;
-      if (held > RING_ROWS) freezes++;
+
+      // A freeze counts only with the output ready. Each run of freeze
+      // cycles is logged, so that the check can take those after an output
+      // hold apart.
+      if (held > RING_ROWS && out_tready) begin
+        freezes++;
+        if (freeze_from < 0) freeze_from = int'(cycle);
+      end else if (freeze_from >= 0) begin
+        $fdisplay(log_file, "freeze_run %0d %0d", freeze_from, int'(cycle));
+        freeze_from = -1;
+      end
     end
   end
 
@@ -385,7 +406,7 @@ module tb_gsn_top_pace;
   end
 
   always @(posedge clk) begin
-    if (rst_n && tvalid) begin
+    if (rst_n && tvalid && out_tready) begin
       int row, col;
       row = (beats / W) % H;
       col = beats % W;
@@ -407,7 +428,8 @@ module tb_gsn_top_pace;
       beats++;
     end
     if (rst_n && row_lag_valid) begin
-      $fdisplay(log_file, "row %0d %0d %0d %0d", leave_frame, leave_row, leave_cycle, row_lag);
+      $fdisplay(log_file, "row %0d %0d %0d %0d %0d %0d", leave_frame, leave_row, leave_cycle, row_lag,
+                ring_held, int'(u_pacer.count_reg));
       lag_rows++;
     end
   end
@@ -416,6 +438,8 @@ module tb_gsn_top_pace;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "tb_gsn_top_pace: +dir= missing");
     if (!$value$plusargs("rows=%d", total_rows)) $fatal(1, "+rows= missing");
     if (!$value$plusargs("end=%d", end_cycle)) $fatal(1, "+end= missing");
+    void'($value$plusargs("hold_start=%d", hold_start));
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
     log_file = $fopen({dir, "/rows.log"}, "w");
 
     load_stimulus();

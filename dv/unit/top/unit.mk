@@ -78,7 +78,8 @@ PACE_TB := dv/unit/top/tb_gsn_top_pace.sv
 PACE_SIZE := --width 1920 --height 1200 --disp 128
 
 # Runs: name, line period, maps of the frames, extra blanking between frames,
-# rectifier cycles a pixel, extra cycles before line 1 of each frame.
+# rectifier cycles a pixel, extra cycles before line 1 of each frame, and
+# optionally the line periods of an output hold from row 300 of frame 0.
 # identity_rows and stall_rows repeat identity_p3968 and stall, since the stub
 # hands refined words on column by column as the engine does.
 PACE_RUNS := \
@@ -99,26 +100,29 @@ PACE_RUNS := \
   stall31:3968:stall31,stall31:0:1:0 \
   crowd:3968:crowd,crowd:0:1:0 \
   bottom_late:3968:bottom_late,bottom_late:0:1:0 \
-  bottom_stalls:3968:bottom_stalls,bottom_stalls:0:1:0
+  bottom_stalls:3968:bottom_stalls,bottom_stalls:0:1:0 \
+  hold_p3968:3968:identity,identity:0:1:0:10 \
+  hold_p5000:5000:identity,identity:0:1:0:10 \
+  hold_p6666:6666:identity,identity:0:1:0:10
 
 TEST_BUILDS += $(BUILD)/pace/sim
 $(BUILD)/pace/sim: rtl/gsn.f $(wildcard rtl/*.v rtl/*.vh) $(CHECKERS) $(PACE_TB)
 	$(call verilator_build,pace,tb_gsn_top_pace,+define+GSN_IMG_WIDTH=1920 +define+GSN_IMG_HEIGHT=1200 \
 	  +define+GSN_NUM_DISP=128 -F rtl/gsn.f $(CHECKERS) $(PACE_TB))
 
-# $(call pace_run,NAME,PERIOD,MAPS,BLANK,RECT,GAP)
+# $(call pace_run,NAME,PERIOD,MAPS,BLANK,RECT,GAP,HOLD)
 define pace_run
 TESTS += pace_$(1)
 pace_$(1): $(BUILD)/pace/sim
 	@mkdir -p $(BUILD)/pace/$(1)
 	python3 $(PACE_GOLDEN) generate $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) \
-	  --rect-cycles $(5) --gap $(6) --out $(BUILD)/pace/$(1)
+	  --rect-cycles $(5) --gap $(6) $(if $(7),--hold-lines $(7)) --out $(BUILD)/pace/$(1)
 	$(BUILD)/pace/sim $(VERILATOR_RUN_FLAGS) +dir=$(BUILD)/pace/$(1) $$$$(cat $(BUILD)/pace/$(1)/plusargs) \
 	  2>&1 | tee $(BUILD)/pace/$(1)/run.log
 	$$(call expect_line,$(BUILD)/pace/$(1)/run.log,tb_gsn_top_pace: PASS)
 	python3 $(PACE_GOLDEN) check $(PACE_SIZE) --period $(2) --maps $(3) --blank $(4) \
-	  --rect-cycles $(5) --gap $(6) --out $(BUILD)/pace/$(1) | tee $(BUILD)/pace/$(1)/check.log
+	  --rect-cycles $(5) --gap $(6) $(if $(7),--hold-lines $(7)) --out $(BUILD)/pace/$(1) | tee $(BUILD)/pace/$(1)/check.log
 	$$(call expect_line,$(BUILD)/pace/$(1)/check.log,pace_golden: PASS)
 endef
 
-$(foreach run,$(PACE_RUNS),$(eval $(call pace_run,$(call top_unit_field,$(run),1),$(call top_unit_field,$(run),2),$(call top_unit_field,$(run),3),$(call top_unit_field,$(run),4),$(call top_unit_field,$(run),5),$(call top_unit_field,$(run),6))))
+$(foreach run,$(PACE_RUNS),$(eval $(call pace_run,$(call top_unit_field,$(run),1),$(call top_unit_field,$(run),2),$(call top_unit_field,$(run),3),$(call top_unit_field,$(run),4),$(call top_unit_field,$(run),5),$(call top_unit_field,$(run),6),$(call top_unit_field,$(run),7))))
