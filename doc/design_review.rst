@@ -464,9 +464,9 @@ V5   Left grid (v = y - 4) held until frame 0 has     High     Open, an RTL faul
      cycles, until the grid reads return, while no
      word has left; rows 58 to 71 then hold 7,562
      wrong words and frame 1 never leaves
-V6   With the floor counted from the complete newest  Medium   Open in the specification. The rule gives the      ``test_shift_down_group_above_floor`` of
-     row, the floors of rows 1181 to 1183 of v = y +           lags 55,424 to 63,104 for this map, while the      the model's self-test (``make
-     4 at full size (P = 3968) lie 64 to 192 cycles            envelope section still quotes 55,232 to 62,912     model-selftest``)
-     above the ramp ahead of the bottom group, and K           and names only a step of two near the group as a
-     then brings row 1199 to L + 192 = 63,104                  floor above U
+V6   With the floor counted from the complete newest  Low      Open in the specification text. The rule, which    ``test_shift_down_group_above_floor`` of
+     row, the floors of rows 1181 to 1183 of v = y +           now asks floors at or below U16 for the 64-cycle   the model's self-test (``make
+     4 at full size (P = 3968) lie 64 to 192 cycles            promise, gives this map lags of 55,424 to 63,104   model-selftest``), and ``make
+     above the ramp ahead of the bottom group, and K           with the promise kept, while the envelope section  model-envelope``
+     then brings row 1199 to L + 192 = 63,104                  still quotes 55,232 to 62,912 for it
 ==== ================================================ ======== ================================================== ==========================================

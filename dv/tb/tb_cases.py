@@ -364,19 +364,6 @@ def late_grid_case(seed, outdir, name, size):
     return info
 
 
-@case("rect_late_grid_future")
-def rect_late_grid_future(seed, outdir):
-    return late_grid_case(seed, outdir, "rect_late_grid_future", {})
-
-
-@case("rect_late_grid_held_future")
-def rect_late_grid_held_future(seed, outdir):
-    # At 1920 columns the look-ahead covers the whole 72-row frame, so the first row waits for
-    # the reach of the last one. The late rows are offered only as their source rows come in,
-    # which runs the input past the 64-row cache while the first rows are still unread.
-    return late_grid_case(seed, outdir, "rect_late_grid_held_future", LATE_HELD)
-
-
 @case("rect_reset_mid_read_future")
 def rect_reset_mid_read_future(seed, outdir):
     c = misaligned_case("rect_reset_mid_read_future", "Grid reads of frame 0 are held and start to return "
@@ -986,16 +973,16 @@ def left_underrun_case(seed, outdir, name, size):
     return info
 
 
-@case("rect_left_grid_underrun")
-def rect_left_grid_underrun(seed, outdir):
-    return left_underrun_case(seed, outdir, "rect_left_grid_underrun", {})
-
-
-@case("rect_left_grid_underrun_held")
-def rect_left_grid_underrun_held(seed, outdir):
-    # At 1920 x 72 the first row waits for the reach of the last, as in
-    # rect_late_grid_held_future, so the input runs into the write gate.
-    return left_underrun_case(seed, outdir, "rect_left_grid_underrun_held", LATE_HELD)
+# At 64 x 24 and at 1920 x 72. At 1920 columns the look-ahead covers the whole frame, so the
+# first row waits for the last row's reach, and a late row gives it only once its source row is
+# in. The input then runs far ahead of the rows being read, and each refused beat is held to the
+# hold rule.
+for _name, _build, _size in (("rect_late_grid_future", late_grid_case, {}),
+                             ("rect_late_grid_held_future", late_grid_case, LATE_HELD),
+                             ("rect_left_grid_underrun", left_underrun_case, {}),
+                             ("rect_left_grid_underrun_held", left_underrun_case, LATE_HELD)):
+    CASES[_name] = (lambda seed, outdir, name=_name, build=_build, size=_size:
+                    build(seed, outdir, name, size))
 
 
 @case("rect_left_grid_row1")
@@ -1446,6 +1433,7 @@ def fold_grid(c, ahead, fall, up=0):
 
 
 def gate_window_case(c, seed, outdir, left, right, frames=2, edits=GRID_WAIT_EDITS):
+    c.done_slack = 50000
     set_grids(c, left, right)
     for k in range(frames):
         c.add_scene(random_scene(c, seed + k), edits=edits[k] if isinstance(edits, list) else edits)
@@ -1461,12 +1449,11 @@ GATE_FAST = dict(pixel_gap=1, line_blank=0, frame_blank=0, check_lag=0, check_tr
 @case("gate_fold")
 def gate_fold(seed, outdir):
     # The window after a drop of the pair reach (design review G3): both eyes fall by 12 rows
-    # over rows 96 to 127, while rows of the frame's next rows wait to be decided.
+    # over rows 96 to 127, while the rows after them wait to be decided.
     c = Case("gate_fold", "Both eyes at v = y + 6 with node column 0 reading 48 rows higher and the "
              "reach falling by 12 rows over rows 96 to 127, 160-row frames at one pixel per cycle "
              "without blanking: every word as the model gives it and every refused beat within the "
              "hold rule.", **GATE_FAST)
-    c.done_slack = 50000
     grid = fold_grid(c, 6.0, 44.0, up=48.0)
     return gate_window_case(c, seed, outdir, grid, grid)
 
@@ -1479,7 +1466,6 @@ def gate_pair_fold(seed, outdir):
     c = Case("gate_pair_fold", "Left eye at v = y + 40 falling by 36 rows over rows 96 to 127, right eye "
              "the identity, 160-row frames at one pixel per cycle without blanking: every word as the "
              "model gives it and every refused beat within the hold rule.", **GATE_FAST)
-    c.done_slack = 50000
     return gate_window_case(c, seed, outdir, fold_grid(c, 40.0, 68.0), map_grid(c))
 
 
@@ -1491,7 +1477,6 @@ def gate_pair_far(seed, outdir):
     c = Case("gate_pair_far", "Left eye at v = y - 70, right eye the identity, 160-row frames at one "
              "pixel per cycle without blanking: the left words come from the span floor of the pair, "
              "every word as the model gives it and every refused beat within the hold rule.", **GATE_FAST)
-    c.done_slack = 50000
     return gate_window_case(c, seed, outdir, map_grid(c, offset=-70.0), map_grid(c), frames=3)
 
 
@@ -1660,27 +1645,31 @@ OUT_HOLD_ROW = 300
 OUT_HOLD_LINES = 20
 
 
+def out_hold_case(c, seed, outdir, grid, row, ahead=0):
+    """m_axis_out_tready low for OUT_HOLD_LINES line periods from the first line time of row.
+
+    The row is due at E(row + ahead) + L on a map that reads ahead rows below, and the hold
+    starts 2W before, as its first pixels leave. The limit is checked only from the row the
+    model says the rows are back within it.
+    """
+    set_grids(c, grid, grid)
+    c.done_slack = OUT_HOLD_LINES * c.line_period + 20000
+    source_row = c.frame_start(0) + (row + ahead) * c.line_period + 2 * (c.width - 1)
+    start = source_row + gsn_pace.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
+    c.add_scene(random_scene(c, seed))
+    return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=OUT_HOLD_LINES * c.line_period,
+                     check_lag_limit=0, check_lag_step=0, pace_hold_row=row)
+
+
 @case("out_hold_shift_down_future")
 def out_hold_shift_down_future(seed, outdir):
-    # After the release the rows leave as soon as their data allows and the lag falls back at
-    # up to 64 cycles a row, so the limit is checked only from the row the model says the rows
-    # are back within it.
+    # Row 300 is far from the ramp of the bottom group.
     c = Case("out_hold_shift_down_future", "640 x 1200 x 32 at line period 1408, both eyes at v = y + 4, "
              f"m_axis_out_tready low for {OUT_HOLD_LINES} line periods from row {OUT_HOLD_ROW} and then "
              "high: every word bit-exact, input holds as the specification's rule allows, and the rows "
              "after the release back within 16 line periods (needs the output-side catch-up).",
              future=True, line_blank=128, axi_rd_latency=400, check_tready=0, **LAYOUT)
-    grid = map_grid(c, offset=4.0)
-    set_grids(c, grid, grid)
-    c.done_slack = OUT_HOLD_LINES * c.line_period + 20000
-    # Row 300 is due at E(304) + L, far from the ramp of the bottom group. The hold starts 2W
-    # before, as its first pixels leave.
-    source_row = c.frame_start(0) + (OUT_HOLD_ROW + 4) * c.line_period + 2 * (c.width - 1)
-    start = source_row + gsn_pace.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
-    hold = OUT_HOLD_LINES * c.line_period
-    c.add_scene(random_scene(c, seed))
-    return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=hold, check_lag_limit=0,
-                     check_lag_step=0, pace_hold_row=OUT_HOLD_ROW)
+    return out_hold_case(c, seed, outdir, map_grid(c, offset=4.0), OUT_HOLD_ROW, ahead=4)
 
 
 SLOW_HOLD_ROW = 12
@@ -1691,21 +1680,13 @@ SLOW_PERIOD = 6666
 def out_hold_p6666(seed, outdir):
     # At P = 6,666 the rows after the late ones wait for K up to about 4P - PACE_FLOOR, more
     # than the four-row output buffer holds, so their words wait in refinement's record ring.
-    # The frame ends before the lag is back at L, so the limit is checked from the first row
-    # back within 16P.
+    # The frame ends before the lag is back at L.
     c = Case("out_hold_p6666", "Identity grids at 1920 x 72 and line period 6666, m_axis_out_tready low "
-             f"for 20 line periods from row {SLOW_HOLD_ROW} and then high: every word bit-exact, no input "
-             "beat refused, and the rows after the release within the bound on late rows and back on "
-             "their deadlines once it is no later.", line_blank=SLOW_PERIOD - 2 * 1920, axi_rd_latency=400,
-             check_tready=0, **LAG)
-    grid = map_grid(c)
-    set_grids(c, grid, grid)
-    c.done_slack = OUT_HOLD_LINES * c.line_period + 20000
-    source_row = c.frame_start(0) + SLOW_HOLD_ROW * c.line_period + 2 * (c.width - 1)
-    start = source_row + gsn_pace.lag_target(c.line_period, c.width, c.num_disp) - 2 * c.width
-    c.add_scene(random_scene(c, seed))
-    return pace_case(c, outdir, out_hold_start=start, out_hold_cycles=OUT_HOLD_LINES * c.line_period,
-                     check_lag_limit=0, check_lag_step=0, pace_hold_row=SLOW_HOLD_ROW)
+             f"for {OUT_HOLD_LINES} line periods from row {SLOW_HOLD_ROW} and then high: every word "
+             "bit-exact, no input beat refused, and the rows after the release within the bound on late "
+             "rows and back on their deadlines once it is no later.", line_blank=SLOW_PERIOD - 2 * 1920,
+             axi_rd_latency=400, check_tready=0, **LAG)
+    return out_hold_case(c, seed, outdir, map_grid(c), SLOW_HOLD_ROW)
 
 
 @case("lag_layout_crowded_steps_future")
