@@ -3,8 +3,8 @@
 // Lag target engine of the output pacer. The clamped reach of every offered
 // row waits in a look-ahead buffer. Once the source row of output row y and
 // the rows up to min(y + A - 1 + 12, H - 1) are in, we walk that window back
-// to y, one row a cycle, with E of rows not yet in predicted from the newest
-// row event and the line period. Two bounds run side by side, the latest
+// to y, one row a cycle, with E of rows past Rc(y) predicted from E(Rc(y))
+// and the line period. Two bounds run side by side, the latest
 // schedule under L and the earliest one over the data-ready floors, and the
 // target is the later of the two. Each finished row leaves its target, E(Rc(y))
 // and what the pacer needs for the late-row rule in a small queue.
@@ -158,8 +158,9 @@ module gsn_top_target #(
   reg row_tag_reg;
   reg [ROW_W-1:0] row_index_reg;
   reg [ROW_W-1:0] row_reach_reg;
-  reg [ROW_W-1:0] newest_row_reg;
-  reg [TIME_W-1:0] newest_time_reg;
+  reg [ROW_W-1:0] base_row_reg;
+  reg [TIME_W-1:0] base_time_reg;
+  reg base_read_reg;
   reg [TIME_W-1:0] period_reg;
   reg [TIME_W-1:0] lag_reg;
   reg [STAGES-1:0] stage_valid_reg;
@@ -198,6 +199,11 @@ module gsn_top_target #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) base_read_reg <= 1'b0;
+    else base_read_reg <= (walk_state_reg == WALK_LOAD);
+  end
+
   // Row at the head, its window and the events it starts from
   always @(posedge clk) begin
     if (walk_state_reg == WALK_HEAD) begin
@@ -207,11 +213,14 @@ module gsn_top_target #(
       span_reg      <= (rows_to_end > LAST_STEP) ? LAST_STEP : rows_to_end;
       extent_reg    <= (rows_to_end > LAST_EXTENT) ? LAST_EXTENT : rows_to_end;
     end
+    // Rows past Rc(y) are predicted from E(Rc(y)) even where they have come,
+    // so that the target depends on the port events alone and not on when
+    // the walk starts. E(Rc(y)) is read from the ring in WALK_LOAD.
     if (walk_state_reg == WALK_WAIT) begin
-      newest_row_reg <= row_rows_done - 1'b1;
-      newest_time_reg <= row_tag_reg ? newest_event1 : newest_event0;
+      base_row_reg <= row_reach_reg;
       period_reg <= row_tag_reg ? period1 : period0;
     end
+    if (base_read_reg) base_time_reg <= ring_rd_data;
     if (walk_state_reg == WALK_LOAD) begin
       lag_reg  <= {period_reg[TIME_W-4:0], 3'b000} + {period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
       step_reg <= extent_reg;
@@ -308,23 +317,24 @@ module gsn_top_target #(
   reg [TIME_W-1:0] pick_reg;
   reg [TIME_W-1:0] cap_offset_reg;
 
-  wire arrived = (entry_reach <= newest_row_reg);
-  wire [TIME_W-1:0] predicted = newest_time_reg + low_product_reg +
+  wire arrived = (entry_reach <= base_row_reg);
+  wire base_read = (walk_state_reg == WALK_LOAD);
+  wire [TIME_W-1:0] predicted = base_time_reg + low_product_reg +
       {high_product_reg, {HALF_W{1'b0}}};
   wire capped = advance4_reg & ($signed(spaced4_reg) > $signed(LAG_STEP));
   wire [TIME_W-1:0] offset_sum = offset_reg + term5_reg;
   wire [TIME_W-1:0] lower_down = lower_reg - LAG_STEP;
   wire keep_floor = first5_reg | ~advance5_reg | ($signed(floor5_up_reg) > $signed(lower_reg));
 
-  assign ring_rd_en  = stage_valid_reg[0] & arrived;
+  assign ring_rd_en  = (stage_valid_reg[0] & arrived) | base_read;
   assign ring_rd_tag = row_tag_reg;
-  assign ring_rd_row = entry_reach;
+  assign ring_rd_row = base_read ? row_reach_reg : entry_reach;
 
   always @(posedge clk) begin
     if (stage_valid_reg[0]) begin
       reach1_reg   <= entry_reach;
       arrived1_reg <= arrived;
-      ahead1_reg   <= entry_reach - newest_row_reg;
+      ahead1_reg   <= entry_reach - base_row_reg;
       cone1_reg    <= (cone_reach > entry_reach) ? cone_reach - entry_reach : {ROW_W{1'b0}};
     end
     if (stage_valid_reg[1]) begin
@@ -425,5 +435,8 @@ module gsn_top_target #(
       .pop_data ({target_late, target_data}),
       .empty    (target_empty)
   );
+
+  // The newest events are no longer used for the prediction
+  wire unused_ok = &{1'b0, newest_event0, newest_event1};
 
 endmodule
