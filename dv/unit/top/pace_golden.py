@@ -204,25 +204,34 @@ def targets(frame, width, disp):
     event = [events[r] for r in reach]
     floor = [event[i] + max(reach[min(i + CONE_ROWS, height - 1)] - reach[i], 0) * period +
              pace_floor(width, disp) for i in range(height)]
+    cone = [max(reach[min(i + CONE_ROWS, height - 1)] - reach[i], 0) * period for i in range(height)]
     result = []
     caps = []
     ahead = min(AHEAD_MAX, width)
     late_limit = 16 * period - LAG_STEP
     for y in range(height):
+        # Source rows past Rc(y) are predicted from E(Rc(y)), as the engine does
+        def ev(i):
+            if reach[i] <= reach[y]:
+                return events[reach[i]]
+            return events[reach[y]] + (reach[i] - reach[y]) * period
+
         last = min(y + ahead - 1, height - 1)
-        upper = event[last] + lag
-        cap = event[last] + late_limit
-        lower = floor[last]
+        upper = ev(last) + lag
+        cap = ev(last) + late_limit
+        lower = ev(last) + cone[last] + pace_floor(width, disp)
         for i in range(last - 1, y - 1, -1):
             step_one = reach[i + 1] == reach[i] + 1
-            candidates = [event[i] + lag, upper - width]
-            cap_candidates = [event[i] + late_limit, cap - width]
+            here, below = ev(i), ev(i + 1)
+            candidates = [here + lag, upper - width]
+            cap_candidates = [here + late_limit, cap - width]
             if step_one:
-                candidates.append(upper - event[i + 1] + event[i] + LAG_STEP)
-                cap_candidates.append(cap - event[i + 1] + event[i] + LAG_STEP)
+                candidates.append(upper - below + here + LAG_STEP)
+                cap_candidates.append(cap - below + here + LAG_STEP)
             upper = min(candidates)
             cap = min(cap_candidates)
-            lower = max(floor[i], lower - event[i + 1] + event[i] - LAG_STEP) if step_one else floor[i]
+            own_floor = here + cone[i] + pace_floor(width, disp)
+            lower = max(own_floor, lower - below + here - LAG_STEP) if step_one else own_floor
         result.append(max(upper, lower))
         caps.append(cap)
     return result, caps, lag, reach, floor
