@@ -499,9 +499,11 @@ pixel actually left.
 The engine computes the target of row y once source row ``Rc(y)`` has
 arrived, the look-ahead has offered rows up to ``min(n + 12, H - 1)``, and the
 events that P is taken from, up to ``E(min(4, H - 1))``, are in. It waits for
-all three. It predicts E of source rows that have not arrived yet as
-``E(a) + (s - a) * P``, with a the newest row of the frame that has arrived,
-which is exact when the line period is constant. The lag promise is made for a
+all three. It takes E of the source rows at or above Rc(y) from the events
+and predicts E of every source row s past Rc(y) as
+``E(Rc(y)) + (s - Rc(y)) * P``, whether or not it has arrived, so that the
+target follows from the port events alone. The prediction is exact when the
+line period is constant. The lag promise is made for a
 constant line period within a frame, the same for a frame and the one before
 it, and grid rows that arrive in time. A row whose grid rows are late is
 offered only once the eye holds its source row (see Rectification), so the
@@ -515,41 +517,64 @@ period every row's lag is L.
 Late rows
 ^^^^^^^^^
 
-A row ends after its deadline only when its words are late, because the
-output was held or because the pairs that make them fell behind their source
-rows. Behind their source rows the pairs run back to back, one pair every 4W
-cycles, and a pair completes the words of two rows, so the rows then leave 2W
-apart on average, each as soon as its words are ready. The rule for a late
-row is therefore a bound from the row two above it::
+A row ends after its deadline only when its words are late. The pairs of a
+frame are numbered from 0. Pair p makes rectified rows 2p and 2p + 1 and
+votes output rows 2p - 8 and 2p - 7, and the rows after those of the frame's
+last pair q are voted by tail jobs right after it, two rows a job. A pair
+starts once the pair before it, the previous frame's last pair for pair 0, has
+run for 4W, and once its newest rectified row is complete, which for a row
+that streams is about 14 cycles after its newest source row is in. Past the
+frame it waits for a virtual event instead. Counted from the port events, pair
+p starts no later than S(p)::
+
+    G(p) = E(Rc(2p + 4))                             where 2p + 4 <= H - 1
+    G(p) = E(max(Rc(2p) + 4, H - 1))                 otherwise, virtual past H - 1
+    G(0) = max(E(Rc(k)) + (4 - k) * W) over k from 0 to 4
+    S(p) = max(G(p), S(p - 1) + 4W)
+
+S(-1) is the S of the previous frame's last pair, and minus infinity after
+reset. Rows 0 to 4 come before the first pair, and the rectifier takes W for
+each, hence G(0). The words of the two rows of pair p are ready by
+``R(y) = S(p) + PACE_FLOOR``, and those of the j-th tail job (j from 0) by
+``S(q) + PACE_FLOOR + 2W(j + 1)``. For a map whose rows read their newest
+source row right to left, and so can't stream, R takes PACE_FLOOR + W. A row
+that waits for its words leaves as they come, and the second row of a pair
+leaves after the first, so every row ends by::
+
+    leave(y) <= max(deadline(y), R(y) + W + 16)
+
+The 16 cycles cover the path from refinement to the port. The bound holds
+with ``m_axis_out_tready`` high, in every frame whose grid rows arrive in
+time, including frames outside the envelope below. An output hold freezes the
+pairs while it lasts, so R does not bound the rows behind it. For them the
+pipeline's own rate gives the bound instead, two rows every 4W::
 
     leave(y) <= max(deadline(y), leave(y-2) + 4W + 16)
 
-``leave(y-2)`` is taken across the frame seam as ``leave(y-1)`` is, and is
-minus infinity for the first two rows after reset. The 16 cycles cover the
-pipeline from refinement to the port. The bound holds with
-``m_axis_out_tready`` high in every cycle from the first line time of row
-y - 2, ``deadline(y-2) - 2(W - 1)``, to the end of row y, for every row of a
-frame whose grid rows arrive in time, but rows 0 and 1 of a frame whose map is
-outside the envelope below. With the deadline rule it gives each row's latest
-end: a row never ends before its deadline, never after the bound, and ends
-exactly on its deadline wherever the bound is not later.
+from the first row y whose row y - 2 ended after the hold up to the first
+row that ends on its deadline after it, ``leave(y-2)`` being taken across a
+frame seam as ``leave(y-1)`` is. The rows before that leave as the hold
+allows. With the deadline rule these bounds give each row's latest end. A row
+never ends before its deadline, and it ends exactly on its deadline wherever
+its bound is not later.
 
-Each new source row gives the pairs P cycles and each row costs them 2W, so a
-backlog falls by ``P - 2W`` cycles a row, and the lag of the late rows with it.
-That is 128 cycles at full size with P = 3968 and at the layout size with
-P = 1,408, but 1,160 at P = 5,000 and 2,826 at P = 6,666. Once a row's bound
-is no later than its deadline the rows are back on the rule, and K takes the
-lag down from at most 16P - 64 (the cap U16) to the target at 64 cycles a row
-where the reach advances by one. That takes ``(16P - 64 - L) / 64`` rows,
-8 at full size with P = 3968 and none at the layout size, where
-L = 16P - 64.
+Behind their source rows the pairs run back to back, and each new source row
+gives them P cycles while each row costs 2W, so a backlog falls by
+``P - 2W`` cycles a row, and the lag of the late rows with it. That is 128
+cycles at full size with P = 3968 and at the layout size with P = 1,408, but
+1,160 at P = 5,000 and 2,826 at P = 6,666. Once a row's words are ready by
+its deadline the rows are back on the rule, and K takes the lag down from at
+most 16P - 64 (the cap U16) to the target at 64 cycles a row where the reach
+advances by one. That takes ``(16P - 64 - L) / 64`` rows: 8 at full size
+with P = 3968, 72 at P = 5,000, 177 at P = 6,666, none at the layout size
+with P = 1,408, where L = 16P - 64, and 37 there with P = 2,000.
 
 For example, an identity frame followed by a frame at v = y - 4 after one line
-period of blanking, short of the 5,056 cycles the seam needs at full size with
-P = 3968, sends rows 0 to 3 of the later frame on their deadlines, W apart. The pairs are behind by then, so
-row 4 comes 3,501 cycles after row 3 and rows 5 to 24 follow 2W apart, their
-lag falling by 128 cycles a row from 66,029 on row 5. Row 25 is within 16P,
-and K brings the lag down to L by row 34 (``make test
+period of blanking, short of the seam condition under Frame seams, sends rows
+0 to 3 of the later frame on their deadlines, W apart. The pairs are behind
+by then, so row 4 comes 3,501 cycles after row 3, and from row 5 the rows
+leave 2W apart, their lag falling by 128 cycles a row from 66,029 on row 5.
+Row 25 is within 16P, and K brings the lag down to L by row 34 (``make test
 ONLY=tb_seam_short_blank_future``). After 20 line periods of output
 backpressure at the layout size with v = y + 4, the rows that were voted
 already leave W apart as soon as the output is ready, and the rows behind them
@@ -558,49 +583,45 @@ leave 2W apart with their lag falling by 128 cycles a row
 
 Output backpressure holds the output and, once the engine's buffers are full,
 the whole pipeline, and finally the inputs. It never loses or reorders data.
-While the rows are late, each leaves as soon as its words are ready, so the
-four-row output buffer holds little more than the row being sent. Once they
+While the rows are late each leaves as soon as its words are ready, so the
+four-row output buffer holds at most about the two rows of a pair. Once they
 are back on the rule, K holds them above their data, whose lag has fallen to
 about ``12P + PACE_FLOOR``, and their words wait in the output buffer and
-then in refinement's record ring of 16 rows. With ``m_axis_out_tready`` high
-and a map inside the envelope, the output holds the pipeline only when that
-ring is full too. The specification makes no promise on that while the lag
-comes back down after a late row. At full size the words then wait up to
-about ``4P - PACE_FLOOR`` cycles, 7,300 at P = 3968, 11,400 at P = 5,000 and
-18,100 at P = 6,666.
+then in refinement's record ring of 16 rows. With ``m_axis_out_tready`` high,
+the output holds the pipeline only when that ring is full too. The
+specification makes no promise on that while the lag comes back down after a
+late row.
 
 Map envelope
 ~~~~~~~~~~~~
 
 The limit of 16 line periods is promised, with the output ready and a constant
-line period, for maps that meet three conditions, each computed from the
-reach and P:
+line period, for maps whose rows stream (see Reach) and that meet two
+conditions, each computed from the reach and P:
 
 - Ends. The first row reaches no more than 4 rows above the image
   (``r(0) >= -4``) and the last row no more than 4 rows below it
   (``r(H - 1) <= H + 3``).
-- Backlog. The backlog X measures how far the pairs fall behind their
-  source rows, and with them the data behind its floor. Rows 1 to 4 come
-  before the first pair and cost the rectifier W cycles each, every later
-  rectified row costs the pair schedule 2W, and each new source row gives
-  back P::
+- Data. The backlog X measures how far the pairs fall behind their source
+  rows when the line period is constant. Rows 1 to 4 come before the first
+  pair and cost the rectifier W cycles each, every later rectified row costs
+  the pair schedule 2W, and each new source row gives back P::
 
       X(0) = 0
       X(y) = X(y-1)                                      where Rc(y) = Rc(y-1) = H - 1
       X(y) = max(0, X(y-1) + W - (Rc(y) - Rc(y-1)) * P)  for y from 1 to 4
       X(y) = max(0, X(y-1) + 2W - (Rc(y) - Rc(y-1)) * P) for y from 5 on
 
-  X must stay at or below ``4P - PACE_FLOOR`` on every row from row 12 on
-  (7,296 cycles at full size with P = 3968, 2,560 at the layout size with
-  P = 1,408). Rectified row y is the newest row of the pair that votes output
-  rows y - 12 and y - 11, so the rows above row 12 reach the output only
-  through the rows that follow them. The rows that share source row H - 1
-  leave X unchanged, because the first condition covers them.
-- Cone. No row's floor may lie past the limit:
-  ``(Rc(min(y + 12, H - 1)) - Rc(y)) * P + PACE_FLOOR <= 16P`` on every row.
-  At full size with P = 3968, and at the layout size, this allows a reach
-  that gains at most 13 rows over any 12, that is, at most one step of two in
-  any 13 rows.
+  The words of row y are then ready by its data bound
+  ``B(y) = F(y) + X(min(y + 12, H - 1))``, and B must lie within the limit,
+  ``B(y) <= Ev(y) + 16P``, on every row. The rows that share source row
+  H - 1 leave X unchanged, because the first condition covers them. With a
+  reach that advances by one over the 12 rows below a row, this asks
+  ``X <= 4P - PACE_FLOOR`` (7,296 cycles at full size with P = 3968, 2,560 at
+  the layout size with P = 1,408), and a step of two among them leaves P
+  less. A row whose floor alone lies past 16P, with a reach that gains 14
+  rows over the 12 below it at full size with P = 3968, is outside whatever
+  its backlog.
 
 A steady magnification of up to 3% stays inside (at P = 3968 the backlog then
 never grows), and so do reach stalls at least 31 rows apart, which add 2W to
@@ -612,11 +633,13 @@ builds a backlog of about 12,000 cycles at P = 3968, so it is outside.
 
 The 64-cycle promise between consecutive rows whose reach advances by one is
 made for maps inside the envelope whose reach stalls (two rows with one reach
-inside the image) at least 31 rows apart, and whose floors lie at or below
-U16, ``F(y) <= U16(y)`` on every row. A stall costs the rows ahead of it W,
-which 30 rows at 64 cycles make up. For example, a reach of ``y - y // 31``
-keeps every lag within L and moves it by at most 64 cycles where the reach
-advances by one. A floor above U makes the target follow the floor, and K
+inside the image) at least 31 rows apart, whose floors lie at or below U16,
+``F(y) <= U16(y)``, and whose data bound lies at or below U wherever the
+backlog is not zero, ``B(y) <= U(y)`` where ``X(min(y + 12, H - 1)) > 0``.
+The last condition has every row's words ready by its deadline. A stall costs
+the rows ahead of it W, which 30 rows at 64 cycles make up. For example, a
+reach of ``y - y // 31`` keeps every lag within L and moves it by at most 64
+cycles where the reach advances by one. A floor above U makes the target follow the floor, and K
 then holds the rows below it at most 64 cycles a row lower, so their lag can
 end above L, by at most ``16P - 64 - L``. A floor above U16 is more than K may
 hold, and the lag falls back by more than 64 cycles a row. That happens where
@@ -641,32 +664,42 @@ v = y + 4, rows H - 5 to H - 1 share source row H - 1, and the 17 rows from
 H - 17 on all need it through the census window and the vertical vote. The
 rows ahead of that group leave up to 4W early, at 64 cycles a row, so that
 the group can leave W apart and its last row meets L. At full size with
-P = 3968 the lags then lie between 55,232 and 62,912 cycles (``make
-pace_up4``), and with the left eye at v = y - 2 and the right one at
-v = y + 2 between 59,072 and 62,912 (``make pace_split``).
+P = 3968 the floors of rows H - 19 to H - 17 lie up to 192 cycles above that
+ramp, so K holds the rows below them up to 192 cycles later, and the lags lie
+between 55,424 and 63,104 cycles (``make pace_up4``). With the left eye at
+v = y - 2 and the right one at v = y + 2 they lie between 59,072 and 62,912
+(``make pace_split``).
 
 Frame seams
 ~~~~~~~~~~~
 
 The schedule runs across frames, so the first rows of a frame can follow the
-last rows of the one before. The worst seam is a frame with the identity map
-followed by one at v = y - 4, whose rows 0 to 4 all wait for source row 0.
-The last row of the earlier frame leaves at ``E(H-1) + L``, and rows 0 to 4
-of the later one then leave W apart behind it. With the vertical blanking V
-counted from ``E(H-1) + P`` of the earlier frame to ``E(0)`` of the later one,
-row 4 leaves at ``L + 5W - P - V`` after its source row, so it keeps the limit
-when ``V >= PACE_CONST + 5W - 5P``, which is ``24,896 - 5P`` cycles at full
-size. At 60 frames per second and 1200 lines the blanking is
-``8,000,000 - 1200P`` cycles:
+last rows of the one before, and so can its pairs. The worst seam is a frame
+with the identity map followed by one at v = y - 4, whose rows 0 to 4 all wait
+for source row 0. Count the vertical blanking V from ``E(H-1) + P`` of the
+earlier frame to ``E(0)`` of the later one. Two conditions then keep row 4
+within the limit. On the output side, the last row of the earlier frame
+leaves at ``E(H-1) + L`` and rows 0 to 4 of the later one leave W apart
+behind it, so row 4 leaves at ``L + 5W - P - V`` after its source row, which
+asks ``V >= PACE_CONST + 5W - 5P``. On the data side, the earlier frame's
+last pair waits for the virtual event ``E(H-1) + 3P`` (source row H + 2), and
+pair 6 of the later frame, which votes row 4, follows it 28W later at the
+earliest (see Late rows), so row 4's words come
+``2P + 28W + PACE_FLOOR - V`` after its source row, which asks
+``V >= 28W + PACE_FLOOR - 14P``. After a frame whose last rows reach 4 rows
+below the image, as with v = y + 4, its last two pairs both wait for
+``E(H-1) + 4P``, and the data side asks ``V >= 32W + PACE_FLOOR - 13P``. At
+60 frames per second and 1200 lines the blanking is ``8,000,000 - 1200P``
+cycles:
 
-==================  ==============  =====================
-Line period P       Seam needs      60 fps leaves
-==================  ==============  =====================
-3,968               5,056           3,238,400
-5,000               none            2,000,000
-6,000               none            800,000
-6,666               none            800
-==================  ==============  =====================
+==================  ===================  ======================  =====================
+Line period P       Seam needs           After v = y + 4         60 fps leaves
+==================  ===================  ======================  =====================
+3,968               6,784                18,432                  3,238,400
+5,000               none                 5,016                   2,000,000
+6,000               none                 none                    800,000
+6,666               none                 none                    800
+==================  ===================  ======================  =====================
 
 So 60 frames per second cover the seam at every line period the sensors can
 use. Where row 4 leaves after its target, K brings the rows after it back to
@@ -674,16 +707,14 @@ their targets at 64 cycles a row. At P = 6,666 and 800 cycles of blanking, row
 4 leaves at L + 2,134, and the lag is back at L by row 38 (``make
 pace_down4_seam_p6666``).
 
-The earlier frame's bottom matters as well. Its last two pairs wait for the
-virtual events of source rows ``Rc(H-4) + 4`` and ``Rc(H-2) + 4``, and the
-later frame's pairs follow them. After a frame whose last rows reach 4 rows
-below the image, the pairs run until about ``E(H-1) + 4P + 8W``, and the
-later frame's row 0 is ready about ``3P + 28W + 4D + 250 - V`` cycles after
-its source row. Where the later frame starts at v = y this is past L unless
-V is at least about ``28W + 4D + 250 - 9P - PACE_CONST``, 3,500 cycles at full
-size with P = 3968. The map of ``make pace_step2`` (v = y at the top, v = y + 4
-at the bottom) keeps the limit and the 64-cycle rule with four line periods of
-blanking.
+The earlier frame's bottom delays the later frame's top rows even where the
+later frame starts at v = y. After a frame whose last rows reach 4 rows below
+the image, row 0 of the later frame is voted by its pair 4, five pairs after
+the earlier frame's last one, so its words come ``3P + 24W + PACE_FLOOR - V``
+cycles after its source row. That is past L unless V is at least
+``24W + PACE_FLOOR - 9P - PACE_CONST``, 3,648 cycles at full size with
+P = 3968. The map of ``make pace_step2`` (v = y at the top, v = y + 4 at the
+bottom) keeps the limit with four line periods of blanking.
 
 Beyond the envelope
 ~~~~~~~~~~~~~~~~~~~
