@@ -534,14 +534,18 @@ p starts no later than S(p)::
 
 S(-1) is the S of the previous frame's last pair, and minus infinity after
 reset. Rows 0 to 4 come before the first pair, and the rectifier takes W for
-each, hence G(0). The words of the two rows of pair p are ready by
-``R(y) = S(p) + PACE_FLOOR``, and those of the j-th tail job (j from 0) by
-``S(q) + PACE_FLOOR + 2W(j + 1)``. For a map whose rows read their newest
-source row right to left, and so can't stream, R takes PACE_FLOOR + W. A row
-that waits for its words leaves as they come, and the second row of a pair
-leaves after the first, so every row ends by::
+each, hence G(0). Refinement hands on the words of the second row of a pair
+2W after those of the first, so the words of row y are ready by::
 
-    leave(y) <= max(deadline(y), R(y) + W + 16)
+    R(y) = S(p) + PACE_FLOOR                         for y = 2p - 8
+    R(y) = S(p) + PACE_FLOOR + 2W                    for y = 2p - 7
+    R(y) = S(q) + PACE_FLOOR + 2W(i + 1)             for y = 2q - 6 + i, the tail rows
+
+For a map whose rows read their newest source row right to left, and so
+can't stream, R takes PACE_FLOOR + W. A row that waits for its words leaves
+as they come, so every row ends by::
+
+    leave(y) <= max(deadline(y), R(y) + 16)
 
 The 16 cycles cover the path from refinement to the port. The bound holds
 with ``m_axis_out_tready`` high, in every frame whose grid rows arrive in
@@ -574,6 +578,7 @@ period of blanking, short of the seam condition under Frame seams, sends rows
 0 to 3 of the later frame on their deadlines, W apart. The pairs are behind
 by then, so row 4 comes 3,501 cycles after row 3, and from row 5 the rows
 leave 2W apart, their lag falling by 128 cycles a row from 66,029 on row 5.
+Each of those rows ends 147 cycles before its R(y).
 Row 25 is within 16P, and K brings the lag down to L by row 34 (``make test
 ONLY=tb_seam_short_blank_future``). After 20 line periods of output
 backpressure at the layout size with v = y + 4, the rows that were voted
