@@ -395,7 +395,8 @@ one every 4 cycles, and a pair that started earlier would then wait for a
 column in the middle of its rows. The left-right check and refinement count
 slots rather than census steps, so those bubbles would corrupt them. The lag
 budget below already waits for the whole row, so the lag of the normal case
-does not change. For a pair whose row ``2p + 4`` lies past the frame
+does not change, and the pacer's floor counts the pair from the end of that
+row (``PACE_FLOOR = 4W + 4D + 384``). For a pair whose row ``2p + 4`` lies past the frame
 it also waits for the event of source row ``Rc(2p) + 4``, virtual when that
 lies past the frame too, so the bottom pairs keep the normal cadence instead of
 running ahead of the pacer. With the identity map this is ``E(2p + 4)``. We
@@ -452,6 +453,25 @@ a row that left after its target: the lag of the next rows falls by at most 64
 cycles a row, capped by U16, the same walk started from 16P - 64, which is U
 plus the constant 16P - 64 - L and costs one add.
 
+The engine walks each row's window with E(Rc(y)) read from the event ring in
+the load step, and predicts every source row past Rc(y) from it, even one
+that has come by the time of the walk. The target then depends on the port
+events alone and not on when the walk started, which a testbench can't see.
+With a constant line period the prediction is exact.
+
+The pacer knows nothing of the data beyond the words in its buffer, so a row
+whose words are late simply leaves as they come. Late words come from pairs
+that fell behind their source rows, at a seam with too little blanking, after
+an output hold that froze the pipeline, or on a map outside the envelope.
+Those pairs then run back to back, 4W apart, and refinement hands on the two
+rows of a pair 2W apart, so the late rows leave 2W apart. Each new source row
+wins back ``P - 2W`` cycles of the backlog, 128 at full size with P = 3968,
+until the words are ready by their deadlines again, and from there K takes
+the lag down at 64 cycles a row. After 20 line periods of output hold at the
+layout size that takes about 170 rows. The specification therefore bounds a
+late row by the pair schedule counted from the port events, and after an
+output hold by the row two above it, rather than by a lag.
+
 The pacer sends a row on its line, one pixel every 2 cycles ending on the
 deadline, and a row that is behind its line at one pixel a cycle until it is
 back on it. So the rows of a group can leave W apart although the pairs make
@@ -480,6 +500,7 @@ Census, aggregation and select pipelines      about 100
 Left-right delay, 128 slots of 4 cycles       512
 Vertical vote of the last column              about 122
 Total                                         about 56,030
+Floor, ``12P + 4W + 4D + 384``                 56,192
 Lag target L, ``12P + 7W + 4D + 1344``        62,912
 Limit, 16P                                    63,488
 ============================================= ==========

@@ -362,7 +362,9 @@ envelope stated as bounds. Reviewers worked cases through the amended plan
 before it was built (K1 to K8), and once the rule was written into the
 specification a reviewer worked cases through the rule as specified (K10 to
 K12). K9 was found by reasoning about the streaming rectifier while it was
-built and then shown by a test.
+built and then shown by a test. K13 to K15 came out of the work on the rule
+for late rows and on the floor, and K16 to K23 from a review of that rule as
+specified, before it was run.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
@@ -424,4 +426,59 @@ K12  With the lag held near 16P after a late row, at  Low      The specification
      P = 5,000 and 6,666 the four-row output buffer            late row from the promise that the output never
      fills (4.1 and 4.5 rows) and the output holds             holds the pipeline
      the pipeline although it is ready
+K13  After a late row the specification had the next  High     The specification bounds a late row by its words'  ``tb_seam_short_blank_future`` and
+     rows ready near their floors and leaving on               time R(y), from the pair schedule S(p) on the port ``tb_out_hold_shift_down_future`` once the
+     deadlines that fall by 64 cycles a row. After a           events, leave(y) <= max(deadline(y), R(y) + 16),   case checker applies the bound (known
+     backlog the pairs run 4W apart and the lag falls          and after an output hold by leave(y - 2) + 4W +    issues until then). A scratch check of the
+     by only P - 2W a row:                                     16, and states the drain of P - 2W a row. No RTL   first on its ports finds 0 of 144 rows
+     ``tb_seam_short_blank_future`` kept frame 1 rows          change                                             past the bound
+     5 to 24 over 16P (row 5 at 66,029),
+     ``tb_out_hold_shift_down_future`` rows 300 to
+     469, with 161 rows after their deadlines
+K14  PACE_FLOOR = 2W + 4D + 384 counted a pair from   Medium   PACE_FLOOR = 4W + 4D + 384 in the target engine,   ``tb_lag_identity``,
+     the start of its newest rectified row, but the            the specification and the pacing stub, whose pairs ``tb_lag_layout_identity``,
+     census takes a pair only once that row is                 now wait for the complete row. It stays inside     ``tb_lag_proof_identity`` (lags
+     complete (K9), about 2W later                             PACE_CONST at every size (6,720, 2,496 and 80      unchanged), ``pace_crowd`` (row 600 on its
+                                                               cycles), so identity lags keep L                   floor)
+K15  With the floor 2W higher, the envelope's backlog Medium   Rows 1 to 4 cost the rectifier W each and later    ``pace_up4`` (1920 x 1200),
+     charge of (y + 1)W on the rows that share source          rows the pairs 2W, checked through the data bound  ``tb_lag_shift_down_future`` (1920 x 72),
+     row 0 put v = y - 4 outside it (9,600 against             of the rows they serve, so v = y - 4 stays inside. model envelope tests once the model
+     7,296), and at v = y + 4 the floors of rows H -           The 64-cycle promise asks F <= U16, since K holds  follows
+     19 to H - 17 lie up to 192 cycles above the ramp          the rows below a floor above U; v = y + 4 then
+     ahead of the bottom group                                 ends at L + 192 at full size
+K16  The envelope checked backlog and cone apart, so  High     One data bound per row, B(y) = F(y) + X(min(y +    Model envelope tests once the model
+     a step of two that lowers X by P while it raises          12, H - 1)) <= Ev(y) + 16P, and B(y) <= U(y)       follows the specification; no RTL case
+     the cone by P passed both: v = y - 4 with a               wherever X > 0 for the 64-cycle promise
+     stall at row 8 and a step at row 12 had row 8's
+     words 65,792 cycles after its source row
+K17  A source line paused by 10,000 cycles (identity, High     R(y) is counted from the port events, so a late    No case yet; ``tb_line_pause_*`` pause
+     row 612) left row 600 3,146 cycles past a bound           source row moves the bound with it                 lines at 64 and 96 columns without a lag
+     taken from leave(y - 2) alone, because its pair                                                              check
+     waited for its source row, not for the pair
+     before
+K18  Rows 0 and 1 after a seam with short blanking (v High     S(p) runs across the seam from the earlier frame's ``tb_seam_short_blank_future`` (rows 0 to
+     = y + 4 at the bottom, then identity, V = 0) had          last pair                                          4 of frame 1 within the bound)
+     their words 1,706 cycles past the bound, behind
+     the earlier frame's last pairs
+K19  The seam table asked 5,056 cycles at P = 3968,   Medium   The seam condition takes the data side from the    Worked from the pair schedule, not run
+     but with the floor raised row 4 of v = y - 4              pair chain as well: 6,784 cycles after an identity
+     after an identity frame is ready 2P + 28W +               frame and 18,432 after v = y + 4 at P = 3968, none
+     PACE_FLOOR - V after its source row, 1,594                at 6,000 and above. 60 frames per second still
+     cycles past 16P at that blanking                          cover every case
+K20  A reviewer expected the late rows of a pair to   Low      Measured at the ports, the second row of a pair is ``tb_seam_short_blank_future`` (even rows
+     leave W then 3W apart, both rows being voted              ready 2W after the first, and late rows leave 2W   end 147 cycles before R(y), odd rows
+     together                                                  apart. R(y) carries that. The pacing stub still    likewise)
+                                                               hands both rows on together, which flatters the
+                                                               output buffer figures
+K21  Maps that read their newest source row right to  Medium   The envelope is stated for maps whose rows stream, ``rect_stream_whole`` (row timing); no lag
+     left don't stream, so their rows are complete             and R takes PACE_FLOOR + W for the others          case
+     about W + 20 after their source row, W past what
+     PACE_FLOOR assumes
+K22  With a varying line period a testbench could not Medium   The engine predicts every source row past Rc(y)    ``make formal FORMAL_RUNS='engine:ports
+     compute a target, because the engine predicted E          from E(Rc(y)), read from the event ring, so        engine:deadline'``, the ``pace_*`` runs
+     from the newest row in at the time of its walk            targets follow from the port events alone          (constant line period, unchanged results)
+K23  Wording: the K recovery takes no rows at the     Low      Rows counted for P = 1,408, 2,000, 3968, 5,000 and Reading
+     layout size only at P = 1,408; the cone                   6,666; the data bound replaces the paraphrase
+     condition had been paraphrased as one step of
+     two in 13 rows
 ==== ================================================ ======== ================================================== ==========================================
