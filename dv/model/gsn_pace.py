@@ -53,17 +53,15 @@ def envelope(reach, period, width, num_disp):
     """Where a frame's map stands against the envelope bounds.
 
     The backlog starts at 0 on row 0, grows by W on rows 1 to 4 and by 2W from
-    row 5 on, less P times the reach advance, and never falls below zero. It
-    must stay at or below 4P - PACE_FLOOR from row 12 on. A row that shares
-    source row H - 1 with the row before it leaves the backlog as it is. The
-    cone of row y, (Rc(min(y + 12, H - 1)) - Rc(y)) P + PACE_FLOOR, must stay
-    within 16P. The 64-cycle promise also asks every floor to lie at or below
-    U16, F(y) <= U16(y).
+    row 5 on, less P times the reach advance, and never falls below zero. A row
+    that shares source row H - 1 with the row before it leaves the backlog as it
+    is. The data bound of row y, B(y) = F(y) + X(min(y + 12, H - 1)), must lie
+    within 16P of Ev(y). The 64-cycle promise also asks every floor to lie at
+    or below U16, and B at or below U wherever that backlog is not zero.
     """
     reach = np.asarray(reach, dtype=np.int64)
     height = len(reach)
     rc = clamped_reach(reach, height)
-    margin = 4 * period - pace_floor(width, num_disp)
     backlog = np.zeros(height, dtype=np.int64)
     for y in range(1, height):
         before = int(backlog[y - 1])
@@ -72,9 +70,9 @@ def envelope(reach, period, width, num_disp):
         else:
             cost = width if y <= EDGE_ROWS else 2 * width
             backlog[y] = max(0, before + cost - period * int(rc[y] - rc[y - 1]))
-    counted = backlog[min(CONE_ROWS, height - 1):]
-    ahead = rc[np.minimum(np.arange(height) + CONE_ROWS, height - 1)]
-    cone = (ahead - rc) * period + pace_floor(width, num_disp)
+    below = np.minimum(np.arange(height) + CONE_ROWS, height - 1)
+    cone = np.maximum(rc[below] - rc, 0) * period + pace_floor(width, num_disp)
+    data = cone + backlog[below]
 
     # Stalls, two rows with one reach inside the image
     inside = (reach >= 0) & (reach <= height - 1)
@@ -85,37 +83,30 @@ def envelope(reach, period, width, num_disp):
         reasons.append(f"row 0 reaches {reach[0]}, more than {EDGE_ROWS} rows above the image")
     if reach[-1] > height - 1 + EDGE_ROWS:
         reasons.append(f"row {height - 1} reaches {reach[-1]}, more than {EDGE_ROWS} rows below the image")
-    if counted.max() > margin:
-        row = int(counted.argmax()) + min(CONE_ROWS, height - 1)
-        reasons.append(f"backlog {int(counted.max())} cycles at row {row}, margin {margin}")
-    if cone.max() > LAG_LINES * period:
-        row = int(cone.argmax())
-        reasons.append(f"cone of row {row} {int(cone.max())} cycles, over {LAG_LINES * period}")
-
-    # Steps of two in the 16 rows above a group that shares source row H - 1
-    group = np.flatnonzero(rc == height - 1)
+    if data.max() > LAG_LINES * period:
+        row = int(data.argmax())
+        reasons.append(f"data bound of row {row} {int(data.max())} cycles after its source row, over "
+                       f"{LAG_LINES * period}")
     steps = np.flatnonzero(np.diff(rc) == 2) + 1
-    crowded = []
-    if group.size >= 2:
-        crowded = steps[(steps >= group[0] - GROUP_ROWS) & (steps < group[0])].tolist()
     gaps = np.diff(stalls)
 
-    # Floors above U16, on row events of a constant line period
+    # Floors above U16 and data bounds above U, on row events of a constant line period
     events = np.arange(height, dtype=np.int64) * period
     upper, _ = schedules(events, reach, width, num_disp)
     cap = upper + LAG_LINES * period - LAG_STEP - lag_target(period, width, num_disp)
     high = np.flatnonzero(floors(events, rc, period, width, num_disp) > cap)
-    return dict(inside=not reasons, reasons=reasons, margin=margin, backlog=int(counted.max()),
-                backlog_row=int(counted.argmax()) + min(CONE_ROWS, height - 1), cone=int(cone.max()),
-                cone_row=int(cone.argmax()), stalls=stalls.tolist(),
-                stall_gap=int(gaps.min()) if gaps.size else None, steps_of_two=steps.tolist(),
-                steps_above_group=crowded, floors_above_cap=high.tolist())
+    late = np.flatnonzero((backlog[below] > 0) & (events[rc] + data > upper))
+    return dict(inside=not reasons, reasons=reasons, margin=4 * period - pace_floor(width, num_disp),
+                backlog=int(backlog.max()), backlog_row=int(backlog.argmax()), data=int(data.max()),
+                data_row=int(data.argmax()), cone=int(cone.max()), cone_row=int(cone.argmax()),
+                stalls=stalls.tolist(), stall_gap=int(gaps.min()) if gaps.size else None,
+                steps_of_two=steps.tolist(), floors_above_cap=high.tolist(), data_above_upper=late.tolist())
 
 
 def step_promised(report):
-    """The 64-cycle promise: inside, stalls at least 31 rows apart and every floor at or below U16."""
+    """The 64-cycle promise: inside, stalls 31 rows apart, floors at or below U16 and data bounds by U."""
     sparse = report["stall_gap"] is None or report["stall_gap"] >= STALL_GAP
-    return report["inside"] and sparse and not report["floors_above_cap"]
+    return report["inside"] and sparse and not report["floors_above_cap"] and not report["data_above_upper"]
 
 
 def row_events(left, right):
@@ -138,31 +129,40 @@ def floors(events, rc, period, width, num_disp):
 
 
 def schedules(events, reach, width, num_disp):
-    """U(y) and Lo(y) over the look-ahead of min(320, W) rows."""
+    """U(y) and Lo(y) over the look-ahead of min(320, W) rows.
+
+    Row y takes E of the source rows at or above Rc(y) from the events and
+    predicts every source row s past it as E(Rc(y)) + (s - Rc(y)) P.
+    """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
     rc = clamped_reach(reach, height)
     period = line_period(events)
     lag = lag_target(period, width, num_disp)
     ev = events[rc]
-    floor = floors(events, rc, period, width, num_disp)
+    cone = floors(events, rc, period, width, num_disp) - ev
     advance = np.zeros(height, dtype=bool)
     advance[1:] = np.diff(rc) == 1
     ahead = look_ahead(width)
-    # Every row's recursion runs at once, step k taking row i = n - k of each look-ahead.
     rows = np.arange(height)
+
+    def seen(i):
+        return np.where(rc[i] <= rc, ev[i], ev + (rc[i] - rc) * period)
+
+    # Every row's recursion runs at once, step k taking row i = n - k of each look-ahead.
     last = np.minimum(rows + ahead - 1, height - 1)
-    upper = ev[last] + lag
-    lower = floor[last].copy()
+    upper = seen(last) + lag
+    lower = seen(last) + cone[last]
     for k in range(1, ahead):
         i = last - k
         active = i >= rows
         i = np.where(active, i, 0)
-        next_upper = np.minimum(ev[i] + lag, upper - width)
-        next_lower = floor[i]
+        here, below = seen(i), seen(i + 1)
+        next_upper = np.minimum(here + lag, upper - width)
+        next_lower = here + cone[i]
         one = advance[i + 1]
-        next_upper = np.where(one, np.minimum(next_upper, upper - ev[i + 1] + ev[i] + LAG_STEP), next_upper)
-        next_lower = np.where(one, np.maximum(next_lower, lower - ev[i + 1] + ev[i] - LAG_STEP), next_lower)
+        next_upper = np.where(one, np.minimum(next_upper, upper - below + here + LAG_STEP), next_upper)
+        next_lower = np.where(one, np.maximum(next_lower, lower - below + here - LAG_STEP), next_lower)
         upper = np.where(active, next_upper, upper)
         lower = np.where(active, next_lower, lower)
     return upper, lower
@@ -173,10 +173,52 @@ def targets(events, reach, width, num_disp):
     return np.maximum(*schedules(events, reach, width, num_disp))
 
 
-def late_bound(due, leave, width, previous=(None, None)):
-    """Latest end of every row, max(deadline(y), leave(y - 2) + 4W + 16).
+def words_ready(events, reach, width, num_disp, previous_start=None):
+    """R(y), the cycle by which the words of each row are ready, and S of the frame's last pair.
 
-    The pairs behind their source rows complete two rows every 4W cycles.
+    Pair p makes rectified rows 2p and 2p + 1 and votes output rows 2p - 8 and
+    2p - 7. It starts no later than S(p) = max(G(p), S(p - 1) + 4W), with G(p)
+    the event of its newest census row, E(Rc(2p + 4)), or past the frame the
+    virtual event E(max(Rc(2p) + 4, H - 1)). Rows 0 to 4 cost the rectifier W
+    each before pair 0. The second row of a pair is ready 2W after the first,
+    and the tail jobs after the last pair q give two rows a job.
+    previous_start is S of the frame before's last pair, None after reset.
+    """
+    events = np.asarray(events, dtype=np.int64)
+    height = len(events)
+    rc = clamped_reach(reach, height)
+    period = line_period(events)
+
+    def event(row):
+        return int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period
+
+    pairs = -(-height // 2)
+    start = np.zeros(pairs, dtype=np.int64)
+    before = None if previous_start is None else int(previous_start)
+    for pair in range(pairs):
+        if pair == 0:
+            ready = max(event(int(rc[k])) + (EDGE_ROWS - k) * width for k in range(min(EDGE_ROWS, height - 1) + 1))
+        elif 2 * pair + EDGE_ROWS <= height - 1:
+            ready = event(int(rc[2 * pair + EDGE_ROWS]))
+        else:
+            ready = event(max(int(rc[2 * pair]) + EDGE_ROWS, height - 1))
+        start[pair] = ready if before is None else max(ready, before + 4 * width)
+        before = int(start[pair])
+    floor = pace_floor(width, num_disp)
+    ready = np.zeros(height, dtype=np.int64)
+    last = pairs - 1
+    for y in range(height):
+        pair = (y + 8) // 2
+        if pair < last or (pair == last and y <= 2 * last - 7):
+            ready[y] = start[pair] + floor + 2 * width * ((y + 8) % 2)
+        else:
+            ready[y] = start[last] + floor + 2 * width * (y - (2 * last - 6) + 1)
+    return ready, int(start[last])
+
+
+def late_bound(due, leave, width, previous=(None, None)):
+    """max(deadline(y), leave(y - 2) + 4W + 16), the bound on late rows behind an output hold.
+
     previous holds the cycles the last two rows of the frame before left, None
     after reset.
     """

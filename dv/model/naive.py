@@ -236,14 +236,17 @@ def pace_targets(events, reach, width, num_disp):
     ahead = gsn_pace.look_ahead(width)
     result = np.zeros(height, dtype=np.int64)
     for y in range(height):
+        # Source rows past Rc(y) are predicted from E(Rc(y)).
+        seen = [int(ev[i]) if rc[i] <= rc[y] else int(ev[y]) + int(rc[i] - rc[y]) * period
+                for i in range(height)]
         n = min(y + ahead - 1, height - 1)
-        upper, lower = int(ev[n]) + lag, int(floor[n])
+        upper, lower = seen[n] + lag, seen[n] + int(floor[n] - ev[n])
         for i in range(n - 1, y - 1, -1):
-            next_upper = min(int(ev[i]) + lag, upper - width)
-            next_lower = int(floor[i])
+            next_upper = min(seen[i] + lag, upper - width)
+            next_lower = seen[i] + int(floor[i] - ev[i])
             if rc[i + 1] == rc[i] + 1:
-                next_upper = min(next_upper, upper - int(ev[i + 1]) + int(ev[i]) + gsn_pace.LAG_STEP)
-                next_lower = max(next_lower, lower - int(ev[i + 1]) + int(ev[i]) - gsn_pace.LAG_STEP)
+                next_upper = min(next_upper, upper - seen[i + 1] + seen[i] + gsn_pace.LAG_STEP)
+                next_lower = max(next_lower, lower - seen[i + 1] + seen[i] - gsn_pace.LAG_STEP)
             upper, lower = next_upper, next_lower
         result[y] = max(upper, lower)
     return result

@@ -183,8 +183,9 @@ class SmallFrameTest(unittest.TestCase):
         # targets fall as more of the group comes into view, down to the identity floor
         # 12P + 704 = 5504 until row 47 and then to the group's ramp. K would hold the
         # fall of the lags to 64 cycles a row, but U16, 576 cycles above U here, bounds it,
-        # so from row 48 the rows leave W apart and the group ends on 16P - 64. The map is
-        # outside the envelope.
+        # so from row 48 the rows leave W apart and the group ends on 16P - 64. The group's
+        # backlog reaches 40 x 2W = 5,120 on row 99, and the data bound of row 87,
+        # PACE_FLOOR + 5,120 = 5,824, stays within 16P = 6,400, so the map is inside.
         reach = np.minimum(np.arange(100), 59)
         e = 1000 + self.PERIOD * np.arange(100)
         target = gsn_pace.targets(e, reach, self.WIDTH, self.DISP)
@@ -196,7 +197,8 @@ class SmallFrameTest(unittest.TestCase):
         self.assertEqual([int(lag[y]) for y in (0, 27, 28, 33, 47, 48, 58, 59, 99)],
                          [self.LAG, self.LAG, self.LAG - 64, 5504, 5504, 5168, 3840, 3776,
                           16 * self.PERIOD - 64])
-        self.assertFalse(gsn_pace.envelope(reach, self.PERIOD, self.WIDTH, self.DISP)["inside"])
+        report = gsn_pace.envelope(reach, self.PERIOD, self.WIDTH, self.DISP)
+        self.assertEqual((report["inside"], report["backlog"]), (True, 5120))
 
     def test_stall_at_full_width(self):
         # At W 1920 a stall costs the rows ahead of it W, made up over 30 rows.
@@ -284,17 +286,19 @@ class EnvelopeTest(unittest.TestCase):
         self.assertFalse(gsn_pace.envelope(np.cumsum(step) , 3968, W, D)["inside"])
 
     def test_top_group_charged(self):
-        # v = y - 4 has X(4) = 4W and X(12) = 6,656, the largest from row 12 on. A stall at
-        # row 8, or six rows on source row 0, gives X(12) = 10,624, outside.
+        # v = y - 4 has X(4) = 4W = 7,680 and X(12) = 6,656, inside. A stall at row 8 leaves
+        # X(20) = 9,600, so row 8's data bound 12P + PACE_FLOOR + 9,600 = 65,792 is past 16P.
+        # Six rows on source row 0 give X(5) = 11,520, outside as well.
         reach = np.arange(H) - 4
-        self.assertEqual(gsn_pace.envelope(reach, 3968, W, D)["backlog"], 6656)
+        report = gsn_pace.envelope(reach, 3968, W, D)
+        self.assertEqual((report["inside"], report["backlog"]), (True, 7680))
         stall = reach.copy()
         stall[8:] -= 1
         report = gsn_pace.envelope(stall, 3968, W, D)
-        self.assertEqual((report["inside"], report["backlog"]), (False, 10624))
+        self.assertEqual((report["inside"], report["data"]), (False, 65792))
         six = np.concatenate([[-4, -3, -2, -2, -1, 0], np.arange(6, H) - 5])
         report = gsn_pace.envelope(six, 3968, W, D)
-        self.assertEqual((report["inside"], report["backlog"]), (False, 10624))
+        self.assertEqual((report["inside"], report["backlog"]), (False, 11520))
 
     def test_shift_ends_inside(self):
         for offset in (-4, 4):

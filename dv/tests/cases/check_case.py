@@ -384,11 +384,12 @@ class Checker:
             report = gsn_pace.envelope(reach, period, width, num_disp)
             self.pace[frame] = dict(events=e, leave=left_at, lag=lag, period=period, envelope=report)
             where = "inside" if report["inside"] else "outside (" + "; ".join(report["reasons"]) + ")"
-            self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']} of "
-                              f"{report['margin']}, cone {report['cone']} of {16 * period}, stalls "
+            self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']}, data bound "
+                              f"{report['data']} of {16 * period} (row {report['data_row']}), stalls "
                               f"{len(report['stalls'])} (closest {report['stall_gap']} rows apart), steps of "
-                              f"two {len(report['steps_of_two'])} ({len(report['steps_above_group'])} in the "
-                              f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
+                              f"two {len(report['steps_of_two'])}, floors above U16 "
+                              f"{len(report['floors_above_cap'])}, data bounds above U "
+                              f"{len(report['data_above_upper'])}")
             if bool(expect_inside) != report["inside"]:
                 raise CaseError(f"frame {frame}: the case expects its map "
                                 f"{'inside' if expect_inside else 'outside'} the envelope, the model finds "
@@ -432,8 +433,8 @@ class Checker:
                     self.fail(f"frame {frame}: {bad.size} rows move by more than {gsn_pace.LAG_STEP} in all")
             elif check_step:
                 self.notes.append(f"frame {frame}: the 64-cycle change is not promised (reach stalls closer "
-                                  f"than {gsn_pace.STALL_GAP} rows or floors above U16 on rows "
-                                  f"{report['floors_above_cap'][:4]})")
+                                  f"than {gsn_pace.STALL_GAP} rows, floors above U16 or data bounds "
+                                  f"above U)")
         self.check_deadlines()
         holds = read_holds(self.path("holds.txt"))
         if not self.config.get("check_pace_ready", 1):
@@ -446,13 +447,14 @@ class Checker:
             self.notes.append("input tready never low while a beat was offered")
 
     def check_deadlines(self):
-        """Every row's last pixel against the deadline rule and the late-row bound of the specification.
+        """Every row's last pixel against the deadline rule and the bounds on late rows.
 
-        No row may end before its deadline. With the output ready from the first
-        line time of row y - 2 to the end of row y, row y ends by
-        max(deadline(y), leave(y - 2) + 4W + 16), so exactly on its deadline where
-        that bound is not later. Rows 0 and 1 of a frame outside the envelope and
-        frames with late grid rows have no bound.
+        No row may end before its deadline, nor after max(deadline(y), R(y) + 16),
+        R(y) being the cycle by which the pair schedule has its words ready, from
+        the port events. Behind an output hold the bound is max(deadline(y),
+        leave(y - 2) + 4W + 16), from the first row whose row y - 2 ended after
+        the hold up to the first row back on its deadline, and the rows before
+        those leave as the hold allows. A case with late grid rows has no bound.
         """
         width = self.info["width"]
         num_disp = self.info["num_disp"]
@@ -463,9 +465,9 @@ class Checker:
             raise CaseError("the deadline check needs the output ready outside the hold of the case")
         late_grid = "GRID_UNDERRUN" in self.info["errors"]
         if late_grid:
-            self.notes.append("late grid rows: no late-row bound, deadlines checked as the earliest end only")
-        previous, previous_due = (None, None), (None, None)
-        never = np.iinfo(np.int64).min // 2
+            self.notes.append("late grid rows: no bound on late rows, deadlines checked as the earliest end only")
+        previous, started = (None, None), None
+        phase = "before" if hold_end > hold_start else "none"
         for frame in sorted(self.pace):
             entry = self.pace[frame]
             if frame > 0 and frame - 1 not in self.pace:
@@ -474,28 +476,44 @@ class Checker:
             reach = self.model[f"reach_{frame}"]
             due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
                                      previous_leave=previous[1])
-            bound = gsn_pace.late_bound(due, leave, width, previous)
-            entry["deadline"], entry["bound"] = due, bound
+            ready, started = gsn_pace.words_ready(entry["events"], reach, width, num_disp, started)
+            bound = np.maximum(due, ready + gsn_pace.PIPE_CYCLES)
+            behind = gsn_pace.late_bound(due, leave, width, previous)
+            two_above = np.concatenate(([-1 if value is None else value for value in previous], leave))
 
-            # The output must be ready from the first line time of row y - 2 to the end of row y.
-            before = np.array([never if value is None else value for value in previous_due], dtype=np.int64)
-            opens = np.concatenate((before, due))[:len(due)] - 2 * (width - 1)
-            held = (opens < hold_end) & (leave >= hold_start) if hold_end > hold_start else np.zeros(len(due), bool)
-            bounded = ~held & (not late_grid)
-            if not entry["envelope"]["inside"]:
-                bounded[:2] = False
-            previous, previous_due = (int(leave[-2]), int(leave[-1])), (int(due[-2]), int(due[-1]))
+            # Rows the hold lets go as it allows, then rows bounded by the row two above
+            free = np.zeros(len(due), dtype=bool)
+            for row in range(len(due)):
+                if phase == "before" and leave[row] >= hold_start:
+                    phase = "held"
+                if phase == "held" and two_above[row] >= hold_end:
+                    phase = "behind"
+                elif phase == "behind" and leave[row] == due[row] and due[row] > two_above[row + 1] + width:
+                    # A row that leaves W behind the row before it is on its deadline only through
+                    # that row, so the rows are back on the rule at the first row whose own target
+                    # or K sets its deadline.
+                    phase = "after"
+                if phase == "held":
+                    free[row] = True
+                elif phase == "behind":
+                    bound[row] = behind[row]
+            bound[free] = np.iinfo(np.int64).max
+            if late_grid:
+                bound[:] = np.iinfo(np.int64).max
+            entry["deadline"], entry["bound"] = due, bound
+            previous = (int(leave[-2]), int(leave[-1]))
 
             late = leave - due
             early = np.flatnonzero(late < 0)
-            over = np.flatnonzero(bounded & (leave > bound))
-            behind = bound > due
+            over = np.flatnonzero(leave > bound)
+            bounded = (bound > due) & (bound < np.iinfo(np.int64).max)
+            closest = int((bound - leave)[bounded].min()) if bounded.any() else None
             self.notes.append(f"frame {frame}: {int((late == 0).sum())} rows end on their deadline, "
                               f"{int((late > 0).sum())} later (up to {int(max(late.max(), 0))} cycles), "
-                              f"{early.size} earlier; {int(behind.sum())} rows with a late-row bound past "
-                              f"their deadline, {int((~bounded).sum())} rows without a bound"
-                              + (f" (rows {int(np.flatnonzero(held)[0])} to {int(np.flatnonzero(held)[-1])} "
-                                 f"held by the output)" if held.any() else ""))
+                              f"{early.size} earlier; {int(bounded.sum())} rows with a bound past their "
+                              f"deadline, the closest end {closest} cycles before its bound"
+                              + (f"; rows {int(np.flatnonzero(free)[0])} to {int(np.flatnonzero(free)[-1])} let go "
+                                 f"by the output hold" if free.any() else ""))
             if not check:
                 continue
             for row in early[:5]:
@@ -503,7 +521,8 @@ class Checker:
                           f"its deadline {due[row]}")
             for row in over[:5]:
                 self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {leave[row] - bound[row]} "
-                          f"cycles after max(deadline {due[row]}, leave(y - 2) + 4W + 16) = {bound[row]}")
+                          f"cycles after its bound {bound[row]} (deadline {due[row]}, words ready by "
+                          f"{ready[row]})")
             if early.size + over.size > 10:
                 self.fail(f"frame {frame}: {early.size} rows early and {over.size} past their bound in all")
 
