@@ -526,4 +526,11 @@ V6   With the floor counted from the complete newest  Low      Open in the speci
      4 at full size (P = 3968) lie 64 to 192 cycles            promise, gives this map lags of 55,424 to 63,104   model-selftest``), and ``make
      above the ramp ahead of the bottom group, and K           with the promise kept, while the envelope section  model-envelope``
      then brings row 1199 to L + 192 = 63,104                  still quotes 55,232 to 62,912 for it
+V7   Behind an output hold the bound on late rows     Low      Open in the specification text. The checker ends   ``tb_out_hold_shift_down_future`` and
+     runs "up to the first row that ends on its                the bound from the row two above at the first row  ``tb_out_hold_p6666``
+     deadline after it". The rows already voted leave          on a deadline set by its own target or K
+     W apart right after the hold, each on its
+     deadline ``leave(y-1) + W``, so read literally
+     the bound ends at once, and the rows behind
+     them, 2W apart, fail the bound R(y) + 16
 ==== ================================================ ======== ================================================== ==========================================
