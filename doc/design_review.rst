@@ -521,11 +521,12 @@ V5   Left grid (v = y - 4) held until frame 0 has     High     Open, an RTL faul
      cycles, until the grid reads return, while no
      word has left; rows 58 to 71 then hold 7,562
      wrong words and frame 1 never leaves
-V6   With the floor counted from the complete newest  Low      Open in the specification text. The rule, which    ``test_shift_down_group_above_floor`` of
-     row, the floors of rows 1181 to 1183 of v = y +           now asks floors at or below U16 for the 64-cycle   the model's self-test (``make
-     4 at full size (P = 3968) lie 64 to 192 cycles            promise, gives this map lags of 55,424 to 63,104   model-selftest``), and ``make
-     above the ramp ahead of the bottom group, and K           with the promise kept, while the envelope section  model-envelope``
-     then brings row 1199 to L + 192 = 63,104                  still quotes 55,232 to 62,912 for it
+V6   With the floor counted from the complete newest  Low      Fixed in the specification, which now asks floors  ``test_shift_down_group_above_floor`` of
+     row, the floors of rows 1181 to 1183 of v = y +           at or below U16 for the 64-cycle promise and       the model's self-test (``make
+     4 at full size (P = 3968) lie 64 to 192 cycles            quotes lags of 55,424 to 63,104 for this map       model-selftest``), and ``make
+     above the ramp ahead of the bottom group, and K                                                              model-envelope``
+     then brings row 1199 to L + 192 = 63,104, while
+     the specification quoted 55,232 to 62,912
 V7   Behind an output hold the bound on late rows     Low      Open in the specification text. The checker ends   ``tb_out_hold_shift_down_future`` and
      runs "up to the first row that ends on its                the bound from the row two above at the first row  ``tb_out_hold_p6666``
      deadline after it". The rows already voted leave          on a deadline set by its own target or K
