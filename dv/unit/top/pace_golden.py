@@ -350,10 +350,12 @@ def check(args):
                 failures.append(f"frame {index} row {y}: ROW_LAG {lags[index, y]}, expected {lag}")
             if tightest is None or deadline - data_end < tightest[0]:
                 tightest = (deadline - data_end, index, y)
-            # Rows from the first one due in the output hold up to the first
-            # one back on its deadline after it leave as the hold allows
+            # Rows from the first one due in the output hold leave as the hold
+            # allows, up to the first one after it that ends on its deadline
+            # with its lag back within 16P - 64, where K takes over
             if hold is not None and recovered is None and leave >= hold[0]:
-                if leave > deadline or deadline - 2 * (width - 1) < hold[1]:
+                if (leave > deadline or deadline - 2 * (width - 1) < hold[1] or
+                        lag > limit - LAG_STEP):
                     held_rows.add((index, y))
                     previous_leave = leave
                     continue
