@@ -647,13 +647,13 @@ reach of ``y - y // 31`` keeps every lag within L and moves it by at most 64
 cycles where the reach advances by one. A floor above U makes the target follow the floor, and K
 then holds the rows below it at most 64 cycles a row lower, so their lag can
 end above L, by at most ``16P - 64 - L``. A floor above U16 is more than K may
-hold, and the lag falls back by more than 64 cycles a row. That happens where
-a step of two comes shortly above a group of rows that share source row
-H - 1. The step puts the 12 rows above it on a floor 13P + PACE_FLOOR after
-their source rows (60,160 cycles at full size with P = 3968), while the ramp
-ahead of a bottom group of five rows has row H - 5 - k at L - 4W + 64k. So at
-full size a step of two in the 67 rows above such a group breaks the promise,
-and at the layout size, where U16 = U, a step in the 21 rows above it.
+hold, and the lag would fall back by more than 64 cycles a row. A floor
+rises above U where the ramp ahead of a group of rows that share source row
+H - 1 pulls U below it. With v = y + 4 at full size and P = 3968 the floors
+of rows H - 19 to H - 17 lie 64 to 192 cycles above that ramp, within the 512
+cycles K may hold. A step of two does not meet the ramp, because U takes the
+64-cycle term only where the reach advances by one, so the rows above the
+step are not pulled down by the group below it (``make pace_step2``).
 
 At the top and bottom of a frame the groups are limited by their data. With
 both eyes at v = y - 4, rows 0 to 4 share source row 0, X(4) = 7,680 and
