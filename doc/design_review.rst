@@ -362,7 +362,9 @@ envelope stated as bounds. Reviewers worked cases through the amended plan
 before it was built (K1 to K8), and once the rule was written into the
 specification a reviewer worked cases through the rule as specified (K10 to
 K12). K9 was found by reasoning about the streaming rectifier while it was
-built and then shown by a test.
+built and then shown by a test. K13 to K15 came out of the work on the rule
+for late rows and on the floor, and K16 to K23 from a review of that rule as
+specified, before it was run.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
@@ -424,4 +426,112 @@ K12  With the lag held near 16P after a late row, at  Low      The specification
      P = 5,000 and 6,666 the four-row output buffer            late row from the promise that the output never
      fills (4.1 and 4.5 rows) and the output holds             holds the pipeline
      the pipeline although it is ready
+K13  After a late row the specification had the next  High     The specification bounds a late row by its words'  ``tb_seam_short_blank_future`` and
+     rows ready near their floors and leaving on               time R(y), from the pair schedule S(p) on the port ``tb_out_hold_shift_down_future`` once the
+     deadlines that fall by 64 cycles a row. After a           events, leave(y) <= max(deadline(y), R(y) + 16),   case checker applies the bound (known
+     backlog the pairs run 4W apart and the lag falls          and after an output hold by leave(y - 2) + 4W +    issues until then). A scratch check of the
+     by only P - 2W a row:                                     16, and states the drain of P - 2W a row. No RTL   first on its ports finds 0 of 144 rows
+     ``tb_seam_short_blank_future`` kept frame 1 rows          change                                             past the bound
+     5 to 24 over 16P (row 5 at 66,029),
+     ``tb_out_hold_shift_down_future`` rows 300 to
+     469, with 161 rows after their deadlines
+K14  PACE_FLOOR = 2W + 4D + 384 counted a pair from   Medium   PACE_FLOOR = 4W + 4D + 384 in the target engine,   ``tb_lag_identity``,
+     the start of its newest rectified row, but the            the specification and the pacing stub, whose pairs ``tb_lag_layout_identity``,
+     census takes a pair only once that row is                 now wait for the complete row. It stays inside     ``tb_lag_proof_identity`` (lags
+     complete (K9), about 2W later                             PACE_CONST at every size (6,720, 2,496 and 80      unchanged), ``pace_crowd`` (row 600 on its
+                                                               cycles), so identity lags keep L                   floor)
+K15  With the floor 2W higher, the envelope's backlog Medium   Rows 1 to 4 cost the rectifier W each and later    ``pace_up4`` (1920 x 1200),
+     charge of (y + 1)W on the rows that share source          rows the pairs 2W, checked through the data bound  ``tb_lag_shift_down_future`` (1920 x 72),
+     row 0 put v = y - 4 outside it (9,600 against             of the rows they serve, so v = y - 4 stays inside. model envelope tests once the model
+     7,296), and at v = y + 4 the floors of rows H -           The 64-cycle promise asks F <= U16, since K holds  follows
+     19 to H - 17 lie up to 192 cycles above the ramp          the rows below a floor above U; v = y + 4 then
+     ahead of the bottom group                                 ends at L + 192 at full size
+K16  The envelope checked backlog and cone apart, so  High     One data bound per row, B(y) = F(y) + X(min(y +    Model envelope tests once the model
+     a step of two that lowers X by P while it raises          12, H - 1)) <= Ev(y) + 16P, and B(y) <= U(y)       follows the specification; no RTL case
+     the cone by P passed both: v = y - 4 with a               wherever X > 0 for the 64-cycle promise
+     stall at row 8 and a step at row 12 had row 8's
+     words 65,792 cycles after its source row
+K17  A source line paused by 10,000 cycles (identity, High     R(y) is counted from the port events, so a late    No case yet; ``tb_line_pause_*`` pause
+     row 612) left row 600 3,146 cycles past a bound           source row moves the bound with it                 lines at 64 and 96 columns without a lag
+     taken from leave(y - 2) alone, because its pair                                                              check
+     waited for its source row, not for the pair
+     before
+K18  Rows 0 and 1 after a seam with short blanking (v High     S(p) runs across the seam from the earlier frame's ``tb_seam_short_blank_future`` (rows 0 to
+     = y + 4 at the bottom, then identity, V = 0) had          last pair                                          4 of frame 1 within the bound)
+     their words 1,706 cycles past the bound, behind
+     the earlier frame's last pairs
+K19  The seam table asked 5,056 cycles at P = 3968,   Medium   The seam condition takes the data side from the    Worked from the pair schedule, not run
+     but with the floor raised row 4 of v = y - 4              pair chain as well: 6,784 cycles after an identity
+     after an identity frame is ready 2P + 28W +               frame and 18,432 after v = y + 4 at P = 3968, none
+     PACE_FLOOR - V after its source row, 1,594                at 6,000 and above. 60 frames per second still
+     cycles past 16P at that blanking                          cover every case
+K20  A reviewer expected the late rows of a pair to   Low      Measured at the ports, the second row of a pair is ``tb_seam_short_blank_future`` (even rows
+     leave W then 3W apart, both rows being voted              ready 2W after the first, and late rows leave 2W   end 147 cycles before R(y), odd rows
+     together                                                  apart. R(y) carries that. The pacing stub still    likewise)
+                                                               hands both rows on together, which flatters the
+                                                               output buffer figures
+K21  Maps that read their newest source row right to  Medium   The envelope is stated for maps whose rows stream, ``rect_stream_whole`` (row timing); no lag
+     left don't stream, so their rows are complete             and R takes PACE_FLOOR + W for the others          case
+     about W + 20 after their source row, W past what
+     PACE_FLOOR assumes
+K22  With a varying line period a testbench could not Medium   The engine predicts every source row past Rc(y)    ``make formal FORMAL_RUNS='engine:ports
+     compute a target, because the engine predicted E          from E(Rc(y)), read from the event ring, so        engine:deadline'``, the ``pace_*`` runs
+     from the newest row in at the time of its walk            targets follow from the port events alone          (constant line period, unchanged results)
+K23  Wording: the K recovery takes no rows at the     Low      Rows counted for P = 1,408, 2,000, 3968, 5,000 and Reading
+     layout size only at P = 1,408; the cone                   6,666; the data bound replaces the paraphrase
+     condition had been paraphrased as one step of
+     two in 13 rows
+==== ================================================ ======== ================================================== ==========================================
+
+Checks at the ports of the write gate and the late rows
+-------------------------------------------------------
+
+The port check of the hold rule, the top-level cases of the write gate's
+windows and the model's pacing rule were worked over once more from the
+specification alone, after the floor and the bound on late rows were restated.
+Each finding below was shown by a run, and the failing cases are in the
+known-issues list.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+V1   The hold check counted a row as needed until its Low      Fixed in the checker. A row is needed until the    ``check_case.py`` on every hold case. In a
+     last word had left the output, so a hold that             model's read bound, the last rectified row that    scratch copy a write bound 4 rows high
+     outlasted the rectifiers' read of a row by less           both eyes have read once output row y has left     fails ``tb_gate_fold`` (margin -1 row) and
+     than the rows inside the datapath passed                  (row y + 3, or y + 3 plus the longest down arm     ``tb_rect_left_grid_underrun_held``, and a
+                                                               less one with the vertical vote)                   read bound 24 rows high fails
+                                                                                                                  ``tb_gate_fold`` and ``tb_gate_pair_fold``
+V2   Left eye at v = y - 70 and right eye the         High     Open, an RTL fault for the rectifier's owner       ``tb_gate_pair_far`` (32 x 160, known
+     identity, one pixel a cycle without blanking:                                                                issue)
+     the right rectifier starts row 104 of frame 0
+     without its reach (``a_start_reach``) and the
+     run stops after 2,581 words, all exact
+V3   Left eye at v = y + 40 falling by 36 rows over   High     Open, an RTL fault. Every refused beat was within   ``tb_gate_pair_fold`` (32 x 160, known
+     rows 96 to 127, right eye the identity, one               the hold rule (smallest margin 22 rows)            issue)
+     pixel a cycle without blanking: frame 0 leaves
+     exact, frame 1 never leaves
+V4   The maps of V2 at sensor rate, output held 260   High     Open, an RTL fault. Every refused beat was within   ``tb_gate_pair_cancel`` (32 x 160, known
+     line periods from row 100 and frame 1 cancelled           the hold rule (smallest margin 59 rows)            issue)
+     by an unpaired start of frame: the left eye
+     refuses one beat of frame 2 for 90,308 cycles
+     and frame 2 never leaves
+V5   Left grid (v = y - 4) held until frame 0 has     High     Open, an RTL fault. The left luma is exact, so     ``tb_rect_left_grid_underrun_held`` (1920
+     left, right grid the identity, 1920 x 72: the             the left rows are identity underruns as specified  x 72, known issue)
+     right eye refuses a beat of row 66 for 85,838             and the fault lies elsewhere
+     cycles, until the grid reads return, while no
+     word has left; rows 58 to 71 then hold 7,562
+     wrong words and frame 1 never leaves
+V6   With the floor counted from the complete newest  Low      Fixed in the specification, which now asks floors  ``test_shift_down_group_above_floor`` of
+     row, the floors of rows 1181 to 1183 of v = y +           at or below U16 for the 64-cycle promise and       the model's self-test (``make
+     4 at full size (P = 3968) lie 64 to 192 cycles            quotes lags of 55,424 to 63,104 for this map       model-selftest``), and ``make
+     above the ramp ahead of the bottom group, and K                                                              model-envelope``
+     then brings row 1199 to L + 192 = 63,104, while
+     the specification quoted 55,232 to 62,912
+V7   Behind an output hold the bound on late rows     Low      Open in the specification text. The checker ends   ``tb_out_hold_shift_down_future`` and
+     runs "up to the first row that ends on its                the bound from the row two above at the first row  ``tb_out_hold_p6666``
+     deadline after it". The rows already voted leave          on a deadline set by its own target or K
+     W apart right after the hold, each on its
+     deadline ``leave(y-1) + W``, so read literally
+     the bound ends at once, and the rows behind
+     them, 2W apart, fail the bound R(y) + 16
 ==== ================================================ ======== ================================================== ==========================================

@@ -26,73 +26,52 @@ class CaseError(Exception):
     pass
 
 
-def read_config(path):
-    config = {}
+def read_fields(path, count, base, what, skip=None, keys=0):
+    """Line number and fields of every non-blank line of exactly count fields.
+
+    The first keys fields stay text and the others are numbers in base.
+    """
     with open(path) as source:
         for number, line in enumerate(source, 1):
             fields = line.split()
-            if not fields:
+            if not fields or fields[0] == skip:
                 continue
-            if len(fields) != 2:
-                raise CaseError(f"{path}:{number}: expected 'key value'")
-            config[fields[0]] = int(fields[1])
-    return config
+            if len(fields) != count:
+                raise CaseError(f"{path}:{number}: expected '{what}'")
+            try:
+                yield number, tuple(fields[:keys]) + tuple(int(field, base) for field in fields[keys:])
+            except ValueError as error:
+                raise CaseError(f"{path}:{number}: {error}") from None
+
+
+def read_config(path):
+    return {key: value for _, (key, value) in read_fields(path, 2, 10, "key value", keys=1)}
 
 
 def read_words(path):
-    words = []
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 3:
-                raise CaseError(f"{path}:{number}: expected 'word tuser tlast'")
-            try:
-                words.append(tuple(int(field, 16) for field in fields))
-            except ValueError as error:
-                raise CaseError(f"{path}:{number}: {error}") from None
-    return words
+    return [fields for _, fields in read_fields(path, 3, 16, "word tuser tlast")]
 
 
 def read_lags(path):
     lags = {}
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 3:
-                raise CaseError(f"{path}:{number}: expected 'frame row lag_cycles'")
-            try:
-                frame, row, lag = (int(field) for field in fields)
-            except ValueError as error:
-                raise CaseError(f"{path}:{number}: {error}") from None
-            if (frame, row) in lags:
-                raise CaseError(f"{path}:{number}: frame {frame} row {row} appears twice")
-            lags[frame, row] = lag
+    for number, (frame, row, lag) in read_fields(path, 3, 10, "frame row lag_cycles"):
+        if (frame, row) in lags:
+            raise CaseError(f"{path}:{number}: frame {frame} row {row} appears twice")
+        lags[frame, row] = lag
     return lags
 
 
 def read_beats(path):
     """(tuser, tlast) of every beat an eye offers, gaps left out."""
-    beats = []
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields or fields[0] == "GAP":
-                continue
-            if len(fields) != 3:
-                raise CaseError(f"{path}:{number}: expected 'data tuser tlast'")
-            beats.append((int(fields[1], 16), int(fields[2], 16)))
-    return beats
+    return [fields[1:] for _, fields in read_fields(path, 3, 16, "data tuser tlast", skip="GAP")]
 
 
-def source_rows(beats, width, height, name):
-    """Source row of every beat, numbered across frames.
+def source_rows(beats, width, height, name, accepted):
+    """Source row of every beat, numbered across accepted frames, and -1 for a discarded frame.
 
-    The hold rule leaves out the padding of short lines and frames, so the
-    check takes only inputs whose frames are exactly H lines of W pixels.
+    accepted maps an input frame to its output frame. The hold rule leaves out the
+    padding of short lines and frames, so the check takes only inputs whose frames
+    are exactly H lines of W pixels.
     """
     rows = np.empty(len(beats), dtype=np.int64)
     frame = -1
@@ -106,7 +85,7 @@ def source_rows(beats, width, height, name):
             raise CaseError(f"{name}: beat {index} comes before the first start of frame")
         if position >= width * height or bool(last) != (position % width == width - 1):
             raise CaseError(f"{name}: beat {index} breaks the line structure, the hold check needs whole lines")
-        rows[index] = frame * height + position // width
+        rows[index] = accepted[frame] * height + position // width if frame in accepted else -1
         position += 1
     if frame >= 0 and position != width * height:
         raise CaseError(f"{name}: the last frame has {position} pixels, the hold check needs whole frames")
@@ -114,19 +93,7 @@ def source_rows(beats, width, height, name):
 
 
 def read_holds(path):
-    holds = []
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != 4:
-                raise CaseError(f"{path}:{number}: expected 'cycle eye beat words_out'")
-            try:
-                holds.append(tuple(int(field) for field in fields))
-            except ValueError as error:
-                raise CaseError(f"{path}:{number}: {error}") from None
-    return holds
+    return [fields for _, fields in read_fields(path, 4, 10, "cycle eye beat words_out")]
 
 
 def read_times(path):
@@ -260,8 +227,9 @@ class Checker:
         """Every refused input beat against the specification's hold rule.
 
         With the FIFO full, beat k - 512 is the next one the cache takes, and its
-        source row s overwrites row s - 64. Some output row y not yet sent must
-        still need that row, s - 64 >= B(y), with B from the eye's own map.
+        source row s overwrites row s - 64. Some row y not yet read must still
+        need that row, s - 64 >= B(y), with B from the eye's own map. Once output
+        row y has left, the rows through the model's read bound of y are read.
         """
         if not os.path.exists(self.path("holds.txt")):
             raise CaseError("holds.txt is missing")
@@ -270,29 +238,34 @@ class Checker:
             raise CaseError("the hold check numbers beats from the start, so it takes no case with a reset")
         width, height = self.info["width"], self.info["height"]
         frames = self.info["frames_out"]
-        if self.info["frames_in"] != frames or any(
-                entry["input_frame"] != index for index, entry in enumerate(self.info["frames"])):
-            raise CaseError(f"{self.info['frames_in']} input frames for {frames} output frames, the hold "
-                            f"check numbers source rows by accepted frames alone")
+        accepted = {entry["input_frame"]: index for index, entry in enumerate(self.info["frames"])}
+        if sorted(accepted) != [entry["input_frame"] for entry in self.info["frames"]]:
+            raise CaseError("output frames out of the order of their input frames")
         for frame in range(frames):
             if self.model[f"reach_{frame}"][0] >= SPAN_BACK:
                 raise CaseError(f"frame {frame}: row 0 reaches {self.model[f'reach_{frame}'][0]}, outside the "
                                 f"frames the hold rule covers")
         holds = read_holds(self.path("holds.txt"))
+        read = np.concatenate([frame * height + self.model[f"read_{frame}"] for frame in range(frames)])
         failures = 0
         waived = 0
         margin = None
         refused = set()
         for eye, name in enumerate(("left", "right")):
             beats = read_beats(self.path(f"{name}.txt"))
-            rows, frames_in = source_rows(beats, width, height, name)
-            if frames_in != frames:
-                raise CaseError(f"{name}: {frames_in} frames offered, {frames} expected out")
+            rows, frames_in = source_rows(beats, width, height, name, accepted)
+            if frames_in != self.info["frames_in"]:
+                raise CaseError(f"{name}: {frames_in} frames offered, {self.info['frames_in']} expected")
+            # A discarded frame's beats never wait for the cache, so the FIFO counts accepted beats.
+            kept = rows >= 0
+            order = np.cumsum(kept) - kept
+            taken = rows[kept]
             starts = np.concatenate(([0], np.cumsum([user for user, _ in beats])))
             bound = np.concatenate([frame * height + self.model[f"bound_{name}_{frame}"]
                                     for frame in range(frames)]).astype(np.int64)
             # Lowest bound over the rows from n on; no row left past the last
             lowest = np.append(np.minimum.accumulate(bound[::-1])[::-1], np.iinfo(np.int64).max)
+            unread = np.concatenate(([0], read + 1))
             for cycle, hold_eye, beat, words in holds:
                 if hold_eye != eye:
                     continue
@@ -303,16 +276,19 @@ class Checker:
                     waived += 1
                     continue
                 sent = min(words // width, len(bound))
-                if beat < INPUT_FIFO:
-                    text = f"only {beat} beats taken, the input FIFO cannot be full"
+                first = int(unread[sent])
+                if not kept[beat]:
+                    text = "the beat belongs to a discarded frame, whose input is taken at full rate"
+                elif order[beat] < INPUT_FIFO:
+                    text = f"only {order[beat]} beats of accepted frames taken, the input FIFO cannot be full"
                 else:
-                    slack = int(rows[beat - INPUT_FIFO] - CACHE_ROWS - lowest[sent])
+                    source = int(taken[order[beat] - INPUT_FIFO])
+                    slack = int(source - CACHE_ROWS - lowest[first])
                     margin = slack if margin is None else min(margin, slack)
                     if slack >= 0:
                         continue
-                    text = (f"source row {rows[beat - INPUT_FIFO]} would overwrite row "
-                            f"{rows[beat - INPUT_FIFO] - CACHE_ROWS}, and the rows not yet sent (from row "
-                            f"{sent}) need rows from {lowest[sent]} on")
+                    text = (f"source row {source} would overwrite row {source - CACHE_ROWS}, and the rows "
+                            f"not yet read (from row {first}) need rows from {lowest[first]} on")
                 failures += 1
                 if failures <= 5:
                     self.fail(f"cycle {cycle}: {name} tready low for beat {beat} with {sent} rows sent: {text}")
@@ -408,11 +384,12 @@ class Checker:
             report = gsn_pace.envelope(reach, period, width, num_disp)
             self.pace[frame] = dict(events=e, leave=left_at, lag=lag, period=period, envelope=report)
             where = "inside" if report["inside"] else "outside (" + "; ".join(report["reasons"]) + ")"
-            self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']} of "
-                              f"{report['margin']}, cone {report['cone']} of {16 * period}, stalls "
+            self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']}, data bound "
+                              f"{report['data']} of {16 * period} (row {report['data_row']}), stalls "
                               f"{len(report['stalls'])} (closest {report['stall_gap']} rows apart), steps of "
-                              f"two {len(report['steps_of_two'])} ({len(report['steps_above_group'])} in the "
-                              f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
+                              f"two {len(report['steps_of_two'])}, floors above U16 "
+                              f"{len(report['floors_above_cap'])}, data bounds above U "
+                              f"{len(report['data_above_upper'])}")
             if bool(expect_inside) != report["inside"]:
                 raise CaseError(f"frame {frame}: the case expects its map "
                                 f"{'inside' if expect_inside else 'outside'} the envelope, the model finds "
@@ -456,8 +433,8 @@ class Checker:
                     self.fail(f"frame {frame}: {bad.size} rows move by more than {gsn_pace.LAG_STEP} in all")
             elif check_step:
                 self.notes.append(f"frame {frame}: the 64-cycle change is not promised (reach stalls closer "
-                                  f"than {gsn_pace.STALL_GAP} rows or a step of two in the "
-                                  f"{gsn_pace.GROUP_ROWS} rows above the bottom group)")
+                                  f"than {gsn_pace.STALL_GAP} rows, floors above U16 or data bounds "
+                                  f"above U)")
         self.check_deadlines()
         holds = read_holds(self.path("holds.txt"))
         if not self.config.get("check_pace_ready", 1):
@@ -470,12 +447,14 @@ class Checker:
             self.notes.append("input tready never low while a beat was offered")
 
     def check_deadlines(self):
-        """Every row's last pixel against the deadline rule of the specification.
+        """Every row's last pixel against the deadline rule and the bounds on late rows.
 
-        No row may end before its deadline. A row inside the envelope with the
-        output ready must end on it. Rows may end later only outside the
-        envelope, where their data may be late, or where the output held them,
-        up to the first row back on its deadline after the hold.
+        No row may end before its deadline, nor after max(deadline(y), R(y) + 16),
+        R(y) being the cycle by which the pair schedule has its words ready, from
+        the port events. Behind an output hold the bound is max(deadline(y),
+        leave(y - 2) + 4W + 16), from the first row whose row y - 2 ended after
+        the hold up to the first row back on its deadline, and the rows before
+        those leave as the hold allows. A case with late grid rows has no bound.
         """
         width = self.info["width"]
         num_disp = self.info["num_disp"]
@@ -484,7 +463,11 @@ class Checker:
         hold_end = hold_start + self.config.get("out_hold_cycles", 0)
         if self.config.get("out_ready_pct", 100) != 100:
             raise CaseError("the deadline check needs the output ready outside the hold of the case")
-        previous = None
+        late_grid = "GRID_UNDERRUN" in self.info["errors"]
+        if late_grid:
+            self.notes.append("late grid rows: no bound on late rows, deadlines checked as the earliest end only")
+        previous, started = (None, None), None
+        phase = "before" if hold_end > hold_start else "none"
         for frame in sorted(self.pace):
             entry = self.pace[frame]
             if frame > 0 and frame - 1 not in self.pace:
@@ -492,37 +475,56 @@ class Checker:
             leave = entry["leave"]
             reach = self.model[f"reach_{frame}"]
             due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
-                                     previous_leave=previous)
-            previous = int(leave[-1])
-            entry["deadline"] = due
+                                     previous_leave=previous[1])
+            ready, started = gsn_pace.words_ready(entry["events"], reach, width, num_disp, started)
+            bound = np.maximum(due, ready + gsn_pace.PIPE_CYCLES)
+            behind = gsn_pace.late_bound(due, leave, width, previous)
+            two_above = np.concatenate(([-1 if value is None else value for value in previous], leave))
+
+            # Rows the hold lets go as it allows, then rows bounded by the row two above
+            free = np.zeros(len(due), dtype=bool)
+            for row in range(len(due)):
+                if phase == "before" and leave[row] >= hold_start:
+                    phase = "held"
+                if phase == "held" and two_above[row] >= hold_end:
+                    phase = "behind"
+                elif phase == "behind" and leave[row] == due[row] and due[row] > two_above[row + 1] + width:
+                    # A row that leaves W behind the row before it is on its deadline only through
+                    # that row, so the rows are back on the rule at the first row whose own target
+                    # or K sets its deadline.
+                    phase = "after"
+                if phase == "held":
+                    free[row] = True
+                elif phase == "behind":
+                    bound[row] = behind[row]
+            bound[free] = np.iinfo(np.int64).max
+            if late_grid:
+                bound[:] = np.iinfo(np.int64).max
+            entry["deadline"], entry["bound"] = due, bound
+            previous = (int(leave[-2]), int(leave[-1]))
+
             late = leave - due
-            held = np.zeros(len(leave), dtype=bool)
-            if hold_end > hold_start:
-                first = due - 2 * (width - 1)
-                hit = np.flatnonzero((first < hold_end) & (leave >= hold_start))
-                if hit.size:
-                    back = np.flatnonzero((np.arange(len(leave)) > hit[-1]) & (late == 0))
-                    stop = back[0] if back.size else len(leave)
-                    held[hit[0]:stop] = True
-            inside = entry["envelope"]["inside"]
             early = np.flatnonzero(late < 0)
-            excused = held | (not inside)
-            wrong = np.flatnonzero((late > 0) & ~excused)
+            over = np.flatnonzero(leave > bound)
+            bounded = (bound > due) & (bound < np.iinfo(np.int64).max)
+            closest = int((bound - leave)[bounded].min()) if bounded.any() else None
             self.notes.append(f"frame {frame}: {int((late == 0).sum())} rows end on their deadline, "
-                              f"{int((late > 0).sum())} later (up to {int(max(late.max(), 0))} cycles"
-                              + (f", rows {int(np.flatnonzero(held)[0])} to {int(np.flatnonzero(held)[-1])} "
-                                 f"held by the output" if held.any() else "")
-                              + f"), {early.size} earlier")
+                              f"{int((late > 0).sum())} later (up to {int(max(late.max(), 0))} cycles), "
+                              f"{early.size} earlier; {int(bounded.sum())} rows with a bound past their "
+                              f"deadline, the closest end {closest} cycles before its bound"
+                              + (f"; rows {int(np.flatnonzero(free)[0])} to {int(np.flatnonzero(free)[-1])} let go "
+                                 f"by the output hold" if free.any() else ""))
             if not check:
                 continue
             for row in early[:5]:
                 self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {-late[row]} cycles before "
                           f"its deadline {due[row]}")
-            for row in wrong[:5]:
-                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {late[row]} cycles after its "
-                          f"deadline {due[row]}, inside the envelope with the output ready")
-            if early.size + wrong.size > 10:
-                self.fail(f"frame {frame}: {early.size} rows early and {wrong.size} late in all")
+            for row in over[:5]:
+                self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {leave[row] - bound[row]} "
+                          f"cycles after its bound {bound[row]} (deadline {due[row]}, words ready by "
+                          f"{ready[row]})")
+            if early.size + over.size > 10:
+                self.fail(f"frame {frame}: {early.size} rows early and {over.size} past their bound in all")
 
 
 def main():
