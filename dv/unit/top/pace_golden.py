@@ -237,11 +237,12 @@ def targets(frame, width, disp):
     return result, caps, lag, reach, floor
 
 
-def envelope(frame, width, disp, caps, floors):
+def envelope(frame, width, disp, caps, floors, lag):
     """Whether a frame's map lies inside the envelope of the specification,
     and whether the 64-cycle promise is made for it."""
     height = len(frame["reaches"])
-    period = line_period(frame["events"])
+    events = frame["events"]
+    period = line_period(events)
     raw = frame["reaches"]
     reach = [clamp(r, height) for r in raw]
     notes = []
@@ -249,22 +250,22 @@ def envelope(frame, width, disp, caps, floors):
         notes.append("ends reach more than 4 rows past the image")
     # Rows 1 to 4 come before the first pair and cost the rectifier W each,
     # every later row costs the pairs 2W, and the rows that share source row
-    # H - 1 leave the backlog unchanged. Only the rows from 12 on are newest
-    # rows of pairs that vote an output row.
-    backlog = 0
-    worst = 0
+    # H - 1 leave the backlog unchanged.
+    backlog = [0] * height
     for y in range(1, height):
         cost = width if y <= 4 else 2 * width
         if reach[y] == reach[y - 1] == height - 1:
-            continue
-        backlog = max(0, backlog + cost - (reach[y] - reach[y - 1]) * period)
-        if y >= CONE_ROWS:
-            worst = max(worst, backlog)
-    if worst > 4 * period - pace_floor(width, disp):
-        notes.append(f"backlog {worst} over {4 * period - pace_floor(width, disp)}")
-    cone = max(reach[min(y + CONE_ROWS, height - 1)] - reach[y] for y in range(height))
-    if cone * period + pace_floor(width, disp) > 16 * period:
-        notes.append(f"a cone gains {cone} rows")
+            backlog[y] = backlog[y - 1]
+        else:
+            backlog[y] = max(0, backlog[y - 1] + cost - (reach[y] - reach[y - 1]) * period)
+    # Data bound B(y) = F(y) + X(min(y + 12, H - 1)) within 16P of Ev(y)
+    ahead = [backlog[min(y + CONE_ROWS, height - 1)] for y in range(height)]
+    bound = [floors[y] + ahead[y] for y in range(height)]
+    past = [y for y in range(height) if bound[y] - events[reach[y]] > 16 * period]
+    if past:
+        worst = max(past, key=lambda y: bound[y] - events[reach[y]])
+        notes.append(f"data bound of row {worst} {bound[worst] - events[reach[worst]]} cycles after its "
+                     f"source row, over {16 * period} on {len(past)} rows")
     inside = not notes
     stalls = [y for y in range(1, height) if reach[y] == reach[y - 1] and 0 < reach[y] < height - 1]
     promise = inside
@@ -272,10 +273,15 @@ def envelope(frame, width, disp, caps, floors):
         notes.append("reach stalls closer than 31 rows")
         promise = False
     # K holds the rows below a floor above U at most 64 cycles a row lower,
-    # up to U16
+    # up to U16, and a row with a backlog must have its words by U
     above = [y for y in range(height) if floors[y] > caps[y]]
     if above:
         notes.append(f"{len(above)} floors above U16, from row {above[0]}")
+        promise = False
+    upper_shift = 16 * period - LAG_STEP - lag
+    late = [y for y in range(height) if ahead[y] > 0 and bound[y] > caps[y] - upper_shift]
+    if late:
+        notes.append(f"{len(late)} data bounds above U with a backlog, from row {late[0]}")
         promise = False
     return inside, promise, notes
 
@@ -327,7 +333,7 @@ def check(args):
         limit = 16 * frame["period"]
         frame_lags = []
         events = frame["events"]
-        inside, promise, notes = envelope(frame, width, disp, caps, floors)
+        inside, promise, notes = envelope(frame, width, disp, caps, floors, lag_target)
         if notes:
             summary.append(f"frame {index}: " + ", ".join(notes) + (
                 "" if inside else ", outside the envelope, limits not checked"))
