@@ -479,14 +479,16 @@ Where U16 is the smaller term the lag falls faster than 64 cycles a row.
 For example, take r(y) = y + 6 down to row 1182, rows 1183 to 1185 on reach
 1189 and r(y) = y + 4 from row 1185 on, so r(H - 1) = H + 3. The map is inside
 the envelope, but the pair of rows 1184 and 1185 waits for both of them as
-rectified rows, and the six pairs after it run back to back. Row 1186 is then
-ready about 58,200 cycles after its source row, 2,400 past its target, and K
-holds the rows after it near that lag. Rows 1196 to 1199 share source row
-H - 1 and leave W apart, so with a bound of ``Ev(y) + 16P`` row 1199 would
-leave about 65,300 cycles after its source row. U16 lets rows 1187 to 1195 fall
-back towards their targets sooner, and row 1199 leaves at 16P - 64 = 63,424
-(``make pace_bottom_late``). Reach stalls at rows 1150, 1152 and 1158 of
-r(y) = y + 7 behave alike (``make pace_bottom_stalls``).
+rectified rows, and the pairs after it run back to back. Row 1186's words then
+come about 3,800 cycles after its target on the stub datapath, and K holds
+the rows after it near that lag. Rows 1196 to 1199 share source row H - 1 and
+leave W apart, so with a bound of ``Ev(y) + 16P`` row 1199 would leave past
+16P. U16 lets rows 1187 to 1195 fall back towards their targets sooner, and
+row 1199 leaves at 16P - 64 = 63,424 (``make pace_bottom_late``). Reach stalls
+at rows 1150, 1152 and 1158 of r(y) = y + 7 put that map outside the
+envelope, with the data bound of row 1158 at 65,408 cycles. Row 1158 leaves
+65,128 cycles after its source row, and row 1199 again at 63,424
+(``make pace_bottom_stalls``).
 
 Pixel k of the row (0 to W - 1) leaves in the first cycle that is no earlier
 than ``deadline(y) - 2(W - 1 - k)`` and later than the cycle in which pixel
