@@ -480,7 +480,7 @@ For example, take r(y) = y + 6 down to row 1182, rows 1183 to 1185 on reach
 1189 and r(y) = y + 4 from row 1185 on, so r(H - 1) = H + 3. The map is inside
 the envelope, but the pair of rows 1184 and 1185 waits for both of them as
 rectified rows, and the pairs after it run back to back. Row 1186's words then
-come about 3,800 cycles after its target on the stub datapath, and K holds
+come about 3,800 cycles after its deadline on the stub datapath, and K holds
 the rows after it near that lag. Rows 1196 to 1199 share source row H - 1 and
 leave W apart, so with a bound of ``Ev(y) + 16P`` row 1199 would leave past
 16P. U16 lets rows 1187 to 1195 fall back towards their targets sooner, and
