@@ -597,7 +597,10 @@ about ``12P + PACE_FLOOR``, and their words wait in the output buffer and
 then in refinement's record ring of 16 rows. With ``m_axis_out_tready`` high,
 the output holds the pipeline only when that ring is full too. The
 specification makes no promise on that while the lag comes back down after a
-late row.
+late row. On the stub datapath, after 10 line periods of output hold at
+P = 3968, 5,000 and 6,666, the buffer is full at the end of each row while K
+brings the lag down, the ring holds up to 10 rows and the pipeline is never
+held (``make test ONLY='pace_hold_p3968 pace_hold_p5000 pace_hold_p6666'``).
 
 Map envelope
 ~~~~~~~~~~~~
