@@ -484,7 +484,11 @@ the next frame's first pair has come, the remaining tail jobs start without
 room, because that frame's pairs wait for the tail's lines, and their words
 wait in the vote RAM until the output buffer takes them.
 ``make test ONLY='pace_identity_p3968 pace_identity_p6666'`` runs the pacer on
-a stub datapath that follows this schedule and sees no frozen cycle.
+a stub datapath that follows this schedule and sees no frozen cycle. The
+``pace_hold_*`` runs hold the output for 10 line periods. While K then brings
+the lag down the buffer is full at the end of each row and the words wait in
+refinement's record ring, up to 10 of its 16 rows, so the pipeline is not held
+with the output ready.
 
 Budget of the lag at full size, with P = 3968. Refinement votes each column
 of row y while row y + 8, the A row of the pair that needs source row y + 12,

@@ -363,8 +363,8 @@ before it was built (K1 to K8), and once the rule was written into the
 specification a reviewer worked cases through the rule as specified (K10 to
 K12). K9 was found by reasoning about the streaming rectifier while it was
 built and then shown by a test. K13 to K15 came out of the work on the rule
-for late rows and on the floor, and K16 to K23 from a review of that rule as
-specified, before it was run.
+for late rows and on the floor, K16 to K23 from a review of that rule as
+specified, before it was run, and K24 measures K12.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
@@ -481,4 +481,11 @@ K23  Wording: the K recovery takes no rows at the     Low      Rows counted for 
      layout size only at P = 1,408; the cone                   6,666; the data bound replaces the paraphrase
      condition had been paraphrased as one step of
      two in 13 rows
+K24  With the lag held near 16P after a late row      Low      Measured on the stub datapath with 10 line periods ``pace_hold_p3968``, ``pace_hold_p5000``,
+     (K12), whether the four-row output buffer fills           of output hold: once the rows are back on their    ``pace_hold_p6666`` (fail on a frozen
+     and the output holds the pipeline while it is             deadlines the buffer is full at each row's end,    cycle with the output ready)
+     ready, at P = 5,000 and 6,666                             refinement's record ring holds up to 10 of its 16
+                                                               rows, and the pipeline is never held with the
+                                                               output ready. The stub hands both rows of a pair
+                                                               on together (K20), so the RTL holds less
 ==== ================================================ ======== ================================================== ==========================================
