@@ -558,9 +558,11 @@ pipeline's own rate gives the bound instead, two rows every 4W::
     leave(y) <= max(deadline(y), leave(y-2) + 4W + 16)
 
 from the first row y whose row y - 2 ended after the hold up to the first
-row that ends on its deadline after it, ``leave(y-2)`` being taken across a
-frame seam as ``leave(y-1)`` is. The rows before that leave as the hold
-allows. With the deadline rule these bounds give each row's latest end. A row
+row after it that ends on a deadline later than ``leave(y-1) + W``, that is
+on its target or on K, ``leave(y-2)`` being taken across a frame seam as
+``leave(y-1)`` is. The rows before that leave as the hold allows. The rows
+that were voted already leave W apart on their deadlines when the hold ends,
+but the pairs are still behind. With the deadline rule these bounds give each row's latest end. A row
 never ends before its deadline, and it ends exactly on its deadline wherever
 its bound is not later.
 
