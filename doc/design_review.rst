@@ -429,9 +429,9 @@ K12  With the lag held near 16P after a late row, at  Low      The specification
 K13  After a late row the specification had the next  High     The specification bounds a late row by its words'  ``tb_seam_short_blank_future`` and
      rows ready near their floors and leaving on               time R(y), from the pair schedule S(p) on the port ``tb_out_hold_shift_down_future`` once the
      deadlines that fall by 64 cycles a row. After a           events, leave(y) <= max(deadline(y), R(y) + 16),   case checker applies the bound (known
-     backlog the pairs run 4W apart and the lag falls          and after an output hold by leave(y - 2) + 4W +    issues until then). A scratch check of the
-     by only P - 2W a row:                                     16, and states the drain of P - 2W a row. No RTL   first on its ports finds 0 of 144 rows
-     ``tb_seam_short_blank_future`` kept frame 1 rows          change                                             past the bound
+     backlog the pairs run 4W apart and the lag falls          and after an output hold by leave(y - 2) + 4W +    issues until then). A scratch check of
+     by only P - 2W a row:                                     16, and states the drain of P - 2W a row. No RTL   both on their ports finds no row past the
+     ``tb_seam_short_blank_future`` kept frame 1 rows          change                                             bound (0 of 144 and 0 of 1,200)
      5 to 24 over 16P (row 5 at 66,029),
      ``tb_out_hold_shift_down_future`` rows 300 to
      469, with 161 rows after their deadlines
