@@ -363,8 +363,8 @@ before it was built (K1 to K8), and once the rule was written into the
 specification a reviewer worked cases through the rule as specified (K10 to
 K12). K9 was found by reasoning about the streaming rectifier while it was
 built and then shown by a test. K13 to K15 came out of the work on the rule
-for late rows and on the floor, and K16 to K23 from a review of that rule as
-specified, before it was run.
+for late rows and on the floor, K16 to K23 from a review of that rule as
+specified, before it was run, and K24 measures K12.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
@@ -429,9 +429,9 @@ K12  With the lag held near 16P after a late row, at  Low      The specification
 K13  After a late row the specification had the next  High     The specification bounds a late row by its words'  ``tb_seam_short_blank_future`` and
      rows ready near their floors and leaving on               time R(y), from the pair schedule S(p) on the port ``tb_out_hold_shift_down_future`` once the
      deadlines that fall by 64 cycles a row. After a           events, leave(y) <= max(deadline(y), R(y) + 16),   case checker applies the bound (known
-     backlog the pairs run 4W apart and the lag falls          and after an output hold by leave(y - 2) + 4W +    issues until then). A scratch check of the
-     by only P - 2W a row:                                     16, and states the drain of P - 2W a row. No RTL   first on its ports finds 0 of 144 rows
-     ``tb_seam_short_blank_future`` kept frame 1 rows          change                                             past the bound
+     backlog the pairs run 4W apart and the lag falls          and after an output hold by leave(y - 2) + 4W +    issues until then). A scratch check of
+     by only P - 2W a row:                                     16, and states the drain of P - 2W a row. No RTL   both on their ports finds no row past the
+     ``tb_seam_short_blank_future`` kept frame 1 rows          change                                             bound (0 of 144 and 0 of 1,200)
      5 to 24 over 16P (row 5 at 66,029),
      ``tb_out_hold_shift_down_future`` rows 300 to
      469, with 161 rows after their deadlines
@@ -481,6 +481,13 @@ K23  Wording: the K recovery takes no rows at the     Low      Rows counted for 
      layout size only at P = 1,408; the cone                   6,666; the data bound replaces the paraphrase
      condition had been paraphrased as one step of
      two in 13 rows
+K24  With the lag held near 16P after a late row      Low      Measured on the stub datapath with 10 line periods ``pace_hold_p3968``, ``pace_hold_p5000``,
+     (K12), whether the four-row output buffer fills           of output hold: once the rows are back on their    ``pace_hold_p6666`` (fail on a frozen
+     and the output holds the pipeline while it is             deadlines the buffer is full at each row's end,    cycle with the output ready)
+     ready, at P = 5,000 and 6,666                             refinement's record ring holds up to 10 of its 16
+                                                               rows, and the pipeline is never held with the
+                                                               output ready. The stub hands both rows of a pair
+                                                               on together (K20), so the RTL holds less
 ==== ================================================ ======== ================================================== ==========================================
 
 Checks at the ports of the write gate and the late rows
