@@ -11,65 +11,31 @@ prep -flatten -top gsn_dma_proof
 memory_map
 opt_clean
 
-# The raster counters, the wires taken from them, the frame's tag and
-# settings, the first-cycle reset and the block decision stay unmatched, so
-# that the partition behind the drop flag keeps the word order and a frame's
-# map enable.
+# Only the drop flag and the drop decision stay unmatched, so every other
+# partition is the same logic on both sides.
 [match *]
-gold-nomatch col_reg
-gold-nomatch row_reg
-gold-nomatch tag_reg
-gold-nomatch started_reg
-gold-nomatch dma_rst_n
-gold-nomatch u_dma.rst_n
-gold-nomatch cfg0_reg
-gold-nomatch cfg1_reg
-gold-nomatch u_dma.map_tag
-gold-nomatch u_dma.cfg
-gold-nomatch u_dma.cfg_bank0
-gold-nomatch u_dma.cfg_bank1
-gold-nomatch u_dma.map_enabled
-gold-nomatch u_dma.map_col
-gold-nomatch u_dma.map_row
-gold-nomatch u_dma.word_index
-gold-nomatch u_dma.frame_last
-gold-nomatch frame_idle
-gold-nomatch u_dma.block_first
-gold-nomatch u_dma.block_last
-gold-nomatch u_dma.take
-gold-nomatch u_dma.drop_word
 gold-nomatch u_dma.dropping_reg
-gate-nomatch col_reg
-gate-nomatch row_reg
-gate-nomatch tag_reg
-gate-nomatch started_reg
-gate-nomatch dma_rst_n
-gate-nomatch u_dma.rst_n
-gate-nomatch cfg0_reg
-gate-nomatch cfg1_reg
-gate-nomatch u_dma.map_tag
-gate-nomatch u_dma.cfg
-gate-nomatch u_dma.cfg_bank0
-gate-nomatch u_dma.cfg_bank1
-gate-nomatch u_dma.map_enabled
-gate-nomatch u_dma.map_col
-gate-nomatch u_dma.map_row
-gate-nomatch u_dma.word_index
-gate-nomatch u_dma.frame_last
-gate-nomatch frame_idle
-gate-nomatch u_dma.block_first
-gate-nomatch u_dma.block_last
-gate-nomatch u_dma.take
-gate-nomatch u_dma.drop_word
+gold-nomatch u_dma.drop_word
 gate-nomatch u_dma.dropping_reg
+gate-nomatch u_dma.drop_word
 
-# Most partitions are the same logic in both designs and close with the
-# induction of yosys (sat strategy). The rest, the drop flag among them, go
-# to PDR.
+# One partition for each multi-bit net
+[collect *]
+join *
+
+# Word order and frame settings in the drop partition
+# A matched net would be a free input there and lose the raster order, so
+# the partition gets the gold logic of the counters, the tag, the held banks
+# and the block decision instead. Each of those nets is proved equal in its
+# own partition.
+[partition *]
+amend col_reg,row_reg,tag_reg,started_reg,cfg0_reg,cfg1_reg,dma_rst_n,frame_idle,u_dma.rst_n,u_dma.map_col,u_dma.map_row,u_dma.map_tag,u_dma.cfg,u_dma.cfg_bank0,u_dma.cfg_bank1,u_dma.map_enabled,u_dma.take,u_dma.block_first,u_dma.block_last,u_dma.word_index,u_dma.frame_last u_dma.dma_drop
+
 [strategy sat]
 use sat
 timeout 10
 
+# The drop partition needs a sequential proof
 [strategy sby]
 use sby
 engine abc pdr
