@@ -9,13 +9,13 @@ RELEASE_TESTS += tb_lag_band_step_future
 RELEASE_TESTS += tb_full_width tb_full_width_future
 # v = y - 4 at 1920 columns: make test keeps it at the layout size (tb_lag_layout_shift_up_future), at the frame seam (tb_seam_future) and the 1% magnification of the same figure (tb_lag_stall_future)
 RELEASE_TESTS += tb_lag_shift_up_future
-# Reach steps of two, a known issue outside the 64-cycle promise with no figure of the measured results
+# Reach steps of two at 1920 x 72. The figure of the measured results keeps its run in make test on the stub datapath at 1920 x 1200 (pace_step2)
 RELEASE_TESTS += tb_lag_reach_step2
-# Seams at 1920 columns beyond the figures: make test keeps the seam into v = y - 4 (tb_seam_future), the 60 frames per second seam (tb_seam_down5_p6666), back-to-back frames (tb_no_blanking, tb_seam_no_blank_future) and the previous map across a seam (tb_temporal_seam_future)
+# Seams at 1920 columns beyond the figures: make test keeps the seam into v = y - 4 (tb_seam_future), the 60 frames per second seam (tb_seam_p6666_future), back-to-back frames (tb_no_blanking, tb_seam_no_blank_future) and the previous map across three seams at unit level (dma_seam)
 RELEASE_TESTS += tb_seam_short_blank_future tb_seam_period_change tb_seam_down4_no_blank
 # The write gate at back-to-back seams with full-span rows, known issues whose figures are the hold lengths, and the words of the same case
 RELEASE_TESTS += tb_gate_seam_full_span tb_gate_seam_full_span_down4 tb_gate_seam_full_span_words
-# The stub datapath at 1920 x 1200 beyond the runs of the figures, which make test keeps (pace_identity_p3968,
+# The stub datapath at 1920 x 1200 beyond the runs of the figures, which make test keeps (pace_identity_p6666,
 # pace_stall, pace_down4_seam_p6666, pace_up4, pace_split and the maps of the catch-up review)
 RELEASE_TESTS += pace_identity_p6600 pace_identity_rows pace_identity_gap49 pace_stall_p6600 pace_stall_rows \
   pace_down4_seam
@@ -32,3 +32,10 @@ RELEASE_TESTS += $(addprefix tb_rect_stress_mid_,2 9 13 28) tb_rect_mirror_newes
 # 1920 x 1200 (pace_step2, pace_mag3, pace_stall31, pace_crowd)
 RELEASE_TESTS += tb_lag_layout_bottom_steps_future tb_lag_layout_magnify3_future tb_lag_layout_stall31_future \
   tb_out_hold_shift_down_future tb_lag_layout_crowded_steps_future
+# CI time on two cores. Each of these repeats a figure that make test measures with another run:
+# the 60 frames per second seam (tb_seam_p6666_future, pace_down4_seam_p6666), the previous map across
+# seams (dma_seam), back-to-back frames at P = 6,666 (pace_identity_p6666), the 1% magnification
+# (tb_lag_stall_future), grid row 0 at read latency 400 (rect_grid_latency400), the identity map on the stub
+# datapath (tb_lag_identity) and the output buffer after a hold (pace_hold_p6666)
+RELEASE_TESTS += tb_seam_down5_p6666 tb_temporal_seam_future tb_lag_back_to_back_slow tb_lag_layout_stall_future \
+  tb_rect_row0_latency400_future pace_identity_p3968 pace_hold_p3968 pace_hold_p5000
