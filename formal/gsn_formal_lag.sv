@@ -446,8 +446,8 @@ module gsn_formal_lag #(
       end
       if (walk_state == WALK_HEAD) assert (u_target.entry_data == head_entry);
       if (walk_loaded) begin
-        assert (u_target.newest_row_reg >= u_target.row_reach_reg);
-        assert (u_target.row_rows_done > u_target.newest_row_reg);
+        assert (u_target.base_row_reg == u_target.row_reach_reg);
+        assert (u_target.row_rows_done > u_target.base_row_reg);
         assert (u_target.row_rows_done > PERIOD_ROWS);
         assert (u_target.period_reg == walk_period);
         assert (u_target.lag_reg == walk_lag);
