@@ -23,6 +23,7 @@ WAIVERS := rtl/lint.vlt
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 # Verilator
 VERILATOR := verilator
@@ -108,7 +109,7 @@ SLANG_FLAGS := --std 1800-2017 --map-keyword-version '$(SLANG_KEYWORDS)' \
 
 .PHONY: help all lint lint-sources test coverage elab formal formal-long formal-sva mutants synth synth-units \
   synth-unit-list synth-layout \
-  pnr clean
+  pnr pnr-check eqcheck clean
 
 help:
 	@echo "make lint      Verilator and slang on the full, layout and proof builds"
@@ -492,10 +493,36 @@ mutants:
 
 -include formal/mutants/mutants.mk
 
-# Not yet built
-pnr:
-	@echo "$@: not yet built" >&2
-	@exit 1
+# Layout
+# Every unit of gsn_top is synthesized alone at the layout size and laid out
+# from that netlist in its own folder under $(PNR_DIR), with pnr/config.mk and
+# pnr/gsn_unit_layout.sdc. PNR_UNITS picks units, smallest first by default.
+# The commands are in tools/pnr.mk.
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS ?= gsn_top_accept gsn_top_seq gsn_top_target gsn_top_framer gsn_top_pacer \
+  gsn_regs gsn_top_queue gsn_rect gsn_dma gsn_lrc gsn_census gsn_refine gsn_top_events \
+  gsn_select gsn_agg gsn_cost
+
+pnr: synth-unit-list $(PNR_UNITS:%=pnr-unit-%)
+
+pnr-synth-%:
+	$(call synth_run,$*,rtl/gsn_pnr.f,syn/gsn_unit.sdc,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/synth/stages)
+
+pnr-unit-%: pnr-synth-%
+	$(call pnr_run,$*,$(PNR_DIR)/$*)
+	$(call pnr_report,$*,$(PNR_DIR)/$*)
+
+pnr-report-%:
+	$(call pnr_report,$*,$(PNR_DIR)/$*)
+
+pnr-check:
+	$(call pnr_check,$(PNR_DIR)/table.txt,$(PNR_UNITS:%=$(PNR_DIR)/%))
+
+# Equivalence of each unit's routed netlist with its RTL
+eqcheck: $(PNR_UNITS:%=eqcheck-unit-%)
+
+eqcheck-unit-%:
+	$(call eqcheck_run,$*,rtl/gsn_pnr.f,$(PNR_DIR)/$*)
 
 clean:
 	rm -rf $(BUILD)
