@@ -41,3 +41,40 @@ endef
 define pnr_check
 @python3 tools/pnr_check.py --out $(1) $(2)
 endef
+
+# Equivalence of a routed netlist with the RTL
+# The reference is the RTL at the layout size as word-level cells, with the
+# macros as black boxes, so that they are compared at their pins. The stages
+# of the unit's synthesis guide the search. The checker refuses inputs in
+# its own folder and paths through links, so it runs in DIR/eq with its
+# inputs copied to DIR/eq/in. Only its exit code 0 passes: "not equivalent",
+# "no answer" (the budget spent or a stop) and a refused job all fail.
+EQCHECK_TOOL := eqcheck
+EQCHECK_BUDGET_S ?= 1800
+EQCHECK_THREADS ?= 2
+
+# $(call eqcheck_run,UNIT,FILE_LIST,DIR)
+define eqcheck_run
+@command -v $(EQCHECK_TOOL) > /dev/null || { echo "$(EQCHECK_TOOL) is not on PATH" >&2; exit 1; }
+@test -f $(3)/flow/results/asap7/$(1)/base/6_final.v || { echo "$(1): no routed netlist in $(3)/flow" >&2; exit 1; }
+@test -d $(3)/synth/stages || { echo "$(1): no synthesis stages in $(3)/synth" >&2; exit 1; }
+@echo "equivalence of $(1), log in $(3)/eq/eqcheck.log"
+@rm -rf $(3)/eq && mkdir -p $(3)/eq/in
+@$(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+  $(addprefix --blackbox ,$(MACRO_CELLS)) -D GSN_MACROS -F $(2) \
+  -o $(3)/eq/in/ref.v --findings $(3)/eq/in/findings.txt > $(3)/eq/ref.log 2>&1 || \
+  { tail -n 20 $(3)/eq/ref.log >&2; echo "$(1): reference failed, log in $(3)/eq/ref.log" >&2; exit 1; }
+@cp $(3)/flow/results/asap7/$(1)/base/6_final.v $(3)/eq/in/net.v
+@cp -r $(3)/synth/stages $(3)/eq/in/stages
+@python3 tools/eqcheck_job.py --top $(1) --budget $(EQCHECK_BUDGET_S) --threads $(EQCHECK_THREADS) \
+  --findings $(3)/eq/in/findings.txt $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+  > $(3)/eq/job.yaml
+@cd $(3)/eq && $(EQCHECK_TOOL) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+  tail -n 5 eqcheck.log; \
+  case $$status in \
+    0) echo "$(1): equivalent" ;; \
+    1) echo "$(1): NOT equivalent, log in $(3)/eq/eqcheck.log" >&2; exit 1 ;; \
+    2) echo "$(1): no answer within $(EQCHECK_BUDGET_S) s or stopped, log in $(3)/eq/eqcheck.log" >&2; exit 1 ;; \
+    *) echo "$(1): the check could not run (exit $$status), log in $(3)/eq/eqcheck.log" >&2; exit 1 ;; \
+  esac
+endef

@@ -14,8 +14,10 @@ GROUP = re.compile(r"^(max|min)_delay/(setup|hold) group (\S+)$")
 ENDPOINT = re.compile(r"^(\S.*?)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
 NETS = re.compile(r"^(routed|unrouted) (\d+)$")
 HEADER = re.compile(r"^(Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$")
-# Notes of the timer on the libraries, which say nothing of the design
-LIBRARY_NOTE = re.compile(r"^\[WARNING STA-1122\] ")
+# Notes that say nothing against the result: a timing arc that the fast
+# library lacks, and the one latency of the border clock over both corners,
+# which makes the ports read worse than they are
+LIBRARY_NOTE = re.compile(r"^\[WARNING (STA-1122|LPN-0102)\] ")
 DRC_VIOLATION = re.compile(r"^violation type: ")
 
 
