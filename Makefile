@@ -121,7 +121,10 @@ help:
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
 	@echo "make all       lint, test and elab"
-	@echo "make formal, formal-long, formal-sva, mutants, pnr, clean"
+	@echo "make pnr       layout of every unit at the layout size (PNR_UNITS=names picks units)"
+	@echo "make pnr-check the table of the unit layouts; fails on a miss or a report it cannot read"
+	@echo "make eqcheck   equivalence of each routed unit netlist with the RTL"
+	@echo "make formal, formal-long, formal-sva, mutants, clean"
 
 all: lint test elab
 
