@@ -108,9 +108,15 @@ def summarize(folder):
     reports = folder / "flow" / "reports" / base
     results = folder / "flow" / "results" / base
 
-    for name in ("6_final.odb", "6_final.v", "6_final.gds", "6_final.spef"):
-        if not (results / name).is_file():
-            raise CheckError(f"{results / name}: missing")
+    missing = [name for name in ("6_final.odb", "6_final.v", "6_final.gds", "6_final.spef")
+               if not (results / name).is_file()]
+    if missing:
+        # Say how far routing got, where the flow stopped after it
+        drc_report = reports / "5_route_drc.rpt"
+        routed = ""
+        if (logs / "5_2_route.json").is_file() and drc_report.is_file():
+            routed = f" (detailed routing ended with {drc_count(drc_report)} DRC violations)"
+        raise CheckError(f"{results}: {', '.join(missing)} missing{routed}")
 
     final_path = logs / "6_report.json"
     final = metrics(final_path)
