@@ -19,13 +19,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Macros
 # Every RAM shape of the project is listed, whether or not the unit holds one.
-# They have a single typical Liberty, which stands in at both corners. A
-# halo of 2 um left the pin edge of a register file 3 um from its neighbour,
-# and detailed routing did not close there, so the halo is 5 um.
+# They have a single typical Liberty, which stands in at both corners.
 GSN_MACROS = $(notdir $(basename $(wildcard $(GSN_ROOT)/syn/models/fake*.v)))
 export ADDITIONAL_LEFS = $(GSN_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS = $(GSN_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
