@@ -21,7 +21,7 @@ define pnr_run
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 @test -n "$(PNR_EXE)" || { echo "laypnr is not on PATH" >&2; exit 1; }
 @echo "layout of $(1), log in $(2)/flow.log"
-@rm -rf $(2)/flow && mkdir -p $(2)/flow
+@rm -rf $(2)/flow $(2)/timing.txt $(2)/eq && mkdir -p $(2)/flow
 @$(PNR_FLOW) finish > $(abspath $(2))/flow.log 2>&1 || \
   { tail -n 30 $(abspath $(2))/flow.log >&2; echo "$(1): layout failed, log in $(2)/flow.log" >&2; exit 1; }
 endef
