@@ -16,14 +16,16 @@ SYNTH_MACRO_LIBS = $(MACRO_CELLS:%=$(SYNTH_LIB_DIR)/%.lib)
 # clock gates.
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call synth_run,TOP,FILE_LIST,SDC,DIR)
+# $(call synth_run,TOP,FILE_LIST,SDC,DIR[,STAGES])
+# With STAGES set to yes the run also writes its inner stages to DIR/stages,
+# for the equivalence checker.
 define synth_run
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 @echo "synthesis of $(1) from $(2), log in $(4)/synth.log"
 @rm -rf $(4) && mkdir -p $(4)
 @$(SYNTH_TOOL) --run-record $(4)/run.json tools/synth.tcl \
   top=$(1) list=$(2) sdc=$(3) out=$(4) threads=$(NPROC) \
-  defines=GSN_MACROS reset=rst_n \
+  defines=GSN_MACROS reset=rst_n $(if $(filter yes,$(5)),stages=$(4)/stages) \
   'libs=$(SYNTH_CELL_LIBS)' 'macro_libs=$(SYNTH_MACRO_LIBS)' \
   'dont_use=$(SYNTH_DONT_USE)' > $(4)/synth.log 2>&1 || \
   { tail -n 30 $(4)/synth.log >&2; echo "$(1): synthesis failed, log in $(4)/synth.log" >&2; exit 1; }

@@ -3,7 +3,7 @@
 # Settings
 array set setting {
   top {} list {} sdc {} out {} threads 1 libs {} macro_libs {} dont_use {}
-  defines {} reset {}
+  defines {} reset {} stages {}
 }
 foreach word $argv {
   set at [string first = $word]
@@ -105,7 +105,12 @@ if {$setting(reset) ne {}} {
 set_design_rules -same_polarity
 
 read_sdc $setting(sdc)
-synthesize -removed $setting(out)/removed.txt
+# The inner stages guide the equivalence checker and leave the netlist as it is
+set stage_options {}
+if {$setting(stages) ne {}} {
+  lappend stage_options -stages $setting(stages)
+}
+synthesize -removed $setting(out)/removed.txt {*}$stage_options
 
 # Reports
 set out $setting(out)
