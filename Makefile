@@ -387,7 +387,7 @@ synth:
 	$(call synth_report,$(SYNTH_DIR)/full.txt,$(SYNTH_DIR)/full)
 
 synth-layout:
-	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_DIR)/layout)
+	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_DIR)/layout,yes)
 	$(call synth_report,$(SYNTH_DIR)/layout.txt,$(SYNTH_DIR)/layout)
 
 synth-units: synth-unit-list $(SYNTH_UNITS:%=synth-unit-%)
