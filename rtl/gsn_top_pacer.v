@@ -386,7 +386,7 @@ module gsn_top_pacer #(
 
   assign m_axis_out_tdata = skid_word_reg[skid_rd_reg];
   assign m_axis_out_tvalid = tvalid_reg & rst_n;
-  assign m_axis_out_tuser = col_first & (out_row == {ROW_W{1'b0}});
+  assign m_axis_out_tuser = m_axis_out_tvalid & col_first & (out_row == {ROW_W{1'b0}});
   assign m_axis_out_tlast = col_last;
 
   assign map_valid = handshake;
