@@ -133,14 +133,6 @@ module gsn_top #(
     unit_rst_n_reg <= {RESET_COPIES{rst_n}};
   end
 
-  // After power-up these units run one cycle unreset, whatever their state,
-  // and the checkers bound in them would judge that cycle. Simulation starts
-  // the registers in reset instead. The design does not depend on it, since
-  // rst_n low resets every unit from the second edge on.
-  // synthesis translate_off
-  initial unit_rst_n_reg = {RESET_COPIES{1'b0}};
-  // synthesis translate_on
-
   // A reset of one cycle leaves the late units, in the first cycle after it,
   // with the state of the cycle before, so what they hand to the units on
   // rst_n is held off until their own reset has ended: read requests to the

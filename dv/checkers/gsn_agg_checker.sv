@@ -54,6 +54,16 @@ module gsn_agg_checker #(
     input logic                              tail_write
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int HALF = NUM_DISP / 2;
   localparam int PATH_W = `GSN_PATH_W;
   localparam int SUM_W = `GSN_SUM_W;
@@ -124,18 +134,18 @@ module gsn_agg_checker #(
 
   // Strobe cadence, one slot every two enabled cycles
   a_in_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && in_started |-> s_strobe != in_strobe_last)
   else $error("gsn_agg %m: input strobe breaks the two-cycle slot cadence");
 
   a_out_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && out_started |-> m_strobe != out_strobe_last)
   else $error("gsn_agg %m: output strobe breaks the two-cycle slot cadence");
 
   // Row streams alternate
   a_streams_alternate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && s_strobe && s_valid && slot_seen && slot_valid_last |-> s_slot_b != slot_b_last)
   else $error("gsn_agg %m: two pixels of row stream %0d in consecutive slots", s_slot_b);
 
@@ -149,14 +159,14 @@ module gsn_agg_checker #(
   endfunction
 
   a_invalid_cost_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && s_strobe && s_valid |-> invalid_costs_ok(
       s_cost_data, s_cost_invalid
   ))
   else $error("gsn_agg %m: invalid candidate without cost 62 in the lower half");
 
   a_invalid_cost_high :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && high_half && high_half_valid |-> invalid_costs_ok(
       s_cost_data, s_cost_invalid
   ))
@@ -186,7 +196,7 @@ module gsn_agg_checker #(
   wire [PATH_W-1:0] out_p2 = bank_p2(m_tag);
 
   a_left_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid |-> path_bound_ok(
       m_slot_b ? left_b : left_a, m_tag
   ))
@@ -199,7 +209,7 @@ module gsn_agg_checker #(
     );
 
   a_upper_left_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid |-> path_bound_ok(
       m_slot_b ? upper_left_b : upper_left_a, m_tag
   ))
@@ -212,7 +222,7 @@ module gsn_agg_checker #(
     );
 
   a_upper_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid |-> path_bound_ok(
       m_slot_b ? upper_b : upper_a, m_tag
   ))
@@ -225,7 +235,7 @@ module gsn_agg_checker #(
     );
 
   a_upper_right_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid |-> path_bound_ok(
       m_slot_b ? upper_right_b : upper_right_a, m_tag
   ))
@@ -239,16 +249,16 @@ module gsn_agg_checker #(
 
   // One access per cycle on the single SRAM port
   a_ram_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && ram_read |-> !ram_write && !tail_write)
   else $error("gsn_agg %m: path-row SRAM read and written in one cycle");
 
   a_ram_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && ram_write |-> !tail_write)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pipe_en && ram_write |-> !tail_write)
   else $error("gsn_agg %m: path-row SRAM written twice in one cycle");
 
   a_sum_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid |-> sum_bound_ok(
       m_sum, m_tag
   ))
@@ -275,12 +285,12 @@ module gsn_agg_checker #(
   end
 
   a_out_hold_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && out_started && !m_strobe |-> m_valid == valid_held)
   else $error("gsn_agg %m: output changed inside its slot");
 
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && out_started && !m_strobe && valid_held |->
       side_out == side_held && m_sum == sum_held && m_invalid == invalid_held)
   else $error("gsn_agg %m: output changed inside its slot");
@@ -323,16 +333,16 @@ module gsn_agg_checker #(
   end
 
   a_no_extra_pixel :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> flight_count > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> flight_count > 0)
   else $error("gsn_agg %m: output pixel at row %0d column %0d without an input", m_row, m_col);
 
   a_pixel_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pop && flight_count > 0 |-> side_out == flight[flight_head].side)
   else $error("gsn_agg %m: output pixel row %0d column %0d is not the next one in", m_row, m_col);
 
   a_invalid_carried :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pop && flight_count > 0 |-> m_invalid == flight[flight_head].invalid)
   else $error("gsn_agg %m: invalid flags of row %0d column %0d changed", m_row, m_col);
 
@@ -340,12 +350,12 @@ module gsn_agg_checker #(
   wire [`GSN_COL_W-1:0] head_col = flight[flight_head].side[SIDE_W-2-`GSN_ROW_W-:`GSN_COL_W];
 
   a_no_lost_pixel :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && flight_count > 0 |-> enabled_count - flight[flight_head].time_in <= LATENCY)
   else $error("gsn_agg %m: pixel at row %0d column %0d did not leave", head_row, head_col);
 
   a_flight_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> flight_count < DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> flight_count < DEPTH)
   else $error("gsn_agg %m: more than %0d pixels in flight", DEPTH);
 
 endmodule

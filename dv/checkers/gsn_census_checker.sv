@@ -36,6 +36,16 @@ module gsn_census_checker #(
     input logic [ 5:0] ring_low_seq
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int SKEW = 8;
 
   typedef struct packed {
@@ -98,13 +108,13 @@ module gsn_census_checker #(
   end
 
   a_slot_steady :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && started && !m_strobe && strobe_seen
       |-> m_slot_b == held.slot_b && m_valid == held.valid && (!held.valid || now === held))
   else $error("gsn_census %m: slot changed in its second cycle");
 
   a_freeze_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) !pipe_en |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pipe_en |=> $stable(
       now
   ) && $stable(
       m_strobe
@@ -139,7 +149,7 @@ module gsn_census_checker #(
   end
 
   a_column_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid && in_row[m_slot_b]
       |-> m_col == next_col[m_slot_b] && m_row == stream_row[m_slot_b])
   else $error("gsn_census %m: row %0d column %0d out of order", m_row, m_col);
@@ -147,18 +157,18 @@ module gsn_census_checker #(
   // The left-right check and refine count slots, so a row once begun must
   // fill every slot of its stream to its end.
   a_row_unbroken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && !m_valid |-> !in_row[m_slot_b])
   else $error("gsn_census %m: bubble inside row %0d after column %0d", stream_row[m_slot_b],
               next_col[m_slot_b] - 12'd1);
 
   a_row_begins_at_0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid && !in_row[m_slot_b] |-> m_col == 12'd0)
   else $error("gsn_census %m: row %0d begins at column %0d", m_row, m_col);
 
   a_position_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_valid
       |-> m_first == (m_col == 12'd0) && m_last == (m_col == 12'(IMG_WIDTH - 1))
           && m_last_row == (m_row == 12'(IMG_HEIGHT - 1)) && m_row[0] == m_slot_b
@@ -168,7 +178,7 @@ module gsn_census_checker #(
   // B runs eight columns behind its own A row, and the next pair's A row
   // starts no earlier than right after its A row ends
   a_b_trails_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_strobe && m_slot_b && m_valid && pair_a_valid
       |-> m_row == pair_a_row + 12'd1 ? m_col + 12'(SKEW) == pair_a_col
           : m_row + 12'd1 == pair_a_row && m_col + 12'(SKEW) >= pair_a_col + 12'(IMG_WIDTH))
@@ -198,7 +208,7 @@ module gsn_census_checker #(
   end
 
   a_rect_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && s_rect_valid |-> s_rect_row == rect_row && s_rect_col == rect_col)
   else
     $error(
@@ -210,23 +220,23 @@ module gsn_census_checker #(
     );
 
   a_rect_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && s_rect_valid && rect_tag_seen
       |-> s_rect_tag == (rect_tag ^ (s_rect_row == 12'd0 && s_rect_col == 12'd0)))
   else $error("gsn_census %m: rectified tag does not change exactly at a new frame");
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pair_start |-> idle)
   else $error("gsn_census %m: pair start while busy");
 
   a_pair_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pair_start |-> {pair_index, 1'b0} < 13'(IMG_HEIGHT))
   else $error("gsn_census %m: pair %0d outside the frame", pair_index);
 
   // Ring
   a_ring_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ring_write |-> 6'(ring_write_seq - ring_low_seq) < 6'd16)
   else $error("gsn_census %m: write of row %0d over a row still needed", ring_write_seq);
 

@@ -49,6 +49,16 @@ module gsn_cost_checker #(
     input logic [  NUM_DISP/2-1:0] m_cost_invalid
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int LANES = NUM_DISP / 2;
   localparam int LATENCY = 4;
 
@@ -134,7 +144,7 @@ module gsn_cost_checker #(
 
   // Second cycle of a slot
   a_slot_steady :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && !m_strobe && strobe_seen && enabled_count > 0
       |-> m_slot_b == held.slot_b && m_valid == held.valid
           && (!held.valid || side_out[SIDE_W-2:0] === held[SIDE_W-2:0]))
@@ -142,14 +152,14 @@ module gsn_cost_checker #(
 
   // Latency
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && enabled_count > LATENCY && history[LATENCY-1].strobe
       |-> side_out === history[LATENCY-1])
   else
     $error("gsn_cost %m: output slot is not the input slot of %0d enabled cycles before", LATENCY);
 
   a_freeze_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) !pipe_en |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pipe_en |=> $stable(
       side_out
   ) && $stable(
       m_cost_data
@@ -179,7 +189,7 @@ module gsn_cost_checker #(
   end
 
   a_invalid_by_offset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_valid && strobe_seen && enabled_count > LATENCY |-> m_cost_invalid == half_invalid)
   else
     $error(
@@ -190,7 +200,7 @@ module gsn_cost_checker #(
     );
 
   a_cost_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_valid && enabled_count > LATENCY |-> lane_bad == '0)
   else $error("gsn_cost %m: cost out of range or invalid cost not 62 at column %0d", m_col);
 
@@ -199,22 +209,22 @@ module gsn_cost_checker #(
   assign m_temporal = m_tag ? cfg_bank1[`GSN_CFG_TEMPORAL_EN] : cfg_bank0[`GSN_CFG_TEMPORAL_EN];
 
   a_underrun_on_pixel :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       prev_underrun |-> m_strobe && m_valid && m_temporal)
   else $error("gsn_cost %m: underrun pulse without a pixel of a temporal frame");
 
   a_underrun_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) prev_underrun |=> !prev_underrun)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) prev_underrun |=> !prev_underrun)
   else $error("gsn_cost %m: underrun pulse longer than one cycle");
 
   // Read requests
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       prev_req_valid && !prev_req_ready |=> prev_req_valid && $stable(prev_req_addr))
   else $error("gsn_cost %m: previous-map request dropped or changed before ready");
 
   a_request_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       prev_req_valid |-> prev_req_addr[5:0] == 6'd0)
   else $error("gsn_cost %m: previous-map request %h not 64-byte aligned", prev_req_addr);
 
@@ -236,23 +246,23 @@ module gsn_cost_checker #(
   end
 
   a_beat_has_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) prev_beat_valid |-> open_bursts > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) prev_beat_valid |-> open_bursts > 0)
   else $error("gsn_cost %m: previous-map beat without an open burst");
 
   a_beat_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       prev_beat_valid |-> prev_beat_index == next_index)
   else $error("gsn_cost %m: beat %0d where %0d was due", prev_beat_index, next_index);
 
   a_bursts_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) open_bursts <= `GSN_AXI_MAX_READS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) open_bursts <= `GSN_AXI_MAX_READS)
   else $error("gsn_cost %m: %0d previous-map bursts open", open_bursts);
 
   // The client holds one frame that waits for its fetch to start. Two frames
   // in flight never need a second, because the fetch of a frame ends once the
   // slots are done with it.
   a_one_frame_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       accept_pending |-> !frame_pending || frame_starting)
   else $error("gsn_cost %m: frame accepted while another still waits for its fetch");
 

@@ -26,6 +26,16 @@ module gsn_formal_agg_checker #(
     input logic                         word_load
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int Depth = SKEW + 1;
   localparam int Ages = 5;
 
@@ -116,11 +126,11 @@ module gsn_formal_agg_checker #(
   end
 
   a_path_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n) path_write_a == {4{done_a}})
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) path_write_a == {4{done_a}})
   else $error("gsn_agg %m: row A path results not written exactly in the fourth cycle of their pixel");
 
   a_path_write_b :
-  assert property (@(posedge clk) disable iff (!rst_n) path_write_b == {4{done_b}})
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) path_write_b == {4{done_b}})
   else $error("gsn_agg %m: row B path results not written exactly in the fourth cycle of their pixel");
 
   // Skew buffer, newest entry first
@@ -186,11 +196,11 @@ module gsn_formal_agg_checker #(
   end
 
   a_word_written :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> pending[ram_addr])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_read |-> pending[ram_addr])
   else $error("gsn_agg %m: path-row word %0d read before a B row wrote it", ram_addr);
 
   a_word_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> !pending[ram_addr])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_write |-> !pending[ram_addr])
   else
     $error(
         "gsn_agg %m: path-row word %0d of row %0d overwritten before it was read",
@@ -209,7 +219,7 @@ module gsn_formal_agg_checker #(
   wire has_right = !user.last;
 
   a_word_upper :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       use_word |-> same_pixel(held_part[1], moved(user, -1, 0)) &&
       (!has_left || same_pixel(held_part[0], moved(user, -1, -1))) &&
       (!has_right || same_pixel(held_part[2], moved(user, -1, 1))))
@@ -222,7 +232,7 @@ module gsn_formal_agg_checker #(
     );
 
   a_skew_upper :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       use_skew |-> same_pixel(skew[SKEW], moved(user, 0, 0)) &&
       (!has_left || same_pixel(skew[SKEW+1], moved(user, 0, -1))) &&
       (!has_right || same_pixel(skew[SKEW-1], moved(user, 0, 1))))

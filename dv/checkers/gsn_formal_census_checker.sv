@@ -26,6 +26,16 @@ module gsn_formal_census_checker #(
     input logic [ 1:0] column_clamp
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int Banks = 16;
   localparam int ColW = $clog2(IMG_WIDTH);
   localparam int WinRows = 8;
@@ -122,24 +132,24 @@ module gsn_formal_census_checker #(
     wire [3:0] slot = read_slots[row*4+:4];
 
     a_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) reading |-> slot == intended[row][3:0])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reading |-> slot == intended[row][3:0])
     else $error("%m: window row %0d reads bank %0d, its row %0d is in bank %0d", row, slot, intended[row],
                 intended[row][3:0]);
 
     a_written :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         reading |-> location_valid[slot][read_addr] && location_seq[slot][read_addr] == intended[row])
     else $error("%m: window row %0d reads row %0d column %0d, the ring holds row %0d there", row,
                 intended[row], read_addr, location_seq[slot][read_addr]);
   end
 
   a_left_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && left_read_reg |=> column_left == $past(expected_left) && column_clamp == $past(expected_clamp))
   else $error("%m: left column read differs from the rows given");
 
   a_right_data :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && right_read_reg |=> column_right == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pipe_en && right_read_reg |=> column_right == $past(
       expected_right
   ))
   else $error("%m: right column read differs from the rows given");

@@ -18,6 +18,16 @@ module gsn_formal_rlc_checker #(
     input logic                         dec_overflow
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Reference row, kept whole
   logic [VALUE_W-1:0] row_value                              [IMG_WIDTH];
   int                 runs;
@@ -48,18 +58,18 @@ module gsn_formal_rlc_checker #(
 
   // Encoder status of the column being encoded
   a_enc_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       enc_step |-> enc_overflow == (enc_col != 0 && runs_next > RUNS))
   else $error("gsn_refine_rlc %m: overflow status %0b at column %0d", enc_overflow, enc_col);
 
   a_enc_overflow_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       enc_overflow_start == (enc_step && new_run && runs == RUNS))
   else $error("gsn_refine_rlc %m: overflow count %0b at column %0d", enc_overflow_start, enc_col);
 
   // Only closed rows are decoded, never while the line is written
   a_decode_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_step |-> closed && !enc_step)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dec_step |-> closed && !enc_step)
   else $error("gsn_refine_rlc %m: decode of a row that is not closed");
 
   // Round trip
@@ -85,7 +95,7 @@ module gsn_formal_rlc_checker #(
   end
 
   a_round_trip :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decoded |-> dec_overflow == expect_overflow && (expect_overflow || dec_value == expect_value))
   else
     $error(

@@ -44,6 +44,16 @@ module gsn_lrc_checker #(
     input logic [         $clog2(NUM_DISP)-1:0] look_right
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int INDEX_W = $clog2(NUM_DISP);
   localparam longint LATENCY = 4 * NUM_DISP + 7;
 
@@ -82,17 +92,17 @@ module gsn_lrc_checker #(
   // No pixel before the first slot
   // A consumer that watches the level of valid would take a pixel here.
   a_no_valid_before_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) (!m_strobe_seen && !m_strobe) |-> !m_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (!m_strobe_seen && !m_strobe) |-> !m_valid)
   else $error("gsn_lrc %m: valid before the first output slot");
 
   // Output word
   a_invalid_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pipe_en && m_strobe && m_valid && !m_ok) |-> (m_disp == 16'hFFFF && m_conf == 8'd0))
   else $error("gsn_lrc %m: invalid pixel with disparity %h, confidence %0d", m_disp, m_conf);
 
   a_valid_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pipe_en && m_strobe && m_valid && m_ok) |-> m_disp != 16'hFFFF)
   else $error("gsn_lrc %m: valid pixel with the invalid disparity");
 
@@ -151,7 +161,7 @@ module gsn_lrc_checker #(
           record_known[stream][column][1] = 1'b0;
         end
       end
-    end else if (pipe_en) begin
+    end else if (pipe_en && reset_seen) begin
       enabled_cycles++;
 
       // Looked-up right disparity

@@ -58,6 +58,16 @@ module gsn_rect_checker #(
     input logic        [8*ADDR_W-1:0] bank_addr
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int DEPTH = 8 * IMG_WIDTH;
   localparam int QUARTER_W = IMG_WIDTH / 4;
   localparam int QUEUE = 8;
@@ -278,15 +288,15 @@ module gsn_rect_checker #(
 
   // Source side
   a_source_order :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> int'(s_src_col) == source_col)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take |-> int'(s_src_col) == source_col)
   else $error("gsn_rect %m: source column %0d, expected %0d", s_src_col, source_col);
 
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_src_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !s_src_ready)
   else $error("gsn_rect %m: source ready in reset");
 
   a_ready_needed :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n, 3
   ) && !s_src_ready |-> blocked || $past(
       blocked
@@ -297,11 +307,11 @@ module gsn_rect_checker #(
 
   // Cache words
   a_write_place :
-  assert property (@(posedge clk) disable iff (!rst_n) &write_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) &write_ok)
   else $error("gsn_rect %m: bank write out of source order or to the wrong word");
 
   a_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) &read_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) &read_ok)
   else
     $error(
         "gsn_rect %m: bank read of a word outside rows %0d..%0d (%0d %0d %0d %0d %0d %0d %0d %0d)",
@@ -319,71 +329,71 @@ module gsn_rect_checker #(
 
   // Row commands
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> pipe_en && !row_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) row_start |-> pipe_en && !row_busy)
   else $error("gsn_rect %m: row start while busy or frozen");
 
   a_start_reach :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       row_start |-> reach_valid && reach_row == row_index && reach_tag == row_tag)
   else $error("gsn_rect %m: row %0d started without its reach", row_index);
 
   a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) row_start |=> row_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) row_start |=> row_busy)
   else $error("gsn_rect %m: row_busy did not rise");
 
   // A row waits as pending, walks, and finishes its reads in the tail, so at
   // most three rows are between their start and their last pixel.
   a_rows_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 3)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flight_count <= 3)
   else $error("gsn_rect %m: %0d rows in flight", flight_count);
 
   // Rectified pixels
   a_pixel_in_row :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_en && m_rect_valid |-> flight_count > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pipe_en && m_rect_valid |-> flight_count > 0)
   else $error("gsn_rect %m: pixel outside a row");
 
   a_pixel_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && m_rect_valid |-> int'(m_rect_col) == pixels
                                   && int'(m_rect_row) == flight_index[0]
                                   && m_rect_tag == flight_tag[0])
   else $error("gsn_rect %m: pixel (%0d, %0d) out of order", m_rect_col, m_rect_row);
 
   a_pixel_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && pixels > 0 && pixels < IMG_WIDTH |-> m_rect_valid || bubbles > 0)
   else $error("gsn_rect %m: pixel %0d late by %0d enabled cycles", pixels, gap + 1);
 
   a_busy_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(row_busy) |-> flight_count > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(row_busy) |-> flight_count > 0)
   else $error("gsn_rect %m: row_busy fell with no row in flight");
 
   // Grid reads
   a_grid_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grid_req_valid && !grid_req_ready |=> grid_req_valid && $stable(grid_req_addr))
   else $error("gsn_rect %m: grid request withdrawn or changed before it was taken");
 
   a_grid_request_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_req_valid |-> grid_req_addr[5:0] == 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_req_valid |-> grid_req_addr[5:0] == 6'd0)
   else $error("gsn_rect %m: grid request %08x not on a burst boundary", grid_req_addr);
 
   a_grid_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_outstanding <= 5'd16)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_outstanding <= 5'd16)
   else $error("gsn_rect %m: %0d grid bursts outstanding", grid_outstanding);
 
   // The grid unit holds two frames at most. A frame accepted while it holds
   // two evicts the oldest, which must have decided and started all its rows.
   a_grid_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_frames <= 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_frames <= 2'd2)
   else $error("gsn_rect %m: %0d frames in the grid unit", grid_frames);
 
   a_grid_evict :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_evict |-> grid_evict_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_evict |-> grid_evict_done)
   else $error("gsn_rect %m: grid frame evicted before all its rows were decided and started");
 
   a_grid_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_beat_valid |-> grid_outstanding != 5'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_beat_valid |-> grid_outstanding != 5'd0)
   else $error("gsn_rect %m: grid beat %0d with no burst outstanding", grid_beat_index);
 
   // Look-ahead
@@ -405,15 +415,15 @@ module gsn_rect_checker #(
   localparam int SLOTS = 1 << ((AHEAD / 32 + 4 > 8) ? $clog2(AHEAD / 32 + 4) : 3);
 
   a_grid_free_step :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_pop |-> grid_free_step <= 16'(SLOTS))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_pop |-> grid_free_step <= 16'(SLOTS))
   else $error("gsn_rect %m: a started row frees %0d grid rows", grid_free_step);
 
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 16'(RING))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ring_used <= 16'(RING))
   else $error("gsn_rect %m: %0d rows in the reach ring", ring_used);
 
   a_ahead_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ahead_valid && !ahead_ready && !frame_cancel
       && !(take_valid && take_row == ahead_row && take_tag == ahead_tag)
       |=> ahead_valid && $stable(ahead_row) && $stable(ahead_tag) && $stable(ahead_reach))

@@ -29,11 +29,21 @@ module gsn_refine_checker #(
     input logic [$clog2(RING_ROWS*IMG_WIDTH)-1:0] ram_addr
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int DEPTH = RING_ROWS * IMG_WIDTH;
 
   // Output handshake
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_out_valid && !m_out_ready |=> m_out_valid && $stable(
       m_out_word
   ) && $stable(
@@ -46,7 +56,7 @@ module gsn_refine_checker #(
   else $error("gsn_refine %m: output word changed or withdrawn while not accepted");
 
   a_out_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_out_valid |-> int'(m_out_row) < IMG_HEIGHT && int'(m_out_col) < IMG_WIDTH)
   else
     $error("gsn_refine %m: output at row %0d column %0d outside the frame", m_out_row, m_out_col);
@@ -64,7 +74,7 @@ module gsn_refine_checker #(
         unread[n] <= 1'b0;
       end
       next_complete_slot <= 0;
-    end else if (ram_en) begin
+    end else if (reset_seen && ram_en) begin
       if (ram_write) begin
         a_no_overwrite :
         assert (!unread[ram_addr])
@@ -107,11 +117,11 @@ module gsn_refine_checker #(
   end
 
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= RING_ROWS + 1)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) occupancy <= RING_ROWS + 1)
   else $error("gsn_refine %m: %0d rows in a ring of %0d", occupancy, RING_ROWS);
 
   a_hold_level :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy > RING_ROWS |-> hold)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) occupancy > RING_ROWS |-> hold)
   else $error("gsn_refine %m: no hold with %0d rows in the ring", occupancy);
 
   // Raster order of the output
@@ -125,7 +135,7 @@ module gsn_refine_checker #(
       expect_row <= '0;
       expect_col <= '0;
       started    <= 1'b0;
-    end else if (m_out_valid && m_out_ready) begin
+    end else if (reset_seen && m_out_valid && m_out_ready) begin
       a_out_order :
       assert (m_out_row == expect_row && m_out_col == expect_col)
       else
@@ -157,12 +167,12 @@ module gsn_refine_checker #(
   // The ring stores no valid flag. It takes a pixel as valid when its
   // disparity is not 0xFFFF.
   a_invalid_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && s_strobe && s_valid && !s_ok |-> s_disp == 16'hFFFF && s_conf == 8'd0)
   else $error("gsn_refine %m: invalid pixel with disparity %04x confidence %0d", s_disp, s_conf);
 
   a_valid_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pipe_en && s_strobe && s_valid && s_ok |-> s_disp != 16'hFFFF)
   else $error("gsn_refine %m: valid pixel with disparity 0xFFFF");
 
@@ -189,7 +199,7 @@ module gsn_refine_checker #(
       synced <= 1'b0;
       stream_pixel[0] <= 1'b0;
       stream_pixel[1] <= 1'b0;
-    end else if (pipe_en) begin
+    end else if (reset_seen && pipe_en) begin
       since_strobe <= (since_strobe < 2) ? since_strobe + 1 : 2;
       if (s_strobe) begin
         a_strobe_spacing :
@@ -287,9 +297,19 @@ module gsn_refine_vote_checker #(
     input logic [                  2:0] jobs_waiting
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Row B meets row A of its pair at the same column
   a_pair_column :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tick && in_present |-> event_valid && in_col == event_col && in_row == event_row + 1'b1)
   else
     $error(
@@ -302,19 +322,19 @@ module gsn_refine_vote_checker #(
 
   // A frame's tail jobs end before the next frame's first voting pair
   a_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) !(event_job && job_tail))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(event_job && job_tail))
   else $error("gsn_refine %m: a tail job and a pair job on one tick");
 
   // No line is written and decoded on one tick
   a_line_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_en |-> (enc_tick & dec_tick) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pipe_en |-> (enc_tick & dec_tick) == '0)
   else $error("gsn_refine %m: lines %b written and decoded at once", enc_tick & dec_tick);
 
   // A tail job starts only when the output has had room for it, or once the
   // next frame's first pair has come. Both are taken through a register and
   // judged a cycle later.
   a_tail_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       job_tail && job_col == '0 |-> $past(out_row_room, 2) || $past(next_frame_reg, 1))
   else $error("gsn_refine %m: tail job started without output room");
 
@@ -340,7 +360,7 @@ module gsn_refine_vote_checker #(
         tail_jobs_done <= tail_jobs_done + 1;
         if (tail_jobs_done == 3) tail_open <= 1'b0;
       end
-      if (tail_open && event_valid && event_first && event_tag != tail_tag) begin
+      if (reset_seen && tail_open && event_valid && event_first && event_tag != tail_tag) begin
         a_tail_lines :
         assert (int'(event_row) / 2 <= tail_jobs_done)
         else
@@ -355,7 +375,7 @@ module gsn_refine_vote_checker #(
 
   // Four vote slots
   a_vote_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) jobs_waiting <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jobs_waiting <= 3'd4)
   else $error("gsn_refine %m: %0d jobs hold vote slots", jobs_waiting);
 
 endmodule
@@ -403,16 +423,26 @@ module gsn_refine_ring_checker #(
     input logic [   COL_W-1:0] cols_done
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Registered credit flag
   a_credit_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_ok_reg == (credit_reg != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) credit_ok_reg == (credit_reg != '0))
   else $error("gsn_refine %m: credit flag %b with %0d credits", credit_ok_reg, credit_reg);
 
   // A column is read only after the vertical pass has written its vote. The
   // vote RAM takes the write a cycle after the progress counts it, so the read
   // is judged against the progress of the cycle before.
   a_vote_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ram_read |-> job_reg != $past(jobs_done) || read_col < $past(cols_done))
   else
     $error(

@@ -30,6 +30,16 @@ module gsn_select_checker #(
     input logic [NUM_DISP*$clog2(NUM_DISP)-1:0] m_rv_tail
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int INDEX_W = $clog2(NUM_DISP);
   localparam longint LATENCY = longint'(INDEX_W) + 9;
 
@@ -83,7 +93,7 @@ module gsn_select_checker #(
 
   // Fraction range
   a_frac_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pipe_en && m_strobe && m_valid && m_best_ok) |-> ($signed(
       m_frac
   ) >= -5'sd8 && $signed(

@@ -16,6 +16,16 @@ module gsn_slot_checker #(
     output logic seen
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   logic strobe_prev;
   logic slot_b_prev;
 
@@ -37,18 +47,18 @@ module gsn_slot_checker #(
 
   // Streams alternate
   a_alternation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pipe_en && strobe && seen) |-> slot_b != slot_b_prev)
   else $error("%s %m: two %s slots of stream %0d in a row", UNIT, STREAM, slot_b);
 
   // Strobe cadence
   if (CADENCE == "every_second") begin : g_every_second
     a_cadence :
-    assert property (@(posedge clk) disable iff (!rst_n) (pipe_en && started) |-> strobe != strobe_prev)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (pipe_en && started) |-> strobe != strobe_prev)
     else $error("%s %m: %s strobe not in every second enabled cycle", UNIT, STREAM);
   end else if (CADENCE == "no_two") begin : g_no_two
     a_cadence :
-    assert property (@(posedge clk) disable iff (!rst_n) (pipe_en && strobe) |-> !strobe_prev)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (pipe_en && strobe) |-> !strobe_prev)
     else $error("%s %m: %s strobes in two enabled cycles in a row", UNIT, STREAM);
   end
 

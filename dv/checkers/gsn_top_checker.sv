@@ -430,6 +430,16 @@ module gsn_top_target_checker #(
     input logic        s_ahead_ready
 );
 
+  // Reset seen
+  // The unit's reset comes through a register of gsn_top, so after power-up
+  // the unit runs one cycle from whatever state it starts in. Nothing is
+  // judged until an edge has seen the reset low.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // The event ring of a tag keeps the last RING_ROWS rows.
   localparam int RING_ROWS = (IMG_HEIGHT > 128) ? 128 : (1 << $clog2(IMG_HEIGHT));
 
@@ -437,19 +447,19 @@ module gsn_top_target_checker #(
   assign ring_rows_done = ring_rd_tag ? rows_done1 : rows_done0;
 
   a_ring_row_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ring_rd_en |-> ring_rows_done > ring_rd_row &&
       32'(ring_rows_done) <= 32'(ring_rd_row) + RING_ROWS)
   else $error("gsn_top_target: event of row %0d read while not in the ring", ring_rd_row);
 
   a_ahead_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       count_reg <= 16'(AHEAD_DEPTH) && newest_count_reg <= count_reg)
   else $error("gsn_top_target: look-ahead buffer holds %0d rows, %0d of the newest frame",
               count_reg, newest_count_reg);
 
   a_ahead_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_ahead_valid && !s_ahead_ready |=> s_ahead_valid)
   else $error("gsn_top_target: look-ahead offer withdrawn");
 
