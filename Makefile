@@ -119,6 +119,8 @@ help:
 	@echo "make elab      synthesis elaboration check at full size with macros"
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
+	@echo "make gate-reset, gate-level, eqcheck-synth   the layout-size netlist from unknown values, one"
+	@echo "               top-level case on it, and its equivalence with the RTL (after make synth-layout)"
 	@echo "make all       lint, test and elab"
 	@echo "make formal, formal-long, formal-sva, mutants, pnr, clean"
 
@@ -405,6 +407,10 @@ synth-unit-list:
 
 synth-unit-%:
 	$(call synth_run,$*,rtl/gsn_full.f,syn/gsn_unit.sdc,$(SYNTH_DIR)/units/$*)
+
+# Gate level and equivalence of the layout-size netlist
+include tools/gate.mk
+include dv/gate/gate.mk
 
 # Formal proofs
 # FORMAL_RUNS is the set that CI runs, FORMAL_JOBS at a time, within

@@ -125,10 +125,14 @@ module tb_gsn_top;
   always @(negedge clk) if (env != null) env.drive();
 
   // Left rectifier to census, compared for grid maps
+  // A gate netlist has no such net, so a case with rect_float.txt fails there
+  // on the count of compared pixels.
+`ifndef GSN_NETLIST
   always @(posedge clk)
     if (env != null && ctl.rst_n)
       gsn_rect_check::sample(dut.u_rect_left.m_rect_valid, int'(dut.u_rect_left.m_rect_luma),
                              int'(dut.u_rect_left.m_rect_row), int'(dut.u_rect_left.m_rect_col));
+`endif
 
   function automatic string base_name(string path);
     int start = 0;
