@@ -38,8 +38,9 @@ gate-reset:
 	$(call expect_line,$(GATE_DIR)/reset/run.log,GATE RESET PASS)
 
 # Equivalence of the netlist with the RTL
-# The reference is the RTL with the macros as black boxes, compared at their
-# pins, and the inner stages of the same synthesis run guide the search. The
+# The macros are library cells without a function on both sides, so they are
+# compared at their pins, and the inner stages of the same synthesis run,
+# which name them the same way, guide the search. The
 # RTL leaves some values open (x in the findings, such as the census window's
 # unused bits and RAM reads past a depth that is not a power of two), so an x
 # of the reference may take any value. The checker refuses inputs in its
@@ -55,9 +56,9 @@ eqcheck-synth:
 	@test -d $(GATE_SYNTH)/stages || { echo "$(GATE_SYNTH)/stages is missing: run make synth-layout" >&2; exit 1; }
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
-	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
-	  $(addprefix --blackbox ,$(MACRO_CELLS)) --findings $(EQ_DIR)/in/findings.txt \
-	  -o $(EQ_DIR)/in/ref.v -D GSN_MACROS -F rtl/gsn_pnr.f $(MACRO_MODELS) > $(EQ_DIR)/ref.log 2>&1 || \
+	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  --findings $(EQ_DIR)/in/findings.txt \
+	  -o $(EQ_DIR)/in/ref.v -D GSN_MACROS -F rtl/gsn_pnr.f > $(EQ_DIR)/ref.log 2>&1 || \
 	  { tail -n 20 $(EQ_DIR)/ref.log >&2; exit 1; }
 	cp $(GATE_NETLIST) $(EQ_DIR)/in/netlist.v
 	cp -r $(GATE_SYNTH)/stages $(EQ_DIR)/in/stages
@@ -66,7 +67,7 @@ eqcheck-synth:
 	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(TOP)'"; \
 	  echo "verilog_design2_top: '$(TOP)'"; \
-	  echo "liberty_files: [$(subst $(GATE_SPACE),$(GATE_COMMA) ,$(strip $(SYNTH_CELL_LIBS)))]"; \
+	  echo "liberty_files: [$(subst $(GATE_SPACE),$(GATE_COMMA) ,$(strip $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
