@@ -1,34 +1,29 @@
 # One top-level case on the synthesized layout-size netlist, in Verilator
 
-# Yosys reads the cells' functions from the platform's Liberty, the same
-# libraries synthesis mapped to, and writes the netlist flat, so that
-# Verilator sees gates and flip-flops rather than some 400,000 cell
-# instances. The macros stay black boxes there and take their simulation
-# models in the build.
+# The netlist runs with the platform's two-state cell models. The gates come
+# from its Verilog models and the flip-flops from dff.v, its replacement of
+# the sequential tables that Verilator does not take. The macros take their
+# simulation models.
 GATE_LEVEL_CASE ?= lag_layout_identity
 GATE_LEVEL_DIR := $(GATE_DIR)/level
-GATE_FLAT := $(GATE_LEVEL_DIR)/flat.v
+GATE_LEVEL_CELLS = $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v dff.v)
 GATE_LEVEL_BUILD := gate/level_sim
-GATE_LEVEL_WARNINGS := -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN
+GATE_LEVEL_WARNINGS := -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD \
+  -Wno-SPECIFYIGN
 
 .PHONY: gate-level
+
+# The C++ of some 400,000 cell instances compiles for long at -O2.
+gate-level: VERILATOR_OPT := -O1
 
 gate-level:
 	$(gate_netlist_check)
 	rm -rf $(GATE_LEVEL_DIR) $(BUILD)/$(GATE_LEVEL_BUILD)
 	mkdir -p $(GATE_LEVEL_DIR)
-	TMPDIR=/tmp yosys -q -l $(GATE_LEVEL_DIR)/flatten.log \
-	  -p 'read_liberty -ignore_miss_func $(SYNTH_CELL_LIBS)' \
-	  -p 'read_liberty -lib $(SYNTH_MACRO_LIBS)' \
-	  -p 'read_verilog $(GATE_NETLIST)' \
-	  -p 'hierarchy -check -top $(TOP)' \
-	  -p 'flatten' \
-	  -p 'opt_clean' \
-	  -p 'tee -o $(GATE_LEVEL_DIR)/stat.txt stat' \
-	  -p 'write_verilog -noattr $(GATE_FLAT)'
 	@start=$$(date +%s); \
 	$(call verilator_build,$(GATE_LEVEL_BUILD),tb_gsn_top,$(call tb_defines,layout) -DGSN_NETLIST +incdir+rtl \
-	  $(GATE_LEVEL_WARNINGS) $(TB_SOURCES) $(GATE_FLAT) -y $(MODELS)); \
+	  $(GATE_LEVEL_WARNINGS) $(TB_SOURCES) $(GATE_NETLIST) $(GATE_LEVEL_CELLS) -y $(MODELS)); \
 	echo "gate-level: build took $$(( $$(date +%s) - start )) s"
 	python3 $(TB_OWN_CASES) $(GATE_LEVEL_CASE) $(GATE_LEVEL_DIR)/case
 	@start=$$(date +%s); \
