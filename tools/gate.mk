@@ -45,7 +45,10 @@ gate-reset:
 # unused bits and RAM reads past a depth that is not a power of two), so an x
 # of the reference may take any value. The checker refuses inputs in its
 # working folder, so they sit one folder below.
-# Only exit 0 passes: 1 is a difference, 2 no answer within the budget.
+# Both start from the reset, held for two cycles because most units take it
+# through a register of gsn_top. Without it the checker found no relation
+# between the registers. Only exit 0 passes: 1 is a difference, 2 no answer
+# within the budget.
 EQ_DIR := $(BUILD)/eqcheck/synth
 EQ_BUDGET ?= 3000
 GATE_COMMA := ,
@@ -72,6 +75,8 @@ eqcheck-synth:
 	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(NPROC)"; \
 	  echo "budget_wall_s: $(EQ_BUDGET)"; \
