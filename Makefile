@@ -120,6 +120,8 @@ help:
 	@echo "make elab      synthesis elaboration check at full size with macros"
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
+	@echo "make gate-reset, gate-level, eqcheck-synth   the layout-size netlist from unknown values, one"
+	@echo "               top-level case on it, and its equivalence with the RTL (after make synth-layout)"
 	@echo "make all       lint, test and elab"
 	@echo "make pnr       layout of every unit at the layout size (PNR_UNITS=names picks units)"
 	@echo "make pnr-check the table of the unit layouts; fails on a miss or a report it cannot read"
@@ -393,7 +395,7 @@ synth:
 	$(call synth_report,$(SYNTH_DIR)/full.txt,$(SYNTH_DIR)/full)
 
 synth-layout:
-	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_DIR)/layout)
+	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_DIR)/layout,$(SYNTH_DIR)/layout/stages)
 	$(call synth_report,$(SYNTH_DIR)/layout.txt,$(SYNTH_DIR)/layout)
 
 synth-units: synth-unit-list $(SYNTH_UNITS:%=synth-unit-%)
@@ -411,6 +413,10 @@ synth-unit-list:
 
 synth-unit-%:
 	$(call synth_run,$*,rtl/gsn_full.f,syn/gsn_unit.sdc,$(SYNTH_DIR)/units/$*)
+
+# Gate level and equivalence of the layout-size netlist
+include tools/gate.mk
+include dv/gate/gate.mk
 
 # Formal proofs
 # FORMAL_RUNS is the set that CI runs, FORMAL_JOBS at a time, within
