@@ -542,3 +542,61 @@ V7   Behind an output hold the bound on late rows     Low      Open in the speci
      the bound ends at once, and the rows behind
      them, 2W apart, fail the bound R(y) + 16
 ==== ================================================ ======== ================================================== ==========================================
+
+Closure of verification, layout and gate level
+----------------------------------------------
+
+These findings came from the proofs with the target engine in, the layout of
+each unit, the runs from unknown values, the mutant table and a measurement of
+``.ci/run`` on two cores.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+C1   The engine's source rows are stamped at the      Medium   Open. Stamp the row at port acceptance, or carry   None yet (known issues)
+     framer's hand-over to the rectifier less 4                the port cycle through the FIFO
+     cycles, not at the ports, so E(s) is late by the
+     framer FIFO's delay when the rectifier holds the
+     input, and the lag at the ports can exceed 16P
+     by that delay (found by reading, not run)
+C2   With the identity map every row after row 0 of a Medium   Open. The deadline proof now covers every row with ``engine:deadline`` (``make formal``)
+     frame carries the late-row term, and neither the          or without the term, but only that it never leaves
+     proof nor its twin bounds the wait of such a              early
+     row's first pixel
+C3   The drain-time proof of the pacer, restated for  Medium   Open. It runs in ``make formal-long``, where it    ``a_engine_drain`` in
+     the five-rule deadline, ends undecided after 900          fails, and its twin ``a_engine_drain`` checks      ``tb_lag_proof_identity``, ``tb_map`` and
+     s of k-induction with either solver                       every row that meets its assumptions in simulation ``make formal-sva``
+C4   The target entry and the reach-queue entry are   Low      None needed in RTL, now proven                     ``engine:ports`` and
+     popped together and never compared in the RTL                                                                ``a_engine_target_row``
+C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gated by ``tvalid`` in the pacer      ``make gate-reset`` (failed on the RTL
+     schedule register and stayed unknown after reset                                                             before the fix)
+     while ``tvalid`` was low
+C6   The simulation-only initial value of the         Low      Initial value removed; the checkers of the late    Top-level and unit tests, ``make formal-
+     registered unit resets let simulation start               units wait for their own reset, the RAM checkers   sva``
+     differently from the netlist                              skip the first two edges
+C7   The pacer's buffer write address drives a fan-   Medium   Open; synthesis repairs it, leaving +3 ps          ``make synth``
+     out of 61 unbuffered, the worst path before               estimated
+     repair at full size (-768 ps)
+C8   Detailed routing cannot close on the M4 pin edge High     Open. A halo of 2, 5 or 10 um does not help, nor   ``make pnr-check`` (fails on those units)
+     of ``fakeregfile_128x64``, whose pins are 0.144           would a reduced size; the RAM wrapper must map
+     um apart with the macro's supply rail 0.024 um            those arrays to another shape
+     from the nearest pin, in every unit that uses
+     the macro (target, framer, pacer, rect, census,
+     refine)
+C9   Unit ports were charged the clock tree's         Medium   A virtual border clock that follows the clock tree ``make pnr-check`` (hold columns)
+     insertion delay on hold                                   (floorplan hook)
+C10  A stale timing report from an earlier run could  Low      A new layout run deletes the unit's old timing     ``make pnr-check``
+     let a failed layout pass the check                        report and equivalence folder first
+C11  Mutant M46 (previous-map pair counter) survived  Low      The row names ``cost_temporal_mixed``, which kills ``make mutants``
+     the census case, whose bench ties off the                 it
+     previous-map client
+C12  Mutant M13: the reset value of the cost window's Low      Waived with that reason, the only waiver           ``dv/mutants/waivers.tsv``
+     valid bits reaches bubble words at the unit's
+     ports, so it is not equivalent without an
+     assumption on the consumer
+C13  The test step's summary piped ``sort`` into      High     The last stage reads the whole list                ``.ci/run`` on two cores
+     ``head``, and under ``pipefail`` a ``sort``
+     stopped by the closed pipe failed the step with
+     310 tests passed, in the two-core measurement of
+     ``.ci/run``
+==== ================================================ ======== ================================================== ==========================================
