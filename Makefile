@@ -499,8 +499,8 @@ formal-sva-map:
 # Mutants
 # Every row of dv/mutants/mutants.tsv whose unit is named in enabled.txt runs
 # against its test on a copy of the tree. The equivalence proofs of the rows in
-# dv/mutants/equivalent.tsv take about half an hour, so they run on their own
-# (make mutant-proofs) and not with every mutant run.
+# dv/mutants/equivalent.tsv took about 55 minutes together in their last runs,
+# so they run on their own (make mutant-proofs) and not with every mutant run.
 MUTANT_JOBS ?= 4
 
 mutants:
