@@ -101,7 +101,6 @@ module gsn_formal_lag #(
   // Each tag counts its source rows up to H. The event of the watched
   // source row is kept with its time.
   reg [ROW_W-1:0] done_reg[0:1];
-  reg [TIME_W-1:0] newest_reg[0:1];
   reg [TIME_W-1:0] watch_event_reg;
   reg watch_event_seen_reg;
 
@@ -113,7 +112,6 @@ module gsn_formal_lag #(
       always @(posedge clk) begin
         if (!rst_n || clear[tag]) done_reg[tag] <= {ROW_W{1'b0}};
         else if (row_event[tag]) done_reg[tag] <= done_reg[tag] + 1'b1;
-        if (row_event[tag] && !clear[tag]) newest_reg[tag] <= event_time;
       end
     end
   endgenerate
@@ -184,8 +182,6 @@ module gsn_formal_lag #(
       .cancel_tag   (1'b0),
       .rows_done0   (done_reg[0]),
       .rows_done1   (done_reg[1]),
-      .newest_event0(newest_reg[0]),
-      .newest_event1(newest_reg[1]),
       .period0      (period0),
       .period1      (period1),
       .ring_rd_en   (ring_rd_en),

@@ -1034,8 +1034,6 @@ module gsn_top #(
       .cancel_tag   (cancel_tag),
       .rows_done0   (rows_done0),
       .rows_done1   (rows_done1),
-      .newest_event0(newest_event0),
-      .newest_event1(newest_event1),
       .period0      (period0),
       .period1      (period1),
       .ring_rd_en   (ring_rd_en),

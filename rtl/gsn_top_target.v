@@ -27,8 +27,6 @@ module gsn_top_target #(
 
     input  [ `GSN_ROW_W-1:0] rows_done0,
     input  [ `GSN_ROW_W-1:0] rows_done1,
-    input  [`GSN_TIME_W-1:0] newest_event0,
-    input  [`GSN_TIME_W-1:0] newest_event1,
     input  [`GSN_TIME_W-1:0] period0,
     input  [`GSN_TIME_W-1:0] period1,
     output                   ring_rd_en,
@@ -435,8 +433,5 @@ module gsn_top_target #(
       .pop_data ({target_late, target_data}),
       .empty    (target_empty)
   );
-
-  // The newest events are no longer used for the prediction
-  wire unused_ok = &{1'b0, newest_event0, newest_event1};
 
 endmodule

@@ -119,8 +119,6 @@ module tb_gsn_top_pace;
       .cancel_tag   (1'b0),
       .rows_done0   (rows_done0),
       .rows_done1   (rows_done1),
-      .newest_event0(newest_event0),
-      .newest_event1(newest_event1),
       .period0      (period0),
       .period1      (period1),
       .ring_rd_en   (ring_rd_en),

@@ -59,11 +59,14 @@ review with the test that covers each finding is in
 - The output pacer. Each row's deadline is the latest schedule with lag at
   most `L = 12P + PACE_CONST`, rows at least W apart, at most 64 cycles of lag
   change where the reach advances by one (with ramps ahead of a group of rows
-  that share a reach), never before the row's data-ready floor, and after a
-  late row a lag that falls by at most 64 cycles a row within 16 line periods.
-  A row on its schedule leaves at one pixel every 2 cycles and a row behind it
-  at one pixel a cycle. A four-row output buffer, the output stream and lag
-  measurement.
+  that share a reach), never before the row's data-ready floor, which counts
+  a pair from the end of its newest rectified row, and after a late row a lag
+  that falls by at most 64 cycles a row within 16 line periods. Targets are
+  computed from the port events alone. A row on its schedule leaves at one
+  pixel every 2 cycles and a row behind it at one pixel a cycle. Rows whose
+  words are late leave as soon as the pair schedule has them ready, within the
+  specification's late-row bound. A four-row output buffer, the output stream
+  and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
   (two grids and the previous map), grids first up to three reads while the
   previous map waits, at most 16 reads outstanding.
