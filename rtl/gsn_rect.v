@@ -191,7 +191,11 @@ module gsn_rect #(
   // Reach query
   // The answer comes from the head of the reach ring. Every stage recomputes
   // in each enabled cycle, and a result counts once the same request has
-  // stood for four enabled cycles with no row start or cancel between.
+  // stood for four enabled cycles with no row start or cancel between. Only
+  // a cancel of the asked frame counts. The sequencer asks for rows of an
+  // accepted frame that is still unpaired, which a cancel takes back, but a
+  // row of a paired frame keeps its answer, because the sequencer may start
+  // it from a query three cycles old.
   wire head_valid;
   wire [ROW_W-1:0] head_row;
   wire head_tag;
@@ -238,6 +242,7 @@ module gsn_rect #(
   reg q_stale_reg;
 
   wire query_match = (reach_row == q1_row_reg) && (reach_tag == q1_tag_reg);
+  wire query_cancel = frame_cancel && (cancel_tag == reach_tag);
   wire query_next_frame = !rd_started_reg || (reach_tag != rd_tag_reg)
                         || (reach_row < rd_last_row_reg);
   wire query_hit = head_valid && (head_row == reach_row) && (head_tag == reach_tag);
@@ -250,7 +255,7 @@ module gsn_rect #(
       q_age_reg   <= 3'd0;
       q_stale_reg <= 1'b0;
     end else begin
-      if (frame_cancel) begin
+      if (query_cancel) begin
         q_stale_reg <= 1'b1;
       end else if (pipe_en) begin
         q_stale_reg <= 1'b0;
