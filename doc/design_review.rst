@@ -501,23 +501,24 @@ V1   The hold check counted a row as needed until its Low      Fixed in the chec
      than the rows inside the datapath passed                  (row y + 3, or y + 3 plus the longest down arm     ``tb_rect_left_grid_underrun_held``, and a
                                                                less one with the vertical vote)                   read bound 24 rows high fails
                                                                                                                   ``tb_gate_fold`` and ``tb_gate_pair_fold``
-V2   Left eye at v = y - 70 and right eye the         High     Open, an RTL fault for the rectifier's owner       ``tb_gate_pair_far`` (32 x 160, known
-     identity, one pixel a cycle without blanking:                                                                issue)
-     the right rectifier starts row 104 of frame 0
+V2   Left eye at v = y - 70 and right eye the         High     The start is fixed (V8). Frames 1 and 2 are then   ``tb_gate_pair_far`` (32 x 160, known
+     identity, one pixel a cycle without blanking:             discarded as unpaired, which the specification     issue)
+     the right rectifier starts row 104 of frame 0             asks for (V9), so the case stays open
      without its reach (``a_start_reach``) and the
      run stops after 2,581 words, all exact
-V3   Left eye at v = y + 40 falling by 36 rows over   High     Open, an RTL fault. Every refused beat was within   ``tb_gate_pair_fold`` (32 x 160, known
-     rows 96 to 127, right eye the identity, one               the hold rule (smallest margin 22 rows)            issue)
-     pixel a cycle without blanking: frame 0 leaves
+V3   Left eye at v = y + 40 falling by 36 rows over   High     Not an RTL fault. The right start of frame 1       ``tb_gate_pair_fold`` (32 x 160, known
+     rows 96 to 127, right eye the identity, one               comes 3,926 cycles before the left one, so frame   issue)
+     pixel a cycle without blanking: frame 0 leaves            1 is discarded as unpaired (V9)
      exact, frame 1 never leaves
-V4   The maps of V2 at sensor rate, output held 260   High     Open, an RTL fault. Every refused beat was within   ``tb_gate_pair_cancel`` (32 x 160, known
-     line periods from row 100 and frame 1 cancelled           the hold rule (smallest margin 59 rows)            issue)
-     by an unpaired start of frame: the left eye
-     refuses one beat of frame 2 for 90,308 cycles
-     and frame 2 never leaves
-V5   Left grid (v = y - 4) held until frame 0 has     High     Open, an RTL fault. The left luma is exact, so     ``tb_rect_left_grid_underrun_held`` (1920
-     left, right grid the identity, 1920 x 72: the             the left rows are identity underruns as specified  x 72, known issue)
-     right eye refuses a beat of row 66 for 85,838             and the fault lies elsewhere
+V4   The maps of V2 at sensor rate, output held 260   High     Not an RTL fault. The left eye is held behind      ``tb_gate_pair_cancel`` (32 x 160, known
+     line periods from row 100 and frame 1 cancelled           the output hold, and its start of frame 1 comes    issue)
+     by an unpaired start of frame: the left eye               in only at cycle 160,250. The right eye drops
+     refuses one beat of frame 2 for 90,308 cycles             frame 1 meanwhile, so its start of frame 2 comes
+     and frame 2 never leaves                                  26,860 cycles earlier, and frame 2 is discarded
+                                                               as unpaired (V9)
+V5   Left grid (v = y - 4) held until frame 0 has     High     Not an RTL fault (V10). The right grid is not in   ``tb_rect_left_grid_underrun_held`` (1920
+     left, right grid the identity, 1920 x 72: the             time, the stall follows the specification's        x 72, known issue)
+     right eye refuses a beat of row 66 for 85,838             rules, and frame 1 is discarded as unpaired
      cycles, until the grid reads return, while no
      word has left; rows 58 to 71 then hold 7,562
      wrong words and frame 1 never leaves
@@ -534,4 +535,29 @@ V7   Behind an output hold the bound on late rows     Low      Open in the speci
      deadline ``leave(y-1) + W``, so read literally
      the bound ends at once, and the rows behind
      them, 2W apart, fail the bound R(y) + 16
+V8   A cancel took back every reach answer of the     Medium   Fixed. A rectifier withdraws its answer only for   ``tb_gate_pair_far`` runs past the cancel
+     rectifiers for four cycles, while the                     a cancel of the frame it is asked about, which is  of frame 1 without a checker error
+     sequencer starts a row from an answer three               never the frame the sequencer is in
+     cycles old, so a row of the paired frame could
+     start as a later frame was cancelled
+V9   A map whose eyes need source rows far apart,     Medium   Not promised. The specification discards a frame   ``tb_gate_pair_far``,
+     at one pixel a cycle or behind an output hold,            whose second start of frame comes more than        ``tb_gate_pair_fold``,
+     holds one eye far longer than the other. With             SOF_WINDOW (1024) cycles after the first           ``tb_gate_pair_cancel`` (known issues)
+     v = y - 70 the left eye can run only 2 rows               (Acceptance), and its hold rule is per eye, so
+     ahead of the rows read and the right eye 63               the eyes may drift apart by many line periods.
+                                                               The cases V2 to V4 count on paired frames all
+                                                               the same
+V10  The 16 held left grid reads of V5 are all the    Medium   Open in the specification. Its read rules,         ``tb_rect_left_grid_underrun_held``
+     reads the specification lets be outstanding,              underrun rules and look-ahead wait give this       (known issue). The right request waits
+     so the right request for grid row 3 waits too.            stall, and the second underrun rule can't break    with 3 grid rows in from cycle 252,000
+     Right rows 64 and 65 become underruns on grid             it because the sequencer is 45 rows behind. The    on, seen with a scratch debug build
+     row 2 as their source rows come in. Row 66                case takes the right grid to be in time and the
+     takes the floor 2 (Rc - 62 of row 65), so the             right rows to follow the identity, which the
+     right input is held inside source row 66,                 read rules don't give. The wrong words of rows
+     which row 66 needs to become an underrun, and             58 to 71 fit the right underrun rows on grid row
+     the sequencer asks for row 21 while the pacer             2, but were not traced word by word
+     waits for the look-ahead of row 66. Nothing
+     moves until the held reads return. The right
+     start of frame 1 then comes 85,838 cycles
+     after the left one
 ==== ================================================ ======== ================================================== ==========================================
