@@ -272,8 +272,10 @@ test-list:
 	@$(foreach name,$(SELECTED_TESTS),echo "$(name)$(if $(filter $(name),$(KNOWN_FAILING)), known)";)
 
 # The summary runs even when the runs stop early, for example on a full disk,
-# and a test without a status counts as failed.
+# and a test without a status counts as failed. A pattern of ONLY that names
+# no test fails the run, so a misspelt name is never skipped.
 test:
+	@$(foreach pattern,$(ONLY),$(if $(filter $(pattern),$(TESTS)),,echo "test: ONLY=$(pattern) names no test" >&2; exit 1;))
 	@rm -rf $(TEST_DIR) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA))
 	@mkdir -p $(TEST_BUILD_DIR)
 	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: no tests" >&2; exit 1; fi

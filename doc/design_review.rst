@@ -625,4 +625,7 @@ C13  The test step's summary piped ``sort`` into      High     The last stage re
      stopped by the closed pipe failed the step with
      310 tests passed, in the two-core measurement of
      ``.ci/run``
+C14  ``make test ONLY=name`` skipped a name that      Low      A pattern of ``ONLY`` that names no test fails the ``make test ONLY=tb_no_such_test`` fails
+     matched no test without a word, so a misspelt             run
+     test looked run
 ==== ================================================ ======== ================================================== ==========================================
