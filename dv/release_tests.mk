@@ -21,7 +21,7 @@ RELEASE_TESTS += pace_identity_p6600 pace_identity_rows pace_identity_gap49 pace
   pace_down4_seam
 # The layout-size case with the left eye falling behind, beyond the figures, which keep the three other layout-size cases
 RELEASE_TESTS += tb_lag_layout_left_fall_future
-# Five of the six quality scenes at 320 x 64, whose figure make quality-rtl measures with all six before a release. make test keeps the occluding steps
+# Five of the six quality scenes at 320 x 64, whose figure make quality-rtl measures with all six before a release. The sixth, the occluding steps, is below with the runs that leave CI for its time
 RELEASE_TESTS += tb_quality_plane_future tb_quality_plane_misaligned_future tb_quality_slanted_future \
   tb_quality_slanted_misaligned_future tb_quality_steps_misaligned_future
 # The 96- and 160-column builds: random grid maps and the mirrored maps there. make test keeps the random maps at 64 columns and the mirrored maps at 32 and 64 columns
@@ -40,8 +40,8 @@ RELEASE_TESTS += tb_lag_layout_bottom_steps_future tb_lag_layout_magnify3_future
 RELEASE_TESTS += tb_seam_down5_p6666 tb_temporal_seam_future tb_lag_back_to_back_slow tb_lag_layout_stall_future \
   tb_rect_row0_latency400_future pace_identity_p3968 pace_hold_p3968 pace_hold_p5000
 # CI time on two cores as well. The figures of these runs keep a run in make test, which the README names:
-# v = y + 4 (tb_lag_shift_down_future, pace_up4), the 60 frames per second seam (tb_seam_p6666_future) and
-# the quality scenes (the model's figures come from make quality-model). The two late-grid cases at 1920 x 72
+# v = y + 4 (tb_lag_shift_down_future, pace_up4) and the 60 frames per second seam (tb_seam_p6666_future).
+# The quality figures come from make quality-model and make quality-rtl, which CI does not run. The two late-grid cases at 1920 x 72
 # run for minutes each, one of them a known issue that stops on the watchdog; the late-grid cases at 64 x 24
 # stay in make test
 RELEASE_TESTS += tb_lag_layout_shift_down_future pace_down4_seam_p6666 tb_quality_steps_future \
