@@ -77,9 +77,10 @@ review with the test that covers each finding is in
 
 ## Build and test
 
-The build needs Verilator 5.052, slang, Python 3 with NumPy and the team's
-synthesis tool, router, simulator and equivalence checker, which
-[tools/README.rst](tools/README.rst) lists with the step each one runs.
+The build needs Verilator 5.052, slang, Python 3 with NumPy, SymbiYosys with
+Yosys, and the team's synthesis tool, router, simulator and equivalence
+checker, which [tools/README.rst](tools/README.rst) lists with the step each
+one runs.
 
 | Command | What it does |
 |---|---|
@@ -88,31 +89,40 @@ synthesis tool, router, simulator and equivalence checker, which
 | `make test-long` | The release tests of `dv/release_tests.mk`, each with the reason it is not in `make test` |
 | `make lint` | Verilator `-Wall` and slang on the full, layout and proof builds |
 | `make elab` | Synthesis elaboration at full size: no latch, loop, undriven or multiply driven net |
-| `make synth` | Full-size synthesis at the slow corner, 2083 ps |
-| `make pnr`, `make pnr-check` | Layout at 640 x 1200 x 32 at both corners, and the check of its reports (`pnr/README.rst`) |
-| `make eqcheck`, `make eqcheck-synth` | Equivalence of the layout's netlist, and of the synthesized netlist, with the RTL |
-| `make gate-reset`, `make gate-level` | The synthesized layout-size netlist leaving reset from unknown values, and one top-level case on it |
-| `make mutants` | The mutant table of `dv/mutants` for the enabled units |
-| `make formal`, `make formal-long`, `make formal-sva` | The proofs of `formal/` at 12 columns and 8 disparities, the long covers, and the properties' concurrent twins in the four-state simulator |
+| `make formal`, `make formal-long`, `make formal-sva` | The proofs of `formal/` at 12 columns and 8 disparities, the long covers and the undecided drain proof, and the properties' concurrent twins in the four-state simulator |
+| `make mutants`, `make mutant-proofs` | The mutant table of `dv/mutants` for the enabled units, and the equivalence proofs of the mutants that no test can kill |
+| `make synth`, `make synth-layout` | Synthesis at the slow corner, 2083 ps, at full size and at the layout size |
+| `make pnr`, `make pnr-check`, `make eqcheck` | Layout of each unit at 640 x 1200 x 32 at both corners, the check of its reports, and the equivalence of each routed netlist with the RTL (`pnr/README.rst`) |
+| `make gate-reset`, `make gate-level`, `make eqcheck-synth` | The synthesized layout-size netlist leaving reset from unknown values, one top-level case on it, and its equivalence with the RTL, after `make synth-layout` |
 | `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, about four minutes |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
-| `make mutant-proofs` | The equivalence proofs of the mutants that no test can kill |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
-`make test COVERAGE=1`, `make coverage`, `make elab` and `make mutants`. The
-proofs are not in CI yet (see Known issues). It first checks that the disk
-holds 4 GB for the build folder and 1 GB in TMPDIR, and stops with a plain
-message otherwise (`CI_BUILD_GB` and `CI_TMP_GB` change the figures). A step
-that fails names the builds and tests that failed and their logs, and every
-step has a limit of 90 minutes.
+`make test COVERAGE=1`, `make coverage`, `make elab`, `make formal` and
+`make mutants`. It first checks that the disk holds 4 GB for the build folder
+and 1 GB in TMPDIR, and stops with a plain message otherwise (`CI_BUILD_GB`
+and `CI_TMP_GB` change the figures). A step that fails names the builds,
+tests or proofs that failed and their logs, and every step has a limit of 90
+minutes.
 
-The last run of `.ci/run` on a clean clone of this release, with an empty
-HOME, on 8 cores, passed in about 24 minutes: 18 s of lint, 18 minutes of
-`make test COVERAGE=1` (310 tests, the listed known issues failing as listed,
-7,949 s of user and system time in builds and tests), 8 s of `make coverage`,
-3 s of `make elab` and 5 minutes of `make mutants`. From its user time a
-machine with 2 cores would need about 75 minutes; that was estimated, not
-measured.
+The last run of `.ci/run` on a clean clone, with an empty HOME, on 8 cores,
+passed in 32 minutes: 21 s of lint, 22 minutes of `make test COVERAGE=1`
+(312 tests, 308 passed and the 4 listed known issues failing as listed,
+9,278 s of user and system time in builds and tests), 12 s of `make
+coverage`, 3 s of `make elab`, 6 minutes of `make formal` and 4 minutes of `make
+mutants`. That run was made on the tree before the last two changes to
+`dv/release_tests.mk`, which move five more runs from `make test` to `make
+test-long`; only documents changed after them.
+
+A run of `.ci/run` restricted to two cores (`taskset`) on the tree at the
+start of this release took 89 minutes: 72 minutes of `make test COVERAGE=1`
+and 17 of `make mutants`. Its test step failed only because the summary's
+`sort` was stopped by a closed pipe, which is fixed (design review C13).
+`make formal` takes 8 minutes on two cores of its own. This release moves
+nine runs that repeat a figure to `make test-long` and adds six new cases to
+`make test` (four more run in `make test-long`), about 1,100 s less
+processor time in all, so the whole run on two cores is estimated at about 90
+minutes. That figure was not measured on this tree.
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/tests/cases`.
@@ -125,12 +135,13 @@ in `build/tests`, those of the shared builds in `build/tests/builds`.
 
 ## Measured results
 
-The lag figures below were measured on the merged tree of this release by the
-named targets, at AXI read latency 400 with AR and R backpressure. 16P is
-63,488 cycles at 1920 columns and P = 3,968, 22,528 at the layout size
-(640 x 1200 x 32, P = 1,408) and 2,432 at the proof size (12 x 8 x 8,
-P = 152). "Change" is the largest lag change between consecutive rows whose
-reach advances by one.
+The lag figures below come from the named targets at AXI read latency 400
+with AR and R backpressure. 16P is 63,488 cycles at 1920 columns and
+P = 3,968, 22,528 at the layout size (640 x 1200 x 32, P = 1,408) and 2,432
+at the proof size (12 x 8 x 8, P = 152). "Change" is the largest lag change
+between consecutive rows whose reach advances by one. A figure marked "make
+test" was measured by the last run of `.ci/run` on the tree this README
+describes; the others name their own run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -138,64 +149,71 @@ reach advances by one.
 | Row lag, identity, P about 6,600 | at most 16P | 94,496 on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag, layout size, identity | at most 22,528 | 22,464 on every row | `make test ONLY=tb_lag_layout_identity` |
 | Row lag, proof size, identity, three frames | at most 2,432 | 2,368 on every row | `make test ONLY=tb_lag_proof_identity` |
-| Row lag, both eyes at v = y + 4 | at most 16P, change at most 64 | 55,232 to 62,912, change 64 (1920 columns); 19,904 to 22,464, change 64 (layout size); 55,232 to 62,912 at 1920 x 1200 on the stub datapath | `make test ONLY='tb_lag_shift_down_future tb_lag_layout_shift_down_future pace_up4'` |
-| Row lag, both eyes at v = y - 4 | at most 16P, change at most 64 | 55,232 to 62,912, change 0 (1920 columns); 19,904 to 22,464 (layout size) | `make test ONLY='tb_lag_shift_up_future tb_lag_layout_shift_up_future'` |
-| Row lag, left eye at v = y - 2, right at v = y + 2 | at most 16P, change at most 64 | 59,072 to 62,912, change 64, at 1920 x 72 and on the stub datapath at 1920 x 1200 | `make test ONLY='tb_lag_split_future pace_split'` |
-| Row lag, reach steps of two | at most 16P, change at most 64 | 59,072 to 62,912, change 64 (steps at rows 33 and 65); 55,232 to 62,912, change 64 (steps every 44 rows over the bottom 177 rows, stub datapath) | `make test ONLY='tb_lag_reach_step2 pace_step2'` |
-| Row lag, about 1% and 3% magnification, stalls 31 rows apart | at most 16P, change at most 64 | 60,992 to 62,912, change 64 (1%, 1920 columns; 3% and 31-row stalls, stub datapath); 21,824 to 22,464, change 64 (layout size) | `make test ONLY='tb_lag_stall_future pace_mag3 pace_stall31 tb_lag_layout_stall_future'`, `make test-long` for the layout-size 3% and 31-row cases |
+| Row lag, both eyes at v = y + 4 | at most 16P, change at most 64 | at most 63,104, change 64 (1920 x 72); 55,424 to 63,104, change 64 (stub datapath at 1920 x 1200); at most 22,464, change 64 (layout size) | `make test ONLY='tb_lag_shift_down_future pace_up4'`, `make test-long` for the layout size |
+| Row lag, both eyes at v = y - 4 | at most 16P, change at most 64 | at most 22,464, change 0 (layout size) | `make test ONLY=tb_lag_layout_shift_up_future`, `make test-long` for 1920 columns |
+| Row lag, left eye at v = y - 2, right at v = y + 2 | at most 16P, change at most 64 | 59,072 to 62,912, change 64, on the stub datapath at 1920 x 1200; at most 62,912, change 64, at 1920 x 72 | `make test ONLY='tb_lag_split_future pace_split'` |
+| Row lag, reach steps of two | at most 16P, change at most 64 | 55,424 to 63,104, change 64 at 1920 x 1200 on the stub datapath | `make test ONLY=pace_step2`, `make test-long` for the case at 1920 x 72 |
+| Row lag, about 1% and 3% magnification, stalls 31 rows apart | at most 16P, change at most 64 | at most 62,912, change 64 (1%, 1920 x 72); 60,992 to 62,912, change 64 (3% and 31-row stalls, stub datapath at 1920 x 1200) | `make test ONLY='tb_lag_stall_future pace_mag3 pace_stall31'`, `make test-long` for the layout-size cases |
 | Row lag, isolated stalls at 1920 x 1200, stub datapath | at most 16P, change at most 64 | 60,992 to 62,912, change 64 | `make test ONLY=pace_stall` |
-| Row lag, a late bottom group and stalls close to the bottom (outside the 64-cycle promise) | at most 16P | 52,032 to 63,424, row 1199 at 16P - 64 | `make test ONLY='pace_bottom_late pace_bottom_stalls'` |
-| Seam, identity frame then v = y - 4, four line periods of blanking | at most 16P | 55,232 to 62,912, change 0 | `make test ONLY=tb_seam_future` |
-| Seam at 60 frames per second, P = 6,666, 800 cycles of blanking | at most 16P | 89,742 to 97,422 on the stub datapath (row 4 at L + 2,134, back at L by row 38), change 64; every row on the model's deadline at 1920 x 72 | `make test ONLY='pace_down4_seam_p6666 tb_seam_p6666_future'` |
-| Back-to-back identity frames, P = 3,968 and 6,666 | `tready` never low, lag at most 16P | never low, 62,912 (1920 columns); 95,288 on every row at 6,666 (stub datapath) | `make test ONLY='tb_lag_back_to_back tb_lag_back_to_back_slow pace_identity_p6666'` |
-| Grid row 0 at read latency 400 | no underrun, within 1 LSB of the floating-point sampler | no underrun row, every rectified pixel within 1 LSB, lag 57,152 to 62,912 | `make test ONLY='tb_rect_row0_latency400_future rect_grid_latency400'` |
+| Row lag, a late bottom group, stub datapath | at most 16P | 52,544 to 63,424 | `make test ONLY=pace_bottom_late` |
+| Row lag, stalls close to the bottom, stub datapath | outside the envelope now, no target | 52,736 to 65,128, row 1158 past 16P | `make test ONLY=pace_bottom_stalls` |
+| Crowded reach steps (outside the envelope) | each row no earlier than its floor | row 600 at 68,096 = 15P + PACE_FLOOR at 1920 x 1200 (stub datapath); 20,544 to 24,192 at the layout size, 34 rows late by up to 832 cycles | `make test ONLY=pace_crowd`, `make test-long` for the layout size |
+| Seam, identity frame then v = y - 4, four line periods of blanking | at most 16P | at most 62,912, change 0 | `make test ONLY=tb_seam_future` |
+| Seam at 60 frames per second, P = 6,666, 800 cycles of blanking | at most 16P | at most 97,422 (frame 1 row 4), change 64, at 1920 x 72; on the stub datapath at 1920 x 1200 in `make test-long` (`pace_down4_seam_p6666`) | `make test ONLY=tb_seam_p6666_future` |
+| Back-to-back identity frames, P = 3,968 and 6,666 | `tready` never low, lag at most 16P | never low, 62,912 on every row (1920 x 72); 95,288 on every row at 6,666 (stub datapath) | `make test ONLY='tb_lag_back_to_back pace_identity_p6666'` |
+| Output held for 10 line periods, stub datapath, P = 3,968, 5,000 and 6,666 | once the rows are back on their deadlines, the pipeline never held while the output is ready | at 6,666, from row 312 on (back on its deadline) no frozen cycle, the record ring at most 10 of 16 rows and the output buffer full at row ends; before that, while the rows recover, 1,290 cycles frozen with the output ready, which the specification excepts | `make test ONLY=pace_hold_p6666`, `make test-long` for the other two |
+| Rows after a late row (outside the lag target's conditions) | the specification's late-row bound | every row within it; peaks and rows over 16P in Known issues | `make test ONLY=tb_out_hold_p6666`, `make test-long` for `tb_seam_short_blank_future` and `tb_out_hold_shift_down_future` |
+| Grid row 0 at read latency 400 | no underrun, within 1 LSB of the floating-point sampler | no underrun row, every rectified pixel within 1 LSB | `make test ONLY=rect_grid_latency400`, `make test-long` for the top-level case |
 | Pair pitch, back-to-back pairs | 4W | exactly 4W at W = 12, 24, 32 and 640 | `make test ONLY='census_unit_w12 census_unit_w24 census_unit_w32 census_unit_w640'` |
-| Rectified row against its newest source row, identity at sensor pace, 64 columns | | first pixel 98 to 106 cycles before the source row ends, last 14 after | `make test ONLY=rect_stream_sensor` |
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep | `make test ONLY=rect_rate` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
-| Paused and slow input lines (a 3,000-cycle pause inside a line, a pixel every 6 cycles) | words exact | bit-exact, no bubble inside a census row | `make test ONLY='tb_line_pause_identity_small tb_line_slow_grid_mid'` |
-| Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% | `make quality-model` |
-| The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% | `make quality-model` |
-| RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel | `make quality-model` |
-| RTL at 320 x 64, D = 64, the six scenes above | bit-exact to the model | bit-exact, within 1: 95.5% to 99.9% (not rerun on this release) | `make quality-rtl` |
+| Paused and slow input lines (a 3,000-cycle pause inside a line, a pixel every 6 cycles) | words exact | bit-exact | `make test ONLY='tb_line_pause_identity_small tb_line_slow_grid_mid'` |
 | Previous-map words late across three frame seams, 1920 columns, read latency 400 | none | none of 92,160 | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
-| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +35 ps estimated after repair; before repair the worst path is 454 ps short, in the rectifier's grid unit. Run on the tree before the pacer, rectifier and datapath changes of this release were merged | `make synth` |
-| Cells and area, full size | | 600,297 cells (146,272 registers), 1,030,661 um2 of which 950 macros take 939,579 (same tree as above) | `make synth` |
-| Layout, 640 x 1200 x 32 | every net routed, no DRC violation, no negative slack at WC and BC | not met: detailed routing stopped unfinished (16,888 violations after six passes); after global routing +151 ps setup and +20 ps hold over both corners with estimated wires. Synthesis at this size: 374,844 cells, 326,112 um2 of which 313 macros take 271,594 | `make pnr` |
-| Equivalence with the RTL, layout size | proven | the netlist after global routing and the synthesized netlist both proven equivalent; the final routed netlist was never written | `make eqcheck`, `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset` passes); the top-level case was not run, the four-state simulator managing about 150 cycles a second | `make gate-reset`, `make gate-level` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines and 99.6% of branches over 205 runs, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the pacer, the engine's ports and its deadline rule proven (k-induction or PDR), the source rule bounded to 30 steps; the census ring (induction undecided), the drain time and the lag targets fail on the new pacer and census | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 37 rows, 18 control and 19 data: 32 killed, 2 proved equivalent by eqy (M16, M19), 3 waived (M13, M30, M42), one over the limit | `make mutants`, `make mutant-proofs` |
+| Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% (model, earlier release; the floor change moves no word) | `make quality-model` |
+| The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (same run) | `make quality-model` |
+| RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel (same run) | `make quality-model` |
+| RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` (a release test since that run) |
+| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +3 ps estimated after repair; before repair the worst path is 768 ps short (the pacer's buffer write address, fan-out 61). Run on the tree before the target engine's floor change and the rectifier fixes of this release | `make synth` |
+| Cells and area, full size | | 620,817 cells (150,560 registers), 1,037,235 um2 of which 965 macros take 943,706 (same run) | `make synth` |
+| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by 10 of 16 units (regs, dma, select, lrc, cost, agg and the top's acceptance, sequencer, queue and events units); not met by the target engine, framers, pacer, rectifier, census and refinement, which fail detailed routing on the pin edges of `fakeregfile_128x64` (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
+| Equivalence of the routed netlists with the RTL | proven | 15 of 16 units proven, the refinement unit has no routed netlist | `make eqcheck` |
+| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles, on the tree before the target engine's floor change and the rectifier fixes | `make eqcheck-synth` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset`, 15,159 checks over 1,008 cycles); the top-level case was not run, because the netlist's Verilator build did not finish | `make gate-reset`, `make gate-level` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,493 of 3,501) and 99.6% of branches (1,886 of 1,893) over 206 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 17 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row; 6 minutes in CI with two tasks at a time, 8 minutes on two cores of its own. The 16-line limit at the engine's ports is not proven, and the drain-time proof is undecided (Known issues) | `make formal` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 38 rows, 19 control and 19 data: 33 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 4 minutes in CI | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
-320 x 64 and sends exactly the model's words. [dv/quality/README.rst](dv/quality/README.rst)
-has the scenes, the scoring and the tables. The default register values meet
-every quality target, so they are unchanged.
+320 x 64 and sends exactly the model's words (`make quality-rtl`, last run on
+an earlier release). [dv/quality/README.rst](dv/quality/README.rst) has the
+scenes, the scoring and the tables. The default register values meet every
+quality target, so they are unchanged.
 
 ## Known issues
 
 Each failing test below is listed in `dv/known_issues.mk` with what was seen.
-No release is claimed: the items below include a regression, a missed lag
-target and the layout.
+No release is claimed: the items below include wrong words when one eye's
+grid reads are held, a layout that misses on six units and a gate-level case
+that was not run.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Tail jobs without output room | Design change | Once the next frame's first pair has come, the remaining tail jobs of a frame start without room in the output buffer and their words wait in the vote RAM. Without this, seams with little blanking (`tb_seam_no_blank_future`, `tb_seam_p6666_future`), the framing-error bench (`top_w32_errors`) and skipped frames (`tb_frame_skipped`) held the pipeline with the output ready. It was added last and run on those cases, the refine unit tests and a few dozen top-level cases, not on the whole suite before the landing run |
-| Lag after a late row | Target missed | After a row that left late, K asks the following rows to come back by at most 64 cycles a row, but where their data is late too they leave 2W apart and win back only 128 cycles a row. `tb_seam_short_blank_future` (one line period of blanking, where the seam needs 5,056 cycles) keeps frame 1's rows 5 to 24 above 16P (row 5 at 66,029); `tb_out_hold_shift_down_future` (output held for 20 line periods at the layout size with v = y + 4, a release test) keeps rows 300 to 469 above 16P, peak 49,983, and 161 rows end after their deadlines. Words are exact and no input beat is refused in both |
-| Floor of the pacer against the census | Weakness | `PACE_FLOOR = 2W + 4D + 384` counts a pair from the start of its newest rectified row, as rows stream. The census now takes a pair only once that row is complete (design review K9), about 2W later at the sensors' fastest rate. The floor binds only outside the envelope (the crowded steps of K8, `pace_crowd` on the stub datapath, which models the streaming start), so rows there can leave after their deadlines. Not measured on the merged tree |
-| Output buffer during recovery | Weakness | With the lag held near 16P after a late row, at P = 5,000 and 6,666 the four-row output buffer fills and the output holds the pipeline while it is ready (design review K12, worked by hand, not measured). The specification excepts that recovery from its promise |
+| Write-gate windows of one eye | Data corruption, and cases beyond the specification | Top-level cases of the write gate's windows found one fault, now fixed (design review V8: a cancel of a later frame withdrew the reach answers of the current one). Four cases still fail. With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the later frames are discarded as unpaired. The specification allows that, but the cases expect the frames, so their expectations must follow the specification (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`, review V9; frame 0 is exact in each and the runs stop on the watchdog). With the left grid's reads held, the 16 outstanding reads block the right grid as well, the right eye is held inside the source row that would make its rows underruns, and frame 0 leaves 7,562 wrong words in rows 58 to 71 before frame 1 is discarded (`tb_rect_left_grid_underrun_held`, review V10, a gap in the specification, a release test). Every refused beat of the four cases meets the hold rule |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
-| Write gate windows | Weakness | The windows after a drop of the pair reach (design review G3) and after a frame cancel or before the first asked row are tested at unit level (`rect_gate_fold`, `rect_gate_pair_fold`, `rect_gate_pair_cancel`, `rect_gate_pair_far`), words against the rule, but the input hold they cause is not judged against the specification's hold rule there |
-| Input hold check | Weakness | The rule of the specification for when `tready` may be low is checked at the ports by `check_case.py` (`check_hold`) on the output hold, seam, write gate and late-grid cases, from each eye's write bound in the model. It counts a row as not yet needed only once its last word has left the output, so a hold that outlasts the rectifier's read of a row by less than the rows inside the datapath is not caught. The late-grid cases run at 64 x 24, where the input is never held, so the hold that makes a row an underrun is not checked at the ports. The bound checker's `a_ready_needed` is kept for the rectifier's own source interface. It still uses span floors, because it does not see the grid, so it checks the gate loosely. It fired on the layout cases, where the left grid overlapped the right one in the case's memory and the gate held the input on the left eye's own reach (design review G7, fixed) |
+| Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
+| Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
+| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 3 ps of estimated slack. Before repair the worst path is the pacer's buffer write address with a fan-out of 61 (768 ps short), and the latest path after repair runs through the target engine's floor products. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL. The merged tree of this release was not synthesized |
+| Row events stamped behind the framer | Weakness | A source row's event time is taken where the framer hands it to the rectifier, less 4 cycles, not at the port. While the rectifier holds the input, the framer's FIFO delays that hand-over, and the schedule and `MAX_ROW_LAG` work from a later E than the port shows, so the lag at the ports can exceed 16P by the FIFO's delay (design review C1, found by reading, not run) |
+| Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
+| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49 |
+| Late-row bound in the checker | Weakness | The case checker applies the late-row bound of the specification except its extra W for maps whose rows can't stream (read right to left), which no lag case uses. A paused source line (design review K17) and such maps (K21) have no lag case. The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
+| Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Of the late-grid cases at 1920 x 72 (release tests), `tb_rect_left_grid_underrun_held` holds the input and is checked, but `tb_rect_late_grid_held_future` never refuses a beat, so its hold is not exercised. The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
-| Proofs | Not closed, not in CI | `make formal` fails on the merged tree: the census ring proof is undecided (its k-induction needs invariants for two pairs in flight), and the drain time and lag target proofs name registers of the earlier pacer and target engine and do not elaborate. The others pass (see Measured results). The 16-line limit at the engine's ports is not proven, and the source rule is bounded to 30 steps and rests on the assumption that refinement gives a row's words only after both eyes sent its source row. `.ci/run` leaves `make formal` out until it passes |
-| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 35 ps of estimated slack. With 100 ps reserved in the constraints, three runs gave 106, 101 and 89 ps, none on the final RTL, so no reserve is committed. The limit is 32-bit adders that synthesis builds as ripple chains (the sequencer's virtual time, the events unit's line gap, the target engine's products), and before repair the rectifier's grid unit, 454 ps short. The merged tree of this release was not synthesized |
-| Layout (`make pnr`) | Target missed after two attempts | The first attempt's clock tree (29 levels, 337 ps skew) left the ports 962 ps short of hold; the second, with port delays timed against the clock tree, met +151 ps setup and +20 ps hold after global routing, but detailed routing was stopped after six passes with 16,888 violations, so no routed figure exists. Run on the tree before this release's RTL changes |
-| Equivalence and gate level | Not complete | The equivalence checker proved the netlist after global routing and the synthesized netlist, not a final routed netlist. The top-level case on the synthesized netlist (`make gate-level`) was not run to its end |
-| Mutant table | Weakness | 37 rows, 18 in control logic and 19 in data logic, after M10 left with its line. M42 (the DMA's drop flag) survives its test and is equivalent by reasoning, but its equivalence run of 6,284 partitions did not finish (1,571 proven, none failed), so it is waived as a third row, one over the limit of two |
-| Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures. Four arms of the rectifier grid unit, two of the census, one of the pacer and one branch of `gsn_top.v` (both eyes underrunning together for four cycles or more) are not hit, and `min_pair` of `gsn_agg_path.v` is never called |
-| CI time | Not measured on 2 cores | `.ci/run` took about 24 minutes on 8 cores, within the half hour aimed at. The 2-core figure of about 75 minutes is an estimate from user time. The long lag cases moved to `make test-long`, listed with their reasons in `dv/release_tests.mk`, were last run by this release's verification runs, not by a `make test-long` run |
+| Refinement at the layout size | Weakness | `gsn_refine` synthesizes to 129,472 cells (32,744 registers) at the layout size against 26,518 at full size, not investigated |
+| Quality in CI | Weakness | The quality targets are measured at full size by `make quality-model` (about four minutes on 8 cores), and the RTL's bit-exact runs of the scenes at 320 x 64 are in `make quality-rtl` and `make test-long`. CI runs neither, for its time on two cores |
+| Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
+| Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
+| CI time on two cores | Not measured on this tree | `.ci/run` on two cores took 89 minutes on the tree at the start of this release and is estimated at about 90 minutes on this one (Build and test), inside the limit of 120 but not well inside it. The step limit of 90 minutes leaves the test step some room on two cores |
