@@ -112,7 +112,7 @@ passed in 32 minutes: 21 s of lint, 22 minutes of `make test COVERAGE=1`
 coverage`, 3 s of `make elab`, 6 minutes of `make formal` and 4 minutes of `make
 mutants`. That run was made on the tree before the last two changes to
 `dv/release_tests.mk`, which move five more runs from `make test` to `make
-test-long`; only documents changed after them.
+test-long`; only documents and a comment of `.ci/run` changed after them.
 
 A run of `.ci/run` restricted to two cores (`taskset`) on the tree at the
 start of this release took 89 minutes: 72 minutes of `make test COVERAGE=1`
