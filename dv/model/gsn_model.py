@@ -39,6 +39,9 @@ class Timing:
     # Cycles an APB read or write takes in the testbench, least and most
     apb_cycles: tuple = (2, 4)
     margin: int = 200
+    # Cycles in which the ports took each beat of each eye, from a testbench run, in place of
+    # the timing above where the engine held an input
+    port_times: tuple = None
 
 
 @dataclass
@@ -335,6 +338,10 @@ class Engine:
             state["index"] += 1
         if state["index"] >= len(items):
             return None
+        if state["port"] is not None:
+            if state["beats"] >= len(state["port"]):
+                raise ValueError(f"no port time for beat {state['beats']}")
+            return state["port"][state["beats"]]
         tuser = items[state["index"]][2]
         time = state["time"]
         if tuser and state["beats"]:
@@ -346,7 +353,10 @@ class Engine:
         framer = self.framers[eye]
         if tuser:
             # The start-of-frame beat waits while the eye pads the frame it ends.
-            time = present + framer.pad_cycles()
+            pad = framer.pad_cycles()
+            if state["port"] is not None:
+                present -= pad
+            time = present + pad
             framer.end_frame(present)
             frame = self._sof(eye, time)
             if frame is not None:
@@ -401,8 +411,9 @@ class Engine:
         return self.regs.irq(op.args[0])
 
     def run(self, left_items, right_items, apb_ops):
+        ports = self.timing.port_times or (None, None)
         streams = [dict(items=list(items), index=0, time=self.timing.right_skew if eye else 0,
-                        ready=0, beats=0, log=[])
+                        ready=0, beats=0, log=[], port=ports[eye])
                    for eye, items in enumerate((left_items, right_items))]
         ops = [ApbOp(op[0], list(op[1:])) for op in apb_ops]
         index, lo, hi = 0, 0, 0
@@ -459,6 +470,9 @@ class Engine:
 
         if index < len(ops):
             raise DeadlockError(f"APB op {index} ({ops[index].kind} {ops[index].args}) never completes")
+        for eye, stream in enumerate(streams):
+            if stream["port"] is not None and stream["beats"] != len(stream["port"]):
+                raise ValueError(f"eye {eye}: {len(stream['port'])} port times for {stream['beats']} beats")
         self.apb_ops = ops
         self.apb_end = (lo, hi)
         self.stream_times = [stream["log"] for stream in streams]

@@ -209,6 +209,25 @@ class AcceptanceTest(unittest.TestCase):
         self.assertEqual(len(out), 0)
         self.assertIn("SOF_UNPAIRED", error_names(engine))
 
+    def test_port_times_decide_pairing(self):
+        # The same streams, but the right eye was held 1,500 cycles before its first start of
+        # frame: at the ports that start comes past SOF_WINDOW, so frame 0 is discarded.
+        imgs = [image(60 + k) for k in range(2)]
+        left = [("gap", 300)] + join([beats(i) for i in imgs])
+        right = list(left)
+        nominal = gsn_model.Engine(W, H, D, gsn_model.ModelOptions(vertical_vote=False),
+                                   gsn_model.Timing(pixel_gap=2, line_blank=128, frame_blank=3600))
+        nominal.run(left, right, [("W", ADDRESS["CTRL"], 1, 0xF), ("WAIT", 60000)])
+        self.assertEqual(len(nominal.output_frames()), 2)
+        times = [list(log) for log in nominal.stream_times]
+        times[1] = [time + 1500 for time in times[1]]
+        timing = gsn_model.Timing(pixel_gap=2, line_blank=128, frame_blank=3600, port_times=tuple(times))
+        engine = gsn_model.Engine(W, H, D, gsn_model.ModelOptions(vertical_vote=False), timing)
+        out = engine.run(left, right, [("W", ADDRESS["CTRL"], 1, 0xF), ("WAIT", 60000)])
+        self.assertEqual(len(out), 0)
+        self.assertIn("SOF_UNPAIRED", error_names(engine))
+        self.assertEqual(engine.stream_times[1], times[1])
+
     def test_margin_refused(self):
         imgs = [image(50)]
         with self.assertRaises(gsn_model.TimingMarginError):
