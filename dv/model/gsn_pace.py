@@ -173,7 +173,7 @@ def targets(events, reach, width, num_disp):
     return np.maximum(*schedules(events, reach, width, num_disp))
 
 
-def words_ready(events, reach, width, num_disp, previous_start=None):
+def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=False):
     """R(y), the cycle by which the words of each row are ready, and S of the frame's last pair.
 
     Pair p makes rectified rows 2p and 2p + 1 and votes output rows 2p - 8 and
@@ -183,6 +183,8 @@ def words_ready(events, reach, width, num_disp, previous_start=None):
     each before pair 0. The second row of a pair is ready 2W after the first,
     and the tail jobs after the last pair q give two rows a job.
     previous_start is S of the frame before's last pair, None after reset.
+    whole_rows is set for a map whose rows read their newest source row right
+    to left, which can't stream, so their words come W later.
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
@@ -204,7 +206,7 @@ def words_ready(events, reach, width, num_disp, previous_start=None):
             ready = event(max(int(rc[2 * pair]) + EDGE_ROWS, height - 1))
         start[pair] = ready if before is None else max(ready, before + 4 * width)
         before = int(start[pair])
-    floor = pace_floor(width, num_disp)
+    floor = pace_floor(width, num_disp) + (width if whole_rows else 0)
     ready = np.zeros(height, dtype=np.int64)
     last = pairs - 1
     for y in range(height):

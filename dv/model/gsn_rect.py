@@ -127,6 +127,23 @@ def source_coordinates(grid, width, height):
     return coords[0], coords[1]
 
 
+def reads_right_to_left(u, v, reach, height):
+    """Rows whose samples read their newest source row from right to left.
+
+    Of the samples of row y with a nonzero weight on source row Rc(y), the first
+    reads a column right of the last one's. Such a row can't stream behind its
+    newest source row and is complete about W after it.
+    """
+    newest = np.clip(np.asarray(reach, dtype=np.int64), 0, height - 1)[:, None]
+    v0, fv = v // ONE, v % ONE
+    touch = (v0 == newest) | ((v0 + 1 == newest) & (fv > 0))
+    flags = np.zeros(len(newest), dtype=bool)
+    for row in range(len(newest)):
+        columns = u[row][touch[row]]
+        flags[row] = len(columns) > 1 and columns[0] > columns[-1]
+    return flags
+
+
 def limit_coordinates(u, v, reach, width, height):
     """Clamp flags and the limited coordinates.
 
@@ -229,6 +246,16 @@ def rectify_pair(left, right, grid_left, grid_right, identity_rows=(), identity_
         images.append(sample(image, u, v))
         flags.append(flag)
     return images[0], images[1], flags[0], reach
+
+
+def whole_rows(grid_left, grid_right, reach, width, height):
+    """Rows that read their newest source row right to left on either eye, at the limited coordinates."""
+    flags = np.zeros(height, dtype=bool)
+    for grid in (grid_left, grid_right):
+        u, v = source_coordinates(grid, width, height)
+        u, v, _ = limit_coordinates(u, v, reach, width, height)
+        flags |= reads_right_to_left(u, v, reach, height)
+    return flags
 
 
 def rectify_pair_float(left, right, grid_left, grid_right, identity_rows=(), identity_rows_right=None,

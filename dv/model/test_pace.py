@@ -168,6 +168,14 @@ class SmallFrameTest(unittest.TestCase):
             lag = gsn_pace.port_lags(e, leave, np.arange(20))
             self.assertEqual(int(lag[5] - lag[4]), late)
 
+    def test_words_ready_whole_rows(self):
+        # Rows that can't stream are complete W after their source row, so every R is W later.
+        e = 1000 + self.PERIOD * np.arange(40)
+        ready, start = gsn_pace.words_ready(e, np.arange(40), self.WIDTH, self.DISP)
+        whole, whole_start = gsn_pace.words_ready(e, np.arange(40), self.WIDTH, self.DISP, whole_rows=True)
+        self.assertEqual((whole - ready).tolist(), [self.WIDTH] * 40)
+        self.assertEqual(whole_start, start)
+
     def test_late_bound(self):
         # Each row is bounded by its deadline or 4W + 16 after the row two above it, whichever
         # is later, and rows 0 and 1 by the last two rows of the frame before.

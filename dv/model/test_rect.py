@@ -32,6 +32,17 @@ class GridTest(unittest.TestCase):
         self.assertEqual(int(gsn_rect.grid_words(np.array([[[-16, 32]]]))[0, 0]), 0x0020FFF0)
 
 
+class StreamTest(unittest.TestCase):
+    def test_mirrored_rows_read_right_to_left(self):
+        width, height = 64, 24
+        grid = gsn_rect.identity_grid(width, height)
+        reach = np.arange(height)
+        self.assertFalse(gsn_rect.whole_rows(grid, grid, reach, width, height).any())
+        mirror = grid.copy()
+        mirror[..., 0] = 16 * (width - 1) - mirror[..., 0]
+        self.assertTrue(gsn_rect.whole_rows(grid, mirror, reach, width, height).all())
+
+
 class SamplerTest(unittest.TestCase):
     def test_identity(self):
         rng = np.random.default_rng(2)
