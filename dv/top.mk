@@ -85,12 +85,20 @@ TB_OWN_tall += rect_mirror_newest_tall
 TB_OWN_lag += lag_lines1to4_gap
 
 # Write gate windows at the top level: a drop of the pair reach, one eye far above the pair's
-# span and a cancelled frame
-TB_OWN_tall += gate_fold gate_pair_fold gate_pair_far gate_pair_cancel
+# span and a cancelled frame. The three with one eye far from the other run twice (below).
+TB_OWN_tall += gate_fold
+TB_TWO_RUN_tall := gate_pair_fold gate_pair_far gate_pair_cancel
 
 # Late grid rows at 1920 x 72, where the first row waits for the whole frame's reach and the input
 # reaches the write gate
 TB_OWN_lag += rect_late_grid_held_future rect_left_grid_underrun_held
+
+# Late grid rows on 160-row frames at one pixel a cycle, where the input does wait at the write gate
+TB_TWO_RUN_tall += rect_late_grid_gate
+
+# A source line paused by 10,000 cycles, on the identity map and on a mirrored map whose rows
+# can't stream, with the bound on late rows checked at the ports
+TB_OWN_lag += lag_line_pause lag_line_pause_mirror
 
 # Output held for 20 line periods at P = 6,666, where the output buffer fills during the recovery
 TB_OWN_lag += out_hold_p6666
@@ -122,6 +130,31 @@ $(foreach size,$(TB_SIZES),$(foreach name,$(TB_CASES_$(size)), \
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_OWN_$(size)), \
   $(eval $(call tb_test,tb_$(name),$(TB_OWN_CASES),$(name),$(size),yes))))
 
+# $(call tb_test_two_runs,TEST,CASE,SIZE)
+# Cases whose frame pairing depends on how long the write gate holds each eye. The first run only
+# records the cycle in which every input beat was taken. The model then pairs the frames at those
+# cycles, and the second run is checked, the checker asking that it took every beat alike.
+define tb_test_two_runs
+TESTS += $(1)
+TEST_NEEDS_$(1) := $(call tb_sim,$(3))
+$(1): $(call tb_sim,$(3))
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	python3 $(TB_OWN_CASES) --probe $(2) $(BUILD)/$(1)/first
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/first +name=$(2) > $(BUILD)/$(1)/first/run.log 2>&1 \
+	  || true
+	python3 $(TB_OWN_CASES) --port-times $(BUILD)/$(1)/first $(2) $(BUILD)/$(1)/case
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
+	  || touch $(BUILD)/$(1)/sim_failed
+	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
+	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(2))
+	test ! -e $(BUILD)/$(1)/sim_failed
+	test ! -e $(BUILD)/$(1)/check_failed
+endef
+
+$(foreach size,$(TB_SIZES),$(foreach name,$(TB_TWO_RUN_$(size)), \
+  $(eval $(call tb_test_two_runs,tb_$(name),$(name),$(size)))))
+
 # The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
 
@@ -148,7 +181,8 @@ TEST_NEEDS_tb_case_list :=
 tb_case_list:
 	mkdir -p $(BUILD)/$@
 	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt
-	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size))) reset_mid_frame) | tr ' ' '\n' \
+	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size))) \
+	  reset_mid_frame) | tr ' ' '\n' \
 	  | sort > $(BUILD)/$@/targets.txt
 	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \
 	  { echo "cases without a test (<) or tests without a case (>)" >&2; exit 1; }

@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 import numpy as np  # noqa: E402
 
 from caselib import LEAD, Case, join, lines_of  # noqa: E402
+from check_case import beat_times, read_config  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
 from model import gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
@@ -361,6 +362,31 @@ def late_grid_case(seed, outdir, name, size):
     # the specification makes no lag promise for this frame.
     add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+    return info
+
+
+@case("rect_late_grid_gate")
+def rect_late_grid_gate(seed, outdir):
+    # At one pixel a cycle the input gains about half a row on the rows being read with every
+    # row, so on 160-row frames it reaches the write gate in the last rows of frame 0, every row
+    # of which is an underrun on the identity map. The model does not time the rows at this
+    # rate, so the grid reads are held for four pair pitches a row past the frame's end, and
+    # frame 1 follows after them. The eyes may be held apart, so the case runs twice.
+    c = misaligned_case("rect_late_grid_gate", "Misaligned grids on 160-row frames at one pixel per "
+                        "cycle without blanking, with every grid read held until well after frame 0 has "
+                        f"left: its rows take the identity map, flagged, GRID_UNDERRUNS counts "
+                        f"{2 * TALL['height']}, the input waits at the write gate and every refused beat "
+                        "is held to the hold rule; frame 1 is rectified as usual" + PAIRED_AT_PORTS + ".",
+                        **GATE_FAST)
+    c.done_slack = 50000
+    c.options.grid_identity_rows = {0: tuple(range(c.height))}
+    add_misaligned(c, seed, edits=(None, None))
+    hold = c.frame_start(1) + 4 * c.width * c.height + 20000
+    c.idle(4 * c.width * c.height + 40000)
+    add_misaligned(c, seed + 1)
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
+               expect_input_stall=1)
     return info
 
 
@@ -1432,18 +1458,27 @@ def fold_grid(c, ahead, fall, up=0):
     return grid
 
 
-def gate_window_case(c, seed, outdir, left, right, frames=2, edits=GRID_WAIT_EDITS):
+def gate_window_case(c, seed, outdir, left, right, frames=2, edits=GRID_WAIT_EDITS, held=(0, 1)):
     c.done_slack = 50000
     set_grids(c, left, right)
     for k in range(frames):
         c.add_scene(random_scene(c, seed + k), edits=edits[k] if isinstance(edits, list) else edits)
     info = c.build(outdir)
-    add_config(outdir, expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+    if held == (0, 1):
+        add_config(outdir, expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
+    else:
+        add_config(outdir, expect_hold_eyes=sum(1 << eye for eye in held), min_read_bursts=2 * grid_bursts(c))
     return info
 
 
 # One pixel a cycle without blanking, so the input always waits at the write gate
 GATE_FAST = dict(pixel_gap=1, line_blank=0, frame_blank=0, check_lag=0, check_tready=0, **TALL)
+
+# With one eye far from the other the write gate holds one eye far longer, so the second start
+# of frame can come more than SOF_WINDOW after the first. These cases run twice, and the model
+# pairs the frames at the cycles in which the first run took each beat.
+PAIRED_AT_PORTS = ("; frames are paired at the cycles in which the ports took their starts of frame, "
+                   "and a frame whose second start comes past SOF_WINDOW is discarded")
 
 
 @case("gate_fold")
@@ -1465,7 +1500,8 @@ def gate_pair_fold(seed, outdir):
     # right eye's identity.
     c = Case("gate_pair_fold", "Left eye at v = y + 40 falling by 36 rows over rows 96 to 127, right eye "
              "the identity, 160-row frames at one pixel per cycle without blanking: every word as the "
-             "model gives it and every refused beat within the hold rule.", **GATE_FAST)
+             "model gives it and every refused beat within the hold rule" + PAIRED_AT_PORTS + ".",
+             **GATE_FAST)
     return gate_window_case(c, seed, outdir, fold_grid(c, 40.0, 68.0), map_grid(c))
 
 
@@ -1473,11 +1509,13 @@ def gate_pair_fold(seed, outdir):
 def gate_pair_far(seed, outdir):
     # The left eye reads 70 rows up, so every left sample is clamped to the pair's span floor
     # y - 62 and the left eye's own bound lies far below the pair's. Each frame starts with
-    # rows whose own reach is above the image, before the first row is asked for.
+    # rows whose own reach is above the image, before the first row is asked for. The right
+    # eye's rows are read about as they come in, so only the left eye has to be held.
     c = Case("gate_pair_far", "Left eye at v = y - 70, right eye the identity, 160-row frames at one "
              "pixel per cycle without blanking: the left words come from the span floor of the pair, "
-             "every word as the model gives it and every refused beat within the hold rule.", **GATE_FAST)
-    return gate_window_case(c, seed, outdir, map_grid(c, offset=-70.0), map_grid(c), frames=3)
+             "every word as the model gives it and every refused beat within the hold rule"
+             + PAIRED_AT_PORTS + ".", **GATE_FAST)
+    return gate_window_case(c, seed, outdir, map_grid(c, offset=-70.0), map_grid(c), frames=3, held=(0,))
 
 
 CANCEL_HOLD_LINES = 260
@@ -1487,11 +1525,12 @@ CANCEL_HOLD_LINES = 260
 def gate_pair_cancel(seed, outdir):
     # Frame 1's right start of frame comes 1,500 cycles before its left one, so it is cancelled
     # after the pairing window, while the output hold keeps the rectifiers well behind frame 0's
-    # input. The hold lasts into frame 2, whose input then waits at the write gate.
+    # input. The left eye is held behind the hold, so the starts of frame 2 come as far apart
+    # as the two eyes were held.
     c = Case("gate_pair_cancel", "The maps of gate_pair_far at sensor rate, m_axis_out_tready low for "
              "260 line periods from row 100 of frame 0, and frame 1 cancelled by an unpaired start of "
-             "frame: frames 0 and 2 bit-exact, SOF_UNPAIRED raised and every refused beat within the "
-             "hold rule.", check_lag=0, check_tready=0, **TALL)
+             "frame: frame 0 bit-exact, SOF_UNPAIRED raised and every refused beat within the hold "
+             "rule" + PAIRED_AT_PORTS + ".", check_lag=0, check_tready=0, **TALL)
     c.done_slack = CANCEL_HOLD_LINES * c.line_period + 50000
     late = 1500
     early = [("gap", late)]
@@ -1499,7 +1538,8 @@ def gate_pair_cancel(seed, outdir):
     set_grids(c, map_grid(c, offset=-70.0), map_grid(c))
     for k in range(3):
         c.add_scene(random_scene(c, seed + k), edits=edits[k])
-    start = int(c.simulate().output_frames()[0].deadline[100]) - c.width
+    # From the stream timing, so that both runs hold the output alike
+    start = int(c.simulate(nominal=True).output_frames()[0].deadline[100]) - c.width
     info = c.build(outdir)
     add_config(outdir, out_hold_start=start, out_hold_cycles=CANCEL_HOLD_LINES * c.line_period,
                min_read_bursts=2 * grid_bursts(c))
@@ -1622,6 +1662,47 @@ def lag_back_to_back(seed, outdir):
 @case("lag_back_to_back_slow")
 def lag_back_to_back_slow(seed, outdir):
     return back_to_back(seed, outdir, "lag_back_to_back_slow", 6666)
+
+
+# A source line paused part way (design review K17 and K21). The rows whose pairs wait for the
+# paused row find their words late, and each must end by max(deadline(y), R(y) + 16), R taken
+# from the port events. A paused line breaks the constant line period of the lag promise, so the
+# 16P limit and the 64-cycle change are left out.
+PAUSE_ROW = 40
+PAUSE_CYCLES = 10000
+
+
+def pause_lag_case(seed, outdir, name, description, grid_of):
+    c = Case(name, description, future=True, axi_rd_latency=400, **LAG)
+    grid = grid_of(c)
+    set_grids(c, grid, grid)
+    pause = pause_lines((PAUSE_ROW,), PAUSE_CYCLES)
+    c.add_scene(random_scene(c, seed), edits=(pause, pause))
+    return pace_case(c, outdir, check_pace_limit=0, check_pace_step=0, check_lag_limit=0, check_lag_step=0)
+
+
+def mirror_grid(c):
+    """u = W - 1 - x at v = y: every row reads its newest source row right to left."""
+    grid = map_grid(c)
+    grid[..., 0] = 16 * (c.width - 1) - grid[..., 0]
+    return grid
+
+
+@case("lag_line_pause")
+def lag_line_pause(seed, outdir):
+    return pause_lag_case(seed, outdir, "lag_line_pause", f"Identity grids at line period 3968, both eyes "
+                          f"pausing {PAUSE_CYCLES:,} cycles after beat W/2 of source row {PAUSE_ROW}: every "
+                          "word bit-exact, tready high, and every row ends on its deadline or, where its words "
+                          "are late, by R(y) + 16.", map_grid)
+
+
+@case("lag_line_pause_mirror")
+def lag_line_pause_mirror(seed, outdir):
+    return pause_lag_case(seed, outdir, "lag_line_pause_mirror", "Both eyes mirrored (u = W - 1 - x at v = y), "
+                          f"so no row streams, at line period 3968 with a pause of {PAUSE_CYCLES:,} cycles "
+                          f"after beat W/2 of source row {PAUSE_ROW}: every word bit-exact, tready high, and "
+                          "every row ends on its deadline or, where its words are late, by R(y) + 16 with "
+                          "R taking PACE_FLOOR + W.", mirror_grid)
 
 
 @case("rect_row0_latency400_future")
@@ -1787,7 +1868,17 @@ HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_h
               "temporal_seam_future", "rect_late_grid_future", "rect_left_grid_late", "rect_right_grid_late",
               "rect_seam_grid_late", "rect_left_grid_underrun", "rect_left_grid_row1",
               "out_hold_shift_down_future", "rect_late_grid_held_future", "rect_left_grid_underrun_held",
-              "gate_fold", "gate_pair_fold", "gate_pair_far", "gate_pair_cancel")
+              "gate_fold", "gate_pair_fold", "gate_pair_far", "gate_pair_cancel", "rect_late_grid_gate")
+
+
+def probe_times(rundir):
+    """Cycles in which the first run of a two-run case took every beat, from its log and holds."""
+    with open(os.path.join(rundir, "run.log")) as source:
+        found = re.findall(r"inputs: left (\d+) beats, \d+ refused; right (\d+) beats", source.read())
+    if len(found) != 1:
+        raise RuntimeError(f"{rundir}/run.log has no count of the beats taken")
+    config = read_config(os.path.join(rundir, "case.cfg"))
+    return beat_times(rundir, config, [int(count) for count in found[0]])
 
 
 def main():
@@ -1796,6 +1887,10 @@ def main():
     parser.add_argument("outdir", nargs="?")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--probe", action="store_true",
+                        help="write the first run of a two-run case, whose script only waits")
+    parser.add_argument("--port-times", metavar="RUN",
+                        help="model the case at the cycles in which the run in RUN took every beat")
     args = parser.parse_args()
     if args.list:
         print("\n".join(CASES))
@@ -1803,6 +1898,9 @@ def main():
     build = lookup(args.name)
     if build is None or not args.outdir:
         parser.error(f"NAME is one of {', '.join(CASES)} or rect_stress_SIZE_SEED, and OUTDIR is required")
+    Case.probe = args.probe
+    if args.port_times:
+        Case.port_times = probe_times(args.port_times)
     info = build(args.seed, args.outdir)
     # After the build, which writes case.cfg afresh
     if args.name in HOLD_CASES:

@@ -103,6 +103,11 @@ def truncate(row, keep):
 
 
 class Case:
+    # A case run twice: the first run ("probe") records when the ports took every beat, and
+    # the second is modelled at those cycles (port_times, one list per eye).
+    probe = False
+    port_times = None
+
     def __init__(self, name, description, width=64, height=24, num_disp=16, future=False,
                  vertical_vote=None, **cfg):
         self.name = name
@@ -244,21 +249,29 @@ class Case:
         self.add_frame(left, right, scene.truth, scene.occluded, edits)
 
     # model
-    def _timing(self):
+    def _timing(self, nominal=False):
         return gsn_model.Timing(pixel_gap=self.cfg["pixel_gap"], line_blank=self.cfg["line_blank"],
                                 frame_blank=self.cfg["frame_blank"], right_skew=self.cfg["right_skew"],
-                                done_slack=self.done_slack)
+                                done_slack=self.done_slack,
+                                port_times=None if nominal else self.port_times)
 
-    def _run(self, final_ops):
+    def _run(self, final_ops, nominal=False):
         engine = gsn_model.Engine(self.width, self.height, self.num_disp, self.options,
-                                  self._timing(), self.memory)
+                                  self._timing(nominal), self.memory)
         engine.run(self.items[0], self.items[1], list(self.ops) + final_ops)
         return engine
 
-    def simulate(self):
+    def simulate(self, nominal=False):
+        """The model's run of the case; nominal takes the stream timing even in a two-run case."""
         longest = max(self.stream_time) + self.cfg["right_skew"]
         tail = 20 * self.line_period + gsn_pace.pace_const(self.width, self.num_disp)
-        probe = self._run([("WAIT", longest + tail + 4 * self.done_slack + 20000)])
+        probe = self._run([("WAIT", longest + tail + 4 * self.done_slack + 20000)], nominal)
+        if nominal:
+            return probe
+        if self.probe:
+            # The first run of a two-run case only has to take every beat, however long the
+            # engine holds the inputs, so its script ends on a wait of twice the streams and more.
+            return self._run([("WAIT", 2 * longest + tail + 4 * self.done_slack + 20000)])
         count = probe.frames_out
         final = [("WAITFRAME", count)] if count else []
         # The script ends after the last input beat and the last frame, so the
@@ -277,6 +290,10 @@ class Case:
         os.makedirs(outdir, exist_ok=True)
         frames = engine.output_frames()
         self.cfg["timeout_cycles"] = 2 * int(engine.apb_end[1]) + 20000
+        if self.port_times is not None:
+            with open(os.path.join(outdir, "port_times.txt"), "w") as out:
+                for eye, times in enumerate(self.port_times):
+                    out.write("".join(f"{eye} {int(time)}\n" for time in times))
 
         with open(os.path.join(outdir, "case.cfg"), "w") as out:
             for key in CFG_KEYS:
@@ -347,6 +364,7 @@ class Case:
             arrays[f"dstar_{index}"] = detail["selection"]["dstar"]
             arrays[f"reach_{index}"] = result.reach
             arrays[f"read_{index}"] = result.read
+            arrays[f"whole_rows_{index}"] = self._whole_rows(frame, result.reach)
             for eye, name in enumerate(("left", "right")):
                 arrays[f"bound_{name}_{index}"] = result.bound[eye]
             arrays[f"fit_{index}"] = gsn_match.subpixel_float(detail["total"], detail["selection"]["dstar"],
@@ -378,6 +396,13 @@ class Case:
                     vertical_vote=self.options.vertical_vote,
                     errors=sorted({name for _, name in engine.errors}),
                     frames_in=self.frame_index, frames_out=len(frames), frames=per_frame)
+
+    def _whole_rows(self, frame, reach):
+        if not frame.bank.rect_en:
+            return np.zeros(self.height, dtype=bool)
+        grids = [gsn_rect.grid_from_memory(self.memory, base, self.width, self.height)
+                 for base in (frame.bank.grid_base_l, frame.bank.grid_base_r)]
+        return gsn_rect.whole_rows(grids[0], grids[1], reach, self.width, self.height)
 
     def _input_index(self, frame):
         for index, source in enumerate(self.inputs):

@@ -96,6 +96,58 @@ def read_holds(path):
     return [fields for _, fields in read_fields(path, 4, 10, "cycle eye beat words_out")]
 
 
+def beat_times(outdir, config, taken):
+    """Cycle in which the ports took each of the first taken[eye] beats of each eye.
+
+    A beat is offered in the cycle the stream timing of case.cfg gives after the beat
+    before it was taken, and each cycle it is refused is a line of holds.txt, so it is
+    taken that many cycles later.
+    """
+    path = os.path.join(outdir, "holds.txt")
+    if not os.path.exists(path):
+        raise CaseError("holds.txt is missing, so the cycles of the beats are unknown")
+    refusals = ({}, {})
+    for cycle, eye, beat, _ in read_holds(path):
+        refusals[eye].setdefault(beat, []).append(cycle)
+    times = []
+    for eye, name in enumerate(("left", "right")):
+        time = config["right_skew"] if eye else 0
+        beat = 0
+        cycles = []
+        with open(os.path.join(outdir, f"{name}.txt")) as source:
+            for number, line in enumerate(source, 1):
+                fields = line.split()
+                if len(fields) == 2 and fields[0] == "GAP":
+                    time += int(fields[1])
+                    continue
+                if len(fields) != 3:
+                    raise CaseError(f"{name}.txt:{number}: expected 'data tuser tlast' or 'GAP n'")
+                if beat == taken[eye]:
+                    break
+                user, last = int(fields[1], 16), int(fields[2], 16)
+                due = time + (config["frame_blank"] if user and beat else 0)
+                held = refusals[eye].pop(beat, [])
+                if held != list(range(due, due + len(held))):
+                    raise CaseError(f"{name} beat {beat}: offered at {due}, refused in cycles {held[:3]}..., "
+                                    f"not one run from the offer")
+                cycles.append(due + len(held))
+                time = cycles[-1] + config["pixel_gap"] + (config["line_blank"] if last else 0)
+                beat += 1
+        if beat != taken[eye]:
+            raise CaseError(f"{name}: {taken[eye]} beats taken, the stream has {beat}")
+        if any(index < beat for index in refusals[eye]):
+            raise CaseError(f"{name}: refusals of beats out of order in holds.txt")
+        times.append(cycles)
+    return times
+
+
+def read_port_times(path):
+    times = ([], [])
+    for _, (eye, cycle) in read_fields(path, 2, 10, "eye cycle"):
+        times[eye].append(cycle)
+    return times
+
+
 def read_times(path):
     """Port events of the testbench: E(s) per eye and the cycle each row's last pixel left, by frame."""
     events, leave = {}, {}
@@ -158,6 +210,8 @@ class Checker:
             self.check_lag()
         else:
             self.notes.append("lag not checked (check_lag 0)")
+        if os.path.exists(self.path("port_times.txt")):
+            self.check_port_times()
         if self.config.get("check_hold", 0):
             self.check_hold()
         if self.config.get("check_pace", 0):
@@ -222,6 +276,18 @@ class Checker:
             y, x = np.argwhere(bad)[0]
             self.fail(f"frame {index}: {int(bad.sum())} fractions more than 1/16 pixel from the "
                       f"equiangular fit, first at ({x}, {y})")
+
+    def check_port_times(self):
+        """A case modelled at the cycles of a first run must see its beats taken in the same cycles."""
+        modelled = read_port_times(self.path("port_times.txt"))
+        seen = beat_times(self.outdir, self.config, [len(times) for times in modelled])
+        for eye, name in enumerate(("left", "right")):
+            moved = [k for k, (a, b) in enumerate(zip(modelled[eye], seen[eye])) if a != b]
+            if moved:
+                self.fail(f"{name} beat {moved[0]} taken in cycle {seen[eye][moved[0]]}, modelled at "
+                          f"{modelled[eye][moved[0]]} from the first run ({len(moved)} beats moved)")
+        self.notes.append(f"port times: {len(modelled[0])} left and {len(modelled[1])} right beats taken in "
+                          f"the cycles the model was given")
 
     def check_hold(self):
         """Every refused input beat against the specification's hold rule.
@@ -294,6 +360,9 @@ class Checker:
                     self.fail(f"cycle {cycle}: {name} tready low for beat {beat} with {sent} rows sent: {text}")
         if failures > 5:
             self.fail(f"{failures} refused cycles break the hold rule in all")
+        for eye, name in enumerate(("left", "right")):
+            if self.config.get("expect_hold_eyes", 0) >> eye & 1 and not any(hold[1] == eye for hold in holds):
+                self.fail(f"the {name} eye was never held, so its hold went untested")
         self.notes.append(f"hold rule: {len(holds)} refused cycles over {len(refused)} beats, {waived} with "
                           f"{QUEUED_STARTS} starts of frame in the last {INPUT_FIFO} beats left out, "
                           + ("no margin measured" if margin is None else f"smallest margin {margin} rows"))
@@ -476,7 +545,11 @@ class Checker:
             reach = self.model[f"reach_{frame}"]
             due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
                                      previous_leave=previous[1])
-            ready, started = gsn_pace.words_ready(entry["events"], reach, width, num_disp, started)
+            whole = bool(self.model[f"whole_rows_{frame}"].any()) if f"whole_rows_{frame}" in self.model else False
+            if whole:
+                self.notes.append(f"frame {frame}: rows read their newest source row right to left, so R(y) "
+                                  f"takes PACE_FLOOR + W")
+            ready, started = gsn_pace.words_ready(entry["events"], reach, width, num_disp, started, whole)
             bound = np.maximum(due, ready + gsn_pace.PIPE_CYCLES)
             behind = gsn_pace.late_bound(due, leave, width, previous)
             two_above = np.concatenate(([-1 if value is None else value for value in previous], leave))
