@@ -451,11 +451,11 @@ K16  The envelope checked backlog and cone apart, so  High     One data bound pe
      the cone by P passed both: v = y - 4 with a               wherever X > 0 for the 64-cycle promise
      stall at row 8 and a step at row 12 had row 8's
      words 65,792 cycles after its source row
-K17  A source line paused by 10,000 cycles (identity, High     R(y) is counted from the port events, so a late    No case yet; ``tb_line_pause_*`` pause
-     row 612) left row 600 3,146 cycles past a bound           source row moves the bound with it                 lines at 64 and 96 columns without a lag
-     taken from leave(y - 2) alone, because its pair                                                              check
-     waited for its source row, not for the pair
-     before
+K17  A source line paused by 10,000 cycles (identity, High     R(y) is counted from the port events, so a late    ``tb_lag_line_pause`` (1920 x 72, source
+     row 612) left row 600 3,146 cycles past a bound           source row moves the bound with it                 row 40 paused 10,000 cycles: rows 28 to 39
+     taken from leave(y - 2) alone, because its pair                                                              end up to 3,101 cycles after their
+     waited for its source row, not for the pair                                                                  deadlines, lag up to 66,013, each at least
+     before                                                                                                       195 cycles inside R(y) + 16)
 K18  Rows 0 and 1 after a seam with short blanking (v High     S(p) runs across the seam from the earlier frame's ``tb_seam_short_blank_future`` (rows 0 to
      = y + 4 at the bottom, then identity, V = 0) had          last pair                                          4 of frame 1 within the bound)
      their words 1,706 cycles past the bound, behind
@@ -470,10 +470,12 @@ K20  A reviewer expected the late rows of a pair to   Low      Measured at the p
      together                                                  apart. R(y) carries that. The pacing stub still    likewise)
                                                                hands both rows on together, which flatters the
                                                                output buffer figures
-K21  Maps that read their newest source row right to  Medium   The envelope is stated for maps whose rows stream, ``rect_stream_whole`` (row timing); no lag
-     left don't stream, so their rows are complete             and R takes PACE_FLOOR + W for the others          case
-     about W + 20 after their source row, W past what
-     PACE_FLOOR assumes
+K21  Maps that read their newest source row right to  Medium   The envelope is stated for maps whose rows stream, ``rect_stream_whole`` (row timing),
+     left don't stream, so their rows are complete             and R takes PACE_FLOOR + W for the others, which   ``tb_lag_line_pause_mirror`` (u = W - 1 -
+     about W + 20 after their source row, W past what          the case checker applies                           x, the pause of K17: rows 28 to 39 up to
+     PACE_FLOOR assumes                                                                                           5,021 cycles late, 195 cycles inside the
+                                                                                                                  bound, and up to 1,725 past it without the
+                                                                                                                  W)
 K22  With a varying line period a testbench could not Medium   The engine predicts every source row past Rc(y)    ``make formal FORMAL_RUNS='engine:ports
      compute a target, because the engine predicted E          from E(Rc(y)), read from the event ring, so        engine:deadline'``, the ``pace_*`` runs
      from the newest row in at the time of its walk            targets follow from the port events alone          (constant line period, unchanged results)
@@ -496,8 +498,8 @@ Checks at the ports of the write gate and the late rows
 The port check of the hold rule, the top-level cases of the write gate's
 windows and the model's pacing rule were worked over once more from the
 specification alone, after the floor and the bound on late rows were restated.
-Each finding below was shown by a run, and the failing cases are in the
-known-issues list.
+Each finding below was shown by a run, and the cases that still fail are in
+the known-issues list.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
@@ -508,17 +510,17 @@ V1   The hold check counted a row as needed until its Low      Fixed in the chec
      than the rows inside the datapath passed                  (row y + 3, or y + 3 plus the longest down arm     ``tb_rect_left_grid_underrun_held``, and a
                                                                less one with the vertical vote)                   read bound 24 rows high fails
                                                                                                                   ``tb_gate_fold`` and ``tb_gate_pair_fold``
-V2   Left eye at v = y - 70 and right eye the         High     The start is fixed (V8). Frames 1 and 2 are then   ``tb_gate_pair_far`` (32 x 160, known
-     identity, one pixel a cycle without blanking:             discarded as unpaired, which the specification     issue)
-     the right rectifier starts row 104 of frame 0             asks for (V9), so the case stays open
+V2   Left eye at v = y - 70 and right eye the         High     The start is fixed (V8). Frames 1 and 2 are then   ``tb_gate_pair_far`` (32 x 160, passes)
+     identity, one pixel a cycle without blanking:             discarded as unpaired, which the specification
+     the right rectifier starts row 104 of frame 0             asks for (V9), and the case expects that now
      without its reach (``a_start_reach``) and the
      run stops after 2,581 words, all exact
-V3   Left eye at v = y + 40 falling by 36 rows over   High     Not an RTL fault. The right start of frame 1       ``tb_gate_pair_fold`` (32 x 160, known
-     rows 96 to 127, right eye the identity, one               comes 3,926 cycles before the left one, so frame   issue)
+V3   Left eye at v = y + 40 falling by 36 rows over   High     Not an RTL fault. The right start of frame 1       ``tb_gate_pair_fold`` (32 x 160, passes)
+     rows 96 to 127, right eye the identity, one               comes 3,926 cycles before the left one, so frame
      pixel a cycle without blanking: frame 0 leaves            1 is discarded as unpaired (V9)
      exact, frame 1 never leaves
-V4   The maps of V2 at sensor rate, output held 260   High     Not an RTL fault. The left eye is held behind      ``tb_gate_pair_cancel`` (32 x 160, known
-     line periods from row 100 and frame 1 cancelled           the output hold, and its start of frame 1 comes    issue)
+V4   The maps of V2 at sensor rate, output held 260   High     Not an RTL fault. The left eye is held behind      ``tb_gate_pair_cancel`` (32 x 160, passes)
+     line periods from row 100 and frame 1 cancelled           the output hold, and its start of frame 1 comes
      by an unpaired start of frame: the left eye               in only at cycle 160,250. The right eye drops
      refuses one beat of frame 2 for 90,308 cycles             frame 1 meanwhile, so its start of frame 2 comes
      and frame 2 never leaves                                  26,860 cycles earlier, and frame 2 is discarded
@@ -549,11 +551,12 @@ V8   A cancel took back every reach answer of the     Medium   Fixed. A rectifie
      start as a later frame was cancelled
 V9   A map whose eyes need source rows far apart,     Medium   Not promised. The specification discards a frame   ``tb_gate_pair_far``,
      at one pixel a cycle or behind an output hold,            whose second start of frame comes more than        ``tb_gate_pair_fold``,
-     holds one eye far longer than the other. With             SOF_WINDOW (1024) cycles after the first           ``tb_gate_pair_cancel`` (known issues)
-     v = y - 70 the left eye can run only 2 rows               (Acceptance), and its hold rule is per eye, so
-     ahead of the rows read and the right eye 63               the eyes may drift apart by many line periods.
-                                                               The cases V2 to V4 count on paired frames all
-                                                               the same
+     holds one eye far longer than the other. With             SOF_WINDOW (1024) cycles after the first           ``tb_gate_pair_cancel`` (each passes with
+     v = y - 70 the left eye can run only 2 rows               (Acceptance), and its hold rule is per eye, so the frame 0 exact, its later frames discarded
+     ahead of the rows read and the right eye 63               eyes may drift apart by many line periods. The     as the port cycles pair them,
+                                                               cases of V2 to V4 counted on paired frames. They   ``SOF_UNPAIRED`` and every counter as the
+                                                               now run twice, and the model pairs the frames at   model gives them, and every refused beat
+                                                               the cycles in which the first run took each beat   within the hold rule)
 V10  The 16 held left grid reads of V5 are all the    Medium   Open in the specification. Its read rules,         ``tb_rect_left_grid_underrun_held``
      reads the specification lets be outstanding,              underrun rules and look-ahead wait give this       (known issue). The right request waits
      so the right request for grid row 3 waits too.            stall, and the second underrun rule can't break    with 3 grid rows in from cycle 252,000
@@ -567,6 +570,16 @@ V10  The 16 held left grid reads of V5 are all the    Medium   Open in the speci
      moves until the held reads return. The right
      start of frame 1 then comes 85,838 cycles
      after the left one
+V11  The late-grid case at 1920 x 72                  Low      A case at 32 x 160 and one pixel a cycle, whose    ``tb_rect_late_grid_gate`` (450 refused
+     (``tb_rect_late_grid_held_future``) never                 input gains on the rows being read until the write cycles on each eye, over rows 122 to 159
+     refuses a beat, so the port check of the hold             gate holds it. The old case stays                  of frame 0, the smallest margin 42 rows,
+     rule never met a refused beat in a frame whose                                                               ``GRID_UNDERRUNS`` 320)
+     rows are all grid underruns on both eyes
+V12  ``tb_gate_pair_far`` asked both eyes to be held. Low      The case asks only the left eye to be held         ``tb_gate_pair_far`` (3,530 refused cycles
+     Its right eye follows the identity, its rows are          (``expect_hold_eyes``)                             on the left eye over 41 beats)
+     read about as they come in and its later frames
+     are discarded, so it is never held, which the
+     specification allows
 ==== ================================================ ======== ================================================== ==========================================
 
 Closure of verification, layout and gate level

@@ -112,7 +112,12 @@ passed in 32 minutes: 21 s of lint, 22 minutes of `make test COVERAGE=1`
 coverage`, 3 s of `make elab`, 6 minutes of `make formal` and 4 minutes of `make
 mutants`. That run was made on the tree before the last two changes to
 `dv/release_tests.mk`, which move five more runs from `make test` to `make
-test-long`; only documents and a comment of `.ci/run` changed after them.
+test-long`; only documents and a comment of `.ci/run` changed after them,
+until the cases of the write gate with one eye far from the other came to run
+twice and three cases were added to `make test` (`tb_rect_late_grid_gate`,
+`tb_lag_line_pause`, `tb_lag_line_pause_mirror`). Those three took 130 s of
+user time and the three cases run twice 68 s for both runs, in one `make test
+ONLY=...` run of them on 8 loaded cores. CI has not run on that tree.
 
 A run of `.ci/run` restricted to two cores (`taskset`) on the tree at the
 start of this release took 89 minutes: 72 minutes of `make test COVERAGE=1`
@@ -162,7 +167,7 @@ describes; the others name their own run.
 | Seam at 60 frames per second, P = 6,666, 800 cycles of blanking | at most 16P | at most 97,422 (frame 1 row 4), change 64, at 1920 x 72; on the stub datapath at 1920 x 1200 in `make test-long` (`pace_down4_seam_p6666`) | `make test ONLY=tb_seam_p6666_future` |
 | Back-to-back identity frames, P = 3,968 and 6,666 | `tready` never low, lag at most 16P | never low, 62,912 on every row (1920 x 72); 95,288 on every row at 6,666 (stub datapath) | `make test ONLY='tb_lag_back_to_back pace_identity_p6666'` |
 | Output held for 10 line periods, stub datapath, P = 3,968, 5,000 and 6,666 | once the rows are back on their deadlines, the pipeline never held while the output is ready | at 6,666, from row 312 on (back on its deadline) no frozen cycle, the record ring at most 10 of 16 rows and the output buffer full at row ends; before that, while the rows recover, 1,290 cycles frozen with the output ready, which the specification excepts | `make test ONLY=pace_hold_p6666`, `make test-long` for the other two |
-| Rows after a late row (outside the lag target's conditions) | the specification's late-row bound | every row within it; peaks and rows over 16P in Known issues | `make test ONLY=tb_out_hold_p6666`, `make test-long` for `tb_seam_short_blank_future` and `tb_out_hold_shift_down_future` |
+| Rows after a late row (outside the lag target's conditions) | the specification's late-row bound | every row within it; peaks and rows over 16P in Known issues | `make test ONLY='tb_out_hold_p6666 tb_lag_line_pause tb_lag_line_pause_mirror'`, `make test-long` for `tb_seam_short_blank_future` and `tb_out_hold_shift_down_future` |
 | Grid row 0 at read latency 400 | no underrun, within 1 LSB of the floating-point sampler | no underrun row, every rectified pixel within 1 LSB | `make test ONLY=rect_grid_latency400`, `make test-long` for the top-level case |
 | Pair pitch, back-to-back pairs | 4W | exactly 4W at W = 12, 24, 32 and 640 | `make test ONLY='census_unit_w12 census_unit_w24 census_unit_w32 census_unit_w640'` |
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep | `make test ONLY=rect_rate` |
@@ -200,16 +205,16 @@ that was not run.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Write-gate windows of one eye | Data corruption, and cases beyond the specification | Top-level cases of the write gate's windows found one fault, now fixed (design review V8: a cancel of a later frame withdrew the reach answers of the current one). Four cases still fail. With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the later frames are discarded as unpaired. The specification allows that, but the cases expect the frames, so their expectations must follow the specification (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`, review V9; frame 0 is exact in each and the runs stop on the watchdog). With the left grid's reads held, the 16 outstanding reads block the right grid as well, the right eye is held inside the source row that would make its rows underruns, and frame 0 leaves 7,562 wrong words in rows 58 to 71 before frame 1 is discarded (`tb_rect_left_grid_underrun_held`, review V10, a gap in the specification, a release test). Every refused beat of the four cases meets the hold rule |
+| Write-gate windows of one eye | Data corruption, and cases that see one frame | Top-level cases of the write gate's windows found one fault, now fixed (design review V8: a cancel of a later frame withdrew the reach answers of the current one). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run twice and pair their frames at the cycles in which the ports took each beat (review V9), and they pass with frame 0 exact and every later frame discarded as unpaired (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`). Their windows are therefore seen in frame 0 only, and no case has one eye far from the other across a seam of two paired frames. With the left grid's reads held, the 16 outstanding reads block the right grid as well, the right eye is held inside the source row that would make its rows underruns, and frame 0 leaves 7,562 wrong words in rows 58 to 71 before frame 1 is discarded (`tb_rect_left_grid_underrun_held`, review V10, a gap in the specification, a release test). Every refused beat of these cases meets the hold rule |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
 | Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 3 ps of estimated slack. Before repair the worst path is the pacer's buffer write address with a fan-out of 61 (768 ps short), and the latest path after repair runs through the target engine's floor products. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL. The merged tree of this release was not synthesized |
 | Row events stamped behind the framer | Weakness | A source row's event time is taken where the framer hands it to the rectifier, less 4 cycles, not at the port. While the rectifier holds the input, the framer's FIFO delays that hand-over, and the schedule and `MAX_ROW_LAG` work from a later E than the port shows, so the lag at the ports can exceed 16P by the FIFO's delay (design review C1, found by reading, not run) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
-| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49 |
-| Late-row bound in the checker | Weakness | The case checker applies the late-row bound of the specification except its extra W for maps whose rows can't stream (read right to left), which no lag case uses. A paused source line (design review K17) and such maps (K21) have no lag case. The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
-| Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Of the late-grid cases at 1920 x 72 (release tests), `tb_rect_left_grid_underrun_held` holds the input and is checked, but `tb_rect_late_grid_held_future` never refuses a beat, so its hold is not exercised. The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
+| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
+| Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
+| Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. The late-grid case at 1920 x 72 `tb_rect_late_grid_held_future` (a release test) never refuses a beat, so its hold is not exercised. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11), as is `tb_rect_left_grid_underrun_held`. The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Refinement at the layout size | Weakness | `gsn_refine` synthesizes to 129,472 cells (32,744 registers) at the layout size against 26,518 at full size, not investigated |
