@@ -155,6 +155,36 @@ endef
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_TWO_RUN_$(size)), \
   $(eval $(call tb_test_two_runs,tb_$(name),$(name),$(size)))))
 
+# $(call tb_test_three_runs,TEST,CASE,SIZE)
+# As above, with a start of frame that the case delays by the lead the first run measured. The
+# second run takes every beat with that delay, and the third is modelled on it and checked.
+define tb_test_three_runs
+TESTS += $(1)
+TEST_NEEDS_$(1) := $(call tb_sim,$(3))
+$(1): $(call tb_sim,$(3))
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	python3 $(TB_OWN_CASES) --probe $(2) $(BUILD)/$(1)/first
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/first +name=$(2) > $(BUILD)/$(1)/first/run.log 2>&1 \
+	  || true
+	python3 $(TB_OWN_CASES) --probe --align $(BUILD)/$(1)/first $(2) $(BUILD)/$(1)/second
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/second +name=$(2) > $(BUILD)/$(1)/second/run.log 2>&1 \
+	  || true
+	python3 $(TB_OWN_CASES) --align $(BUILD)/$(1)/first --port-times $(BUILD)/$(1)/second $(2) $(BUILD)/$(1)/case
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
+	  || touch $(BUILD)/$(1)/sim_failed
+	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
+	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(2))
+	test ! -e $(BUILD)/$(1)/sim_failed
+	test ! -e $(BUILD)/$(1)/check_failed
+endef
+
+# One eye far from the other across a seam of two paired frames
+TB_THREE_RUN_tall := gate_pair_far_seam
+
+$(foreach size,$(TB_SIZES),$(foreach name,$(TB_THREE_RUN_$(size)), \
+  $(eval $(call tb_test_three_runs,tb_$(name),$(name),$(size)))))
+
 # The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
 
@@ -181,7 +211,8 @@ TEST_NEEDS_tb_case_list :=
 tb_case_list:
 	mkdir -p $(BUILD)/$@
 	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt
-	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size))) \
+	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size)) \
+	  $(TB_THREE_RUN_$(size))) \
 	  reset_mid_frame) | tr ' ' '\n' \
 	  | sort > $(BUILD)/$@/targets.txt
 	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \

@@ -1518,6 +1518,28 @@ def gate_pair_far(seed, outdir):
     return gate_window_case(c, seed, outdir, map_grid(c, offset=-70.0), map_grid(c), frames=3, held=(0,))
 
 
+@case("gate_pair_far_seam")
+def gate_pair_far_seam(seed, outdir):
+    # The maps of gate_pair_far on two frames back to back. The left eye is held about 3,500
+    # cycles longer than the right one in frame 0, so a first run measures that lead, and the
+    # right start of frame 1 is delayed by it. Frame 1 then pairs, and its left rows come in
+    # while the last rows of frame 0 are still read from the cache they overwrite.
+    c = Case("gate_pair_far_seam", "The maps of gate_pair_far on two frames back to back at one pixel "
+             "per cycle, the right start of frame 1 delayed by as many cycles as the left eye was held "
+             "longer in a first run: both frames paired, every word as the model gives it and every "
+             "refused beat within the hold rule" + PAIRED_AT_PORTS + ".", **GATE_FAST)
+    c.done_slack = 50000
+    set_grids(c, map_grid(c, offset=-70.0), map_grid(c))
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
+    c.align_start(1)
+    info = c.build(outdir)
+    if c.align_times is not None and not c.probe and info["frames_out"] != 2:
+        raise RuntimeError(f"{info['frames_out']} frames paired after the alignment, the case needs both")
+    add_config(outdir, expect_hold_eyes=1, min_read_bursts=2 * grid_bursts(c))
+    return info
+
+
 CANCEL_HOLD_LINES = 260
 
 
@@ -1868,7 +1890,8 @@ HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_h
               "temporal_seam_future", "rect_late_grid_future", "rect_left_grid_late", "rect_right_grid_late",
               "rect_seam_grid_late", "rect_left_grid_underrun", "rect_left_grid_row1",
               "out_hold_shift_down_future", "rect_late_grid_held_future", "rect_left_grid_underrun_held",
-              "gate_fold", "gate_pair_fold", "gate_pair_far", "gate_pair_cancel", "rect_late_grid_gate")
+              "gate_fold", "gate_pair_fold", "gate_pair_far", "gate_pair_cancel", "rect_late_grid_gate",
+              "gate_pair_far_seam")
 
 
 def probe_times(rundir):
@@ -1891,6 +1914,8 @@ def main():
                         help="write the first run of a two-run case, whose script only waits")
     parser.add_argument("--port-times", metavar="RUN",
                         help="model the case at the cycles in which the run in RUN took every beat")
+    parser.add_argument("--align", metavar="RUN",
+                        help="align the starts of frame a case asks for by the cycles of the run in RUN")
     args = parser.parse_args()
     if args.list:
         print("\n".join(CASES))
@@ -1901,6 +1926,8 @@ def main():
     Case.probe = args.probe
     if args.port_times:
         Case.port_times = probe_times(args.port_times)
+    if args.align:
+        Case.align_times = probe_times(args.align)
     info = build(args.seed, args.outdir)
     # After the build, which writes case.cfg afresh
     if args.name in HOLD_CASES:

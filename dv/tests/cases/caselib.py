@@ -107,6 +107,8 @@ class Case:
     # the second is modelled at those cycles (port_times, one list per eye).
     probe = False
     port_times = None
+    # Cycles in which an earlier run took every beat, for align_start
+    align_times = None
 
     def __init__(self, name, description, width=64, height=24, num_disp=16, future=False,
                  vertical_vote=None, **cfg):
@@ -236,6 +238,29 @@ class Case:
         self.inputs.append(dict(truth=truth, occluded=occluded, first_items=first_items))
         self.frame_index += 1
         self.cfg["frames"] = self.frame_index
+
+    def align_start(self, index):
+        """Delay the earlier eye's start of frame index by as much as it led the other one in an earlier run.
+
+        Nothing changes without align_times. The gap goes in just before the start of frame, so
+        every beat before it is offered as in that run.
+        """
+        if self.align_times is None:
+            return 0
+        starts = []
+        for eye in range(2):
+            first = self.inputs[index]["first_items"][eye]
+            beat = sum(1 for item in self.items[eye][:first] if item[0] != "gap")
+            starts.append(self.align_times[eye][beat])
+        lead = abs(starts[0] - starts[1])
+        eye = 0 if starts[0] < starts[1] else 1
+        if lead:
+            self.items[eye].insert(self.inputs[index]["first_items"][eye], ("gap", lead))
+            self.stream_time[eye] += lead
+            for later in self.inputs[index + 1:]:
+                later["first_items"][eye] += 1
+            self.inputs[index]["first_items"][eye] += 1
+        return lead if eye else -lead
 
     def add_scene(self, scene, bits=8, garbage=False, seed=0, noise=0.0, edits=(None, None)):
         """Quantize a scene to tdata; noise is sensor noise in LSBs of the input."""
