@@ -556,7 +556,11 @@ V9   A map whose eyes need source rows far apart,     Medium   Not promised. The
      ahead of the rows read and the right eye 63               eyes may drift apart by many line periods. The     as the port cycles pair them,
                                                                cases of V2 to V4 counted on paired frames. They   ``SOF_UNPAIRED`` and every counter as the
                                                                now run twice, and the model pairs the frames at   model gives them, and every refused beat
-                                                               the cycles in which the first run took each beat   within the hold rule)
+                                                               the cycles in which the first run took each beat.  within the hold rule),
+                                                               A further case delays the leading eye's start of   ``tb_gate_pair_far_seam`` (frame 1 paired
+                                                               frame 1 by the lead a first run measured, so that  across the seam, both frames exact)
+                                                               the pair crosses a seam with one eye far from the
+                                                               other
 V10  The 16 held left grid reads of V5 are all the    Medium   Open in the specification. Its read rules,         ``tb_rect_left_grid_underrun_held``
      reads the specification lets be outstanding,              underrun rules and look-ahead wait give this       (known issue). The right request waits
      so the right request for grid row 3 waits too.            stall, and the second underrun rule can't break    with 3 grid rows in from cycle 252,000
