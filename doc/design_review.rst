@@ -519,10 +519,10 @@ V3   Left eye at v = y + 40 falling by 36 rows over   High     Not an RTL fault.
      rows 96 to 127, right eye the identity, one               comes 3,926 cycles before the left one, so frame
      pixel a cycle without blanking: frame 0 leaves            1 is discarded as unpaired (V9)
      exact, frame 1 never leaves
-V4   The maps of V2 at sensor rate, output held 260   High     Not an RTL fault. The left eye is held behind      ``tb_gate_pair_cancel`` (32 x 160, passes)
-     line periods from row 100 and frame 1 cancelled           the output hold, and its start of frame 1 comes
-     by an unpaired start of frame: the left eye               in only at cycle 160,250. The right eye drops
-     refuses one beat of frame 2 for 90,308 cycles             frame 1 meanwhile, so its start of frame 2 comes
+V4   The maps of V2 at sensor rate, output held 260   High     Not an RTL fault. The left eye is held behind      ``tb_gate_pair_cancel`` (32 x 160, passes
+     line periods from row 100 and frame 1 cancelled           the output hold, and its start of frame 1 comes    with frames 0 and 2 exact, the right start
+     by an unpaired start of frame: the left eye               in only at cycle 160,250. The right eye drops      of frame 2 delayed by the lead a first run
+     refuses beat 4,451 (frame 0) for 90,300 cycles            frame 1 meanwhile, so its start of frame 2 comes   measured)
      and frame 2 never leaves                                  26,860 cycles earlier, and frame 2 is discarded
                                                                as unpaired (V9)
 V5   Left grid (v = y - 4) held until frame 0 has     High     Not an RTL fault (V10). The right grid is not in   ``tb_rect_left_grid_underrun_held`` (1920
@@ -550,17 +550,17 @@ V8   A cancel took back every reach answer of the     Medium   Fixed. A rectifie
      cycles old, so a row of the paired frame could
      start as a later frame was cancelled
 V9   A map whose eyes need source rows far apart,     Medium   Not promised. The specification discards a frame   ``tb_gate_pair_far``,
-     at one pixel a cycle or behind an output hold,            whose second start of frame comes more than        ``tb_gate_pair_fold``,
-     holds one eye far longer than the other. With             SOF_WINDOW (1024) cycles after the first           ``tb_gate_pair_cancel`` (each passes with
-     v = y - 70 the left eye can run only 2 rows               (Acceptance), and its hold rule is per eye, so the frame 0 exact, its later frames discarded
-     ahead of the rows read and the right eye 63               eyes may drift apart by many line periods. The     as the port cycles pair them,
-                                                               cases of V2 to V4 counted on paired frames. They   ``SOF_UNPAIRED`` and every counter as the
-                                                               now run twice, and the model pairs the frames at   model gives them, and every refused beat
-                                                               the cycles in which the first run took each beat.  within the hold rule),
-                                                               A further case delays the leading eye's start of   ``tb_gate_pair_far_seam`` (frame 1 paired
-                                                               frame 1 by the lead a first run measured, so that  across the seam, both frames exact)
-                                                               the pair crosses a seam with one eye far from the
-                                                               other
+     at one pixel a cycle or behind an output hold,            whose second start of frame comes more than        ``tb_gate_pair_fold`` (each passes with
+     holds one eye far longer than the other. With             SOF_WINDOW (1024) cycles after the first           frame 0 exact, its later frames discarded
+     v = y - 70 the left eye can run only 2 rows               (Acceptance), and its hold rule is per eye, so the as the port cycles pair them,
+     ahead of the rows read and the right eye 63               eyes may drift apart by many line periods. The     ``SOF_UNPAIRED`` and every counter as the
+                                                               cases of V2 to V4 counted on paired frames. They   model gives them, and every refused beat
+                                                               now run two or three times, and the model pairs    within the hold rule),
+                                                               the frames at the cycles in which the run before   ``tb_gate_pair_far_seam`` (frame 1 paired
+                                                               the checked one took each beat. Where a case needs across the seam, both frames exact),
+                                                               a later frame paired, the leading eye's start of   ``tb_gate_pair_cancel`` (frames 0 and 2
+                                                               that frame is delayed by the lead a first run      exact)
+                                                               measured
 V10  The 16 held left grid reads of V5 are all the    Medium   Open in the specification. Its read rules,         ``tb_rect_left_grid_underrun_held``
      reads the specification lets be outstanding,              underrun rules and look-ahead wait give this       (known issue). The right request waits
      so the right request for grid row 3 waits too.            stall, and the second underrun rule can't break    with 3 grid rows in from cycle 252,000

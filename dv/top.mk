@@ -85,9 +85,10 @@ TB_OWN_tall += rect_mirror_newest_tall
 TB_OWN_lag += lag_lines1to4_gap
 
 # Write gate windows at the top level: a drop of the pair reach, one eye far above the pair's
-# span and a cancelled frame. The three with one eye far from the other run twice (below).
+# span and a cancelled frame. Those with one eye far from the other run two or three times
+# (below).
 TB_OWN_tall += gate_fold
-TB_TWO_RUN_tall := gate_pair_fold gate_pair_far gate_pair_cancel
+TB_TWO_RUN_tall := gate_pair_fold gate_pair_far
 
 # Late grid rows at 1920 x 72, where the first row waits for the whole frame's reach and the input
 # reaches the write gate
@@ -179,8 +180,9 @@ $(1): $(call tb_sim,$(3))
 	test ! -e $(BUILD)/$(1)/check_failed
 endef
 
-# One eye far from the other across a seam of two paired frames
-TB_THREE_RUN_tall := gate_pair_far_seam
+# One eye far from the other across a seam of two paired frames, and a frame paired after a
+# cancelled one
+TB_THREE_RUN_tall := gate_pair_far_seam gate_pair_cancel
 
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_THREE_RUN_$(size)), \
   $(eval $(call tb_test_three_runs,tb_$(name),$(name),$(size)))))

@@ -1547,12 +1547,14 @@ CANCEL_HOLD_LINES = 260
 def gate_pair_cancel(seed, outdir):
     # Frame 1's right start of frame comes 1,500 cycles before its left one, so it is cancelled
     # after the pairing window, while the output hold keeps the rectifiers well behind frame 0's
-    # input. The left eye is held behind the hold, so the starts of frame 2 come as far apart
-    # as the two eyes were held.
+    # input. The left eye is held behind the hold and the right eye drops frame 1, so the right
+    # start of frame 2 leads by many line periods. A first run measures that lead, and the right
+    # start of frame 2 is delayed by it, so that frame 2 pairs.
     c = Case("gate_pair_cancel", "The maps of gate_pair_far at sensor rate, m_axis_out_tready low for "
-             "260 line periods from row 100 of frame 0, and frame 1 cancelled by an unpaired start of "
-             "frame: frame 0 bit-exact, SOF_UNPAIRED raised and every refused beat within the hold "
-             "rule" + PAIRED_AT_PORTS + ".", check_lag=0, check_tready=0, **TALL)
+             "260 line periods from row 100 of frame 0, frame 1 cancelled by an unpaired start of frame "
+             "and the right start of frame 2 delayed by the lead a first run measured: frames 0 and 2 "
+             "bit-exact, SOF_UNPAIRED raised and every refused beat within the hold rule"
+             + PAIRED_AT_PORTS + ".", check_lag=0, check_tready=0, **TALL)
     c.done_slack = CANCEL_HOLD_LINES * c.line_period + 50000
     late = 1500
     early = [("gap", late)]
@@ -1560,9 +1562,12 @@ def gate_pair_cancel(seed, outdir):
     set_grids(c, map_grid(c, offset=-70.0), map_grid(c))
     for k in range(3):
         c.add_scene(random_scene(c, seed + k), edits=edits[k])
-    # From the stream timing, so that both runs hold the output alike
+    # From the stream timing, so that every run holds the output alike
     start = int(c.simulate(nominal=True).output_frames()[0].deadline[100]) - c.width
+    c.align_start(2)
     info = c.build(outdir)
+    if c.align_times is not None and not c.probe and info["frames_out"] != 2:
+        raise RuntimeError(f"{info['frames_out']} frames paired after the alignment, the case needs frames 0 and 2")
     add_config(outdir, out_hold_start=start, out_hold_cycles=CANCEL_HOLD_LINES * c.line_period,
                min_read_bursts=2 * grid_bursts(c))
     return info

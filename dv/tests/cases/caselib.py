@@ -246,7 +246,7 @@ class Case:
         every beat before it is offered as in that run.
         """
         if self.align_times is None:
-            return 0
+            return
         starts = []
         for eye in range(2):
             first = self.inputs[index]["first_items"][eye]
@@ -260,7 +260,6 @@ class Case:
             for later in self.inputs[index + 1:]:
                 later["first_items"][eye] += 1
             self.inputs[index]["first_items"][eye] += 1
-        return lead if eye else -lead
 
     def add_scene(self, scene, bits=8, garbage=False, seed=0, noise=0.0, edits=(None, None)):
         """Quantize a scene to tdata; noise is sensor noise in LSBs of the input."""
