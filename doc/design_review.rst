@@ -515,10 +515,10 @@ V2   Left eye at v = y - 70 and right eye the         High     The start is fixe
      the right rectifier starts row 104 of frame 0             asks for (V9), and the case expects that now
      without its reach (``a_start_reach``) and the
      run stops after 2,581 words, all exact
-V3   Left eye at v = y + 40 falling by 36 rows over   High     Not an RTL fault. The right start of frame 1       ``tb_gate_pair_fold`` (32 x 160, passes)
-     rows 96 to 127, right eye the identity, one               comes 3,926 cycles before the left one, so frame
-     pixel a cycle without blanking: frame 0 leaves            1 is discarded as unpaired (V9)
-     exact, frame 1 never leaves
+V3   Left eye at v = y + 40 falling by 36 rows over   High     Not an RTL fault. The right start of frame 1       ``tb_gate_pair_fold`` (32 x 160, passes
+     rows 96 to 127, right eye the identity, one               comes 3,926 cycles before the left one, so frame   with both frames exact, the right start of
+     pixel a cycle without blanking: frame 0 leaves            1 is discarded as unpaired (V9)                    frame 1 delayed by the lead a first run
+     exact, frame 1 never leaves                                                                                  measured)
 V4   The maps of V2 at sensor rate, output held 260   High     Not an RTL fault. The left eye is held behind      ``tb_gate_pair_cancel`` (32 x 160, passes
      line periods from row 100 and frame 1 cancelled           the output hold, and its start of frame 1 comes    with frames 0 and 2 exact, the right start
      by an unpaired start of frame: the left eye               in only at cycle 160,250. The right eye drops      of frame 2 delayed by the lead a first run
@@ -549,17 +549,17 @@ V8   A cancel took back every reach answer of the     Medium   Fixed. A rectifie
      sequencer starts a row from an answer three               never the frame the sequencer is in
      cycles old, so a row of the paired frame could
      start as a later frame was cancelled
-V9   A map whose eyes need source rows far apart,     Medium   Not promised. The specification discards a frame   ``tb_gate_pair_far``,
-     at one pixel a cycle or behind an output hold,            whose second start of frame comes more than        ``tb_gate_pair_fold`` (each passes with
-     holds one eye far longer than the other. With             SOF_WINDOW (1024) cycles after the first           frame 0 exact, its later frames discarded
-     v = y - 70 the left eye can run only 2 rows               (Acceptance), and its hold rule is per eye, so the as the port cycles pair them,
-     ahead of the rows read and the right eye 63               eyes may drift apart by many line periods. The     ``SOF_UNPAIRED`` and every counter as the
-                                                               cases of V2 to V4 counted on paired frames. They   model gives them, and every refused beat
-                                                               now run two or three times, and the model pairs    within the hold rule),
-                                                               the frames at the cycles in which the run before   ``tb_gate_pair_far_seam`` (frame 1 paired
-                                                               the checked one took each beat. Where a case needs across the seam, both frames exact),
-                                                               a later frame paired, the leading eye's start of   ``tb_gate_pair_cancel`` (frames 0 and 2
-                                                               that frame is delayed by the lead a first run      exact)
+V9   A map whose eyes need source rows far apart,     Medium   Not promised. The specification discards a frame   ``tb_gate_pair_far`` (passes with frame 0
+     at one pixel a cycle or behind an output hold,            whose second start of frame comes more than        exact, frames 1 and 2 discarded as the
+     holds one eye far longer than the other. With             SOF_WINDOW (1024) cycles after the first           port cycles pair them, ``SOF_UNPAIRED``
+     v = y - 70 the left eye can run only 2 rows               (Acceptance), and its hold rule is per eye, so the and every counter as the model gives them,
+     ahead of the rows read and the right eye 63               eyes may drift apart by many line periods. The     and every refused beat within the hold
+                                                               cases of V2 to V4 counted on paired frames. They   rule), ``tb_gate_pair_fold`` and
+                                                               now run two or three times, and the model pairs    ``tb_gate_pair_far_seam`` (frame 1 paired
+                                                               the frames at the cycles in which the run before   across the seam, both frames exact),
+                                                               the checked one took each beat. Where a case needs ``tb_gate_pair_cancel`` (frames 0 and 2
+                                                               a later frame paired, the leading eye's start of   exact)
+                                                               that frame is delayed by the lead a first run
                                                                measured
 V10  The 16 held left grid reads of V5 are all the    Medium   Open in the specification. Its read rules,         ``tb_rect_left_grid_underrun_held``
      reads the specification lets be outstanding,              underrun rules and look-ahead wait give this       (known issue). The right request waits

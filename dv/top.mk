@@ -88,7 +88,7 @@ TB_OWN_lag += lag_lines1to4_gap
 # span and a cancelled frame. Those with one eye far from the other run two or three times
 # (below).
 TB_OWN_tall += gate_fold
-TB_TWO_RUN_tall := gate_pair_fold gate_pair_far
+TB_TWO_RUN_tall := gate_pair_far
 
 # Late grid rows at 1920 x 72, where the first row waits for the whole frame's reach and the input
 # reaches the write gate
@@ -182,7 +182,7 @@ endef
 
 # One eye far from the other across a seam of two paired frames, and a frame paired after a
 # cancelled one
-TB_THREE_RUN_tall := gate_pair_far_seam gate_pair_cancel
+TB_THREE_RUN_tall := gate_pair_fold gate_pair_far_seam gate_pair_cancel
 
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_THREE_RUN_$(size)), \
   $(eval $(call tb_test_three_runs,tb_$(name),$(name),$(size)))))

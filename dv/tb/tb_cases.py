@@ -1458,12 +1458,16 @@ def fold_grid(c, ahead, fall, up=0):
     return grid
 
 
-def gate_window_case(c, seed, outdir, left, right, frames=2, edits=GRID_WAIT_EDITS, held=(0, 1)):
+def gate_window_case(c, seed, outdir, left, right, frames=2, edits=GRID_WAIT_EDITS, held=(0, 1), align=None):
     c.done_slack = 50000
     set_grids(c, left, right)
     for k in range(frames):
         c.add_scene(random_scene(c, seed + k), edits=edits[k] if isinstance(edits, list) else edits)
+    if align is not None:
+        c.align_start(align)
     info = c.build(outdir)
+    if align is not None and c.align_times is not None and not c.probe and info["frames_out"] != frames:
+        raise RuntimeError(f"{info['frames_out']} of {frames} frames paired after the alignment")
     if held == (0, 1):
         add_config(outdir, expect_input_stall=1, min_read_bursts=2 * grid_bursts(c))
     else:
@@ -1497,12 +1501,14 @@ def gate_fold(seed, outdir):
 def gate_pair_fold(seed, outdir):
     # The left eye alone reads 40 rows low and falls by 36 rows over rows 96 to 127, so the
     # pair reach, the larger of the two, falls from 136 to about 115 and then follows the
-    # right eye's identity.
+    # right eye's identity. The right start of frame 1 comes about 3,900 cycles early, so it is
+    # delayed by the lead a first run measured, and frame 1 pairs across the seam.
     c = Case("gate_pair_fold", "Left eye at v = y + 40 falling by 36 rows over rows 96 to 127, right eye "
-             "the identity, 160-row frames at one pixel per cycle without blanking: every word as the "
+             "the identity, 160-row frames at one pixel per cycle without blanking, the leading start of "
+             "frame 1 delayed by the lead a first run measured: both frames paired, every word as the "
              "model gives it and every refused beat within the hold rule" + PAIRED_AT_PORTS + ".",
              **GATE_FAST)
-    return gate_window_case(c, seed, outdir, fold_grid(c, 40.0, 68.0), map_grid(c))
+    return gate_window_case(c, seed, outdir, fold_grid(c, 40.0, 68.0), map_grid(c), align=1)
 
 
 @case("gate_pair_far")
