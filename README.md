@@ -116,9 +116,9 @@ test-long`; only documents and a comment of `.ci/run` changed after them,
 until the cases of the write gate with one eye far from the other came to run
 two or three times and four cases were added to `make test`
 (`tb_rect_late_grid_gate`, `tb_lag_line_pause`, `tb_lag_line_pause_mirror` and
-`tb_gate_pair_far_seam`). The four took 152 s of user time, in `make test
+`tb_gate_pair_far_seam`). The four took about 150 s of user time, in `make test
 ONLY=...` runs of them on 8 loaded cores, and the three cases that now run
-more than once 15 s (`tb_gate_pair_far`, two runs), 20 s and 74 s
+more than once took 15 s (`tb_gate_pair_far`, two runs), 20 s and 74 s
 (`tb_gate_pair_fold` and `tb_gate_pair_cancel`, three runs). CI has not run on
 that tree.
 
