@@ -370,8 +370,9 @@ def rect_late_grid_gate(seed, outdir):
     # At one pixel a cycle the input gains about half a row on the rows being read with every
     # row, so on 160-row frames it reaches the write gate in the last rows of frame 0, every row
     # of which is an underrun on the identity map. The model does not time the rows at this
-    # rate, so the grid reads are held for four pair pitches a row past the frame's end, and
-    # frame 1 follows after them. The eyes may be held apart, so the case runs twice.
+    # rate, so the grid reads are held 4WH + 20,000 cycles past the frame's nominal end, twice
+    # what the pairs take at 2W a row, and frame 1 follows after them. The eyes may be held
+    # apart, so the case runs twice.
     c = misaligned_case("rect_late_grid_gate", "Misaligned grids on 160-row frames at one pixel per "
                         "cycle without blanking, with every grid read held until well after frame 0 has "
                         f"left: its rows take the identity map, flagged, GRID_UNDERRUNS counts "
@@ -1479,8 +1480,8 @@ def gate_window_case(c, seed, outdir, left, right, frames=2, edits=GRID_WAIT_EDI
 GATE_FAST = dict(pixel_gap=1, line_blank=0, frame_blank=0, check_lag=0, check_tready=0, **TALL)
 
 # With one eye far from the other the write gate holds one eye far longer, so the second start
-# of frame can come more than SOF_WINDOW after the first. These cases run twice, and the model
-# pairs the frames at the cycles in which the first run took each beat.
+# of frame can come more than SOF_WINDOW after the first. These cases run more than once, and
+# the model pairs the frames at the cycles in which the run before the checked one took each beat.
 PAIRED_AT_PORTS = ("; frames are paired at the cycles in which the ports took their starts of frame, "
                    "and a frame whose second start comes past SOF_WINDOW is discarded")
 
@@ -1906,7 +1907,7 @@ HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_h
 
 
 def probe_times(rundir):
-    """Cycles in which the first run of a two-run case took every beat, from its log and holds."""
+    """Cycles in which an earlier run of a case took every beat, from its log and holds."""
     with open(os.path.join(rundir, "run.log")) as source:
         found = re.findall(r"inputs: left (\d+) beats, \d+ refused; right (\d+) beats", source.read())
     if len(found) != 1:
@@ -1922,7 +1923,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--probe", action="store_true",
-                        help="write the first run of a two-run case, whose script only waits")
+                        help="write a run that only measures when each beat is taken, whose script only waits")
     parser.add_argument("--port-times", metavar="RUN",
                         help="model the case at the cycles in which the run in RUN took every beat")
     parser.add_argument("--align", metavar="RUN",
