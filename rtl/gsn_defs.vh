@@ -176,6 +176,8 @@
 `define GSN_AXI_BURST_BEATS 4
 `define GSN_AXI_MAX_READS 16
 `define GSN_AXI_GRID_READS 3
+`define GSN_AXI_EYE_READS 8
+`define GSN_AXI_PREV_READS 14
 
 // Read clients of gsn_dma, one bit each in the client vectors
 `define GSN_RD_CLIENTS 3

@@ -1,12 +1,11 @@
 // AXI4 read side: client arbiter, AR register and R routing
 //
 // A client request is granted straight into the AR register while fewer than
-// 16 bursts are open. Grid requests win over the previous map, and the two
-// grids take turns when both ask. R beats are registered once and handed to
-// the client named by RID, with the beat's place in that client's burst.
-// Once the grids hold GSN_AXI_GRID_READS bursts, a waiting previous-map
-// request goes first, so a frame's grid fetch cannot starve the prefetch of
-// the frame before it.
+// 16 bursts are open and the client is below its own limit (8 for each grid,
+// 14 for the previous map), so reads that the memory holds for one client
+// never take the last slots from the others. Grid requests win over the
+// previous map, and the two grids take turns. R beats are registered once and
+// handed to the client named by RID, with the beat's place in its burst.
 
 `include "gsn_defs.vh"
 
@@ -39,6 +38,8 @@ module gsn_dma_read (
   localparam OPEN_W = 5;
   localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
   localparam [OPEN_W-1:0] GRID_READS = `GSN_AXI_GRID_READS;
+  localparam [OPEN_W-1:0] EYE_READS = `GSN_AXI_EYE_READS;
+  localparam [OPEN_W-1:0] PREV_READS = `GSN_AXI_PREV_READS;
   localparam [BEAT_W-1:0] LAST_BEAT = {BEAT_W{1'b1}};
   localparam GRID_L = `GSN_RD_GRID_L;
   localparam GRID_R = `GSN_RD_GRID_R;
@@ -51,20 +52,33 @@ module gsn_dma_read (
   reg [ADDR_W-1:0] araddr_reg;
   reg [OPEN_W-1:0] open_reg;
   reg [OPEN_W-1:0] grid_open_reg;
+  reg [OPEN_W-1:0] client_open_reg[0:CLIENTS-1];
   reg right_turn_reg;
 
   // Arbitration
   wire ar_free = !arvalid_reg || m_axi_arready;
   wire issue_ok = rst_n && ar_free && (open_reg != MAX_READS);
 
-  wire grid_yield = rd_req_valid[PREV] && (grid_open_reg >= GRID_READS);
-  wire ask_l = rd_req_valid[GRID_L] && !grid_yield;
-  wire ask_r = rd_req_valid[GRID_R] && !grid_yield;
+  wire open_l_none = (client_open_reg[GRID_L] == {OPEN_W{1'b0}});
+  wire open_l_one = (client_open_reg[GRID_L] == {{(OPEN_W - 1) {1'b0}}, 1'b1});
+  wire open_r_none = (client_open_reg[GRID_R] == {OPEN_W{1'b0}});
+  wire open_r_one = (client_open_reg[GRID_R] == {{(OPEN_W - 1) {1'b0}}, 1'b1});
+  wire grid_few = (grid_open_reg < GRID_READS);
+
+  wire ask_prev = rd_req_valid[PREV] && (client_open_reg[PREV] != PREV_READS);
+
+  // A grid that already holds reads yields to the previous map once the grids
+  // hold their share. A grid with none open still goes first, so the held
+  // reads of one eye cannot keep the other eye's grid from the bus.
+  wire ahead_l = !ask_prev || open_l_none || (open_l_one && grid_few);
+  wire ahead_r = !ask_prev || open_r_none || (open_r_one && grid_few);
+  wire ask_l = rd_req_valid[GRID_L] && (client_open_reg[GRID_L] != EYE_READS) && ahead_l;
+  wire ask_r = rd_req_valid[GRID_R] && (client_open_reg[GRID_R] != EYE_READS) && ahead_r;
 
   wire [CLIENTS-1:0] pick;
   assign pick[GRID_L] = ask_l && (!ask_r || !right_turn_reg);
   assign pick[GRID_R] = ask_r && (!ask_l || right_turn_reg);
-  assign pick[PREV] = rd_req_valid[PREV] && !ask_l && !ask_r;
+  assign pick[PREV] = ask_prev && !ask_l && !ask_r;
 
   wire [CLIENTS-1:0] grant = pick & {CLIENTS{issue_ok}};
   wire grant_any = |grant;
@@ -123,6 +137,13 @@ module gsn_dma_read (
       always @(posedge clk) begin
         if (!rst_n) beat_reg[client] <= {BEAT_W{1'b0}};
         else if (r_client[client]) beat_reg[client] <= beat_reg[client] + 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) client_open_reg[client] <= {OPEN_W{1'b0}};
+        else
+          client_open_reg[client] <= client_open_reg[client] + {{(OPEN_W - 1) {1'b0}}, grant[client]} -
+              {{(OPEN_W - 1) {1'b0}}, burst_done[client]};
       end
     end
   endgenerate

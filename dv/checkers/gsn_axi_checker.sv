@@ -89,14 +89,34 @@ module gsn_axi_checker (
       end
     end
 
-  // Grid reads from the grant to the last R beat, as the arbiter counts them
-  logic [5:0] grid_held;
-  wire grid_last_beat = r_fire && (rid == `GSN_AXI_ID_GRID_L || rid == `GSN_AXI_ID_GRID_R) &&
-      id_beat[rid_index] == 2'd3;
+  // Reads from the grant to the last R beat, as the arbiter counts them
+  logic [5:0] held[3];
+  wire [5:0] grid_held = held[GridL] + held[GridR];
+  wire [2:0] last_beat;
+  assign last_beat[GridL] = r_fire && rid == `GSN_AXI_ID_GRID_L && id_beat[rid_index] == 2'd3;
+  assign last_beat[GridR] = r_fire && rid == `GSN_AXI_ID_GRID_R && id_beat[rid_index] == 2'd3;
+  assign last_beat[Prev] = r_fire && rid == `GSN_AXI_ID_PREV && id_beat[rid_index] == 2'd3;
 
   always_ff @(posedge clk)
-    if (!rst_n) grid_held <= 6'd0;
-    else grid_held <= grid_held + 6'(rd_req_ready[GridL] || rd_req_ready[GridR]) - 6'(grid_last_beat);
+    for (int client = 0; client < 3; client++)
+      if (!rst_n) held[client] <= 6'd0;
+      else held[client] <= held[client] + 6'(rd_req_ready[client]) - 6'(last_beat[client]);
+
+  // Which waiting clients may be issued, by their limits and the grids' order
+  // against a waiting previous-map read
+  wire [2:0] below;
+  assign below[GridL] = held[GridL] < 6'(`GSN_AXI_EYE_READS);
+  assign below[GridR] = held[GridR] < 6'(`GSN_AXI_EYE_READS);
+  assign below[Prev] = held[Prev] < 6'(`GSN_AXI_PREV_READS);
+  wire prev_asks = rd_req_valid[Prev] && below[Prev];
+  wire [2:0] may;
+  assign may[GridL] = rd_req_valid[GridL] && below[GridL];
+  assign may[GridR] = rd_req_valid[GridR] && below[GridR];
+  assign may[Prev] = prev_asks;
+  wire [2:0] grid_ahead;
+  assign grid_ahead[GridL] = held[GridL] == 6'd0 || (held[GridL] == 6'd1 && grid_held < 6'(`GSN_AXI_GRID_READS));
+  assign grid_ahead[GridR] = held[GridR] == 6'd0 || (held[GridR] == 6'd1 && grid_held < 6'(`GSN_AXI_GRID_READS));
+  assign grid_ahead[Prev] = 1'b0;
 
   // Requests granted and bursts handed on, per client
   logic [5:0] client_open[3];
@@ -205,44 +225,57 @@ module gsn_axi_checker (
       (wstrb[11:8] == 4'h0 || wstrb[11:8] == 4'hF) && (wstrb[15:12] == 4'h0 || wstrb[15:12] == 4'hF))
   else $error("%m: wstrb %h splits a word", wstrb);
 
-  // At most 16 reads at a time, and rready kept high
+  // At most 16 reads at a time, each client within its own limit, and rready
+  // kept high
   a_reads_open :
   assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 6'd16)
   else $error("%m: %0d reads outstanding", reads_open);
 
   a_granted_open :
-  assert property (@(posedge clk) disable iff (!rst_n) granted_open <= 6'd16)
+  assert property (@(posedge clk) disable iff (!rst_n) granted_open <= 6'd16 && held[0] + held[1] + held[2] <= 6'd16)
   else $error("%m: %0d client requests granted and not handed back", granted_open);
+
+  a_client_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held[GridL] <= 6'(`GSN_AXI_EYE_READS) && held[GridR] <= 6'(`GSN_AXI_EYE_READS) &&
+      held[Prev] <= 6'(`GSN_AXI_PREV_READS))
+  else $error("%m: reads held per client %0d %0d %0d", held[GridL], held[GridR], held[Prev]);
 
   a_rready_high :
   assert property (@(posedge clk) rst_n |-> rready)
   else $error("%m: rready low out of reset");
 
-  // Read arbitration: one grant, grids first up to their share, the grids in turn
+  // Read arbitration: one grant, only to a client below its limit, grids first
+  // unless they yield, and the grids in turn
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_req_ready) && (rd_req_ready & ~rd_req_valid) == 3'd0)
   else $error("%m: ready %b for requests %b", rd_req_ready, rd_req_valid);
 
+  a_grant_below :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_req_ready & ~below) == 3'd0)
+  else $error("%m: ready %b with reads held %0d %0d %0d", rd_req_ready, held[GridL], held[GridR], held[Prev]);
+
   a_grid_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_ready[Prev] && (rd_req_valid[GridL] || rd_req_valid[GridR]) |-> grid_held >= 6'(`GSN_AXI_GRID_READS))
-  else $error("%m: previous map granted while a grid asks and the grids hold %0d reads", grid_held);
+      rd_req_ready[Prev] |-> (may & grid_ahead) == 3'd0)
+  else $error("%m: previous map granted over a grid that goes first (held %0d %0d)", held[GridL], held[GridR]);
 
   a_grid_yield :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[Prev] && grid_held >= 6'(`GSN_AXI_GRID_READS) |-> !rd_req_ready[GridL] && !rd_req_ready[GridR])
-  else $error("%m: grid granted over the previous map while the grids hold %0d reads", grid_held);
+      prev_asks |-> (rd_req_ready & ~grid_ahead & ~(3'd1 << Prev)) == 3'd0)
+  else $error("%m: grid granted over the previous map while it holds %0d of the grids' %0d reads",
+              rd_req_ready[GridL] ? held[GridL] : held[GridR], grid_held);
 
   a_grid_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[GridL] && rd_req_valid[GridR] |-> !rd_req_ready[last_grid])
-  else $error("%m: grid %0d granted twice in a row while the other asks", last_grid);
+      may[GridL] && may[GridR] && (!prev_asks || grid_ahead[GridL] && grid_ahead[GridR]) |-> !rd_req_ready[last_grid])
+  else $error("%m: grid %0d granted twice in a row while the other may go", last_grid);
 
   // The reset is also sampled here, because disable iff sees the new value in
   // the cycle reset ends, while the request vector is sampled from reset.
   a_grant_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && rd_req_valid != 3'd0 && (!arvalid || arready) && granted_open < 6'd16 |-> rd_req_ready != 3'd0)
+      rst_n && may != 3'd0 && (!arvalid || arready) && grid_held + held[Prev] < 6'd16 |-> rd_req_ready != 3'd0)
   else $error("%m: requests %b wait with AR free and %0d bursts open", rd_req_valid, granted_open);
 
   a_grant_ar :

@@ -17,6 +17,8 @@ module gsn_dma_harness #(
 
   localparam int Pitch = ((IMG_WIDTH * 4 + 63) / 64) * 64;
   localparam int MaxReads = `GSN_AXI_MAX_READS;
+  localparam int EyeReads = `GSN_AXI_EYE_READS;
+  localparam int PrevReads = `GSN_AXI_PREV_READS;
 
   logic [`GSN_CFG_W-1:0] cfg_bank0 = '0;
   logic [`GSN_CFG_W-1:0] cfg_bank1 = '0;
@@ -280,8 +282,9 @@ module gsn_dma_harness #(
   end
 
   // Read memory
-  // Bursts wait in one queue per ID until their latency has passed. Beats of
-  // different IDs interleave at random, as AXI4 allows.
+  // Bursts wait in one queue per ID until their latency has passed, and the
+  // IDs set in hold_ids return nothing until it is cleared. Beats of different
+  // IDs interleave at random, as AXI4 allows.
   typedef struct {
     logic [31:0] addr;
     int due;
@@ -295,6 +298,7 @@ module gsn_dma_harness #(
   int latency_min = 1;
   int latency_max = 1;
   bit error_next = 1'b0;
+  bit [3:0] hold_ids = 4'd0;
   int error_beats_sent = 0;
   int ar_count = 0;
 
@@ -328,7 +332,7 @@ module gsn_dma_harness #(
       // rready is high out of reset, so every beat shown is taken
       rvalid <= 1'b0;
       for (int id = 1; id < 4; id++)
-      if (read_queue[id].size() > 0 && read_queue[id][0].due <= cycle) ready_ids.push_back(id);
+      if (read_queue[id].size() > 0 && read_queue[id][0].due <= cycle && !hold_ids[id]) ready_ids.push_back(id);
       if (ready_ids.size() > 0 && $urandom_range(99) >= r_gap_pct) begin
         int id;
         burst_t burst;
@@ -350,18 +354,27 @@ module gsn_dma_harness #(
     end
   end
 
-  // Outstanding reads at the port
+  // Outstanding reads at the port, in total and per ID
   int reads_open = 0;
   int reads_open_max = 0;
+  int id_open[4] = '{0, 0, 0, 0};
+  int id_open_max[4] = '{0, 0, 0, 0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reads_open = 0;
+      foreach (id_open[id]) id_open[id] = 0;
     end else begin
       if (rready !== 1'b1) fail("rready low out of reset");
       reads_open += int'(arvalid && arready) - int'(rvalid && rready && rlast);
       if (reads_open > MaxReads) fail($sformatf("%0d reads outstanding", reads_open));
       if (reads_open > reads_open_max) reads_open_max = reads_open;
+      for (int id = 1; id < 4; id++) begin
+        id_open[id] += int'(arvalid && arready && arid == 4'(id)) - int'(rvalid && rready && rlast && rid == 4'(id));
+        if (id_open[id] > (4'(id) == `GSN_AXI_ID_PREV ? PrevReads : EyeReads))
+          fail($sformatf("%0d reads of ID %0d outstanding", id_open[id], id));
+        if (id_open[id] > id_open_max[id]) id_open_max[id] = id_open[id];
+      end
     end
   end
 

@@ -11,6 +11,8 @@ module tb_gsn_dma_read #(
   localparam int Clients = `GSN_RD_CLIENTS;
   localparam int MaxReads = `GSN_AXI_MAX_READS;
   localparam int GridReads = `GSN_AXI_GRID_READS;
+  localparam int EyeReads = `GSN_AXI_EYE_READS;
+  localparam int PrevReads = `GSN_AXI_PREV_READS;
   localparam int GridL = `GSN_RD_GRID_L;
   localparam int GridR = `GSN_RD_GRID_R;
   localparam int Prev = `GSN_RD_PREV;
@@ -60,8 +62,9 @@ module tb_gsn_dma_read #(
   bit kick[Clients] = '{0, 0, 0};
   int prev_grants = 0;
   int yield_grants = 0;
-  int grid_held = 0;
+  int held[Clients] = '{0, 0, 0};
   int both_grid_grants = 0;
+  int limit_waits[Clients] = '{0, 0, 0};
   logic [3:0] ar_order[$];
 
   always @(posedge clk) begin
@@ -77,22 +80,45 @@ module tb_gsn_dma_read #(
         rd_req_addr[client*32+:32] <= next_addr[client];
       end
       last_grid = GridR;
-      grid_held = 0;
+      foreach (held[client]) held[client] = 0;
     end else begin
-      // Arbitration seen at the clients
-      if ($countones(rd_req_ready) > 1) bench.fail($sformatf("ready %b to several clients", rd_req_ready));
-      if ((rd_req_ready & ~rd_req_valid) != '0) bench.fail("ready without a request");
-      if (rd_req_ready[Prev] && (rd_req_valid[GridL] || rd_req_valid[GridR])) begin
-        yield_grants++;
-        if (grid_held < GridReads) bench.fail($sformatf("previous map granted while a grid asks and %0d grid reads are open", grid_held));
-      end
-      if (rd_req_valid[Prev] && grid_held >= GridReads && (rd_req_ready[GridL] || rd_req_ready[GridR]))
-        bench.fail($sformatf("grid granted while the previous map asks and %0d grid reads are open", grid_held));
-      grid_held += int'(rd_req_ready[GridL] || rd_req_ready[GridR]) -
-          int'(bench.rvalid && bench.rlast && (bench.rid == `GSN_AXI_ID_GRID_L || bench.rid == `GSN_AXI_ID_GRID_R));
-      if (rd_req_valid[GridL] && rd_req_valid[GridR] && (rd_req_ready[GridL] || rd_req_ready[GridR])) begin
-        both_grid_grants++;
-        if (rd_req_ready[last_grid]) bench.fail("a grid took two turns in a row");
+      // Arbitration seen at the clients. A client at its own limit waits. A
+      // grid goes before a previous-map read that may go only while it holds
+      // no read, or one read with fewer than GridReads held by both grids.
+      begin
+        int grid_held;
+        bit below[Clients];
+        bit may[Clients];
+        bit ahead[Clients];
+        grid_held = held[GridL] + held[GridR];
+        for (int client = 0; client < Clients; client++) begin
+          below[client] = held[client] < (client == Prev ? PrevReads : EyeReads);
+          may[client] = rd_req_valid[client] && below[client];
+        end
+        for (int client = 0; client < Clients; client++) begin
+          ahead[client] = client != Prev && (!may[Prev] || held[client] == 0 ||
+                                             (held[client] == 1 && grid_held < GridReads));
+          if (rd_req_ready[client] && !below[client])
+            bench.fail($sformatf("client %0d granted with %0d reads held", client, held[client]));
+          if (rd_req_valid[client] && !below[client]) limit_waits[client]++;
+        end
+        if ($countones(rd_req_ready) > 1) bench.fail($sformatf("ready %b to several clients", rd_req_ready));
+        if ((rd_req_ready & ~rd_req_valid) != '0) bench.fail("ready without a request");
+        if (rd_req_ready[Prev] && (may[GridL] && ahead[GridL] || may[GridR] && ahead[GridR]))
+          bench.fail($sformatf("previous map granted over a grid that goes first, grids hold %0d and %0d",
+                               held[GridL], held[GridR]));
+        if (rd_req_ready[Prev] && (may[GridL] || may[GridR])) yield_grants++;
+        for (int client = 0; client < Prev; client++)
+        if (rd_req_ready[client] && !ahead[client])
+          bench.fail($sformatf("grid %0d granted over the previous map with %0d of the grids' %0d reads", client,
+                               held[client], grid_held));
+        if (may[GridL] && ahead[GridL] && may[GridR] && ahead[GridR] && (rd_req_ready[GridL] || rd_req_ready[GridR])) begin
+          both_grid_grants++;
+          if (rd_req_ready[last_grid]) bench.fail("a grid took two turns in a row");
+        end
+        for (int client = 0; client < Clients; client++)
+          held[client] += int'(rd_req_ready[client]) -
+              int'(bench.rvalid && bench.rlast && bench.rid == ClientId[client]);
       end
       if (rd_req_ready[GridL]) last_grid = GridL;
       if (rd_req_ready[GridR]) last_grid = GridR;
@@ -179,6 +205,22 @@ module tb_gsn_dma_read #(
       waited++;
     end
     if (bench.reads_open < count) bench.fail($sformatf("never %0d reads open (watchdog)", count));
+  endtask
+
+  // Waits until every client but one has all its bursts back, or fails
+  task automatic wait_others(input int slow, input int limit);
+    int waited = 0;
+    while (waited < limit) begin
+      bit idle;
+      idle = 1'b1;
+      for (int client = 0; client < Clients; client++)
+      if (client != slow && (quota[client] != 0 || rd_req_valid[client] || expected_addr[client].size() != 0))
+        idle = 1'b0;
+      if (idle) break;
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == limit) bench.fail($sformatf("reads stalled behind the held reads of client %0d (watchdog)", slow));
   endtask
 
   task automatic run_reads(input int bursts, input int pct);
@@ -298,6 +340,38 @@ module tb_gsn_dma_read #(
     end
     bench.latency_min = 1;
     bench.latency_max = 4;
+
+    // One client's reads held by the memory. It stops at its own limit while
+    // still asking, and the other two clients get every burst back meanwhile.
+    bench.ar_ready_pct = 100;
+    bench.r_gap_pct = 10;
+    bench.latency_min = 20;
+    bench.latency_max = 60;
+    for (int slow = 0; slow < Clients; slow++) begin
+      int limit;
+      int done_before;
+      int waits_before;
+      limit = slow == Prev ? PrevReads : EyeReads;
+      done_before = completed[slow];
+      waits_before = limit_waits[slow];
+      capacity[slow] = 2 * MaxReads;
+      bench.hold_ids = 4'd1 << ClientId[slow];
+      run_reads(3 * MaxReads, 100);
+      quota[slow] = MaxReads;
+      wait_others(slow, 20000);
+      repeat (100) @(posedge clk);
+      $display("client %0d held: %0d reads open, %0d cycles asking at its limit, %0d and %0d bursts of the others back",
+               slow, bench.id_open[ClientId[slow][1:0]], limit_waits[slow] - waits_before,
+               completed[(slow + 1) % Clients], completed[(slow + 2) % Clients]);
+      if (bench.id_open[ClientId[slow][1:0]] != limit || completed[slow] != done_before)
+        bench.fail($sformatf("held client %0d has %0d reads open and %0d back, %0d and none expected", slow,
+                             bench.id_open[ClientId[slow][1:0]], completed[slow] - done_before, limit));
+      if (!rd_req_valid[slow] || limit_waits[slow] - waits_before < 50)
+        bench.fail($sformatf("held client %0d did not keep asking at its limit", slow));
+      bench.hold_ids = 4'd0;
+      wait_reads(20000);
+      capacity[slow] = 8;
+    end
 
     // RRESP error on beat 2 of one burst: data passed on, one pulse
     bench.latency_min = 2;
