@@ -313,6 +313,8 @@ module gsn_formal_dma #(
   localparam OPEN_W = 6;
   localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
   localparam [OPEN_W-1:0] GRID_READS = `GSN_AXI_GRID_READS;
+  localparam [OPEN_W-1:0] EYE_READS = `GSN_AXI_EYE_READS;
+  localparam [OPEN_W-1:0] PREV_READS = `GSN_AXI_PREV_READS;
   localparam GRID_L = `GSN_RD_GRID_L;
   localparam GRID_R = `GSN_RD_GRID_R;
   localparam PREV = `GSN_RD_PREV;
@@ -506,11 +508,22 @@ module gsn_formal_dma #(
 
   integer lane;
 
-  // Grid reads from the grant to the last R beat
-  wire pending_grid = ar_pending_reg &&
-      (ar_pending_id_reg == `GSN_AXI_ID_GRID_L || ar_pending_id_reg == `GSN_AXI_ID_GRID_R);
-  wire [OPEN_W-1:0] grid_held = mem_open_reg[1] + mem_open_reg[2] + {{(OPEN_W - 1) {1'b0}}, pending_grid};
-  wire grid_asks = rd_req_valid[GRID_L] || rd_req_valid[GRID_R];
+  // Reads per client from the grant to the last R beat
+  wire [OPEN_W-1:0] held_l = mem_open_reg[1] +
+      {{(OPEN_W - 1) {1'b0}}, ar_pending_reg && ar_pending_id_reg == `GSN_AXI_ID_GRID_L};
+  wire [OPEN_W-1:0] held_r = mem_open_reg[2] +
+      {{(OPEN_W - 1) {1'b0}}, ar_pending_reg && ar_pending_id_reg == `GSN_AXI_ID_GRID_R};
+  wire [OPEN_W-1:0] held_p = mem_open_reg[3] +
+      {{(OPEN_W - 1) {1'b0}}, ar_pending_reg && ar_pending_id_reg == `GSN_AXI_ID_PREV};
+  wire [OPEN_W-1:0] grid_held = held_l + held_r;
+  wire [OPEN_W-1:0] reads_held = grid_held + held_p;
+
+  // Which clients may go, and which grids go before a waiting previous map
+  wire may_l = rd_req_valid[GRID_L] && (held_l < EYE_READS);
+  wire may_r = rd_req_valid[GRID_R] && (held_r < EYE_READS);
+  wire may_p = rd_req_valid[PREV] && (held_p < PREV_READS);
+  wire ahead_l = (held_l == 6'd0) || (held_l == 6'd1 && grid_held < GRID_READS);
+  wire ahead_r = (held_r == 6'd0) || (held_r == 6'd1 && grid_held < GRID_READS);
 
   // Properties
   always @(*) begin
@@ -567,6 +580,10 @@ module gsn_formal_dma #(
       // Read limit, counted at the port and from the grants
       assert (mem_open_total <= MAX_READS);
       assert (client_open_total <= MAX_READS);
+      assert (reads_held <= MAX_READS);
+      assert (held_l <= EYE_READS);
+      assert (held_r <= EYE_READS);
+      assert (held_p <= PREV_READS);
       assert (m_axi_rready);
 
       // AR hold rule, fixed fields, and every grant on AR with its address
@@ -587,11 +604,15 @@ module gsn_formal_dma #(
       // Arbitration
       assert ((rd_req_ready & ~rd_req_valid) == 3'd0);
       assert ((rd_req_ready & (rd_req_ready - 1'b1)) == 3'd0);
-      if (rd_req_ready[PREV] && grid_asks) assert (grid_held >= GRID_READS);
-      if (rd_req_valid[PREV] && grid_held >= GRID_READS) assert (!rd_req_ready[GRID_L] && !rd_req_ready[GRID_R]);
-      if (rd_req_valid[GRID_L] && rd_req_valid[GRID_R] && last_left_reg) assert (!rd_req_ready[GRID_L]);
-      if (rd_req_valid[GRID_L] && rd_req_valid[GRID_R] && !last_left_reg) assert (!rd_req_ready[GRID_R]);
-      if (rd_req_valid != 3'd0 && (!m_axi_arvalid || m_axi_arready) && client_open_total < MAX_READS)
+      if (rd_req_ready[GRID_L]) assert (held_l < EYE_READS);
+      if (rd_req_ready[GRID_R]) assert (held_r < EYE_READS);
+      if (rd_req_ready[PREV]) assert (held_p < PREV_READS);
+      if (rd_req_ready[PREV]) assert (!(may_l && ahead_l) && !(may_r && ahead_r));
+      if (may_p && rd_req_ready[GRID_L]) assert (ahead_l);
+      if (may_p && rd_req_ready[GRID_R]) assert (ahead_r);
+      if (may_l && may_r && (!may_p || (ahead_l && ahead_r)) && last_left_reg) assert (!rd_req_ready[GRID_L]);
+      if (may_l && may_r && (!may_p || (ahead_l && ahead_r)) && !last_left_reg) assert (!rd_req_ready[GRID_R]);
+      if ((may_l || may_r || may_p) && (!m_axi_arvalid || m_axi_arready) && reads_held < MAX_READS)
         assert (grant_any);
 
       // Every R beat handed on in the next cycle to the client of its ID, as
@@ -630,6 +651,8 @@ module gsn_formal_dma #(
       cover (rd_beat_valid[PREV] && rd_beat_index == 2'd3);
       cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && past_req_ready_reg[GRID_L]);
       cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && rd_req_valid[GRID_R]);
+      cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && held_l == EYE_READS && may_p);
+      cover (rd_req_ready[GRID_L] && rd_req_valid[PREV] && held_p == PREV_READS);
 `endif
     end
   end
@@ -735,6 +758,9 @@ module gsn_formal_dma #(
       if (ar_pending_reg) assert (ar_pending_id_reg >= 4'd1 && ar_pending_id_reg <= 4'd3);
       assert (u_dma.u_read.right_turn_reg == last_left_reg);
       assert (u_dma.u_read.grid_open_reg == grid_held);
+      assert (u_dma.u_read.client_open_reg[GRID_L] == held_l);
+      assert (u_dma.u_read.client_open_reg[GRID_R] == held_r);
+      assert (u_dma.u_read.client_open_reg[PREV] == held_p);
       assert (mem_open_total + {5'd0, ar_pending_reg} <= MAX_READS);
       for (id = 1; id < 4; id = id + 1) begin
         assert (u_dma.u_read.beat_reg[id-1] == mem_beat_reg[id]);
