@@ -181,11 +181,15 @@ Read clients to DMA
   ``rd_beat_data[127:0]`` and ``rd_beat_index[1:0]`` (beat 0 to 3 of the burst),
   and the bursts of one client return in the order they were asked for. An
   RRESP other than OKAY is reported by the DMA alone. A read in flight cannot be withdrawn, so a client
-  that no longer wants the data of a cancelled frame drops it itself. Grid
-  requests win over the previous map until the grids hold
-  ``GSN_AXI_GRID_READS`` (3) bursts while the previous map asks, the two
-  grids take turns, at most ``GSN_AXI_MAX_READS`` (16) bursts are
-  outstanding, and map writes never wait for reads. None of this is frozen by ``pipe_en``.
+  that no longer wants the data of a cancelled frame drops it itself. At most
+  ``GSN_AXI_MAX_READS`` (16) bursts are outstanding, and each client has its
+  own limit within them, ``GSN_AXI_EYE_READS`` (8) for each grid and
+  ``GSN_AXI_PREV_READS`` (14) for the previous map, so a client whose reads
+  the memory holds cannot take every slot. While the previous map asks, a
+  grid request wins over it only with no burst of its own open, or with one
+  while the grids together hold fewer than ``GSN_AXI_GRID_READS`` (3). The
+  held reads of one eye therefore never keep the other eye's grid off the
+  bus. The two grids take turns, and map writes never wait for reads. None of this is frozen by ``pipe_en``.
 
   A request is taken in a cycle where ``rd_req_valid`` and ``rd_req_ready`` are
   both high. ``rd_req_ready`` is a function of the requests of that cycle, so a

@@ -1050,24 +1050,47 @@ is full. The previous map uses the same layout at ``PREV_MAP_BASE``.
 
 All reads are four-beat INCR bursts of 64 bytes to 64-byte aligned addresses,
 with ARID 1 for the left grid, 2 for the right grid and 3 for the previous map.
-At most 16 reads are outstanding, counted from the AR handshake to the last R
-beat, and ``m_axi_rready`` is high in every cycle out of reset. R beats of
-different IDs may interleave. The order of reads on AR follows two rules:
+A read is outstanding from the first cycle it is on AR up to and including the
+cycle of its last R beat. Each of the three clients has a limit of its own,
+within a limit of 16 for all reads together:
 
-* a grid read waiting for the address channel is issued before a
-  previous-map read, except while three or more grid reads are outstanding
-  and a previous-map read waits, in which case the previous-map read goes
-  first. For this rule a read is outstanding from the first cycle it is on
-  AR up to and including the cycle of its last R beat;
-* when both grids wait, the grid that was not issued most recently goes first,
-  and the left grid goes first after reset.
+=============== ===== ===============================
+Client          ARID  Most reads outstanding
+=============== ===== ===============================
+Left grid       1     8
+Right grid      2     8
+Previous map    3     14
+All together          16
+=============== ===== ===============================
+
+A client at its own limit waits, and the other clients are issued meanwhile.
+No read is issued while 16 are outstanding. ``m_axi_rready`` is high in every
+cycle out of reset, and R beats of different IDs may interleave. Among the
+clients that wait and are below their limits, the order on AR follows two
+rules:
+
+* a grid read is issued before a previous-map read, unless its own grid has
+  two or more reads outstanding, or has one while the two grids together have
+  three or more. In that case the previous-map read goes first;
+* when both grids could go, the grid that was not issued most recently goes
+  first, and the left grid goes first after reset.
 
 For example, with both grids and the previous map asking continuously and a
 read latency of 400 cycles, the ARIDs after reset are 1, 2, 1 and then 3 until
 16 reads are outstanding. From then on a grid read that completes is followed
 by the next grid read (2, 1, 2, ...) and a previous-map read by a previous-map
-read. The grids never get a fourth read while the previous map asks, which
+read. In this example the grids never get a fourth read, which
 leaves the previous map 13 reads against the 12.5 it needs at the fastest
 pixel rate and a read latency of 400 cycles, so a frame's grid fetch can't
-starve the previous-map reads of the frame before it. An RRESP other than OKAY raises ``AXI_READ`` and the data is
+starve the previous-map reads of the frame before it.
+
+The limits keep reads that the memory holds for one client from stalling the
+others. When the memory holds every left grid read, for example, the left
+grid stops at 8 outstanding, and the right grid can still have 8 while the
+previous map is idle. While the previous map asks, the right grid still keeps
+one read in flight, because a grid with nothing outstanding goes before the
+previous map, and the previous map gets the 7 reads left over. Held
+previous-map reads leave the grids 2.
+
+An RRESP other than OKAY raises ``AXI_READ`` and the data is
 used as returned. A BRESP other than OKAY raises ``AXI_WRITE``.
