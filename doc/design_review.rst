@@ -523,9 +523,9 @@ V4   The maps of V2 at sensor rate, output held 260   High     Not an RTL fault.
      refuses one beat of frame 2 for 90,308 cycles             frame 1 meanwhile, so its start of frame 2 comes
      and frame 2 never leaves                                  26,860 cycles earlier, and frame 2 is discarded
                                                                as unpaired (V9)
-V5   Left grid (v = y - 4) held until frame 0 has     High     Not an RTL fault (V10). The right grid is not in   ``tb_rect_left_grid_underrun_held`` (1920
-     left, right grid the identity, 1920 x 72: the             time, the stall follows the specification's        x 72, known issue)
-     right eye refuses a beat of row 66 for 85,838             rules, and frame 1 is discarded as unpaired
+V5   Left grid (v = y - 4) held until frame 0 has     High     Fixed with V10. The left grid now stops at 8 held  ``tb_rect_left_grid_underrun_held`` (1920
+     left, right grid the identity, 1920 x 72: the             reads, the right grid gets its rows in time, frame x 72, release test)
+     right eye refuses a beat of row 66 for 85,838             0 leaves bit-exact and frame 1 is paired and exact
      cycles, until the grid reads return, while no
      word has left; rows 58 to 71 then hold 7,562
      wrong words and frame 1 never leaves
@@ -554,19 +554,18 @@ V9   A map whose eyes need source rows far apart,     Medium   Not promised. The
      ahead of the rows read and the right eye 63               the eyes may drift apart by many line periods.
                                                                The cases V2 to V4 count on paired frames all
                                                                the same
-V10  The 16 held left grid reads of V5 are all the    Medium   Open in the specification. Its read rules,         ``tb_rect_left_grid_underrun_held``
-     reads the specification lets be outstanding,              underrun rules and look-ahead wait give this       (known issue). The right request waits
-     so the right request for grid row 3 waits too.            stall, and the second underrun rule can't break    with 3 grid rows in from cycle 252,000
-     Right rows 64 and 65 become underruns on grid             it because the sequencer is 45 rows behind. The    on, seen with a scratch debug build
-     row 2 as their source rows come in. Row 66                case takes the right grid to be in time and the
-     takes the floor 2 (Rc - 62 of row 65), so the             right rows to follow the identity, which the
-     right input is held inside source row 66,                 read rules don't give. The wrong words of rows
-     which row 66 needs to become an underrun, and             58 to 71 fit the right underrun rows on grid row
-     the sequencer asks for row 21 while the pacer             2, but were not traced word by word
-     waits for the look-ahead of row 66. Nothing
-     moves until the held reads return. The right
-     start of frame 1 then comes 85,838 cycles
-     after the left one
+V10  The 16 held left grid reads of V5 are all the    Medium   Fixed in the specification and the DMA. Each read  ``tb_rect_left_grid_underrun_held``
+     reads the specification lets be outstanding, so           client has a limit of its own within the 16 (8 for (passes, no beat refused), ``dma_read``
+     the right request for grid row 3 waits too.               each grid, 14 for the previous map), and a grid    (each client's reads held in turn, the
+     Right rows 64 and 65 become underruns on grid             with no read outstanding goes before a waiting     other two complete), the DMA proof (``make
+     row 2 as their source rows come in. Row 66 takes          previous-map read, so held reads of one client     formal``, ``dma:prove`` and
+     the floor 2 (Rc - 62 of row 65), so the right             leave the others room. The right grid of V5 then   ``dma:cover_read``) and
+     input is held inside source row 66, which row 66          has 8 reads, its rows are never underruns and the  ``a_client_limit``, ``a_grid_first`` and
+     needs to become an underrun, and the sequencer            right input is never held                          ``a_grid_yield`` in every top-level test
+     asks for row 21 while the pacer waits for the
+     look-ahead of row 66. Nothing moves until the
+     held reads return. The right start of frame 1
+     then comes 85,838 cycles after the left one
 ==== ================================================ ======== ================================================== ==========================================
 
 Closure of verification, layout and gate level

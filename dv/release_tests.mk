@@ -42,7 +42,6 @@ RELEASE_TESTS += tb_seam_down5_p6666 tb_temporal_seam_future tb_lag_back_to_back
 # CI time on two cores as well. The figures of these runs keep a run in make test, which the README names:
 # v = y + 4 (tb_lag_shift_down_future, pace_up4) and the 60 frames per second seam (tb_seam_p6666_future).
 # The quality figures come from make quality-model and make quality-rtl, which CI does not run. The two late-grid cases at 1920 x 72
-# run for minutes each, one of them a known issue that stops on the watchdog; the late-grid cases at 64 x 24
-# stay in make test
+# run for minutes each; the late-grid cases at 64 x 24 stay in make test
 RELEASE_TESTS += tb_lag_layout_shift_down_future pace_down4_seam_p6666 tb_quality_steps_future \
   tb_rect_left_grid_underrun_held tb_rect_late_grid_held_future

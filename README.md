@@ -68,8 +68,9 @@ review with the test that covers each finding is in
   specification's late-row bound. A four-row output buffer, the output stream
   and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
-  (two grids and the previous map), grids first up to three reads while the
-  previous map waits, at most 16 reads outstanding.
+  (two grids and the previous map), at most 16 reads outstanding, of which
+  each grid may hold 8 and the previous map 14, and grids first up to three
+  reads while the previous map waits.
 - The APB4 register file with status, interrupts and counters.
 - Per-unit registered resets, with the register file, framers, acceptance,
   DMA and pacer on the reset input itself, so every port keeps the
@@ -194,13 +195,12 @@ quality target, so they are unchanged.
 ## Known issues
 
 Each failing test below is listed in `dv/known_issues.mk` with what was seen.
-No release is claimed: the items below include wrong words when one eye's
-grid reads are held, a layout that misses on six units and a gate-level case
-that was not run.
+No release is claimed: the items below include a layout that misses on six
+units and a gate-level case that was not run.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Write-gate windows of one eye | Data corruption, and cases beyond the specification | Top-level cases of the write gate's windows found one fault, now fixed (design review V8: a cancel of a later frame withdrew the reach answers of the current one). Four cases still fail. With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the later frames are discarded as unpaired. The specification allows that, but the cases expect the frames, so their expectations must follow the specification (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`, review V9; frame 0 is exact in each and the runs stop on the watchdog). With the left grid's reads held, the 16 outstanding reads block the right grid as well, the right eye is held inside the source row that would make its rows underruns, and frame 0 leaves 7,562 wrong words in rows 58 to 71 before frame 1 is discarded (`tb_rect_left_grid_underrun_held`, review V10, a gap in the specification, a release test). Every refused beat of the four cases meets the hold rule |
+| Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). Three cases still fail. With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the later frames are discarded as unpaired. The specification allows that, but the cases expect the frames, so their expectations must follow the specification (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`, review V9; frame 0 is exact in each and the runs stop on the watchdog). Every refused beat of the three cases meets the hold rule |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
 | Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
@@ -209,7 +209,8 @@ that was not run.
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49 |
 | Late-row bound in the checker | Weakness | The case checker applies the late-row bound of the specification except its extra W for maps whose rows can't stream (read right to left), which no lag case uses. A paused source line (design review K17) and such maps (K21) have no lag case. The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
-| Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Of the late-grid cases at 1920 x 72 (release tests), `tb_rect_left_grid_underrun_held` holds the input and is checked, but `tb_rect_late_grid_held_future` never refuses a beat, so its hold is not exercised. The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
+| Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
+| Previous map behind held grid reads | Weakness | While the memory holds one grid's reads, that grid keeps 8 of the 16 reads and the other grid one, so the previous map gets 7, fewer than the 12.5 it needs at the fastest pixel rate with a read latency of 400 cycles. Its late words then get no bonus and count in `PREV_UNDERRUNS`. Found by reasoning, not run |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Refinement at the layout size | Weakness | `gsn_refine` synthesizes to 129,472 cells (32,744 registers) at the layout size against 26,518 at full size, not investigated |
