@@ -373,9 +373,9 @@ Previous map to cost
   92,160 words were late. The DMA therefore lets the grids hold at most three
   reads while the previous map asks, which leaves it 13. ``make test
   ONLY='dma_seam dma_seam_backpressure'`` runs three such seams at 1920
-  columns and latency 400 with no word late and at least 504 cycles between a
+  columns and latency 400 with no word late and at least 508 cycles between a
   word's beat and its pixel, and the grids' first two rows of both eyes come
-  back within 2,063 cycles, well before source row 0 is complete (3,840).
+  back within 2,059 cycles, well before source row 0 is complete (3,840).
   Note that 13 reads carry a read latency of at most 13 x 32 = 416 cycles at
   the fastest slot rate, and the same test at latency 450 loses words at the
   seams.

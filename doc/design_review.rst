@@ -174,7 +174,7 @@ Q8   The lag budget table still shows the old lag     Low      The architecture'
 Q9   The previous-map prefetch keeps 13 of 16 reads   Low      The grids may hold at most three reads while a     ``dma_seam``, ``dma_seam_backpressure``
      busy at latency 400; a seam where the grids win           previous-map read waits (``GSN_AXI_GRID_READS``),  (1920 columns, latency 400, 96 grid
      48 bursts starves it unless it holds about 52             which leaves the prefetch the 13 it needs. The     bursts at each of three seams: no word
-     bursts                                                    ring stays at 16 bursts per row stream, and the    late, at least 504 cycles of margin),
+     bursts                                                    ring stays at 16 bursts per row stream, and the    late, at least 508 cycles of margin),
                                                                grids' first two rows still come back within       ``tb_temporal_seam_future`` (two frames at
                                                                about 2,060 cycles of the acceptance               1920 columns without vertical blanking,
                                                                                                                   grids and previous map at latency 400,
