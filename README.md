@@ -114,6 +114,11 @@ coverage`, 3 s of `make elab`, 6 minutes of `make formal` and 4 minutes of `make
 mutants`. That run was made on the tree before the last two changes to
 `dv/release_tests.mk`, which move five more runs from `make test` to `make
 test-long`; only documents and a comment of `.ci/run` changed after them.
+The per-client read limits of the DMA (design review V10) came after that
+run as well. On them `make lint`, `make elab`, the DMA proofs, the DMA rows
+of the mutant table and the DMA, rectifier, write-gate, temporal and
+identity-lag tests were run with `make test ONLY=...`, but not the whole
+suite.
 
 A run of `.ci/run` restricted to two cores (`taskset`) on the tree at the
 start of this release took 89 minutes: 72 minutes of `make test COVERAGE=1`
