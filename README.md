@@ -115,7 +115,8 @@ mutants`. That run was made on the tree before the last two changes to
 `dv/release_tests.mk`, which move five more runs from `make test` to `make
 test-long`; only documents and a comment of `.ci/run` changed after them.
 The per-client read limits of the DMA (design review V10) came after that
-run as well. On them `make lint`, `make elab`, the DMA proofs, the DMA rows
+run as well. On them `make lint`, `make elab`, `make formal-sva`, the three
+DMA tasks of `make formal`, the DMA rows
 of the mutant table and the DMA, rectifier, write-gate, temporal and
 identity-lag tests were run with `make test ONLY=...`, but not the whole
 suite.
