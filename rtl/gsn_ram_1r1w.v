@@ -17,7 +17,7 @@ module gsn_ram_1r1w #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam MACRO_MIN_BITS = 4096;
-  localparam SHAPES = 3;
+  localparam SHAPES = 2;
 
 `ifdef GSN_MACROS
   localparam MACROS_ENABLED = 1;
@@ -27,13 +27,15 @@ module gsn_ram_1r1w #(
   localparam USE_MACROS = (MACROS_ENABLED && DEPTH * WIDTH > MACRO_MIN_BITS) ? 1 : 0;
 
   // Macro shapes
+  // fakeregfile_128x64 is left out on purpose. Its M4 supply rails start
+  // 0.024 um from its pin edge, closer than the 0.072 um that wide metal needs,
+  // so the router cannot reach those pins without spacing violations.
   function integer shape_depth;
     input integer shape;
     begin
       case (shape)
         0:       shape_depth = 32;
-        1:       shape_depth = 64;
-        default: shape_depth = 128;
+        default: shape_depth = 64;
       endcase
     end
   endfunction
@@ -55,8 +57,7 @@ module gsn_ram_1r1w #(
     begin
       case (shape)
         0:       shape_footprint = 34918;
-        1:       shape_footprint = 58896;
-        default: shape_footprint = 68058;
+        default: shape_footprint = 58896;
       endcase
     end
   endfunction
@@ -152,22 +153,9 @@ module gsn_ram_1r1w #(
                   .rdata_out(tile_rd_data[LSB+:MACRO_WIDTH])
               );
             end
-            1: begin : g_tile
-              fakeregfile_64x64 u_macro (
-                  .wclk     (clk),
-                  .wen_in   (row_wr_en),
-                  .waddr_in (macro_wr_addr),
-                  .wdata_in (tile_wr_data),
-                  .wmask_in ({MACRO_WIDTH{1'b1}}),
-                  .rclk     (clk),
-                  .ren_in   (row_rd_en),
-                  .raddr_in (macro_rd_addr),
-                  .rdata_out(tile_rd_data[LSB+:MACRO_WIDTH])
-              );
-            end
             default:
             begin : g_tile
-              fakeregfile_128x64 u_macro (
+              fakeregfile_64x64 u_macro (
                   .wclk     (clk),
                   .wen_in   (row_wr_en),
                   .waddr_in (macro_wr_addr),
