@@ -3,8 +3,9 @@
 // edge and rd_data holds while rd_en is low. A read and a write of the same
 // address in one cycle are not allowed. DEPTH must be at least 2.
 module gsn_ram_1r1w #(
-    parameter DEPTH = 64,
-    parameter WIDTH = 32
+    parameter DEPTH          = 64,
+    parameter WIDTH          = 32,
+    parameter MACRO_MIN_BITS = 4096
 ) (
     input  wire                     clk,
     input  wire                     wr_en,
@@ -16,7 +17,6 @@ module gsn_ram_1r1w #(
 );
 
   localparam ADDR_W = $clog2(DEPTH);
-  localparam MACRO_MIN_BITS = 4096;
   localparam SHAPES = 2;
 
 `ifdef GSN_MACROS

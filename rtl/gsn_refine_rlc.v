@@ -128,9 +128,13 @@ module gsn_refine_rlc #(
   assign dec_overflow = dec_overflow_reg;
 
   // Runs after the first
+  // The runs go to macros from 1,024 bits, below the wrapper's default. At 640
+  // columns each RAM holds 1,264 bits, and the 18 of the refinement as flops
+  // made up nearly two thirds of its cells.
   gsn_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(ENTRY_W)
+      .DEPTH         (DEPTH),
+      .WIDTH         (ENTRY_W),
+      .MACRO_MIN_BITS(1024)
   ) u_runs (
       .clk    (clk),
       .wr_en  (store),

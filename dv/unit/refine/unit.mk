@@ -24,9 +24,11 @@ REFINE_w12_h8 := 12 8 8 10 13 0 0
 REFINE_w24_h11 := 24 11 128 8 14 1 0
 REFINE_FOUR_STATE := w48_h13
 
-# One full-width size, run with the output always ready, for the tail time
-REFINE_WIDE_SIZES := w1920_h12
+# The full width and the layout width, run with the output always ready, for
+# the tail time. The layout width runs on the macro models, as it is laid out.
+REFINE_WIDE_SIZES := w1920_h12 w640_h12
 REFINE_w1920_h12 := 1920 12 128 3 15 0 0
+REFINE_w640_h12 := 640 12 32 3 16 0 1
 
 # Runs: output ready (always, random, long stalls), bubble slot pairs between
 # pairs, random freezes in percent, cycles from hold to the freeze, rows sent
