@@ -47,8 +47,11 @@ gsn_dma        AXI4 master, map write combining, read arbiter and R routing     
 
 RAMs sit behind ``gsn_ram_sp`` (one port) and ``gsn_ram_1r1w``. Both have a
 one-cycle read latency and hold their read data while not enabled, which is how
-a frozen pipeline keeps its RAM outputs. Arrays over 4,096 bits are tiled from
-the PDK's macros when ``GSN_MACROS`` is defined, and are behavioral otherwise.
+a frozen pipeline keeps its RAM outputs. Arrays over 4,096 bits (1,024 for the
+run RAMs of the refinement) are tiled from the PDK's macros when ``GSN_MACROS``
+is defined, and are behavioral otherwise. ``gsn_ram_1r1w`` takes the 32x46 and
+64x64 register files only, because the router cannot reach the pins of the
+128x64 one without spacing violations.
 
 Pipeline freeze
 ---------------
