@@ -600,15 +600,15 @@ C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gate
 C6   The simulation-only initial value of the         Low      Initial value removed; the checkers of the late    Top-level and unit tests, ``make formal-
      registered unit resets let simulation start               units wait for their own reset, the RAM checkers   sva``
      differently from the netlist                              skip the first two edges
-C7   The pacer's buffer write address drives a fan-   Medium   Open; synthesis repairs it, leaving +3 ps          ``make synth``
+C7   The pacer's buffer write address drives a fan-   Medium   Open; synthesis repairs it, leaving +1 ps          ``make synth``
      out of 61 unbuffered, the worst path before               estimated
      repair at full size (-768 ps)
-C8   Detailed routing cannot close on the M4 pin edge High     Open. A halo of 2, 5 or 10 um does not help, nor   ``make pnr-check`` (fails on those units)
-     of ``fakeregfile_128x64``, whose pins are 0.144           would a reduced size; the RAM wrapper must map
-     um apart with the macro's supply rail 0.024 um            those arrays to another shape
-     from the nearest pin, in every unit that uses
-     the macro (target, framer, pacer, rect, census,
-     refine)
+C8   Detailed routing cannot close on the M4 pin edge High     ``gsn_ram_1r1w`` no longer uses the 128x64 shape   ``make pnr-check`` and ``make eqcheck`` on
+     of ``fakeregfile_128x64``, whose pins are 0.144           and tiles from the 64x64 and 32x46 register files, the seven units, the RAM tests
+     um apart with the macro's supply rail 0.024 um            whose rails are 0.072 um from the pins. On the old (``ram_macros``, ``ram_macros_4state``)
+     from the nearest pin, in every unit that uses             tree 660 of the target engine's 661 violations lay and ``cost_temporal_mixed_4state``
+     the macro (target, framer, pacer, rect, census,           at those pin edges. The six units and ``gsn_cost``
+     refine)                                                   now route with no violation
 C9   Unit ports were charged the clock tree's         Medium   A virtual border clock that follows the clock tree ``make pnr-check`` (hold columns)
      insertion delay on hold                                   (floorplan hook)
 C10  A stale timing report from an earlier run could  Low      A new layout run deletes the unit's old timing     ``make pnr-check``
@@ -628,4 +628,9 @@ C13  The test step's summary piped ``sort`` into      High     The last stage re
 C14  ``make test ONLY=name`` skipped a name that      Low      A pattern of ``ONLY`` that names no test fails the ``make test ONLY=tb_no_such_test`` fails
      matched no test without a word, so a misspelt             run
      test looked run
+C15  At 640 columns the 18 run RAMs of the refinement Medium   The run RAMs use macros from 1,024 bits            ``refine_w640_h12_smooth`` (macro models
+     hold 1,264 bits each, below the macro limit, and          (``MACRO_MIN_BITS``), as they already do at full   at the layout width), ``make pnr-check``
+     became 22,752 flip-flops with their muxes, so             size. The unit now synthesizes to 48,368 cells and and ``make eqcheck`` on ``gsn_refine``
+     the unit synthesized to 129,472 cells at the              routes
+     layout size against 26,518 at full size
 ==== ================================================ ======== ================================================== ==========================================

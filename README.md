@@ -174,12 +174,12 @@ describes; the others name their own run.
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (same run) | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel (same run) | `make quality-model` |
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` (a release test since that run) |
-| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +3 ps estimated after repair; before repair the worst path is 768 ps short (the pacer's buffer write address, fan-out 61). Run on the tree before the target engine's floor change and the rectifier fixes of this release | `make synth` |
-| Cells and area, full size | | 620,817 cells (150,560 registers), 1,037,235 um2 of which 965 macros take 943,706 (same run) | `make synth` |
-| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by 10 of 16 units (regs, dma, select, lrc, cost, agg and the top's acceptance, sequencer, queue and events units); not met by the target engine, framers, pacer, rectifier, census and refinement, which fail detailed routing on the pin edges of `fakeregfile_128x64` (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
-| Equivalence of the routed netlists with the RTL | proven | 15 of 16 units proven, the refinement unit has no routed netlist | `make eqcheck` |
-| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles, on the tree before the target engine's floor change and the rectifier fixes | `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset`, 15,159 checks over 1,008 cycles); the top-level case was not run, because the netlist's Verilator build did not finish | `make gate-reset`, `make gate-level` |
+| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +1 ps estimated after repair, 461 ps of headroom; before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier's ring tail into its reach decode, 1,700 ps short | `make synth` |
+| Cells and area, full size | | 634,971 cells (151,277 registers), 1,171,555 um2 of which 1,689 macros take 1,076,531 (same run) | `make synth` |
+| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by all 16 units, with at least +102.7 ps of WC setup slack (rectifier) and +10.7 ps of BC hold slack (census and register file). The target engine, framers, pacer, rectifier, census, refinement and cost units were laid out again after the two-port RAMs left `fakeregfile_128x64`, the other nine are from earlier runs whose netlists the change leaves alone (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
+| Equivalence of the routed netlists with the RTL | proven | all 16 units proven, the seven new layouts among them | `make eqcheck` |
+| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles, on the tree before the target engine's floor change, the rectifier fixes and the change of the two-port RAM macros | `make eqcheck-synth` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset`, 15,159 checks over 1,008 cycles, on a tree before the change of the two-port RAM macros); the top-level case was not run, because the netlist's Verilator build did not finish | `make gate-reset`, `make gate-level` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,493 of 3,501) and 99.6% of branches (1,886 of 1,893) over 206 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 17 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row; 6 minutes in CI with two tasks at a time, 8 minutes on two cores of its own. The 16-line limit at the engine's ports is not proven, and the drain-time proof is undecided (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 38 rows, 19 control and 19 data: 33 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 4 minutes in CI | `make mutants`, `make mutant-proofs` |
@@ -195,16 +195,16 @@ quality target, so they are unchanged.
 
 Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 No release is claimed: the items below include wrong words when one eye's
-grid reads are held, a layout that misses on six units and a gate-level case
-that was not run.
+grid reads are held, the larger macro area of the two-port RAMs and a
+gate-level case that was not run.
 
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Data corruption, and cases beyond the specification | Top-level cases of the write gate's windows found one fault, now fixed (design review V8: a cancel of a later frame withdrew the reach answers of the current one). Four cases still fail. With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the later frames are discarded as unpaired. The specification allows that, but the cases expect the frames, so their expectations must follow the specification (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`, review V9; frame 0 is exact in each and the runs stop on the watchdog). With the left grid's reads held, the 16 outstanding reads block the right grid as well, the right eye is held inside the source row that would make its rows underruns, and frame 0 leaves 7,562 wrong words in rows 58 to 71 before frame 1 is discarded (`tb_rect_left_grid_underrun_held`, review V10, a gap in the specification, a release test). Every refused beat of the four cases meets the hold rule |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
-| Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
+| Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). Nine of the 16 layouts are from earlier runs, and the whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
-| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 3 ps of estimated slack. Before repair the worst path is the pacer's buffer write address with a fan-out of 61 (768 ps short), and the latest path after repair runs through the target engine's floor products. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL. The merged tree of this release was not synthesized |
+| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 1 ps of estimated slack, and the latest path after repair runs through the target engine's floor products. Before repair the worst path runs from the left rectifier's ring tail into its reach decode (1,700 ps short with ideal clocks and unbuffered nets). Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Row events stamped behind the framer | Weakness | A source row's event time is taken where the framer hands it to the rectifier, less 4 cycles, not at the port. While the rectifier holds the input, the framer's FIFO delays that hand-over, and the schedule and `MAX_ROW_LAG` work from a later E than the port shows, so the lag at the ports can exceed 16P by the FIFO's delay (design review C1, found by reading, not run) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49 |
@@ -212,7 +212,6 @@ that was not run.
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Of the late-grid cases at 1920 x 72 (release tests), `tb_rect_left_grid_underrun_held` holds the input and is checked, but `tb_rect_late_grid_held_future` never refuses a beat, so its hold is not exercised. The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
-| Refinement at the layout size | Weakness | `gsn_refine` synthesizes to 129,472 cells (32,744 registers) at the layout size against 26,518 at full size, not investigated |
 | Quality in CI | Weakness | The quality targets are measured at full size by `make quality-model` (about four minutes on 8 cores), and the RTL's bit-exact runs of the scenes at 320 x 64 are in `make quality-rtl` and `make test-long`. CI runs neither, for its time on two cores |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
