@@ -241,6 +241,27 @@ module gsn_axi_checker (
       held[Prev] <= 6'(`GSN_AXI_PREV_READS))
   else $error("%m: reads held per client %0d %0d %0d", held[GridL], held[GridR], held[Prev]);
 
+  // The same limits at the ports alone. A read counts from its first cycle on
+  // AR, so one still waiting for arready counts too. The figures are the
+  // specification's, not the DMA's defines.
+  localparam int PortEyeReads = 8;
+  localparam int PortPrevReads = 14;
+  localparam int PortReads = 16;
+  wire [5:0] ar_waiting_left = 6'(arvalid && arid == `GSN_AXI_ID_GRID_L);
+  wire [5:0] ar_waiting_right = 6'(arvalid && arid == `GSN_AXI_ID_GRID_R);
+  wire [5:0] ar_waiting_prev = 6'(arvalid && arid == `GSN_AXI_ID_PREV);
+
+  a_port_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open + 6'(arvalid) <= 6'(PortReads))
+  else $error("%m: %0d reads outstanding with AR counted", reads_open + 6'(arvalid));
+
+  a_port_client_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      id_open[1] + ar_waiting_left <= 6'(PortEyeReads) && id_open[2] + ar_waiting_right <= 6'(PortEyeReads) &&
+      id_open[3] + ar_waiting_prev <= 6'(PortPrevReads))
+  else $error("%m: reads outstanding per ARID at the ports %0d %0d %0d", id_open[1] + ar_waiting_left,
+              id_open[2] + ar_waiting_right, id_open[3] + ar_waiting_prev);
+
   a_rready_high :
   assert property (@(posedge clk) rst_n |-> rready)
   else $error("%m: rready low out of reset");
