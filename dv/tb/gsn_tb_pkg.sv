@@ -47,7 +47,8 @@ package gsn_tb_pkg;
     OP_RESET,
     OP_READ_LAG,
     OP_READ_DROPS,
-    OP_READ_DROP_FLAG
+    OP_READ_DROP_FLAG,
+    OP_READ_AT_LEAST
   } gsn_op_kind_e;
 
   typedef struct packed {
@@ -410,6 +411,12 @@ package gsn_tb_pkg;
                 op.mask = extra;
               end
             end
+          end
+          "RMIN": begin
+            op.kind = OP_READ_AT_LEAST;
+            good = fields.size() == 3 && parse_hex(fields[1], addr) && parse_int(fields[2], count) && count >= 0;
+            op.addr = addr[11:0];
+            op.data = count;
           end
           "WAIT", "WAITFRAME", "RESET": begin
             op.kind = fields[0] == "WAIT" ? OP_WAIT : fields[0] == "RESET" ? OP_RESET : OP_WAITFRAME;
@@ -1056,6 +1063,7 @@ package gsn_tb_pkg;
     int r_hold_from;
     bit r_interleave;
     int ar_count_id[4];
+    int most_open_id[4];
     int aw_count;
     int ar_count;
     int bursts_written;
@@ -1238,6 +1246,7 @@ package gsn_tb_pkg;
         r_queue[id].push_back(request);
         ar_count++;
         ar_count_id[id]++;
+        if (r_queue[id].size() > most_open_id[id]) most_open_id[id] = r_queue[id].size();
         if (reads_open() > 16) shape($sformatf("%0d reads outstanding", reads_open()));
       end
 
@@ -1356,7 +1365,7 @@ package gsn_tb_pkg;
         op = ops[index];
         index++;
         case (op.kind)
-          OP_WRITE, OP_READ, OP_READ_LAG, OP_READ_DROPS, OP_READ_DROP_FLAG: state = SETUP;
+          OP_WRITE, OP_READ, OP_READ_LAG, OP_READ_DROPS, OP_READ_DROP_FLAG, OP_READ_AT_LEAST: state = SETUP;
           OP_WAIT:
           if (op.count > 0) begin
             state = WAITING;
@@ -1456,6 +1465,10 @@ package gsn_tb_pkg;
           gsn_log::error($sformatf("MAP_DROPS reads %0d, %0d map words were not written", vif.prdata,
                                    drops_expected));
         else gsn_log::note($sformatf("MAP_DROPS reads %0d, as counted in memory", vif.prdata));
+        OP_READ_AT_LEAST:
+        if (error_expected || vif.prdata < op.data)
+          gsn_log::error($sformatf("%s: read %0d, at least %0d expected", describe(op), vif.prdata, op.data));
+        else gsn_log::note($sformatf("%s: read %0d, at least %0d expected", describe(op), vif.prdata, op.data));
         OP_READ_DROP_FLAG:
         if (vif.prdata[12] != (drops_expected > 0))
           gsn_log::error($sformatf("ERROR_STATUS %04h with %0d map words dropped", vif.prdata[15:0], drops_expected));
@@ -1679,6 +1692,9 @@ package gsn_tb_pkg;
       void'(map_missing(1'b1));
       if (run_case.get("expect_input_stall") != 0 && (left.refusals == 0 || right.refusals == 0))
         gsn_log::error("an eye was never held back, so input backpressure went untested");
+      gsn_log::note($sformatf("reads by ARID 1, 2, 3: %0d, %0d, %0d bursts, at most %0d, %0d, %0d outstanding",
+                              memory.ar_count_id[1], memory.ar_count_id[2], memory.ar_count_id[3],
+                              memory.most_open_id[1], memory.most_open_id[2], memory.most_open_id[3]));
       if (memory.ar_count < run_case.get("min_read_bursts"))
         gsn_log::error($sformatf("%0d read bursts, at least %0d expected", memory.ar_count,
                                  run_case.get("min_read_bursts")));
