@@ -1035,6 +1035,128 @@ def rect_left_grid_row1(seed, outdir):
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
+# Read limits per client under held reads, at full width and the fastest pixel rate, where the
+# previous map needs 12.5 reads in flight at read latency 400. Frame 0 reads a previous map of
+# invalid words, so its words are the same whether a word is late or not, and frame 1 reads a
+# valid one with every read answered at latency 400, where no word may be late.
+PREV_INVALID = 0x00400000
+PREV_VALID = 0x00500000
+READ_LIMIT_ENABLE = enable_word(path_en=0xF, rect=True, temporal=True, map_en=True)
+
+
+def status_at_least(outdir, name, minimum):
+    """The register's final value must be at least minimum instead of an exact one."""
+    path = os.path.join(outdir, "expected_status.txt")
+    with open(path) as source:
+        lines = [line.split() for line in source if line.strip()]
+    found = False
+    for k, fields in enumerate(lines):
+        if fields[0] == "R" and int(fields[1], 16) == ADDRESS[name]:
+            lines[k] = ["RMIN", fields[1], str(int(minimum))]
+            found = True
+    if not found:
+        raise RuntimeError(f"expected_status.txt does not read {name}")
+    with open(path, "w") as out:
+        out.write("".join(" ".join(fields) + "\n" for fields in lines))
+
+
+def read_limit_case(name, description, seed):
+    c = Case(name, description, map_base=MAP_A, axi_rd_latency=400, **LATE_HELD)
+    set_grids(c, shift_grid(c, -4.0), map_grid(c), enable=READ_LIMIT_ENABLE, MAP_BASE=MAP_A,
+              PREV_MAP_BASE=PREV_INVALID, **TEMPORAL)
+    fill_map(c, PREV_INVALID, np.full((c.height, c.width), 0xFFFF))
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    return c
+
+
+def held_reads_case(seed, outdir, name, description, hold_ids, late_words):
+    c = read_limit_case(name, description, seed)
+    c.options.grid_identity_rows = {0: tuple(range(c.height))}
+    c.options.prev_late_frames = (0,)
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.write("PREV_MAP_BASE", PREV_VALID)
+    c.go()
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
+    frames = c.simulate().output_frames()
+    hold = int(frames[0].deadline[-1]) + 200
+    if hold > frames[1].accept_time - 1000:
+        raise RuntimeError("frame 1 is accepted before the held grid reads return")
+    info = c.build(outdir)
+    if hold_ids == 0b0010:
+        # The right grid is the identity and in time, so its rows equal the model's identity rows
+        # but are not underruns.
+        set_status(outdir, "GRID_UNDERRUNS", c.height)
+    status_at_least(outdir, "PREV_UNDERRUNS", late_words)
+    add_config(outdir, axi_rd_hold_ids=hold_ids, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+    return info
+
+
+# Both cases rest on the 4,000-cycle pause after each first beat. The previous map reads at most
+# 256 pixels of each row parity ahead, 512 words, and then waits for the costs to start, so the
+# held grids take the free slots up to their own limits. From then on the previous map has at
+# most 8 reads open (left grid held) or none (both held) until the hold ends after frame 0.
+@case("read_left_held_prev")
+def read_left_held_prev(seed, outdir):
+    # With 8 reads open, each for at least 404 cycles, at most 0.32 words a cycle arrive against
+    # 0.48 at P = 3968. Over the 88 line periods that frame 0 takes at most about 111,000 of its
+    # 138,240 words can be in time, so at least 27,000 are late. The check asks for 10,000.
+    return held_reads_case(seed, outdir, "read_left_held_prev", "Left grid at v = y - 4 with its reads of "
+                           "frame 0 held until the frame has left, right grid the identity, temporal bonus "
+                           "on a previous map of invalid words, AXI read latency 400 at the fastest pixel "
+                           "rate: the left grid keeps 8 reads and the previous map gets at most 8 against "
+                           "the 12.5 it needs, so at least 10,000 words count in PREV_UNDERRUNS. Words "
+                           "bit-exact, GRID_UNDERRUNS counts 72, and frame 1 gets its bonus from a valid "
+                           "previous map with no late word.", 0b0010, 10000)
+
+
+@case("read_grids_held_prev")
+def read_grids_held_prev(seed, outdir):
+    # No read is issued while 16 are open, so the previous map reads nothing of frame 0 beyond
+    # the 512 words of its read-ahead until the hold ends 200 cycles after the model's last row
+    # has left. Even if the last rows are costed after that, every word of rows 0 to 67 but those
+    # 512 is late, which is more than 130,000.
+    return held_reads_case(seed, outdir, "read_grids_held_prev", "Both grids with their reads of frame 0 "
+                           "held until the frame has left, temporal bonus on a previous map of invalid "
+                           "words, AXI read latency 400: the grids take all 16 reads, so the previous map "
+                           "gets no read until they return and at least 130,000 words count in "
+                           "PREV_UNDERRUNS. Words bit-exact, GRID_UNDERRUNS counts 144, and frame 1 gets "
+                           "its bonus from a valid previous map with no late word.", GRID_IDS,
+                           130000)
+
+
+@case("read_reset_at_limits")
+def read_reset_at_limits(seed, outdir):
+    # The left grid and previous-map reads of frame 0 are held past a reset between the frames.
+    # The previous map fills its 14 and the grids the other 2, so all 16 reads are open when the
+    # reset comes, and the memory drops them with it. Any count kept across the reset would keep
+    # a client at its limit, and frame 1 would lose grid rows and bonus words.
+    c = read_limit_case("read_reset_at_limits", "Left grid and previous-map reads of frame 0 held past "
+                        "a reset between frames, with 16 reads open when it comes: frame 1, set up "
+                        "again after the reset, is rectified and gets its bonus from a valid previous "
+                        "map at AXI read latency 400 with no grid row or word late.", seed)
+    c.options.grid_identity_rows = {0: tuple(range(c.height))}
+    c.options.prev_late_frames = (0,)
+    c.add_scene(random_scene(c, seed), edits=GRID_WAIT_EDITS)
+    c.wait_frame(1)
+    c.wait(300)
+    c.reset(16)
+    for register in ("FRAME_COUNT", "ENABLE", "GRID_UNDERRUNS", "PREV_UNDERRUNS", "ERROR_STATUS"):
+        c.read(register)
+    today(c, ENABLE=READ_LIMIT_ENABLE, MAP_BASE=MAP_A, PREV_MAP_BASE=PREV_VALID, GRID_BASE_L=GRID_BASE_L,
+          GRID_BASE_R=right_grid_base(c), **TEMPORAL)
+    c.add_scene(random_scene(c, seed + 1), edits=GRID_WAIT_EDITS)
+    frames = c.simulate().output_frames()
+    hold = int(frames[0].deadline[-1]) + 2000
+    if hold > frames[1].accept_time - 5000:
+        raise RuntimeError("frame 1 is accepted before the hold ends")
+    info = c.build(outdir)
+    add_config(outdir, axi_rd_hold_ids=0b1010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+    return info
+
+
 # Randomized grid rectification against the model
 STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width=96, height=40, num_disp=32),
                     wide=dict(width=160, height=48, num_disp=32))
