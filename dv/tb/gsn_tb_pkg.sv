@@ -197,6 +197,7 @@ package gsn_tb_pkg;
       cfg["axi_rd_hold_until"] = 0;
       cfg["axi_rd_hold_from"] = 0;
       cfg["axi_r_interleave"] = 0;
+      cfg["axi_read_log"] = 0;
       cfg["map_drops_expected"] = 0;
       cfg["reset_cuts_frame"] = 0;
       cfg["lag_register_slack"] = int'(LAG_STEP);
@@ -1064,6 +1065,7 @@ package gsn_tb_pkg;
     bit r_interleave;
     int ar_count_id[4];
     int most_open_id[4];
+    int read_log;
     int aw_count;
     int ar_count;
     int bursts_written;
@@ -1100,6 +1102,9 @@ package gsn_tb_pkg;
         gsn_log::note($sformatf("reset with %0d write bursts and %0d write beats open, beat %0d of a burst",
                                 aw_queue.size(), w_data.size(), w_beat));
       end
+      if (reads_open() > 0)
+        gsn_log::note($sformatf("reset with reads open by ARID 1, 2, 3: %0d, %0d, %0d", r_queue[1].size(),
+                                r_queue[2].size(), r_queue[3].size()));
       aw_queue.delete();
       w_data.delete();
       w_strb.delete();
@@ -1247,6 +1252,7 @@ package gsn_tb_pkg;
         ar_count++;
         ar_count_id[id]++;
         if (r_queue[id].size() > most_open_id[id]) most_open_id[id] = r_queue[id].size();
+        if (read_log != 0) $fdisplay(read_log, "A %0d %0d", now, id);
         if (reads_open() > 16) shape($sformatf("%0d reads outstanding", reads_open()));
       end
 
@@ -1255,6 +1261,7 @@ package gsn_tb_pkg;
         r_shown = 1'b0;
         r_beat[r_current]++;
         if (r_beat[r_current] == 4) begin
+          if (read_log != 0) $fdisplay(read_log, "R %0d %0d", now, r_current);
           void'(r_queue[r_current].pop_front());
           r_beat[r_current] = 0;
           r_current = -1;
@@ -1547,6 +1554,7 @@ package gsn_tb_pkg;
       memory.r_hold_until = longint'(run_case.get("axi_rd_hold_until"));
       memory.r_hold_from = run_case.get("axi_rd_hold_from");
       memory.r_interleave = run_case.get("axi_r_interleave") != 0;
+      if (run_case.get("axi_read_log") != 0) memory.read_log = $fopen(run_case.path("reads.txt"), "w");
       memory.mem = run_case.memory_init;
 
       apb = new(apb_if, ctl, board, tracker, axi_seed + 1);
