@@ -1043,6 +1043,12 @@ PREV_INVALID = 0x00400000
 PREV_VALID = 0x00500000
 READ_LIMIT_ENABLE = enable_word(path_en=0xF, rect=True, temporal=True, map_en=True)
 
+# With a late grid the first row waits for the whole frame's reach through the look-ahead, so frame
+# 0 is costed and leaves about a frame later than the model's nominal times. The held reads are
+# therefore answered only shortly before frame 1, 100 line periods after frame 0's input.
+READ_LIMIT_SIZE = dict(LATE_HELD, frame_blank=100 * 3968)
+READ_HOLD_MARGIN = 20000
+
 
 def status_at_least(outdir, name, minimum):
     """The register's final value must be at least minimum instead of an exact one."""
@@ -1061,7 +1067,7 @@ def status_at_least(outdir, name, minimum):
 
 
 def read_limit_case(name, description, seed):
-    c = Case(name, description, map_base=MAP_A, axi_rd_latency=400, **LATE_HELD)
+    c = Case(name, description, map_base=MAP_A, axi_rd_latency=400, **READ_LIMIT_SIZE)
     set_grids(c, shift_grid(c, -4.0), map_grid(c), enable=READ_LIMIT_ENABLE, MAP_BASE=MAP_A,
               PREV_MAP_BASE=PREV_INVALID, **TEMPORAL)
     fill_map(c, PREV_INVALID, np.full((c.height, c.width), 0xFFFF))
@@ -1076,12 +1082,9 @@ def held_reads_case(seed, outdir, name, description, hold_ids, late_words):
     c.wait_until(c.frame_start(0) + c.frame_period // 2)
     c.write("PREV_MAP_BASE", PREV_VALID)
     c.go()
-    for k in range(2):
-        c.add_scene(random_scene(c, seed + k), edits=GRID_WAIT_EDITS)
-    frames = c.simulate().output_frames()
-    hold = int(frames[0].deadline[-1]) + 200
-    if hold > frames[1].accept_time - 1000:
-        raise RuntimeError("frame 1 is accepted before the held grid reads return")
+    c.add_scene(random_scene(c, seed), edits=GRID_WAIT_EDITS)
+    hold = c.frame_start(1) - READ_HOLD_MARGIN
+    c.add_scene(random_scene(c, seed + 1), edits=GRID_WAIT_EDITS)
     info = c.build(outdir)
     if hold_ids == 0b0010:
         # The right grid is the identity and in time, so its rows equal the model's identity rows
@@ -1089,7 +1092,7 @@ def held_reads_case(seed, outdir, name, description, hold_ids, late_words):
         set_status(outdir, "GRID_UNDERRUNS", c.height)
     status_at_least(outdir, "PREV_UNDERRUNS", late_words)
     add_config(outdir, axi_rd_hold_ids=hold_ids, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
-               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0, axi_read_log=1)
     return info
 
 
@@ -1099,9 +1102,9 @@ def held_reads_case(seed, outdir, name, description, hold_ids, late_words):
 # most 8 reads open (left grid held) or none (both held) until the hold ends after frame 0.
 @case("read_left_held_prev")
 def read_left_held_prev(seed, outdir):
-    # With 8 reads open, each for at least 404 cycles, at most 0.32 words a cycle arrive against
-    # 0.48 at P = 3968. Over the 88 line periods that frame 0 takes at most about 111,000 of its
-    # 138,240 words can be in time, so at least 27,000 are late. The check asks for 10,000.
+    # With 8 reads open, each for at least 404 cycles, at most 0.32 words a cycle arrive, while
+    # the costs take 0.5 words a cycle over a pair of rows. So about a third of the words costed
+    # after the left grid holds its 8 are late, some 40,000 of the frame. The check asks for 10,000.
     return held_reads_case(seed, outdir, "read_left_held_prev", "Left grid at v = y - 4 with its reads of "
                            "frame 0 held until the frame has left, right grid the identity, temporal bonus "
                            "on a previous map of invalid words, AXI read latency 400 at the fastest pixel "
@@ -1114,9 +1117,8 @@ def read_left_held_prev(seed, outdir):
 @case("read_grids_held_prev")
 def read_grids_held_prev(seed, outdir):
     # No read is issued while 16 are open, so the previous map reads nothing of frame 0 beyond
-    # the 512 words of its read-ahead until the hold ends 200 cycles after the model's last row
-    # has left. Even if the last rows are costed after that, every word of rows 0 to 67 but those
-    # 512 is late, which is more than 130,000.
+    # the 512 words of its read-ahead until the hold ends, after frame 0 has been costed. That
+    # leaves more than 137,000 words late, and the check asks for 130,000.
     return held_reads_case(seed, outdir, "read_grids_held_prev", "Both grids with their reads of frame 0 "
                            "held until the frame has left, temporal bonus on a previous map of invalid "
                            "words, AXI read latency 400: the grids take all 16 reads, so the previous map "
@@ -1139,6 +1141,7 @@ def read_reset_at_limits(seed, outdir):
     c.options.grid_identity_rows = {0: tuple(range(c.height))}
     c.options.prev_late_frames = (0,)
     c.add_scene(random_scene(c, seed), edits=GRID_WAIT_EDITS)
+    hold = c.frame_start(1) - READ_HOLD_MARGIN
     c.wait_frame(1)
     c.wait(300)
     c.reset(16)
@@ -1147,13 +1150,9 @@ def read_reset_at_limits(seed, outdir):
     today(c, ENABLE=READ_LIMIT_ENABLE, MAP_BASE=MAP_A, PREV_MAP_BASE=PREV_VALID, GRID_BASE_L=GRID_BASE_L,
           GRID_BASE_R=right_grid_base(c), **TEMPORAL)
     c.add_scene(random_scene(c, seed + 1), edits=GRID_WAIT_EDITS)
-    frames = c.simulate().output_frames()
-    hold = int(frames[0].deadline[-1]) + 2000
-    if hold > frames[1].accept_time - 5000:
-        raise RuntimeError("frame 1 is accepted before the hold ends")
     info = c.build(outdir)
     add_config(outdir, axi_rd_hold_ids=0b1010, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
-               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0, axi_read_log=1)
     return info
 
 
