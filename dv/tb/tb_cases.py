@@ -1156,6 +1156,25 @@ def read_reset_at_limits(seed, outdir):
     return info
 
 
+@case("read_order_start")
+def read_order_start(seed, outdir):
+    # Frame 0 needs 16 bursts of each grid and, through its read-ahead, 32 previous-map bursts
+    # from its acceptance on, so all three clients ask when the first reads go out, and no read
+    # completes within 400 cycles.
+    c = Case("read_order_start", "Identity grids and the temporal bonus from a valid previous map at "
+             "AXI read latency 400, one 1920 x 72 frame at the fastest pixel rate: the ARIDs of the "
+             "first 16 reads are 1, 2, 1 and then 3 as in the specification's example, no "
+             "previous-map word is late and every word is bit-exact.", map_base=MAP_A,
+             axi_rd_latency=400, **LATE_HELD)
+    set_grids(c, map_grid(c), map_grid(c), enable=READ_LIMIT_ENABLE, MAP_BASE=MAP_A,
+              PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed))
+    c.add_scene(random_scene(c, seed), edits=GRID_WAIT_EDITS)
+    info = c.build(outdir)
+    add_config(outdir, min_read_bursts=grid_bursts(c), axi_read_log=1, check_read_order=1)
+    return info
+
+
 # Randomized grid rectification against the model
 STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width=96, height=40, num_disp=32),
                     wide=dict(width=160, height=48, num_disp=32))

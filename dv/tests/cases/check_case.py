@@ -216,6 +216,27 @@ class Checker:
             self.check_hold()
         if self.config.get("check_pace", 0):
             self.check_pace()
+        if self.config.get("check_read_order", 0):
+            self.check_read_order()
+
+    def check_read_order(self):
+        """The specification's example: with both grids and the previous map asking from the
+        first read on, the ARIDs after reset are 1, 2, 1 and then 3 until 16 reads are open."""
+        if not os.path.exists(self.path("reads.txt")):
+            raise CaseError("reads.txt is missing")
+        with open(self.path("reads.txt")) as source:
+            events = [line.split() for line in source if line.strip()]
+        if any(len(fields) != 3 or fields[0] not in "AR" for fields in events):
+            raise CaseError("reads.txt has a line that is not an AR or last R event")
+        order = []
+        for kind, _, ident in events:
+            if kind == "R":
+                break
+            order.append(int(ident))
+        expected = [1, 2, 1] + [3] * 13
+        if order[:16] != expected:
+            self.fail("ARIDs of the first 16 reads " + " ".join(map(str, order[:16])) + ", expected " +
+                      " ".join(map(str, expected)))
 
     def check_words(self, expected, observed):
         if len(observed) != len(expected):
