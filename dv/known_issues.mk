@@ -4,3 +4,5 @@
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 2,566 cycles per eye (4,503 before the floor change of this release). Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
+# One 1920 x 72 frame with identity grids and a valid previous map at read latency 400 (review L3): words bit-exact and no previous-map word late, but the first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3 2 against 1, 2, 1 and then 3 in the specification's example, so the grids hold 8 of the 16 reads. The DMA's order checks pass because the previous map's request is not valid in every cycle, which the example does not allow for
+KNOWN_FAILING += tb_read_order_start

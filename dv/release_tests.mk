@@ -45,3 +45,6 @@ RELEASE_TESTS += tb_seam_down5_p6666 tb_temporal_seam_future tb_lag_back_to_back
 # run for minutes each; the late-grid cases at 64 x 24 stay in make test
 RELEASE_TESTS += tb_lag_layout_shift_down_future pace_down4_seam_p6666 tb_quality_steps_future \
   tb_rect_left_grid_underrun_held tb_rect_late_grid_held_future
+# Held read cases of the read-limit review at 1920 x 72, with 100 line periods between their two frames, two
+# minutes of processor time each. make test keeps the start of a frame's reads at the same size (tb_read_order_start)
+RELEASE_TESTS += tb_read_left_held_prev tb_read_grids_held_prev tb_read_reset_at_limits
