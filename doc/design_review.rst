@@ -645,3 +645,65 @@ C14  ``make test ONLY=name`` skipped a name that      Low      A pattern of ``ON
      matched no test without a word, so a misspelt             run
      test looked run
 ==== ================================================ ======== ================================================== ==========================================
+
+Review of the per-client read limits
+------------------------------------
+
+The change that gives each read client a limit of its own (8 for each grid,
+14 for the previous map, 16 in all) and lets a grid with no read open go
+before a waiting previous-map read was reviewed from the requirements, the
+changed specification and the top's ports. Each case was worked through the
+rules first and then run at 1920 x 72 at the fastest pixel rate (P = 3,968)
+and a read latency of 400. The cases log every read address and last beat at
+the ports (``axi_read_log``), and the bound AXI checker now holds each ARID to
+its own limit there.
+
+Some cases held. With the left grid's and the previous map's reads held, a
+reset came with 16 reads open (4 left grid, 12 previous map), and the frame
+after it was rectified and got its bonus with no grid row or word late, so no
+count outlives the reset (``tb_read_reset_at_limits``, a release test). With the left grid
+held, the right grid got its 16 bursts and every right row was in time. We
+worked the right grid's first two rows with a single read in flight by hand.
+Eight bursts at 404 cycles take 3,232 cycles against the 3,840 to source row
+0, so row 0 is in time at a latency of 400 but not far beyond it. A
+cancelled frame's held reads and an RRESP error at a client's limit were
+worked on paper only and were not run.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Open. The specification gives the previous map 7   ``tb_read_left_held_prev`` (release test,
+     held until shortly before frame 1, right grid             or 8 reads here and no way to catch up. We suggest passes: words exact, ``PREV_UNDERRUNS``
+     the identity, temporal bonus at latency 400: the          that while a frame has ``TEMPORAL_EN`` the grids   must be at least 10,000 and reads 136,134,
+     left grid takes 8 reads in the pause after the            hold at most 2 reads each and 3 together whether   frame 1 has no late word)
+     first beat, and the previous map then keeps 8 in          or not a previous-map request waits in that cycle,
+     flight, 0.32 words a cycle against 0.5 while              which keeps 13 for the previous map, and that the
+     pairs are costed. The in-order prefetch falls             prefetch skips to the pixel being costed once a
+     behind at the first costed row and never catches          word is late, so a shortfall costs only its own
+     up, so 136,134 of 138,240 words are late, not             share of the words
+     the third the read counts suggest
+L2   Both grids held as in L1: the grids take 8 each  Low      As specified, because two held clients may take    ``tb_read_grids_held_prev`` (release test,
+     in the pause after the first beat, no read is             all 16. Every row of the frame is an underrun too, passes, ``PREV_UNDERRUNS`` must be at
+     issued while 16 are open, and the previous map            so the lost bonus is the smaller loss. The cap     least 130,000 and reads 137,728)
+     gets 32 of frame 0's 8,640 bursts, so 137,728             suggested in L1 would keep 13 reads for the
+     words are late. The architecture's claim that a           previous map
+     held client cannot take every slot holds for one
+     client only
+L3   One frame with identity grids and a valid        Medium   Open. Either the previous-map client keeps its     ``tb_read_order_start`` (known issue)
+     previous map at latency 400: all three clients            request valid while its read-ahead has room, which
+     have reads to make from the acceptance, yet the           the example and the seam argument of 13 reads
+     first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3          against 12.5 assume, or the specification says
+     2 and not 1, 2, 1 and then 3 as in the                    that a client without a request in a cycle gives
+     specification's example. The grids hold 8 of the          up that cycle and takes the example from that. The
+     16, so the previous map starts with 8. The DMA's          seam case at 1920 columns still has no late word
+     own order checks pass, because the previous               (``tb_temporal_seam_future``)
+     map's request is not valid in every cycle
+L4   The order rules are stated over clients that     Low      The bound checker now holds each ARID to 8, 8 and  ``a_port_client_limit`` and
+     wait, which the AXI ports do not show, so a               14 and all reads to 16 at the ports, counting a    ``a_port_reads_open`` in every top-level
+     verifier at the ports can check only the limits,          read from its first cycle on AR. The order is      test, ``tb_read_order_start``
+     and L3 passes every check on the DMA's request            checked on the DMA's request interface
+     interface                                                 (``a_grid_first``, ``a_grid_yield``,
+                                                               ``a_grid_turns``) and at the ports only for the
+                                                               example of L3. The specification should state the
+                                                               order as the ports show it
+==== ================================================ ======== ================================================== ==========================================

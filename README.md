@@ -218,7 +218,8 @@ units and a gate-level case that was not run.
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
-| Previous map behind held grid reads | Weakness | While the memory holds one grid's reads, that grid keeps 8 of the 16 reads and the other grid one, so the previous map gets 7, fewer than the 12.5 it needs at the fastest pixel rate with a read latency of 400 cycles. Its late words then get no bonus and count in `PREV_UNDERRUNS`. Found by reasoning, not run |
+| Previous map behind held grid reads | Weakness | While the memory holds one grid's reads, that grid keeps 8 of the 16 reads, so the previous map gets 7 or 8 against the 12.5 it needs at the fastest pixel rate with a read latency of 400 cycles. Its in-order prefetch then falls behind at the first costed row and never catches up: with the left grid held through frame 0 at 1920 x 72, 136,134 of its 138,240 words are late (`tb_read_left_held_prev`), and with both grids held the previous map gets 32 of the frame's 8,640 bursts and 137,728 words are late (`tb_read_grids_held_prev`). Words stay exact, the late ones get no bonus and count in `PREV_UNDERRUNS`. Design review L1 and L2 give the fix we suggest |
+| Read order at the start of a frame | New test fails | With identity grids and a valid previous map at read latency 400 all three read clients have reads to make from the acceptance, yet the first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3 2, not 1, 2, 1 and then 3 as in the specification's example, so the grids take 8 of the 16 reads. Words are exact and no word is late. The previous map's request is not valid in every cycle, and the specification's order rules can't be told apart from that at the ports (design review L3, L4). Test `tb_read_order_start` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Refinement at the layout size | Weakness | `gsn_refine` synthesizes to 129,472 cells (32,744 registers) at the layout size against 26,518 at full size, not investigated |
