@@ -661,11 +661,12 @@ its own limit there.
 Some cases held. With the left grid's and the previous map's reads held, a
 reset came with 16 reads open (4 left grid, 12 previous map), and the frame
 after it was rectified and got its bonus with no grid row or word late, so no
-count outlives the reset (``tb_read_reset_at_limits``, a release test). With the left grid
-held, the right grid got its 16 bursts and every right row was in time. We
-worked the right grid's first two rows with a single read in flight by hand.
-Eight bursts at 404 cycles take 3,232 cycles against the 3,840 to source row
-0, so row 0 is in time at a latency of 400 but not far beyond it. A
+count outlives the reset (``tb_read_reset_at_limits``, a release test). With
+the left grid held, the right grid got its 16 bursts and every right row was
+in time. We worked the right grid's first two rows with a single read in
+flight by hand. Eight bursts at 404 cycles take 3,232 cycles against the 3,840
+to source row 0, so row 0 is in time at a latency of 400 but not far beyond
+it. Held previous-map reads leave each grid one read, with the same margin. A
 cancelled frame's held reads and an RRESP error at a client's limit were
 worked on paper only and were not run.
 
