@@ -695,10 +695,10 @@ L3   One frame with identity grids and a valid        Medium   Open. Either the 
      have reads to make from the acceptance, yet the           the example and the seam argument of 13 reads
      first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3          against 12.5 assume, or the specification says
      2 and not 1, 2, 1 and then 3 as in the                    that a client without a request in a cycle gives
-     specification's example. The grids hold 8 of the          up that cycle and takes the example from that. The
-     16, so the previous map starts with 8. The DMA's          seam case at 1920 columns still has no late word
-     own order checks pass, because the previous               (``tb_temporal_seam_future``)
-     map's request is not valid in every cycle
+     specification's example. The grids hold 8 of the          up that cycle and takes the example from that. At
+     16, so the previous map starts with 8. The DMA's          the seam of ``tb_temporal_seam_future`` the ARIDs
+     own order checks pass, because the previous               at frame 1's acceptance are 1 2 1 2 and then 3, so
+     map's request is not valid in every cycle                 the grids hold 4, and still no word is late
 L4   The order rules are stated over clients that     Low      The bound checker now holds each ARID to 8, 8 and  ``a_port_client_limit`` and
      wait, which the AXI ports do not show, so a               14 and all reads to 16 at the ports, counting a    ``a_port_reads_open`` in every top-level
      verifier at the ports can check only the limits,          read from its first cycle on AR. The order is      test, ``tb_read_order_start``
