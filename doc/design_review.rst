@@ -649,14 +649,15 @@ C14  ``make test ONLY=name`` skipped a name that      Low      A pattern of ``ON
 Review of the per-client read limits
 ------------------------------------
 
-The change that gives each read client a limit of its own (8 for each grid,
-14 for the previous map, 16 in all) and lets a grid with no read open go
-before a waiting previous-map read was reviewed from the requirements, the
-changed specification and the top's ports. Each case was worked through the
-rules first and then run at 1920 x 72 at the fastest pixel rate (P = 3,968)
-and a read latency of 400. The cases log every read address and last beat at
-the ports (``axi_read_log``), and the bound AXI checker now holds each ARID to
-its own limit there.
+The change that gives each read client a limit of its own (8 for each grid, 14
+for the previous map, 16 in all) and lets a grid with no read open go before a
+waiting previous-map read was reviewed from the requirements, the changed
+specification and the top's ports. Each case was worked through the rules
+first and then run at 1920 x 72 at the fastest pixel rate (P = 3,968) and a
+read latency of 400. The cases log every read address and last beat at the
+ports (``axi_read_log``), and the bound AXI checker now holds each ARID to its
+own limit there. The read order at a seam comes from a rerun of the case of
+``tb_temporal_seam_future`` with ``axi_read_log`` set.
 
 Some cases held. With the left grid's and the previous map's reads held, a
 reset came with 16 reads open (4 left grid, 12 previous map), and the frame
