@@ -47,7 +47,8 @@ package gsn_tb_pkg;
     OP_RESET,
     OP_READ_LAG,
     OP_READ_DROPS,
-    OP_READ_DROP_FLAG
+    OP_READ_DROP_FLAG,
+    OP_READ_AT_LEAST
   } gsn_op_kind_e;
 
   typedef struct packed {
@@ -196,6 +197,7 @@ package gsn_tb_pkg;
       cfg["axi_rd_hold_until"] = 0;
       cfg["axi_rd_hold_from"] = 0;
       cfg["axi_r_interleave"] = 0;
+      cfg["axi_read_log"] = 0;
       cfg["map_drops_expected"] = 0;
       cfg["reset_cuts_frame"] = 0;
       cfg["lag_register_slack"] = int'(LAG_STEP);
@@ -410,6 +412,12 @@ package gsn_tb_pkg;
                 op.mask = extra;
               end
             end
+          end
+          "RMIN": begin
+            op.kind = OP_READ_AT_LEAST;
+            good = fields.size() == 3 && parse_hex(fields[1], addr) && parse_int(fields[2], count) && count >= 0;
+            op.addr = addr[11:0];
+            op.data = count;
           end
           "WAIT", "WAITFRAME", "RESET": begin
             op.kind = fields[0] == "WAIT" ? OP_WAIT : fields[0] == "RESET" ? OP_RESET : OP_WAITFRAME;
@@ -1056,6 +1064,8 @@ package gsn_tb_pkg;
     int r_hold_from;
     bit r_interleave;
     int ar_count_id[4];
+    int most_open_id[4];
+    int read_log;
     int aw_count;
     int ar_count;
     int bursts_written;
@@ -1092,6 +1102,9 @@ package gsn_tb_pkg;
         gsn_log::note($sformatf("reset with %0d write bursts and %0d write beats open, beat %0d of a burst",
                                 aw_queue.size(), w_data.size(), w_beat));
       end
+      if (reads_open() > 0)
+        gsn_log::note($sformatf("reset with reads open by ARID 1, 2, 3: %0d, %0d, %0d", r_queue[1].size(),
+                                r_queue[2].size(), r_queue[3].size()));
       aw_queue.delete();
       w_data.delete();
       w_strb.delete();
@@ -1238,6 +1251,8 @@ package gsn_tb_pkg;
         r_queue[id].push_back(request);
         ar_count++;
         ar_count_id[id]++;
+        if (r_queue[id].size() > most_open_id[id]) most_open_id[id] = r_queue[id].size();
+        if (read_log != 0) $fdisplay(read_log, "A %0d %0d", now, id);
         if (reads_open() > 16) shape($sformatf("%0d reads outstanding", reads_open()));
       end
 
@@ -1246,6 +1261,7 @@ package gsn_tb_pkg;
         r_shown = 1'b0;
         r_beat[r_current]++;
         if (r_beat[r_current] == 4) begin
+          if (read_log != 0) $fdisplay(read_log, "R %0d %0d", now, r_current);
           void'(r_queue[r_current].pop_front());
           r_beat[r_current] = 0;
           r_current = -1;
@@ -1356,7 +1372,7 @@ package gsn_tb_pkg;
         op = ops[index];
         index++;
         case (op.kind)
-          OP_WRITE, OP_READ, OP_READ_LAG, OP_READ_DROPS, OP_READ_DROP_FLAG: state = SETUP;
+          OP_WRITE, OP_READ, OP_READ_LAG, OP_READ_DROPS, OP_READ_DROP_FLAG, OP_READ_AT_LEAST: state = SETUP;
           OP_WAIT:
           if (op.count > 0) begin
             state = WAITING;
@@ -1456,6 +1472,10 @@ package gsn_tb_pkg;
           gsn_log::error($sformatf("MAP_DROPS reads %0d, %0d map words were not written", vif.prdata,
                                    drops_expected));
         else gsn_log::note($sformatf("MAP_DROPS reads %0d, as counted in memory", vif.prdata));
+        OP_READ_AT_LEAST:
+        if (error_expected || vif.prdata < op.data)
+          gsn_log::error($sformatf("%s: read %0d, at least %0d expected", describe(op), vif.prdata, op.data));
+        else gsn_log::note($sformatf("%s: read %0d, at least %0d expected", describe(op), vif.prdata, op.data));
         OP_READ_DROP_FLAG:
         if (vif.prdata[12] != (drops_expected > 0))
           gsn_log::error($sformatf("ERROR_STATUS %04h with %0d map words dropped", vif.prdata[15:0], drops_expected));
@@ -1534,6 +1554,7 @@ package gsn_tb_pkg;
       memory.r_hold_until = longint'(run_case.get("axi_rd_hold_until"));
       memory.r_hold_from = run_case.get("axi_rd_hold_from");
       memory.r_interleave = run_case.get("axi_r_interleave") != 0;
+      if (run_case.get("axi_read_log") != 0) memory.read_log = $fopen(run_case.path("reads.txt"), "w");
       memory.mem = run_case.memory_init;
 
       apb = new(apb_if, ctl, board, tracker, axi_seed + 1);
@@ -1679,6 +1700,9 @@ package gsn_tb_pkg;
       void'(map_missing(1'b1));
       if (run_case.get("expect_input_stall") != 0 && (left.refusals == 0 || right.refusals == 0))
         gsn_log::error("an eye was never held back, so input backpressure went untested");
+      gsn_log::note($sformatf("reads by ARID 1, 2, 3: %0d, %0d, %0d bursts, at most %0d, %0d, %0d outstanding",
+                              memory.ar_count_id[1], memory.ar_count_id[2], memory.ar_count_id[3],
+                              memory.most_open_id[1], memory.most_open_id[2], memory.most_open_id[3]));
       if (memory.ar_count < run_case.get("min_read_bursts"))
         gsn_log::error($sformatf("%0d read bursts, at least %0d expected", memory.ar_count,
                                  run_case.get("min_read_bursts")));
