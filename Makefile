@@ -486,8 +486,10 @@ formal-sva-proof:
 	rm -rf $(FORMAL_SVA_DIR)/proof
 	mkdir -p $(FORMAL_SVA_DIR)/proof
 	python3 $(TB_OWN_CASES) lag_proof_identity $(FORMAL_SVA_DIR)/proof/case
-	$(call sva_run,formal_sva/proof,tb_gsn_top,$(call tb_sources,proof),+case=$(FORMAL_SVA_DIR)/proof/case +name=lag_proof_identity)
+	$(call sva_run,formal_sva/proof,tb_gsn_top,$(call tb_sources,proof),+case=$(FORMAL_SVA_DIR)/proof/case +name=lag_proof_identity +drain_assumptions)
 	$(call expect_line,$(FORMAL_SVA_DIR)/proof/run.log,TB PASS lag_proof_identity)
+	grep -qE 'drain assumptions asserted at [1-9]' $(FORMAL_SVA_DIR)/proof/run.log || \
+	  { echo "formal-sva: the drain assumptions were not asserted at any floor" >&2; exit 1; }
 	python3 formal/check_twins.py $(FORMAL_SVA_DIR)/proof/run.log $(FORMAL_SVA_TWINS)
 
 formal-sva-map:

@@ -64,6 +64,8 @@ TB_OWN_band := lag_band_step_future
 TB_OWN_layout := lag_layout_identity lag_layout_shift_up_future lag_layout_stall_future \
   lag_layout_left_fall_future
 TB_OWN_proof := lag_proof_identity
+# Inside the lag envelope, so the checker asserts the drain proof's assumptions
+TB_ARGS_tb_lag_proof_identity := +drain_assumptions
 
 # Output-side catch-up: lag, input ready and envelope checked at the ports by check_case.py
 TB_OWN_lag += seam_p6666_future lag_back_to_back lag_back_to_back_slow rect_row0_latency400_future
@@ -109,7 +111,7 @@ $(1): $(call tb_sim,$(4))
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	python3 $(2) $(3) $(BUILD)/$(1)/case
-	$(call tb_sim,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(3) 2>&1 | tee $(BUILD)/$(1)/run.log \
+	$(call tb_sim,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(3) $(TB_ARGS_$(1)) 2>&1 | tee $(BUILD)/$(1)/run.log \
 	  || touch $(BUILD)/$(1)/sim_failed
 	$(if $(5),python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed)
 	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(3))

@@ -628,6 +628,49 @@ module gsn_formal_engine_checker #(
         $sampled(cycle),
         $sampled(row_deadline)
     );
+  // Drain assumptions
+  // A case inside the lag envelope passes +drain_assumptions, and there the
+  // assumptions of the pacer's drain proof are asserted rather than used to
+  // skip rows: tready high, every entry taken more than 2W + 8 cycles ahead
+  // with its times within 2^28 cycles, a flagged gap of at least 2W + 128,
+  // and from its floor on the rest of the row in progress and every word of
+  // the held row accepted.
+  localparam logic [31:0] TimeWindow = 32'h1000_0000;
+
+  bit          drain_assumed;
+  int unsigned floors_checked;
+
+  wire [31:0] take_cap = target_late[31:0] - cycle;
+  wire [31:0] take_gap = target_late[63:32];
+
+  initial drain_assumed = $test$plusargs("drain_assumptions");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) floors_checked <= 0;
+    else if (drain_assumed && at_floor) floors_checked <= floors_checked + 1;
+  end
+
+  a_engine_ready_out :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_assumed |-> m_axis_out_tready)
+  else $error("%m: tready low in a case that assumes it high");
+
+  a_engine_take_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_assumed && take |-> take_lead > RowTime + 32'd8 && take_lead < TimeWindow &&
+      (take_cap < TimeWindow || -take_cap < TimeWindow))
+  else $error("%m: target %0d taken at cycle %0d", target_data[63:32], cycle);
+
+  a_engine_gap_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_assumed && take && target_late[64] |-> take_gap >= FastLine && take_gap < TimeWindow)
+  else $error("%m: gap %0d of a flagged entry", take_gap);
+
+  a_engine_ready_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_assumed && after_floor |-> fills - beats >= row_rest + IMG_WIDTH)
+  else $error("%m: %0d words held at cycle %0d, after the floor %0d of target %0d", fills - beats, cycle,
+              target_time - FloorLead, target_time);
+
   // Run report, read by make formal-sva
   int unsigned report_cycles;
   always_ff @(posedge clk) begin
@@ -645,6 +688,9 @@ module gsn_formal_engine_checker #(
         beats,
         drain_checked
     );
+  final
+    if (drain_assumed)
+      $display("Engine checker %m: drain assumptions asserted at %0d floors", floors_checked);
 endmodule
 
 bind gsn_top gsn_formal_engine_checker #(
