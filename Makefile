@@ -427,7 +427,7 @@ include dv/gate/gate.mk
 # or crashed proof, a missing tool and a time-out fail the target. The longest
 # tasks start first. The cover tasks of FORMAL_LONG_RUNS take three minutes
 # or more each and show only that the checked events happen, so they run in
-# formal-long.
+# formal-long with the drain proof.
 FORMAL_DIR := $(BUILD)/formal
 # lag:target alone takes about 270 s of processor time since it checks U16,
 # the later of U and Lo and the late-row fields, so a task may take 540 s and
@@ -440,8 +440,10 @@ FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
 FORMAL_RUNS := lag:target engine:ports engine:source engine:deadline dma:cover dma:prove census:cover \
   census:prove pacer:cover dma:cover_read rlc:cover agg:word pacer:prove agg:skew \
   rlc:prove4 rlc:prove agg:timing
-# pacer:drain is not decided yet (formal/README.rst), so it fails formal-long
-FORMAL_LONG_RUNS := pacer:drain agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
+# The five layers of the pacer's drain proof take about 240 s of processor
+# time together, which would leave formal about 15 s of its budget
+FORMAL_LONG_RUNS := pacer:drain_wait pacer:drain_lead pacer:drain_entry pacer:drain_words pacer:drain \
+  agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
 
 .PHONY: formal formal-long formal-tools
 

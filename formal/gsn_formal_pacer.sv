@@ -1,6 +1,14 @@
 // Proof harness for the output buffer and pacer of gsn_top
 `include "gsn_defs.vh"
 
+// The drain tasks take the properties of prove, proven there for any output
+// ready and any schedule, as facts, and leave out the data and watched word.
+`ifdef GSN_FORMAL_DRAIN
+`define GSN_PACER_FACT assume
+`else
+`define GSN_PACER_FACT assert
+`endif
+
 module gsn_formal_pacer #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -201,39 +209,45 @@ module gsn_formal_pacer #(
   always @(*) begin
     if (started_reg && rst_n) begin
       // Order and data
-      if (beat) assert (held != {COUNT_W{1'b0}});
+      if (beat) `GSN_PACER_FACT (held != {COUNT_W{1'b0}});
+`ifndef GSN_FORMAL_DRAIN
       if (beat && out_count_reg == watch_index) assert (watch_held_reg);
       if (beat && out_count_reg == watch_index) assert (m_axis_out_tdata == watch_word_reg);
-      assert (held <= HELD_MAX);
+`endif
+      `GSN_PACER_FACT (held <= HELD_MAX);
 
       // Frame marks
       if (m_axis_out_tvalid)
-        assert (m_axis_out_tuser == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
-      if (m_axis_out_tvalid) assert (m_axis_out_tlast == (out_col_reg == LAST_COL));
+        `GSN_PACER_FACT (m_axis_out_tuser == (out_col_reg == {COL_W{1'b0}} && out_row_reg == {ROW_W{1'b0}}));
+      if (m_axis_out_tvalid) `GSN_PACER_FACT (m_axis_out_tlast == (out_col_reg == LAST_COL));
 
       // Hold rule
-      if (hold_cycle) assert (m_axis_out_tvalid);
+      if (hold_cycle) `GSN_PACER_FACT (m_axis_out_tvalid);
+`ifndef GSN_FORMAL_DRAIN
       if (hold_cycle) assert (m_axis_out_tdata == past_data_reg);
-      if (hold_cycle) assert (m_axis_out_tuser == past_user_reg);
-      if (hold_cycle) assert (m_axis_out_tlast == past_last_reg);
+`endif
+      if (hold_cycle) `GSN_PACER_FACT (m_axis_out_tuser == past_user_reg);
+      if (hold_cycle) `GSN_PACER_FACT (m_axis_out_tlast == past_last_reg);
 
       // Map side
-      assert (map_valid == beat);
+      `GSN_PACER_FACT (map_valid == beat);
+`ifndef GSN_FORMAL_DRAIN
       if (beat) assert (map_word == m_axis_out_tdata);
-      if (beat) assert (map_col == out_col_reg);
-      if (beat) assert (map_row == out_row_reg);
-      if (beat) assert (map_tag == out_tag_reg);
+`endif
+      if (beat) `GSN_PACER_FACT (map_col == out_col_reg);
+      if (beat) `GSN_PACER_FACT (map_row == out_row_reg);
+      if (beat) `GSN_PACER_FACT (map_tag == out_tag_reg);
 
       // Buffer
-      assert (u_pacer.count_reg <= BUFFER_WORDS);
-      if (u_pacer.count_reg == BUFFER_WORDS) assert (!s_out_ready);
-      if (u_pacer.write_reg && u_pacer.read_word) assert (u_pacer.wr_addr_reg != u_pacer.rd_addr_reg);
+      `GSN_PACER_FACT (u_pacer.count_reg <= BUFFER_WORDS);
+      if (u_pacer.count_reg == BUFFER_WORDS) `GSN_PACER_FACT (!s_out_ready);
+      if (u_pacer.write_reg && u_pacer.read_word) `GSN_PACER_FACT (u_pacer.wr_addr_reg != u_pacer.rd_addr_reg);
     end
 
     if (started_reg && past_rst_n_reg && rst_n) begin
-      assert (row_lag_valid == past_row_end_reg);
-      assert (frame_done == past_frame_end_reg);
-      if (frame_done) assert (frame_done_tag == past_tag_reg);
+      `GSN_PACER_FACT (row_lag_valid == past_row_end_reg);
+      `GSN_PACER_FACT (frame_done == past_frame_end_reg);
+      if (frame_done) `GSN_PACER_FACT (frame_done_tag == past_tag_reg);
     end
   end
 
@@ -243,7 +257,7 @@ module gsn_formal_pacer #(
   // The deadline of row y is the later of its target, the previous row's
   // last pixel plus W and, where the reach advances by one at y, the
   // late-row term min(leave(y-1) + gap - 64, U16(y)), with gap =
-  // Ev(y) - Ev(y-1). The drain task states that the last pixel of every row
+  // Ev(y) - Ev(y-1). The drain tasks prove that the last pixel of every row
   // leaves no later than its deadline when the output is always ready, every target
   // entry is taken more than 2W + 8 cycles ahead of its target, every word
   // of a row has been accepted by its floor, 2(W - 1) + 4 cycles before its
@@ -256,8 +270,8 @@ module gsn_formal_pacer #(
   localparam [TIME_W-1:0] FLOOR_LEAD = FIRST_LEAD + 4;
   localparam [TIME_W-1:0] FAST_LINE = 2 * IMG_WIDTH + 128;
   localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
-  localparam [TIME_W-1:0] WINDOW = 32'h1000_0000;
-  localparam [TIME_W-1:0] REACH = 32'h2000_0000;
+  localparam [TIME_W-1:0] WINDOW = 1 << (TIME_W - 4);
+  localparam [TIME_W-1:0] REACH = 1 << (TIME_W - 3);
 
   // Modulo-2^32 order, a before b
 `define GSN_FORMAL_EARLIER(a, b) `GSN_WRAP_BEFORE(a, b, TIME_W)
@@ -267,14 +281,6 @@ module gsn_formal_pacer #(
     input [TIME_W-1:0] now;
     begin
       near = (time_value - now < WINDOW) || (now - time_value < WINDOW);
-    end
-  endfunction
-
-  function close_to;
-    input [TIME_W-1:0] time_value;
-    input [TIME_W-1:0] now;
-    begin
-      close_to = (time_value - now < REACH) || (now - time_value < REACH);
     end
   endfunction
 
@@ -342,15 +348,52 @@ module gsn_formal_pacer #(
     if (sched_held_reg && !`GSN_FORMAL_EARLIER(cycle, sched_time_reg - FLOOR_LEAD)) assume (held >= row_rest + IMG_WIDTH);
   end
 
+`ifndef GSN_FORMAL_ENTRY
+`ifndef GSN_FORMAL_WORDS
+`ifndef GSN_FORMAL_LEAD
+`ifndef GSN_FORMAL_WAIT
   always @(*) begin
     if (started_reg && rst_n) begin
       if (row_last_beat) assert (!`GSN_FORMAL_EARLIER(row_bound_reg, cycle));
       cover (row_last_beat && prev_end_valid_reg);
     end
   end
+`endif
+`endif
+`endif
+`endif
 
   // Invariants for the induction
+  // They close in one step in five layers, each proven by a task of its own
+  // that takes the layers below it as facts: the held entry and the late-row
+  // steps (drain_entry), the words and the skid buffer (drain_words), the
+  // leads against the deadline (drain_lead), the waiting row (drain_wait),
+  // and the row in progress with the drain property itself (drain).
+`ifdef GSN_FORMAL_ENTRY
+`define GSN_ENTRY_FACT assert
+`else
+`define GSN_ENTRY_FACT assume
+`endif
+`ifdef GSN_FORMAL_WORDS
+`define GSN_WORDS_FACT assert
+`else
+`define GSN_WORDS_FACT assume
+`endif
+`ifdef GSN_FORMAL_LEAD
+`define GSN_LEAD_FACT assert
+`else
+`define GSN_LEAD_FACT assume
+`endif
+`ifdef GSN_FORMAL_WAIT
+`define GSN_WAIT_FACT assert
+`else
+`define GSN_WAIT_FACT assume
+`endif
   localparam [TIME_W-1:0] LEAD_OFFSET = 2 * IMG_WIDTH - 1;
+  localparam [TIME_W-1:0] LATE_SLACK = IMG_WIDTH + 7;
+  localparam [TIME_W-1:0] DERIVE_AHEAD = 2 * IMG_WIDTH + 5;
+  localparam [TIME_W-1:0] STEP_AHEAD = 2 * IMG_WIDTH + 4;
+  localparam [TIME_W-1:0] LAST_BEAT = IMG_WIDTH - 1;
   wire entry_loaded = u_pacer.derive_reg || u_pacer.cap_derive_reg || u_pacer.sched_valid_reg;
   wire late_stepped = u_pacer.late_state_reg == 3'd5;
   wire [TIME_W-1:0] own_lead = sched_time_reg - LEAD_OFFSET;
@@ -361,79 +404,125 @@ module gsn_formal_pacer #(
   wire waiting = sched_held_reg && out_col_reg == {COL_W{1'b0}} && !u_pacer.tvalid_reg;
   wire fsm_busy = u_pacer.sched_valid_reg && sched_step_reg && !u_pacer.late_done && !u_pacer.cap_passed;
   wire [TIME_W-1:0] floor_time = sched_time_reg - FLOOR_LEAD;
+  wire [TIME_W-1:0] time_ahead = sched_time_reg - cycle;
+
+  // From one cycle after the floor every word of the held row is stored or
+  // in the skid buffer, and from then on the skid buffer gains a word a
+  // cycle until it holds two more than the row in progress needs.
+  wire [COUNT_W-1:0] stored_words = held - {{(COUNT_W - 1) {1'b0}}, u_pacer.write_reg};
+  wire [TIME_W-1:0] since_floor = cycle - floor_time;
+  wire ready_floor = sched_held_reg && since_floor >= 1 && since_floor < REACH;
+  wire [COUNT_W-1:0] ready_words = !ready_floor ? {COUNT_W{1'b0}} : (since_floor >= 3) ? 8'd2 :
+      since_floor[COUNT_W-1:0] - 1'b1;
+  wire [COUNT_W-1:0] skid_want = row_rest + ready_words;
+  wire [COUNT_W-1:0] skid_need = (skid_want > 2) ? 8'd2 : skid_want;
+  wire [TIME_W-1:0] late_reach = cycle + LATE_SLACK;
   wire [TIME_W-1:0] line_left = {{(TIME_W - COL_W - 1) {1'b0}}, LAST_COL - out_col_reg, 1'b0};
   wire [TIME_W-1:0] beats_left = {{(TIME_W - COL_W) {1'b0}}, LAST_COL - out_col_reg};
 
   always @(*) begin
     if (started_reg && rst_n) begin
-      assert (drain_take_reg == u_pacer.take_reg);
-      assert (sched_held_reg == (u_pacer.derive_reg || u_pacer.cap_derive_reg || u_pacer.sched_valid_reg));
-      if (!taken_any_reg) assert (!prev_end_valid_reg && out_col_reg == {COL_W{1'b0}} && !u_pacer.tvalid_reg);
-      if (sched_held_reg) assert (taken_any_reg);
-      if (sched_held_reg && !drain_take_reg && sched_first_reg) assert (!prev_end_valid_reg && out_col_reg == {COL_W{1'b0}});
-      if (sched_held_reg && !drain_take_reg && !sched_first_reg) assert (prev_end_valid_reg || out_col_reg != {COL_W{1'b0}});
-      if (sched_held_reg && !drain_take_reg && sched_first_reg) assert (!sched_step_reg);
-      if (taken_any_reg && !sched_held_reg) assert (prev_end_valid_reg || out_col_reg != {COL_W{1'b0}});
-      if (sched_held_reg && sched_step_reg) assert (sched_gap_reg >= FAST_LINE && sched_gap_reg < WINDOW);
-      if (prev_end_valid_reg) assert (cycle - prev_end_reg < REACH && cycle != prev_end_reg);
+      `GSN_ENTRY_FACT (drain_take_reg == u_pacer.take_reg);
+      `GSN_ENTRY_FACT (sched_held_reg == (u_pacer.derive_reg || u_pacer.cap_derive_reg || u_pacer.sched_valid_reg));
+      if (!taken_any_reg) `GSN_ENTRY_FACT (!prev_end_valid_reg && out_col_reg == {COL_W{1'b0}} && !u_pacer.tvalid_reg);
+      if (sched_held_reg) `GSN_ENTRY_FACT (taken_any_reg);
+      if (sched_held_reg && !drain_take_reg && sched_first_reg) `GSN_ENTRY_FACT (!prev_end_valid_reg && out_col_reg == {COL_W{1'b0}});
+      if (sched_held_reg && !drain_take_reg && !sched_first_reg) `GSN_ENTRY_FACT (prev_end_valid_reg || out_col_reg != {COL_W{1'b0}});
+      if (sched_held_reg && !drain_take_reg && sched_first_reg) `GSN_ENTRY_FACT (!sched_step_reg);
+      if (taken_any_reg && !sched_held_reg) `GSN_ENTRY_FACT (prev_end_valid_reg || out_col_reg != {COL_W{1'b0}});
+      if (sched_held_reg && sched_step_reg) `GSN_ENTRY_FACT (sched_gap_reg >= FAST_LINE && sched_gap_reg < WINDOW);
+      if (prev_end_valid_reg) `GSN_ENTRY_FACT (cycle - prev_end_reg < REACH && cycle != prev_end_reg);
       // The held entry
       if (entry_loaded) begin
-        assert (u_pacer.sched_target_reg == sched_time_reg);
-        assert (u_pacer.sched_step_one_reg == sched_step_reg);
-        assert (u_pacer.sched_gap_reg == sched_gap_reg);
-        assert (u_pacer.sched_cap_reg == sched_cap_reg);
+        `GSN_ENTRY_FACT (u_pacer.sched_target_reg == sched_time_reg);
+        `GSN_ENTRY_FACT (u_pacer.sched_step_one_reg == sched_step_reg);
+        `GSN_ENTRY_FACT (u_pacer.sched_gap_reg == sched_gap_reg);
+        `GSN_ENTRY_FACT (u_pacer.sched_cap_reg == sched_cap_reg);
       end
       if (u_pacer.cap_derive_reg || u_pacer.sched_valid_reg) begin
-        assert (u_pacer.late_gap_reg == sched_gap_reg - LAG_STEP - LEAD_OFFSET);
-        assert (u_pacer.late_cap_reg == sched_cap_reg - LEAD_OFFSET);
-        assert (u_pacer.row_lead2_reg == u_pacer.row_lead_reg + 2'd2);
-        assert (!`GSN_FORMAL_EARLIER(u_pacer.row_lead_reg, own_lead));
-        if (!late_stepped) assert (u_pacer.row_lead_reg == own_lead);
+        `GSN_ENTRY_FACT (u_pacer.late_gap_reg == sched_gap_reg - LAG_STEP - LEAD_OFFSET);
+        `GSN_ENTRY_FACT (u_pacer.late_cap_reg == sched_cap_reg - LEAD_OFFSET);
+        `GSN_ENTRY_FACT (u_pacer.row_lead2_reg == u_pacer.row_lead_reg + 2'd2);
+        `GSN_ENTRY_FACT (!`GSN_FORMAL_EARLIER(u_pacer.row_lead_reg, own_lead));
+        if (!late_stepped) `GSN_ENTRY_FACT (u_pacer.row_lead_reg == own_lead);
       end
       if (u_pacer.sched_valid_reg) begin
-        assert (u_pacer.capped_lead_reg == capped_lead);
-        assert (u_pacer.capped_lead2_reg == capped_lead + 2'd2);
+        `GSN_ENTRY_FACT (u_pacer.capped_lead_reg == capped_lead);
+        `GSN_ENTRY_FACT (u_pacer.capped_lead2_reg == capped_lead + 2'd2);
       end
       if (!u_pacer.sched_valid_reg || !sched_step_reg || out_col_reg != {COL_W{1'b0}})
-        assert (u_pacer.late_state_reg == 3'd0);
-      assert (u_pacer.late_state_reg <= 3'd5);
-      if (prev_end_valid_reg) assert (u_pacer.leave_reg == prev_end_reg);
-      if (u_pacer.late_state_reg != 3'd0) assert (prev_end_valid_reg);
-      if (u_pacer.late_state_reg == 3'd2) assert (u_pacer.late_lead_reg == late_sum - LEAD_OFFSET);
-      if (u_pacer.late_state_reg == 3'd3) assert (u_pacer.late_lead_reg == late_time - LEAD_OFFSET);
-      if (u_pacer.late_state_reg >= 3'd4) assert (u_pacer.late_lead_reg == late_lead);
-      if (u_pacer.late_state_reg == 3'd5) assert (u_pacer.row_lead_reg == late_lead);
+        `GSN_ENTRY_FACT (u_pacer.late_state_reg == 3'd0);
+      `GSN_ENTRY_FACT (u_pacer.late_state_reg <= 3'd5);
+      if (prev_end_valid_reg) `GSN_ENTRY_FACT (u_pacer.leave_reg == prev_end_reg);
+      if (u_pacer.late_state_reg != 3'd0) `GSN_ENTRY_FACT (prev_end_valid_reg);
+      if (u_pacer.late_state_reg == 3'd2) `GSN_ENTRY_FACT (u_pacer.late_lead_reg == late_sum - LEAD_OFFSET);
+      if (u_pacer.late_state_reg == 3'd3) `GSN_ENTRY_FACT (u_pacer.late_lead_reg == late_time - LEAD_OFFSET);
+      if (u_pacer.late_state_reg >= 3'd4) `GSN_ENTRY_FACT (u_pacer.late_lead_reg == late_lead);
+      if (u_pacer.late_state_reg == 3'd5) `GSN_ENTRY_FACT (u_pacer.row_lead_reg == late_lead);
       if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
-        assert (u_pacer.sched_valid_reg && !`GSN_FORMAL_EARLIER(cycle - 1'b1, own_lead));
+        `GSN_ENTRY_FACT (u_pacer.sched_valid_reg && !`GSN_FORMAL_EARLIER(cycle - 1'b1, own_lead));
+    end
+  end
 
-      // The next row while it waits
-      if (u_pacer.derive_reg || u_pacer.cap_derive_reg)
-        assert (sched_time_reg - cycle > 2 * IMG_WIDTH + 5 && sched_time_reg - cycle < WINDOW);
+`ifndef GSN_FORMAL_ENTRY
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      // Words of the row in progress and of the held row
+      if (out_col_reg != {COL_W{1'b0}}) `GSN_WORDS_FACT (stored_words >= row_rest);
+      if (ready_floor) `GSN_WORDS_FACT (stored_words >= row_rest + IMG_WIDTH);
+      `GSN_WORDS_FACT ({5'd0, u_pacer.skid_used_reg} >= skid_need);
+
+      // The held entry's leads
+      if (u_pacer.derive_reg) `GSN_WORDS_FACT (time_ahead > DERIVE_AHEAD + 1'b1 && time_ahead < WINDOW);
+      if (u_pacer.cap_derive_reg) `GSN_WORDS_FACT (time_ahead > DERIVE_AHEAD && time_ahead < WINDOW);
+      if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
+        `GSN_WORDS_FACT (u_pacer.late_clear || u_pacer.late_done);
+    end
+  end
+
+`ifndef GSN_FORMAL_WORDS
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      // Leads of the held row against its deadline
       if (u_pacer.sched_valid_reg && out_col_reg == {COL_W{1'b0}} && (u_pacer.late_clear || u_pacer.late_done))
-        assert (!`GSN_FORMAL_EARLIER(deadline - LEAD_OFFSET, u_pacer.first_lead));
+        `GSN_LEAD_FACT (!`GSN_FORMAL_EARLIER(deadline - LEAD_OFFSET, u_pacer.first_lead));
       if (waiting && fsm_busy && u_pacer.late_state_reg <= 3'd4)
-        assert (prev_end_reg == cycle - 1'b1 - u_pacer.late_state_reg ||
-            (sched_time_reg - cycle > 2 * IMG_WIDTH + 4 - u_pacer.late_state_reg &&
-            sched_time_reg - cycle < WINDOW));
-      if (waiting && fsm_busy) assert (!`GSN_FORMAL_EARLIER(deadline, cycle + IMG_WIDTH + 7));
-      if (waiting && !fsm_busy && u_pacer.sched_valid_reg)
-        assert (!`GSN_FORMAL_EARLIER(u_pacer.first_lead + 1'b1, cycle) ||
-            !`GSN_FORMAL_EARLIER(deadline, cycle + IMG_WIDTH + 7));
-      if (sched_held_reg && out_col_reg == {COL_W{1'b0}} && !`GSN_FORMAL_EARLIER(cycle, floor_time + 3'd4))
-        assert (u_pacer.skid_count_reg + u_pacer.landing_reg >= 2'd2);
+        `GSN_LEAD_FACT (prev_end_reg == cycle - 1'b1 - u_pacer.late_state_reg ||
+            (time_ahead > STEP_AHEAD - u_pacer.late_state_reg && time_ahead < WINDOW));
+      if (waiting && fsm_busy) `GSN_LEAD_FACT (!`GSN_FORMAL_EARLIER(deadline, late_reach));
+      if (out_col_reg != {COL_W{1'b0}}) `GSN_LEAD_FACT (u_pacer.head_lead2_reg == u_pacer.head_lead_reg + 2'd2);
+    end
+  end
 
+`ifndef GSN_FORMAL_LEAD
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      // The held row while it waits
+      if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
+        `GSN_WAIT_FACT (!`GSN_FORMAL_EARLIER(deadline, cycle + LAST_BEAT));
+      if (waiting && !fsm_busy && u_pacer.sched_valid_reg)
+        `GSN_WAIT_FACT (!`GSN_FORMAL_EARLIER(u_pacer.first_lead + 1'b1, cycle) ||
+            !`GSN_FORMAL_EARLIER(deadline, late_reach));
+    end
+  end
+
+`ifndef GSN_FORMAL_WAIT
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      // The row in progress against its bound
       if (out_col_reg != {COL_W{1'b0}}) begin
-        assert (u_pacer.head_lead2_reg == u_pacer.head_lead_reg + 2'd2);
-        assert (u_pacer.skid_count_reg + u_pacer.landing_reg >= ((row_rest > 2) ? 2 : row_rest));
         assert (row_bound_reg - cycle < REACH);
-        assert (close_to(u_pacer.head_lead_reg, cycle));
+        assert (row_bound_reg - u_pacer.head_lead_reg < REACH);
         assert (!`GSN_FORMAL_EARLIER(row_bound_reg - line_left - 1'b1, u_pacer.head_lead_reg));
         if (u_pacer.tvalid_reg) assert (!`GSN_FORMAL_EARLIER(row_bound_reg, cycle + beats_left));
         else assert (!`GSN_FORMAL_EARLIER(u_pacer.head_lead_reg, cycle) || !`GSN_FORMAL_EARLIER(row_bound_reg, cycle + beats_left + 1'b1));
-        assert (held >= row_rest);
       end
     end
   end
+`endif
+`endif
+`endif
+`endif
 `endif
   // Invariants for the induction
   // The raster position that the schedule entry ahead of the output belongs
@@ -474,18 +563,19 @@ module gsn_formal_pacer #(
 
   always @(*) begin
     if (started_reg && rst_n) begin
-      assert (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg});
-      assert (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.stored_reg} +
+      `GSN_PACER_FACT (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.count_reg});
+      `GSN_PACER_FACT (held == {{(COUNT_W - ADDR_W - 1) {1'b0}}, u_pacer.stored_reg} +
           {{(COUNT_W - 1) {1'b0}}, u_pacer.write_reg} + skid_used);
-      assert (skid_used == skid_count + {{(COUNT_W - 1) {1'b0}}, u_pacer.landing_reg});
-      assert (skid_used <= (1 << SKID_W));
-      assert (u_pacer.skid_wr_reg == u_pacer.skid_rd_reg + u_pacer.skid_count_reg[SKID_W-1:0]);
-      assert (u_pacer.rd_addr_reg <= LAST_ADDR);
-      assert (u_pacer.wr_addr_reg == write_wrap[ADDR_W-1:0]);
-      assert (u_pacer.rd_ahead_reg == ((u_pacer.rd_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
+      `GSN_PACER_FACT (skid_used == skid_count + {{(COUNT_W - 1) {1'b0}}, u_pacer.landing_reg});
+      `GSN_PACER_FACT (skid_used <= (1 << SKID_W));
+      `GSN_PACER_FACT (u_pacer.skid_wr_reg == u_pacer.skid_rd_reg + u_pacer.skid_count_reg[SKID_W-1:0]);
+      `GSN_PACER_FACT (u_pacer.rd_addr_reg <= LAST_ADDR);
+      `GSN_PACER_FACT (u_pacer.wr_addr_reg == write_wrap[ADDR_W-1:0]);
+      `GSN_PACER_FACT (u_pacer.rd_ahead_reg == ((u_pacer.rd_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
           u_pacer.rd_addr_reg + 1'b1));
-      assert (u_pacer.wr_ahead_reg == ((u_pacer.wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
+      `GSN_PACER_FACT (u_pacer.wr_ahead_reg == ((u_pacer.wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} :
           u_pacer.wr_addr_reg + 1'b1));
+`ifndef GSN_FORMAL_DRAIN
       assert (watch_held_reg == (watch_offset < held));
       if (watch_held_reg && watch_in_skid)
         assert (u_pacer.skid_word_reg[watch_skid] == watch_word_reg);
@@ -495,24 +585,25 @@ module gsn_formal_pacer #(
         assert (u_pacer.write_word_reg == watch_word_reg);
       if (watch_held_reg && watch_in_buffer && !watch_pending)
         assert (u_pacer.u_buffer.g_array.mem[watch_addr] == watch_word_reg);
+`endif
 
-      if (u_pacer.tvalid_reg) assert (u_pacer.skid_count_reg != 0);
-      assert (u_pacer.col_reg == out_col_reg);
-      assert (u_pacer.take_reg + u_pacer.derive_reg + u_pacer.cap_derive_reg + u_pacer.sched_valid_reg <= 1);
-      if (u_pacer.tvalid_reg && ahead_now) assert (u_pacer.sched_valid_reg);
-      if (u_pacer.tvalid_reg) assert (u_pacer.out_row == out_row_reg);
-      if (u_pacer.tvalid_reg) assert (u_pacer.out_tag == out_tag_reg);
-      if (!ahead_now) assert (u_pacer.cur_row_reg == out_row_reg);
-      if (!ahead_now) assert (u_pacer.cur_tag_reg == out_tag_reg);
-      if (entry_loading) assert (u_pacer.sched_row_reg == ahead_row);
-      if (entry_loading) assert (u_pacer.sched_tag_reg == ahead_tag);
-      if (u_pacer.take_reg) assert (queue_row_reg == ahead_row);
-      if (u_pacer.take_reg) assert (queue_tag_reg == ahead_tag);
-      assert (target_pop == queue_pop);
-      assert (next_row_reg == pop_row);
-      assert (next_tag_reg == pop_tag);
-      assert (out_row_reg <= LAST_ROW);
-      assert (out_col_reg <= LAST_COL);
+      if (u_pacer.tvalid_reg) `GSN_PACER_FACT (u_pacer.skid_count_reg != 0);
+      `GSN_PACER_FACT (u_pacer.col_reg == out_col_reg);
+      `GSN_PACER_FACT (u_pacer.take_reg + u_pacer.derive_reg + u_pacer.cap_derive_reg + u_pacer.sched_valid_reg <= 1);
+      if (u_pacer.tvalid_reg && ahead_now) `GSN_PACER_FACT (u_pacer.sched_valid_reg);
+      if (u_pacer.tvalid_reg) `GSN_PACER_FACT (u_pacer.out_row == out_row_reg);
+      if (u_pacer.tvalid_reg) `GSN_PACER_FACT (u_pacer.out_tag == out_tag_reg);
+      if (!ahead_now) `GSN_PACER_FACT (u_pacer.cur_row_reg == out_row_reg);
+      if (!ahead_now) `GSN_PACER_FACT (u_pacer.cur_tag_reg == out_tag_reg);
+      if (entry_loading) `GSN_PACER_FACT (u_pacer.sched_row_reg == ahead_row);
+      if (entry_loading) `GSN_PACER_FACT (u_pacer.sched_tag_reg == ahead_tag);
+      if (u_pacer.take_reg) `GSN_PACER_FACT (queue_row_reg == ahead_row);
+      if (u_pacer.take_reg) `GSN_PACER_FACT (queue_tag_reg == ahead_tag);
+      `GSN_PACER_FACT (target_pop == queue_pop);
+      `GSN_PACER_FACT (next_row_reg == pop_row);
+      `GSN_PACER_FACT (next_tag_reg == pop_tag);
+      `GSN_PACER_FACT (out_row_reg <= LAST_ROW);
+      `GSN_PACER_FACT (out_col_reg <= LAST_COL);
     end
   end
 
