@@ -585,13 +585,15 @@ C1   The engine's source rows are stamped at the      Medium   Open. Stamp the r
      framer FIFO's delay when the rectifier holds the
      input, and the lag at the ports can exceed 16P
      by that delay (found by reading, not run)
-C2   With the identity map every row after row 0 of a Medium   Open. The deadline proof now covers every row with ``engine:deadline`` (``make formal``)
-     frame carries the late-row term, and neither the          or without the term, but only that it never leaves
-     proof nor its twin bounds the wait of such a              early
-     row's first pixel
-C3   The drain-time proof of the pacer, restated for  Medium   Open. It runs in ``make formal-long``, where it    ``a_engine_drain`` in
-     the five-rule deadline, ends undecided after 900          fails, and its twin ``a_engine_drain`` checks      ``tb_lag_proof_identity``, ``tb_map`` and
-     s of k-induction with either solver                       every row that meets its assumptions in simulation ``make formal-sva``
+C2   With the identity map every row after row 0 of a Medium   The drain proof bounds the end of every row, with  ``pacer:drain`` and its four layers
+     frame carries the late-row term, and neither the          or without the term, by its deadline, under the    (``make formal-long``), ``a_engine_drain``,
+     proof nor its twin bounds the wait of such a              drain assumptions; ``engine:deadline`` keeps the   ``engine:deadline`` (``make formal``)
+     row's first pixel                                         rule that no row leaves early
+C3   The drain-time proof of the pacer, restated for  Medium   Its invariants were restated to close in one step  ``pacer:drain_entry``, ``drain_words``,
+     the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
+     s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal-long``, all
+                                                               against its bound) and split into five layered     proven, 243 s of processor time
+                                                               tasks, each assuming only the layers below it
 C4   The target entry and the reach-queue entry are   Low      None needed in RTL, now proven                     ``engine:ports`` and
      popped together and never compared in the RTL                                                                ``a_engine_target_row``
 C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gated by ``tvalid`` in the pacer      ``make gate-reset`` (failed on the RTL
@@ -628,4 +630,17 @@ C13  The test step's summary piped ``sort`` into      High     The last stage re
 C14  ``make test ONLY=name`` skipped a name that      Low      A pattern of ``ONLY`` that names no test fails the ``make test ONLY=tb_no_such_test`` fails
      matched no test without a word, so a misspelt             run
      test looked run
+C15  The drain proof's assumptions (output ready,     Medium   Asserted by the engine checker in cases inside the ``a_engine_ready_floor``,
+     entries 2W + 8 cycles ahead, every word of a row          lag envelope, which pass ``+drain_assumptions``;   ``a_engine_take_ahead``,
+     in the buffer by its floor, a flagged gap of a            a case outside it breaks them by design            ``a_engine_gap_line`` and
+     line) were asserted nowhere, so a case could                                                                 ``a_engine_ready_out`` in
+     break them unnoticed                                                                                         ``tb_lag_proof_identity`` and ``make
+                                                                                                                  formal-sva-proof``; a fault run with
+                                                                                                                  targets 700 cycles early fails
+C16  The 16-line limit at the ports is joined from    Medium   Open. The target, entry and drain links are        ``tb_lag_proof_identity`` and the lag tests
+     its links by argument only, and the argument              proven; ``formal/README.rst`` lists what the       (measured, not proven)
+     does not reach rows set by the floor schedule             argument needs and which steps are not proven
+     (Lo is cut in ``lag:target``), groups of rows
+     that share a source row, or the event stamp at
+     the ports (C1)
 ==== ================================================ ======== ================================================== ==========================================
