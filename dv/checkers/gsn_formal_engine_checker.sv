@@ -658,18 +658,73 @@ module gsn_formal_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_assumed && take |-> take_lead > RowTime + 32'd8 && take_lead < TimeWindow &&
       (take_cap < TimeWindow || -take_cap < TimeWindow))
-  else $error("%m: target %0d taken at cycle %0d", target_data[63:32], cycle);
+  else $error("%m: target %0d taken at cycle %0d", $sampled(target_data[63:32]), $sampled(cycle));
 
   a_engine_gap_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_assumed && take && target_late[64] |-> take_gap >= FastLine && take_gap < TimeWindow)
-  else $error("%m: gap %0d of a flagged entry", take_gap);
+  else $error("%m: gap %0d of a flagged entry", $sampled(take_gap));
 
   a_engine_ready_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_assumed && after_floor |-> fills - beats >= row_rest + IMG_WIDTH)
-  else $error("%m: %0d words held at cycle %0d, after the floor %0d of target %0d", fills - beats, cycle,
-              target_time - FloorLead, target_time);
+  else
+    $error(
+        "%m: %0d words held at cycle %0d, after the floor %0d of target %0d",
+        $sampled(fills - beats),
+        $sampled(cycle),
+        $sampled(target_time - FloorLead),
+        $sampled(target_time)
+    );
+
+  // Lag argument
+  // The argument that joins the lag proofs at the ports keeps every row's
+  // end at or before its U16, with no floor target past U16 and the U16 of
+  // consecutive rows of a frame at least W apart, which the recursion gives
+  // where both look-aheads end at row H - 1, as at the proof size. In the
+  // envelope cases these premises and the end itself are asserted.
+  logic [31:0] row_cap;
+  logic [31:0] last_cap;
+  logic [11:0] last_row;
+  logic        last_tag;
+  logic        last_valid;
+
+  wire take_follows = last_valid && target_data[76] == last_tag && target_data[75:64] == last_row + 12'd1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_valid <= 1'b0;
+    else if (take) last_valid <= 1'b1;
+    if (take) begin
+      last_cap <= target_late[31:0];
+      last_row <= target_data[75:64];
+      last_tag <= target_data[76];
+    end
+    if (beat && out_col == '0) row_cap <= sched_cap;
+  end
+
+  a_engine_target_u16 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_assumed && take |-> !cycle_before(target_late[31:0], target_data[63:32]))
+  else $error("%m: target %0d after U16 %0d", $sampled(target_data[63:32]), $sampled(target_late[31:0]));
+
+  a_engine_u16_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_assumed && take && take_follows |-> !cycle_before(target_late[31:0], last_cap + RowGap))
+  else
+    $error(
+        "%m: U16 %0d of row %0d less than W after %0d",
+        $sampled(target_late[31:0]),
+        $sampled(target_data[75:64]),
+        $sampled(last_cap)
+    );
+
+  a_engine_end_u16 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_assumed && beat && out_col == LastCol |-> !cycle_before(row_cap, cycle))
+  else
+    $error(
+        "%m: row %0d ended at cycle %0d, after its U16 %0d", $sampled(out_row), $sampled(cycle), $sampled(row_cap)
+    );
 
   // Run report, read by make formal-sva
   int unsigned report_cycles;
