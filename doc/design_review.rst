@@ -637,10 +637,10 @@ C15  The drain proof's assumptions (output ready,     Medium   Asserted by the e
      break them unnoticed                                                                                         ``tb_lag_proof_identity`` and ``make
                                                                                                                   formal-sva-proof``; a fault run with
                                                                                                                   targets 700 cycles early fails
-C16  The 16-line limit at the ports is joined from    Medium   Open. The target, entry and drain links are        ``tb_lag_proof_identity`` and the lag tests
-     its links by argument only, and the argument              proven; ``formal/README.rst`` lists what the       (measured, not proven)
-     does not reach rows set by the floor schedule             argument needs and which steps are not proven
-     (Lo is cut in ``lag:target``), groups of rows
-     that share a source row, or the event stamp at
-     the ports (C1)
+C16  The 16-line limit at the ports is joined from    Medium   Open. The target, entry and drain links are        Premises and the end by U16 asserted
+     its links by argument only, and the argument              proven; the formal README (The lag bound at the    in the envelope cases by
+     does not reach rows set by the floor schedule             ports) lists what the argument needs and which     ``a_engine_target_u16``,
+     (Lo is cut in ``lag:target``), groups of rows             steps are not proven                               ``a_engine_u16_spacing`` and
+     that share a source row, or the event stamp at                                                               ``a_engine_end_u16``; the lag tests
+     the ports (C1)                                                                                               measure the limit
 ==== ================================================ ======== ================================================== ==========================================
