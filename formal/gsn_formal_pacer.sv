@@ -407,8 +407,9 @@ module gsn_formal_pacer #(
   wire [TIME_W-1:0] time_ahead = sched_time_reg - cycle;
 
   // From one cycle after the floor every word of the held row is stored or
-  // in the skid buffer, and from then on the skid buffer gains a word a
-  // cycle until it holds two more than the row in progress needs.
+  // in the skid buffer. The skid buffer holds the words that the row in
+  // progress still needs, plus one for every cycle past the floor, up to two
+  // in all.
   wire [COUNT_W-1:0] stored_words = held - {{(COUNT_W - 1) {1'b0}}, u_pacer.write_reg};
   wire [TIME_W-1:0] since_floor = cycle - floor_time;
   wire ready_floor = sched_held_reg && since_floor >= 1 && since_floor < REACH;
