@@ -592,7 +592,7 @@ C2   With the identity map every row after row 0 of a Medium   The drain proof b
 C3   The drain-time proof of the pacer, restated for  Medium   Its invariants were restated to close in one step  ``pacer:drain_entry``, ``drain_words``,
      the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
      s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal-long``, all
-                                                               against its bound) and split into five layered     proven, 243 s of processor time
+                                                               against its bound) and split into five layered     proven, 218 s of processor time
                                                                tasks, each assuming only the layers below it
 C4   The target entry and the reach-queue entry are   Low      None needed in RTL, now proven                     ``engine:ports`` and
      popped together and never compared in the RTL                                                                ``a_engine_target_row``
