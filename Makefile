@@ -427,7 +427,7 @@ include dv/gate/gate.mk
 # or crashed proof, a missing tool and a time-out fail the target. The longest
 # tasks start first. The cover tasks of FORMAL_LONG_RUNS take three minutes
 # or more each and show only that the checked events happen, so they run in
-# formal-long.
+# formal-long with the drain proof.
 FORMAL_DIR := $(BUILD)/formal
 # lag:target alone takes about 270 s of processor time since it checks U16,
 # the later of U and Lo and the late-row fields, so a task may take 540 s and
@@ -440,8 +440,10 @@ FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
 FORMAL_RUNS := lag:target engine:ports engine:source engine:deadline dma:cover dma:prove census:cover \
   census:prove pacer:cover dma:cover_read rlc:cover agg:word pacer:prove agg:skew \
   rlc:prove4 rlc:prove agg:timing
-# pacer:drain is not decided yet (formal/README.rst), so it fails formal-long
-FORMAL_LONG_RUNS := pacer:drain agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
+# The five layers of the pacer's drain proof take about 220 to 240 s of
+# processor time together, which would leave formal 15 to 30 s of its budget
+FORMAL_LONG_RUNS := pacer:drain_wait pacer:drain_lead pacer:drain_entry pacer:drain_words pacer:drain \
+  agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
 
 .PHONY: formal formal-long formal-tools
 
@@ -486,8 +488,10 @@ formal-sva-proof:
 	rm -rf $(FORMAL_SVA_DIR)/proof
 	mkdir -p $(FORMAL_SVA_DIR)/proof
 	python3 $(TB_OWN_CASES) lag_proof_identity $(FORMAL_SVA_DIR)/proof/case
-	$(call sva_run,formal_sva/proof,tb_gsn_top,$(call tb_sources,proof),+case=$(FORMAL_SVA_DIR)/proof/case +name=lag_proof_identity)
+	$(call sva_run,formal_sva/proof,tb_gsn_top,$(call tb_sources,proof),+case=$(FORMAL_SVA_DIR)/proof/case +name=lag_proof_identity +drain_assumptions)
 	$(call expect_line,$(FORMAL_SVA_DIR)/proof/run.log,TB PASS lag_proof_identity)
+	grep -qE 'drain assumptions asserted at [1-9]' $(FORMAL_SVA_DIR)/proof/run.log || \
+	  { echo "formal-sva: the drain assumptions were not asserted at any floor" >&2; exit 1; }
 	python3 formal/check_twins.py $(FORMAL_SVA_DIR)/proof/run.log $(FORMAL_SVA_TWINS)
 
 formal-sva-map:
