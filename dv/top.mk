@@ -54,7 +54,7 @@ TB_OWN_small := shadow_split map_bresp_error map_drop lag_latency400 burst_full_
   rect_left_grid_late rect_right_grid_late rect_seam_grid_late rect_left_grid_underrun \
   rect_left_grid_row1
 TB_OWN_odd := backpressure_odd
-TB_OWN_tall := tall_rate_max tall_no_blanking rect_zoom_roll_future out_hold_release gate_floor_drop \
+TB_OWN_tall := tall_rate_max tall_no_blanking tall_port_events rect_zoom_roll_future out_hold_release gate_floor_drop \
   gate_hold_lag gate_floor_drop_backpressure gate_mirror_release
 TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_future lag_split_future \
   lag_stall_future seam_future seam_short_blank_future lag_line1_gap temporal_seam_future \

@@ -203,6 +203,7 @@ package gsn_tb_pkg;
       cfg["expect_input_stall"] = 0;
       cfg["check_hold"] = 0;
       cfg["check_pace"] = 0;
+      cfg["check_events"] = 0;
     endfunction
 
     function void load(int width, int height, int num_disp);
@@ -480,6 +481,8 @@ package gsn_tb_pkg;
     longint rows_right[$];
     longint row_out[$];
     int words_out;
+    int design_rows;
+    int design_tag = -1;
 
     function bit has_event(int row);
       return row < rows_left.size() && row < rows_right.size();
@@ -693,6 +696,57 @@ package gsn_tb_pkg;
           if (frame.row_out[y] >= 0) $fdisplay(fd, "O %0d %0d %0d", k, y, frame.row_out[y]);
       end
       $fclose(fd);
+    endfunction
+  endclass
+
+  // Row events of the events unit against the port events of the tracker
+  // The design's events of a tag go to the oldest accepted frame that is at
+  // their row, and its row 0 claims the oldest frame not yet claimed. The
+  // offset is the design's cycle counter less the testbench's, taken at the
+  // event.
+  class gsn_event_check;
+    static gsn_tracker tracker;
+    static bit enabled;
+    static int compared;
+    static int mismatches;
+    static int unmatched;
+
+    static function void sample(int tag, int row, longint stamp, longint offset);
+      gsn_frame_rec frame = null;
+      longint expected;
+      if (!enabled || tracker == null) return;
+      foreach (tracker.frames[k])
+        if (tracker.frames[k].design_rows == row &&
+            (row == 0 ? tracker.frames[k].design_tag < 0 : tracker.frames[k].design_tag == tag)) begin
+          frame = tracker.frames[k];
+          break;
+        end
+      if (frame == null || !frame.has_event(row)) begin
+        unmatched++;
+        if (unmatched <= MISMATCH_REPORTS)
+          gsn_log::error($sformatf("row event of tag %0d row %0d without both rows at the ports", tag, row));
+        else gsn_log::errors++;
+        if (frame != null) frame.design_rows++;
+        return;
+      end
+      frame.design_tag = tag;
+      frame.design_rows++;
+      expected = frame.row_event(row) + offset;
+      compared++;
+      if (stamp != expected) begin
+        mismatches++;
+        if (mismatches <= MISMATCH_REPORTS)
+          gsn_log::error($sformatf("row event of tag %0d row %0d: E = %0d at the ports, %0d in the design (%0d late)",
+                                   tag, row, frame.row_event(row), stamp - offset, stamp - expected));
+        else gsn_log::errors++;
+      end
+    endfunction
+
+    static function void finish();
+      if (!enabled) return;
+      if (compared == 0) gsn_log::error("row events: none compared with the ports");
+      gsn_log::note($sformatf("row events: %0d compared with the ports, %0d differ, %0d without port rows",
+                              compared, mismatches, unmatched));
     endfunction
   endclass
 
@@ -1508,6 +1562,8 @@ package gsn_tb_pkg;
       gsn_rect_check::width = width;
       gsn_rect_check::height = height;
       gsn_rect_check::tracker = tracker;
+      gsn_event_check::tracker = tracker;
+      gsn_event_check::enabled = run_case.get("check_events") != 0;
       tracker.reset();
       left = new(left_if, "left eye", 0, tracker, 11 + seed);
       right = new(right_if, "right eye", 1, tracker, 13 + seed);
@@ -1671,6 +1727,7 @@ package gsn_tb_pkg;
       if (apb.state != gsn_apb_master::DONE) gsn_log::error($sformatf("APB script stopped at operation %0d", apb.index));
       board.finish();
       gsn_rect_check::finish();
+      gsn_event_check::finish();
       gsn_hold_log::finish();
       if (memory.busy())
         gsn_log::error($sformatf("AXI: %0d write bursts, %0d write beats, %0d responses and %0d reads still open",

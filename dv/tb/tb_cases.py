@@ -278,6 +278,24 @@ def tall_no_blanking(seed, outdir):
     return info
 
 
+@case("tall_port_events")
+def tall_port_events(seed, outdir):
+    # At one pixel per cycle the source cache fills and the rectifier holds the input, so the
+    # last beat of every row waits in the framer's FIFO for up to 512 beats. MAX_ROW_LAG must
+    # still count from the cycle that beat was taken at the ports, as the testbench does.
+    c = Case("tall_port_events", "160 rows at one pixel per cycle without blanking, the inputs held "
+             "back at the source cache: MAX_ROW_LAG equals the largest lag measured from the ports.",
+             pixel_gap=1, line_blank=0, frame_blank=0, check_tready=0, **TALL)
+    c.done_slack = 50000
+    today(c)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    info = c.build(outdir)
+    add_config(outdir, expect_input_stall=1, lag_register_slack=0, check_lag_limit=0, check_lag_step=0,
+               check_lag_rule=0, check_events=1)
+    return info
+
+
 def rect_case(name, description, **cfg):
     """Identity grids in memory and RECT_EN: the output is the unrectified one."""
     c = Case(name, description, future=True, **cfg)

@@ -113,8 +113,18 @@ module tb_gsn_top;
               axi_if, apb_if);
   end
 
+  // Row events of the design, each with the offset of its cycle counter,
+  // taken before env.sample() moves the testbench's count on
   always @(posedge clk)
     if (env != null) begin
+`ifndef GSN_NETLIST
+      if (ctl.rst_n)
+        for (int tag = 0; tag < 2; tag++)
+          if (dut.u_events.event_now[tag])
+            gsn_event_check::sample(tag, int'(dut.u_events.both_rows_reg[tag]),
+                                    longint'(dut.u_events.event_stamp_reg[tag]),
+                                    longint'(dut.u_events.cycle_reg) - env.now);
+`endif
       env.sample();
       if (env.finished) begin
         if (gsn_log::errors != 0) $fatal(1, "%0d testbench errors", gsn_log::errors);
