@@ -421,6 +421,20 @@ of ``gsn_refine`` let the next frame's first rows enter while the last rows of
 the previous frame are finished, so back-to-back frames with no vertical
 blanking keep ``tready`` high.
 
+A beat may wait in that FIFO for as long as the rectifier holds its input, so
+the row events can't be taken where the framer hands a row over. Every beat
+enters the FIFO with the cycle it was accepted at the port, 32 bits beside its
+16, which still fit the four 128 x 64 macros of the FIFO at full size. The
+framer hands each row's last pixel over with the stamp of the beat that
+completed the row, or, for a padded row, of the ``tlast`` or start of frame
+that cut it short. The events unit takes the later of the two eyes' stamps as
+E(s). Whichever eye delivers a row first leaves its stamp in a small ring per
+tag (128 rows, or the frame height rounded up to a power of two below that),
+and the other eye reads it a cycle ahead of its own pulse being counted, so
+the event is ready when the counts show it. The 64-row cache and the FIFO
+keep an eye well short of 128 rows ahead of the other, which ``a_events_lead``
+checks in every top-level test.
+
 Lag targets and output buffer
 -----------------------------
 

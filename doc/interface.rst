@@ -371,7 +371,10 @@ row right to left can't stream, and its rows leave as whole rows do.
 
 E(s) is the cycle in which source row s of a frame is complete on both eyes,
 taken at the ports: the later of the two cycles in which the beat that
-completes the row is accepted.
+completes the row is accepted. A row that the engine pads (see Errors) is
+completed by the beat that cut it short, which is the ``tlast`` beat of a short
+line or the start of frame that ends a line or a frame early. Every missing
+row of a short frame therefore has the E of that start of frame.
 For s past H - 1 the engine uses virtual row events,
 ``E(s) = E(H-1) + (s - H + 1) * P``, where P is the frame's line period
 (see Output pacing).

@@ -272,6 +272,9 @@ module gsn_top #(
       .err_frame_skipped(err_frame_skipped)
   );
 
+  // The framers stamp each beat with the events unit's cycle as it is taken.
+  wire [TIME_W-1:0] cycle;
+
   wire src_left_valid;
   wire src_left_ready;
   wire [LUMA_W-1:0] src_left_luma;
@@ -280,6 +283,7 @@ module gsn_top #(
   wire src_left_tag;
   wire row_done_left;
   wire row_done_left_tag;
+  wire [TIME_W-1:0] row_done_left_stamp;
   wire err_left_short_line;
   wire err_left_long_line;
   wire err_left_short_frame;
@@ -291,6 +295,7 @@ module gsn_top #(
   ) u_framer_left (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cycle          (cycle),
       .s_axis_tdata   (s_axis_left_tdata),
       .s_axis_tvalid  (s_axis_left_tvalid),
       .s_axis_tready  (s_axis_left_tready),
@@ -311,6 +316,7 @@ module gsn_top #(
       .m_src_tag      (src_left_tag),
       .row_done       (row_done_left),
       .row_done_tag   (row_done_left_tag),
+      .row_done_stamp (row_done_left_stamp),
       .err_short_line (err_left_short_line),
       .err_long_line  (err_left_long_line),
       .err_short_frame(err_left_short_frame),
@@ -325,6 +331,7 @@ module gsn_top #(
   wire src_right_tag;
   wire row_done_right;
   wire row_done_right_tag;
+  wire [TIME_W-1:0] row_done_right_stamp;
   wire err_right_short_line;
   wire err_right_long_line;
   wire err_right_short_frame;
@@ -336,6 +343,7 @@ module gsn_top #(
   ) u_framer_right (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cycle          (cycle),
       .s_axis_tdata   (s_axis_right_tdata),
       .s_axis_tvalid  (s_axis_right_tvalid),
       .s_axis_tready  (s_axis_right_tready),
@@ -356,6 +364,7 @@ module gsn_top #(
       .m_src_tag      (src_right_tag),
       .row_done       (row_done_right),
       .row_done_tag   (row_done_right_tag),
+      .row_done_stamp (row_done_right_stamp),
       .err_short_line (err_right_short_line),
       .err_long_line  (err_right_long_line),
       .err_short_frame(err_right_short_frame),
@@ -365,7 +374,6 @@ module gsn_top #(
   // Source row events
   // The counts of a tag restart when a frame is accepted with it, and again
   // when that frame is cancelled, so the next frame never sees stale rows.
-  wire [TIME_W-1:0] cycle;
   wire [ROW_W-1:0] rows_done0;
   wire [ROW_W-1:0] rows_done1;
   wire [TIME_W-1:0] last_event0;
@@ -387,8 +395,10 @@ module gsn_top #(
       .cycle             (cycle),
       .row_done_left     (row_done_left),
       .row_done_left_tag (row_done_left_tag),
+      .row_done_left_stamp(row_done_left_stamp),
       .row_done_right    (row_done_right),
       .row_done_right_tag(row_done_right_tag),
+      .row_done_right_stamp(row_done_right_stamp),
       .clear             (frame_accept | frame_cancel),
       .clear_tag         (frame_cancel ? cancel_tag : accept_tag),
       .rows_done0        (rows_done0),

@@ -2,10 +2,12 @@
 
 // Source row events E(s) by frame tag. Each eye counts the rows it has
 // delivered per tag, and a row is complete once both counts have passed it.
-// The cycle of that event is kept in a ring per tag. The newest event, the
-// last event and the line period of a frame, the smallest E(k) - E(k - 1) for
-// k = 1 to min(4, H - 1), are kept in registers for the predicted and virtual
-// rows.
+// Its event is the later of the two port cycles that the framers stamped on
+// the row, so the eye that delivers a row first leaves its stamp in a ring
+// per tag for the other. The events are kept in a ring per tag as well. The
+// newest event, the last event and the line period of a frame, the smallest
+// E(k) - E(k - 1) for k = 1 to min(4, H - 1), are kept in registers for the
+// predicted and virtual rows.
 module gsn_top_events #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
@@ -14,10 +16,12 @@ module gsn_top_events #(
 
     output [`GSN_TIME_W-1:0] cycle,
 
-    input row_done_left,
-    input row_done_left_tag,
-    input row_done_right,
-    input row_done_right_tag,
+    input                   row_done_left,
+    input                   row_done_left_tag,
+    input [`GSN_TIME_W-1:0] row_done_left_stamp,
+    input                   row_done_right,
+    input                   row_done_right_tag,
+    input [`GSN_TIME_W-1:0] row_done_right_stamp,
 
     input clear,
     input clear_tag,
@@ -44,11 +48,6 @@ module gsn_top_events #(
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [ROW_W-1:0] PERIOD_ROWS = `GSN_PERIOD_ROWS(IMG_HEIGHT);
 
-  // A row is stamped with the cycle its last beat was taken at the ports,
-  // which is this many cycles before the framer hands it over when its FIFO
-  // is empty, as it is at the sensor rate.
-  localparam [TIME_W-1:0] PORT_LATENCY = 4;
-
   // Cycle counter
   reg [TIME_W-1:0] cycle_reg;
   always @(posedge clk) begin
@@ -57,13 +56,13 @@ module gsn_top_events #(
   end
   assign cycle = cycle_reg;
 
-  // Row pulses with their cycle
+  // Row pulses with their stamps
   reg left_reg;
   reg left_tag_reg;
+  reg [TIME_W-1:0] left_stamp_reg;
   reg right_reg;
   reg right_tag_reg;
-  reg [TIME_W-1:0] stamp_reg;
-  reg [TIME_W-1:0] stamp_late_reg;
+  reg [TIME_W-1:0] right_stamp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -74,22 +73,53 @@ module gsn_top_events #(
       right_reg <= row_done_right;
     end
     left_tag_reg <= row_done_left_tag;
+    left_stamp_reg <= row_done_left_stamp;
     right_tag_reg <= row_done_right_tag;
-    stamp_reg <= cycle_reg - PORT_LATENCY;
-    stamp_late_reg <= stamp_reg;
+    right_stamp_reg <= row_done_right_stamp;
   end
 
   // Per-eye counts and completion, one set per tag
   reg [ROW_W-1:0] left_rows_reg[0:1];
   reg [ROW_W-1:0] right_rows_reg[0:1];
   reg [ROW_W-1:0] both_rows_reg[0:1];
+  reg [TIME_W-1:0] event_stamp_reg[0:1];
   reg [TIME_W-1:0] prev_event_reg[0:1];
   reg [TIME_W-1:0] last_event_reg[0:1];
   reg [TIME_W-1:0] period_reg[0:1];
   reg [TIME_W-1:0] line_gap_reg[0:1];
+  reg bypass_reg[0:1];
+  reg [TIME_W-1:0] bypass_stamp_reg[0:1];
 
   wire [1:0] event_now;
   wire [TIME_W-1:0] ring_data[0:1];
+  wire [TIME_W-1:0] ring_first_data[0:1];
+  wire [TIME_W-1:0] first_data[0:1];
+
+  // Rows of the registered pulses
+  // A pulse in left_reg is counted at the next edge, so its row is the count
+  // of its tag now, and the row of a new pulse is one more when the
+  // registered pulse has the same tag.
+  wire [ROW_W-1:0] left_row = left_rows_reg[left_tag_reg];
+  wire [ROW_W-1:0] right_row = right_rows_reg[right_tag_reg];
+  wire [ROW_W-1:0] left_new_row = left_rows_reg[row_done_left_tag] +
+      {{(ROW_W - 1) {1'b0}}, left_reg & (left_tag_reg == row_done_left_tag)};
+  wire [ROW_W-1:0] right_new_row = right_rows_reg[row_done_right_tag] +
+      {{(ROW_W - 1) {1'b0}}, right_reg & (right_tag_reg == row_done_right_tag)};
+
+  // Order of the eyes
+  // A registered pulse is second when the other eye has already counted its
+  // row, and together with the other eye when both deliver the same row now.
+  // Otherwise it is first and leaves its stamp for the other.
+  wire together = left_reg & right_reg & (left_tag_reg == right_tag_reg) & (left_row == right_row);
+  wire left_second = left_reg & (right_rows_reg[left_tag_reg] > left_row);
+  wire right_second = right_reg & (left_rows_reg[right_tag_reg] > right_row);
+  wire left_first = left_reg & ~left_second & ~together;
+  wire right_first = right_reg & ~right_second & ~together;
+
+  // Stamps of one row lie close together, so the later one is found from the
+  // sign of their difference, which holds across a wrap of the counter.
+  wire [TIME_W-1:0] eyes_apart = left_stamp_reg - right_stamp_reg;
+  wire [TIME_W-1:0] together_stamp = eyes_apart[TIME_W-1] ? right_stamp_reg : left_stamp_reg;
 
   genvar tag;
   generate
@@ -115,22 +145,72 @@ module gsn_top_events #(
         end
       end
 
-      // The gap from the newest event to stamp_late_reg is taken a cycle
-      // ahead, so the period update is a compare alone. Right after an event
-      // the newest event is the previous stamp, one cycle back.
+      // First stamps
+      // The write is the first eye's registered pulse. The read is asked for
+      // a new pulse, a cycle ahead, at the lower row when both eyes have one.
+      // A read of the row being written takes the written stamp instead.
+      wire left_new = row_done_left & (row_done_left_tag == tag);
+      wire right_new = row_done_right & (row_done_right_tag == tag);
+      wire [ROW_W-1:0] first_rd_row = (left_new & (~right_new | (left_new_row < right_new_row))) ?
+          left_new_row : right_new_row;
+      wire first_wr_left = left_first & (left_tag_reg == tag);
+      wire first_wr = first_wr_left | (right_first & (right_tag_reg == tag));
+      wire [ROW_W-1:0] first_wr_row = first_wr_left ? left_row : right_row;
+      wire [TIME_W-1:0] first_wr_stamp = first_wr_left ? left_stamp_reg : right_stamp_reg;
+      wire first_hit = first_wr & (first_wr_row[RING_W-1:0] == first_rd_row[RING_W-1:0]);
+      wire unused_rows = &{1'b0, first_wr_row[ROW_W-1:RING_W], first_rd_row[ROW_W-1:RING_W]};
+
       always @(posedge clk) begin
-        line_gap_reg[tag] <= event_now[tag] ? {{(TIME_W - 1) {1'b0}}, 1'b1} :
-            stamp_reg - prev_event_reg[tag];
+        bypass_reg[tag] <= first_hit;
+        bypass_stamp_reg[tag] <= first_wr_stamp;
       end
 
-      // The event that makes the minimum move belongs to the later eye, whose
-      // pulse was stamped two cycles ago.
+      assign first_data[tag] = bypass_reg[tag] ? bypass_stamp_reg[tag] : ring_first_data[tag];
+
+      gsn_ram_1r1w #(
+          .DEPTH(RING_ROWS),
+          .WIDTH(TIME_W)
+      ) u_first (
+          .clk    (clk),
+          .wr_en  (rst_n & first_wr),
+          .wr_addr(first_wr_row[RING_W-1:0]),
+          .wr_data(first_wr_stamp),
+          .rd_en  (rst_n & (left_new | right_new) & ~first_hit),
+          .rd_addr(first_rd_row[RING_W-1:0]),
+          .rd_data(ring_first_data[tag])
+      );
+
+      // Event of the row completed now
+      // Each candidate's gap to the newest event is taken beside the compare,
+      // so the gap is ready with the event. An event committed this cycle is
+      // the newest one already.
+      wire left_done = left_second & (left_tag_reg == tag);
+      wire right_done = right_second & (right_tag_reg == tag);
+      wire together_done = together & (left_tag_reg == tag);
+      wire [TIME_W-1:0] second_stamp = left_done ? left_stamp_reg : right_stamp_reg;
+      wire [TIME_W-1:0] second_apart = second_stamp - first_data[tag];
+      wire second_later = ~second_apart[TIME_W-1];
+      wire [TIME_W-1:0] newest = event_now[tag] ? event_stamp_reg[tag] : prev_event_reg[tag];
+      wire [TIME_W-1:0] second_gap = second_stamp - newest;
+      wire [TIME_W-1:0] first_gap = first_data[tag] - newest;
+      wire [TIME_W-1:0] together_gap = together_stamp - newest;
+
+      always @(posedge clk) begin
+        if (together_done) begin
+          event_stamp_reg[tag] <= together_stamp;
+          line_gap_reg[tag] <= together_gap;
+        end else if (left_done || right_done) begin
+          event_stamp_reg[tag] <= second_later ? second_stamp : first_data[tag];
+          line_gap_reg[tag] <= second_later ? second_gap : first_gap;
+        end
+      end
+
       always @(posedge clk) begin
         if (event_now[tag]) begin
-          prev_event_reg[tag] <= stamp_late_reg;
+          prev_event_reg[tag] <= event_stamp_reg[tag];
           if (both_second || (both_early && line_gap_reg[tag] < period_reg[tag]))
             period_reg[tag] <= line_gap_reg[tag];
-          if (both_last) last_event_reg[tag] <= stamp_late_reg;
+          if (both_last) last_event_reg[tag] <= event_stamp_reg[tag];
         end
       end
 
@@ -141,7 +221,7 @@ module gsn_top_events #(
           .clk    (clk),
           .wr_en  (rst_n & event_now[tag]),
           .wr_addr(both_rows_reg[tag][RING_W-1:0]),
-          .wr_data(stamp_late_reg),
+          .wr_data(event_stamp_reg[tag]),
           .rd_en  (rst_n & ring_rd_en & (ring_rd_tag == tag)),
           .rd_addr(ring_rd_row[RING_W-1:0]),
           .rd_data(ring_data[tag])

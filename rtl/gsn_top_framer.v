@@ -1,16 +1,19 @@
 `include "gsn_defs.vh"
 
-// Input framer of one eye. Beats enter a FIFO, each SOF beat with the
-// acceptance decision that gsn_top_accept made in its handshake cycle. We
-// deliver exactly W pixels a row and H rows a frame of an accepted frame to
-// the rectifier, padding short lines and frames and dropping what is too long,
-// and drop everything else.
+// Input framer of one eye. Beats enter a FIFO with the cycle they were taken
+// at the port, each SOF beat with the acceptance decision that gsn_top_accept
+// made in its handshake cycle. We deliver exactly W pixels a row and H rows a
+// frame of an accepted frame to the rectifier, padding short lines and frames
+// and dropping what is too long, and drop everything else. Each row that we
+// hand over carries the port cycle of the beat that completed it.
 module gsn_top_framer #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
     input clk,
     input rst_n,
+
+    input [`GSN_TIME_W-1:0] cycle,
 
     input  [`GSN_IN_W-1:0] s_axis_tdata,
     input                  s_axis_tvalid,
@@ -38,6 +41,7 @@ module gsn_top_framer #(
     output                   m_src_tag,
     output                   row_done,
     output                   row_done_tag,
+    output [`GSN_TIME_W-1:0] row_done_stamp,
 
     output reg err_short_line,
     output reg err_long_line,
@@ -46,6 +50,7 @@ module gsn_top_framer #(
 );
 
   localparam LUMA_W = `GSN_LUMA_W;
+  localparam TIME_W = `GSN_TIME_W;
   localparam ROW_W = `GSN_ROW_W;
   localparam COL_W = `GSN_COL_W;
   localparam LINE_WORDS = IMG_WIDTH / 4;
@@ -75,7 +80,7 @@ module gsn_top_framer #(
   // pixel of a frame may reach them before the frame is paired. At one pixel
   // every two cycles the SOF window brings 512 beats behind the SOF.
   localparam FIFO_DEPTH = 512;
-  localparam BEAT_W = LUMA_W + 4;
+  localparam BEAT_W = TIME_W + LUMA_W + 4;
   localparam SOFS_W = 3;
   localparam SOFS_MAX = (1 << SOFS_W) - 1;
   localparam [SOFS_W-1:0] SOFS_FULL = SOFS_MAX;
@@ -103,7 +108,7 @@ module gsn_top_framer #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (in_hs),
-      .push_data({sof_tag, sof_accept, s_axis_tlast, s_axis_tuser, s_axis_tdata[LUMA_W-1:0]}),
+      .push_data({cycle, sof_tag, sof_accept, s_axis_tlast, s_axis_tuser, s_axis_tdata[LUMA_W-1:0]}),
       .full     (fifo_full),
       .pop      (fifo_pop),
       .pop_data (fifo_data),
@@ -154,6 +159,7 @@ module gsn_top_framer #(
   wire main_last = main_reg[LUMA_W+1];
   wire main_accept_bit = main_reg[LUMA_W+2];
   wire main_tag = main_reg[LUMA_W+3];
+  wire [TIME_W-1:0] main_stamp = main_reg[BEAT_W-1-:TIME_W];
 
   // Cancelled SOFs
   // A cancel names the newest SOF of this eye, which is still queued because
@@ -189,6 +195,7 @@ module gsn_top_framer #(
   reg long_frame_seen_reg;
   reg pad_data_reg;
   reg [LUMA_W-1:0] last_luma_reg;
+  reg [TIME_W-1:0] pad_stamp_reg;
 
   // Output register
   reg out_valid_reg;
@@ -197,6 +204,7 @@ module gsn_top_framer #(
   reg [COL_W-1:0] out_col_reg;
   reg out_tag_reg;
   reg out_last_reg;
+  reg [TIME_W-1:0] out_stamp_reg;
 
   wire out_free = ~out_valid_reg | m_src_ready;
   wire col_penult = (col_reg == PENULT_COL);
@@ -274,6 +282,7 @@ module gsn_top_framer #(
   wire [ROW_W-1:0] emit_row = start_frame ? {ROW_W{1'b0}} : row_reg;
   wire emit_tag = start_frame ? main_tag : tag_reg;
   wire emit_col_last = ~start_frame & col_last_reg;
+  wire [TIME_W-1:0] emit_stamp = (pad_line_reg | pad_frame_reg) ? pad_stamp_reg : main_stamp;
   wire line_end = emit & emit_col_last;
   wire pad_frame_end = pad_frame_reg & line_end & row_last_reg;
 
@@ -358,6 +367,14 @@ module gsn_top_framer #(
     if (emit) last_luma_reg <= emit_luma;
   end
 
+  // Padded rows
+  // A padded row is stamped with the beat that made it short, the tlast of a
+  // short line or the SOF that cuts a line or a frame, because no later beat
+  // of the port belongs to it.
+  always @(posedge clk) begin
+    if (line_short || frame_short) pad_stamp_reg <= main_stamp;
+  end
+
   // Error events
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -413,6 +430,7 @@ module gsn_top_framer #(
       out_col_reg  <= emit_col;
       out_tag_reg  <= emit_tag;
       out_last_reg <= emit_col_last;
+      out_stamp_reg <= emit_stamp;
     end
   end
 
@@ -423,6 +441,7 @@ module gsn_top_framer #(
   assign m_src_tag = out_tag_reg;
   assign row_done = m_src_valid & m_src_ready & out_last_reg;
   assign row_done_tag = out_tag_reg;
+  assign row_done_stamp = out_stamp_reg;
 
   wire unused_ok = &{1'b0, s_axis_tdata[`GSN_IN_W-1:LUMA_W]};
 

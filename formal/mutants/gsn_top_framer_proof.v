@@ -10,6 +10,8 @@ module gsn_top_framer_proof #(
     input clk,
     input rst_n,
 
+    input [`GSN_TIME_W-1:0] cycle,
+
     input  [`GSN_IN_W-1:0] s_axis_tdata,
     input                  s_axis_tvalid,
     output                 s_axis_tready,
@@ -33,6 +35,7 @@ module gsn_top_framer_proof #(
     output                   m_src_tag,
     output                   row_done,
     output                   row_done_tag,
+    output [`GSN_TIME_W-1:0] row_done_stamp,
 
     output err_short_line,
     output err_long_line,
@@ -52,6 +55,7 @@ module gsn_top_framer_proof #(
   ) u_framer (
       .clk            (clk),
       .rst_n          (framer_rst_n),
+      .cycle          (cycle),
       .s_axis_tdata   (s_axis_tdata),
       .s_axis_tvalid  (s_axis_tvalid),
       .s_axis_tready  (s_axis_tready),
@@ -72,6 +76,7 @@ module gsn_top_framer_proof #(
       .m_src_tag      (m_src_tag),
       .row_done       (row_done),
       .row_done_tag   (row_done_tag),
+      .row_done_stamp (row_done_stamp),
       .err_short_line (err_short_line),
       .err_long_line  (err_long_line),
       .err_short_frame(err_short_frame),

@@ -166,9 +166,16 @@ def make_case(args):
         reaches = [reach_of(kind, row) for row in range(height)]
         schedule.append((accept, "A", tag, 0, 0))
         for source, event in enumerate(events):
-            # The right eye finishes a few cycles after the left one
-            schedule.append((event + FRAMER_LATENCY - 3, "L", tag, source, 0))
-            schedule.append((event + FRAMER_LATENCY, "R", tag, source, 0))
+            # Each pulse carries the port cycle of its row's last beat, and the
+            # later of the two is the event. The hand-overs follow the ports by
+            # 0 to 3 cycles more on each eye, so that the eyes come in either
+            # order, together or a cycle apart, and the later stamp is on
+            # either eye.
+            left_delay = source % 4
+            right_delay = (source // 2) % 4
+            left_port, right_port = (event - 3, event) if source % 2 == 0 else (event, event - 5)
+            schedule.append((left_port + FRAMER_LATENCY + left_delay, "L", tag, source, left_port))
+            schedule.append((right_port + FRAMER_LATENCY + right_delay, "R", tag, source, right_port))
         starts, words = datapath.frame(events, reaches, line_period(events))
         for row in range(height):
             schedule.append((starts[row], "S", tag, row, reaches[row]))

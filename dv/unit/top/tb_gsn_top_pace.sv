@@ -36,8 +36,10 @@ module tb_gsn_top_pace;
                         int'(cycle) < hold_start + hold_cycles);
   logic row_done_left = 1'b0;
   logic row_done_left_tag = 1'b0;
+  logic [TIME_W-1:0] row_done_left_stamp = '0;
   logic row_done_right = 1'b0;
   logic row_done_right_tag = 1'b0;
+  logic [TIME_W-1:0] row_done_right_stamp = '0;
   logic clear = 1'b0;
   logic clear_tag = 1'b0;
   logic [ROW_W-1:0] rows_done0, rows_done1;
@@ -55,8 +57,10 @@ module tb_gsn_top_pace;
       .cycle             (cycle),
       .row_done_left     (row_done_left),
       .row_done_left_tag (row_done_left_tag),
+      .row_done_left_stamp(row_done_left_stamp),
       .row_done_right    (row_done_right),
       .row_done_right_tag(row_done_right_tag),
+      .row_done_right_stamp(row_done_right_stamp),
       .clear             (clear),
       .clear_tag         (clear_tag),
       .rows_done0        (rows_done0),
@@ -186,6 +190,8 @@ module tb_gsn_top_pace;
   endfunction
 
   // Stimulus, loaded before reset
+  // The last field of a schedule line is the reach of a started row, and the
+  // port cycle of a row event's last beat.
   int sched_when[$], sched_kind[$], sched_tag[$], sched_row[$], sched_reach[$];
   int ahead_when[$], ahead_tag_list[$], ahead_row_list[$], ahead_reach_list[$];
   int word_tag[$], word_row[$], word_first[$], word_step[$], word_reserve[$];
@@ -255,10 +261,12 @@ module tb_gsn_top_pace;
           1: begin
             left = 1'b1;
             row_done_left_tag <= sched_tag[sched_index][0];
+            row_done_left_stamp <= TIME_W'(sched_reach[sched_index]);
           end
           2: begin
             right = 1'b1;
             row_done_right_tag <= sched_tag[sched_index][0];
+            row_done_right_stamp <= TIME_W'(sched_reach[sched_index]);
           end
           default: begin
             push = 1'b1;
