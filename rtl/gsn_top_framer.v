@@ -105,14 +105,16 @@ module gsn_top_framer #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(BEAT_W)
   ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (in_hs),
-      .push_data({cycle, sof_tag, sof_accept, s_axis_tlast, s_axis_tuser, s_axis_tdata[LUMA_W-1:0]}),
-      .full     (fifo_full),
-      .pop      (fifo_pop),
-      .pop_data (fifo_data),
-      .empty    (fifo_empty)
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(in_hs),
+      .push_data({
+        cycle, sof_tag, sof_accept, s_axis_tlast, s_axis_tuser, s_axis_tdata[LUMA_W-1:0]
+      }),
+      .full(fifo_full),
+      .pop(fifo_pop),
+      .pop_data(fifo_data),
+      .empty(fifo_empty)
   );
 
   // Head of the FIFO
@@ -425,11 +427,11 @@ module gsn_top_framer #(
 
   always @(posedge clk) begin
     if (out_free && emit) begin
-      out_luma_reg <= emit_luma;
-      out_row_reg  <= emit_row;
-      out_col_reg  <= emit_col;
-      out_tag_reg  <= emit_tag;
-      out_last_reg <= emit_col_last;
+      out_luma_reg  <= emit_luma;
+      out_row_reg   <= emit_row;
+      out_col_reg   <= emit_col;
+      out_tag_reg   <= emit_tag;
+      out_last_reg  <= emit_col_last;
       out_stamp_reg <= emit_stamp;
     end
   end
