@@ -1563,7 +1563,7 @@ package gsn_tb_pkg;
       gsn_rect_check::height = height;
       gsn_rect_check::tracker = tracker;
       gsn_event_check::tracker = tracker;
-      gsn_event_check::enabled = run_case.get("check_events") != 0;
+      gsn_event_check::enabled = run_case.get("check_events") != 0 || run_case.get("check_pace") != 0;
       tracker.reset();
       left = new(left_if, "left eye", 0, tracker, 11 + seed);
       right = new(right_if, "right eye", 1, tracker, 13 + seed);

@@ -464,7 +464,7 @@ def seam_future(seed, outdir):
              axi_rd_latency=400, frame_blank=4 * 3968, **LAG)
     seam_case(c, seed)
     info = c.build(outdir)
-    add_config(outdir, lag_register_slack=0, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=2 * grid_bursts(c), check_events=1, **LAG_AXI)
     return info
 
 
@@ -615,7 +615,7 @@ def lag_case(seed, outdir, name, description, left_rows, right_rows, line_blank=
     set_grids(c, left, right)
     c.add_scene(random_scene(c, seed))
     info = c.build(outdir)
-    add_config(outdir, lag_register_slack=0, **LAG_AXI)
+    add_config(outdir, lag_register_slack=0, check_events=1, **LAG_AXI)
     return info
 
 
@@ -756,7 +756,9 @@ def lag_layout_identity(seed, outdir):
              **LAYOUT)
     today(c)
     c.add_scene(random_scene(c, seed))
-    return c.build(outdir)
+    info = c.build(outdir)
+    add_config(outdir, check_events=1)
+    return info
 
 
 @case("lag_layout_shift_up_future")
@@ -1390,7 +1392,7 @@ def gate_hold_lag(seed, outdir):
     start = int(c.simulate().output_frames()[0].deadline[10]) - c.width
     info = c.build(outdir)
     add_config(outdir, out_hold_start=start, out_hold_cycles=120 * c.line_period, expect_input_stall=1,
-               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0, check_events=1)
     return info
 
 
