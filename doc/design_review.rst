@@ -579,12 +579,14 @@ each unit, the runs from unknown values, the mutant table and a measurement of
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-C1   The engine's source rows are stamped at the      Medium   Open. Stamp the row at port acceptance, or carry   None yet (known issues)
-     framer's hand-over to the rectifier less 4                the port cycle through the FIFO
-     cycles, not at the ports, so E(s) is late by the
-     framer FIFO's delay when the rectifier holds the
-     input, and the lag at the ports can exceed 16P
-     by that delay (found by reading, not run)
+C1   The engine's source rows were stamped at the     Medium   Every beat carries its port cycle through the      ``tb_tall_port_events`` (failed before the
+     framer's hand-over to the rectifier less 4                FIFO, a padded row takes the cycle of the beat     fix), the ``check_events`` compare in the
+     cycles, not at the ports, so E(s) was late by             that cut it short, and the events unit takes the   lag cases, ``a_events_stamp``, the
+     the framer FIFO's delay when the rectifier held           later stamp of the two eyes, the first one from a  ``pace_*`` runs
+     the input, and the lag at the ports could exceed          ring per tag
+     16P by that delay (found by reading). At one
+     pixel per cycle on 160-row frames MAX_ROW_LAG
+     read 5,705 against 6,727 measured at the ports
 C2   With the identity map every row after row 0 of a Medium   Open. The deadline proof now covers every row with ``engine:deadline`` (``make formal``)
      frame carries the late-row term, and neither the          or without the term, but only that it never leaves
      proof nor its twin bounds the wait of such a              early

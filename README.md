@@ -205,7 +205,6 @@ that was not run.
 | Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
 | Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 3 ps of estimated slack. Before repair the worst path is the pacer's buffer write address with a fan-out of 61 (768 ps short), and the latest path after repair runs through the target engine's floor products. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL. The merged tree of this release was not synthesized |
-| Row events stamped behind the framer | Weakness | A source row's event time is taken where the framer hands it to the rectifier, less 4 cycles, not at the port. While the rectifier holds the input, the framer's FIFO delays that hand-over, and the schedule and `MAX_ROW_LAG` work from a later E than the port shows, so the lag at the ports can exceed 16P by the FIFO's delay (design review C1, found by reading, not run) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49 |
 | Late-row bound in the checker | Weakness | The case checker applies the late-row bound of the specification except its extra W for maps whose rows can't stream (read right to left), which no lag case uses. A paused source line (design review K17) and such maps (K21) have no lag case. The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
