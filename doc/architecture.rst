@@ -431,9 +431,11 @@ that cut it short. The events unit takes the later of the two eyes' stamps as
 E(s). Whichever eye delivers a row first leaves its stamp in a small ring per
 tag (128 rows, or the frame height rounded up to a power of two below that),
 and the other eye reads it a cycle ahead of its own pulse being counted, so
-the event is ready when the counts show it. The 64-row cache and the FIFO
-keep an eye well short of 128 rows ahead of the other, which ``a_events_lead``
-checks in every top-level test.
+the event is ready when the counts show it. The ring holds a whole frame of
+up to 128 rows, where one eye may deliver every row before the other
+starts (the FIFO takes 42 rows at 12 columns). In taller frames the 64-row
+cache and the FIFO keep an eye well short of 128 rows ahead of the other,
+which ``a_events_lead`` checks in every top-level test.
 
 Lag targets and output buffer
 -----------------------------

@@ -38,14 +38,22 @@ module gsn_top_events_checker #(
     event_stamp = '{event_stamp0, event_stamp1};
   end
 
+  // The unit's reset comes through a register of gsn_top, so its state is
+  // checked only once that reset has been seen.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Stamps of every delivered row, per eye and tag
   logic [31:0] left_stamps[2][IMG_HEIGHT];
   logic [31:0] right_stamps[2][IMG_HEIGHT];
 
   always_ff @(posedge clk) begin
-    if (rst_n && left_reg && int'(left_rows[left_tag_reg]) < IMG_HEIGHT)
+    if (rst_n && reset_seen && left_reg && int'(left_rows[left_tag_reg]) < IMG_HEIGHT)
       left_stamps[left_tag_reg][RowIndexW'(left_rows[left_tag_reg])] <= left_stamp_reg;
-    if (rst_n && right_reg && int'(right_rows[right_tag_reg]) < IMG_HEIGHT)
+    if (rst_n && reset_seen && right_reg && int'(right_rows[right_tag_reg]) < IMG_HEIGHT)
       right_stamps[right_tag_reg][RowIndexW'(right_rows[right_tag_reg])] <= right_stamp_reg;
   end
 
@@ -56,13 +64,15 @@ module gsn_top_events_checker #(
 
   for (genvar tag = 0; tag < 2; tag++) begin : g_tag
     // One eye ahead
-    // The first eye's stamps wait in a ring of RingRows rows, so neither eye
-    // may run that far ahead of the other within a tag.
+    // The first eye's stamps wait in a ring of RingRows rows. A frame of at
+    // most RingRows rows fits it whole, and in a taller one neither eye may
+    // run that far ahead of the other within a tag.
     wire [11:0] ahead = (left_rows[tag] > right_rows[tag]) ? left_rows[tag] - right_rows[tag] :
         right_rows[tag] - left_rows[tag];
 
     a_events_lead :
-    assert property (@(posedge clk) disable iff (!rst_n) ahead < 12'(RingRows))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        IMG_HEIGHT <= RingRows || ahead < 12'(RingRows))
     else $error("%m: tag %0d, left eye at row %0d and right eye at row %0d", tag, left_rows[tag], right_rows[tag]);
 
     // Event time
@@ -70,7 +80,7 @@ module gsn_top_events_checker #(
     wire [31:0] expected = later(left_stamps[tag][RowIndexW'(both_rows[tag])], right_stamps[tag][RowIndexW'(both_rows[tag])]);
 
     a_events_stamp :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         event_now[tag] && int'(both_rows[tag]) < IMG_HEIGHT |-> event_stamp[tag] == expected)
     else $error("%m: tag %0d row %0d has E = %0d, the later stamp is %0d (left %0d, right %0d)", tag,
                 both_rows[tag], event_stamp[tag], expected, left_stamps[tag][RowIndexW'(both_rows[tag])],
