@@ -628,6 +628,28 @@ module gsn_formal_engine_checker #(
         $sampled(cycle),
         $sampled(row_deadline)
     );
+
+  // First pixel of a row with the late-row term
+  // Such a row's first pixel is due once the row before has ended, its word
+  // is stored and the cycle has reached its deadline less 2(W - 1), the
+  // deadline taking K from that row's end. It may wait as long as any other
+  // first pixel.
+  wire late_first_due = target_held && target_step_one && prev_end_valid && out_col == '0 && stores > beats &&
+      !cycle_before(cycle, deadline - FirstLead);
+  int unsigned late_wait_cycles;
+  int unsigned late_first_checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !late_first_due || m_axis_out_tvalid) late_wait_cycles <= 0;
+    else late_wait_cycles <= late_wait_cycles + 1;
+    if (!rst_n) late_first_checked <= 0;
+    else if (late_first_due && beat) late_first_checked <= late_first_checked + 1;
+  end
+
+  a_engine_late_first_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) late_wait_cycles <= FirstWaitMax)
+  else $error("%m: first pixel of row %0d due at its deadline %0d less 2(W - 1) for %0d cycles without tvalid",
+              out_row, deadline, late_wait_cycles);
   // Run report, read by make formal-sva
   int unsigned report_cycles;
   always_ff @(posedge clk) begin
@@ -638,13 +660,15 @@ module gsn_formal_engine_checker #(
     end
   end
 
-  final
+  final begin
     $display(
         "SVA twin gsn_formal_engine_checker %m: %0d cycles, %0d pixels, %0d rows checked for the drain time",
         report_cycles,
         beats,
         drain_checked
     );
+    $display("%m: %0d first pixels of rows with the late-row term checked for their wait", late_first_checked);
+  end
 endmodule
 
 bind gsn_top gsn_formal_engine_checker #(
