@@ -167,6 +167,7 @@ describes; the others name their own run.
 | Pair pitch, back-to-back pairs | 4W | exactly 4W at W = 12, 24, 32 and 640 | `make test ONLY='census_unit_w12 census_unit_w24 census_unit_w32 census_unit_w640'` |
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep | `make test ONLY=rect_rate` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
+| Row events with the input held at the source cache (32 x 160, one pixel per cycle, no blanking) | `MAX_ROW_LAG` equal to the lag at the ports, every E(s) equal to the ports' | both 6,727 cycles, 320 row events equal to the ports | `make test ONLY=tb_tall_port_events` |
 | Paused and slow input lines (a 3,000-cycle pause inside a line, a pixel every 6 cycles) | words exact | bit-exact | `make test ONLY='tb_line_pause_identity_small tb_line_slow_grid_mid'` |
 | Previous-map words late across three frame seams, 1920 columns, read latency 400 | none | none of 92,160 | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
