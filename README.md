@@ -202,7 +202,7 @@ that was not run.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Data corruption, and cases beyond the specification | Top-level cases of the write gate's windows found one fault, now fixed (design review V8: a cancel of a later frame withdrew the reach answers of the current one). Four cases still fail. With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the later frames are discarded as unpaired. The specification allows that, but the cases expect the frames, so their expectations must follow the specification (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`, review V9; frame 0 is exact in each and the runs stop on the watchdog). With the left grid's reads held, the 16 outstanding reads block the right grid as well, the right eye is held inside the source row that would make its rows underruns, and frame 0 leaves 7,562 wrong words in rows 58 to 71 before frame 1 is discarded (`tb_rect_left_grid_underrun_held`, review V10, a gap in the specification, a release test). Every refused beat of the four cases meets the hold rule |
-| Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
+| Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
 | Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 3 ps of estimated slack. Before repair the worst path is the pacer's buffer write address with a fan-out of 61 (768 ps short), and the latest path after repair runs through the target engine's floor products. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL. The merged tree of this release was not synthesized |
