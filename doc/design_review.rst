@@ -587,17 +587,16 @@ C1   The engine's source rows were stamped at the     Medium   Every beat carrie
      16P by that delay (found by reading). At one
      pixel per cycle on 160-row frames MAX_ROW_LAG
      read 5,705 against 6,727 measured at the ports
-C2   With the identity map every row after row 0 of a Medium   Open in the proof, which shows only that such a    ``engine:deadline`` (``make formal``),
-     frame carries the late-row term, and neither the          pixel never leaves early. The twin                 ``a_engine_late_first_wait`` in every
-     proof nor its twin bounded the wait of such a             ``a_engine_late_first_wait`` bounds the wait in    top-level test, no case of the five-cycle
-     row's first pixel                                         simulation. The pixel is due from its deadline     wait
-                                                               less 2(W - 1), with K taken from the previous
-                                                               row's end, once that row has ended and its word is
-                                                               stored, and it may wait three cycles like any
-                                                               other first pixel. By reasoning, a row whose U16
-                                                               lies less than 2W - 1 cycles after the previous
-                                                               row's end and has not passed waits about five
-                                                               cycles for the pacer's K (known issues)
+C2   With the identity map every row after row 0 of a Medium   Open. The proof shows only that such a pixel never ``tb_late_first_short_frame`` (known
+     frame carries the late-row term, and neither the          leaves early. The twin                             issue), ``a_engine_late_first_wait`` in
+     proof nor its twin bounded the wait of such a             ``a_engine_late_first_wait`` bounds the wait in    every other top-level test,
+     row's first pixel. The new twin then showed the           simulation: the pixel is due from its deadline     ``engine:deadline``
+     padded row 23 of a short frame (its E shared              less 2(W - 1), with K taken from the previous
+     with row 22) waiting four cycles for the pacer's          row's end, once that row has ended and its word is
+     K                                                         stored, and it may wait three cycles like any
+                                                               other first pixel. The pacer needs about five
+                                                               cycles for K, so the short-frame cases run with
+                                                               the twin off
 C3   The drain-time proof of the pacer, restated for  Medium   Open. It runs in ``make formal-long``, where it    ``a_engine_drain`` in
      the five-rule deadline, ends undecided after 900          fails, and its twin ``a_engine_drain`` checks      ``tb_lag_proof_identity``, ``tb_map`` and
      s of k-induction with either solver                       every row that meets its assumptions in simulation ``make formal-sva``

@@ -208,7 +208,7 @@ that was not run.
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 3 ps of estimated slack. Before repair the worst path is the pacer's buffer write address with a fan-out of 61 (768 ps short), and the latest path after repair runs through the target engine's floor products. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL. The merged tree of this release was not synthesized |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49 |
-| First pixel after a late row | Weakness | The pacer works out a row's late-row term K in about five cycles after the row before it ends. A row whose U16 lies less than 2W - 1 cycles after that end and has not yet passed has its first pixel due at once by the specification, and it can leave up to about five cycles later (design review C2, found by reasoning). No test reaches such a row. `a_engine_late_first_wait` bounds the wait of these first pixels to three cycles in every top-level test, and the proofs don't bound it |
+| First pixel after a late row | Known failing | The pacer works out a row's late-row term K in about five cycles after the row before it ends. A row whose deadline less 2(W - 1) lies within those cycles has its first pixel due at once by the specification, and it leaves a few cycles later (design review C2). `tb_late_first_short_frame` shows it on the padded rows of a short frame, which share one E: the first pixel of row 23 waits four cycles and `a_engine_late_first_wait` stops the run. By reasoning a late row whose U16 lies less than 2W - 1 cycles after the previous row's end does the same. The short-frame cases `tb_err_l_short_frame` and `tb_err_r_short_frame` run with this twin off, every other top-level test with it on, and the proofs don't bound the wait |
 | Late-row bound in the checker | Weakness | The case checker applies the late-row bound of the specification except its extra W for maps whose rows can't stream (read right to left), which no lag case uses. A paused source line (design review K17) and such maps (K21) have no lag case. The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Of the late-grid cases at 1920 x 72 (release tests), `tb_rect_left_grid_underrun_held` holds the input and is checked, but `tb_rect_late_grid_held_future` never refuses a beat, so its hold is not exercised. The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
