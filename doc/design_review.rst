@@ -595,16 +595,26 @@ each unit, the runs from unknown values, the mutant table and a measurement of
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-C1   The engine's source rows are stamped at the      Medium   Open. Stamp the row at port acceptance, or carry   None yet (known issues)
-     framer's hand-over to the rectifier less 4                the port cycle through the FIFO
-     cycles, not at the ports, so E(s) is late by the
-     framer FIFO's delay when the rectifier holds the
-     input, and the lag at the ports can exceed 16P
-     by that delay (found by reading, not run)
-C2   With the identity map every row after row 0 of a Medium   The drain proof bounds the end of every row, with  ``pacer:drain`` and its four layers
-     frame carries the late-row term, and neither the          or without the term, by its deadline, under the    (``make formal-long``), ``a_engine_drain``,
-     proof nor its twin bounds the wait of such a              drain assumptions; ``engine:deadline`` keeps the   ``engine:deadline`` (``make formal``)
-     row's first pixel                                         rule that no row leaves early
+C1   The engine's source rows were stamped at the     Medium   Every beat carries its port cycle through the      ``tb_tall_port_events`` (failed before the
+     framer's hand-over to the rectifier less 4                FIFO, a padded row takes the cycle of the beat     fix), the ``check_events`` compare in the
+     cycles, not at the ports, so E(s) was late by             that cut it short, and the events unit takes the   lag cases, ``a_events_stamp``, the
+     the framer FIFO's delay when the rectifier held           later stamp of the two eyes, the first one from a  ``pace_*`` runs
+     the input, and the lag at the ports could exceed          ring per tag
+     16P by that delay (found by reading). At one
+     pixel per cycle on 160-row frames MAX_ROW_LAG
+     read 5,705 against 6,727 measured at the ports
+C2   With the identity map every row after row 0 of a Medium   Open for the first pixel. The drain proof bounds   tb_late_first_short_frame (known issue),
+     frame carries the late-row term, and neither the          the end of every row, with or without the term, by a_engine_late_first_wait in every other
+     proof nor its twin bounded the wait of such a             its deadline under the drain assumptions, and      top-level test, pacer:drain and its four
+     row's first pixel. The new twin then showed the           engine:deadline keeps the rule that no row leaves  layers (make formal-long), engine:deadline
+     padded row 23 of a short frame (its E shared              early. The twin a_engine_late_first_wait bounds    (make formal)
+     with row 22) waiting four cycles for the pacer's          the first pixel's wait in simulation: it is due
+     K                                                         from its deadline less 2(W - 1), with K taken from
+                                                               the previous row's end, once that row has ended
+                                                               and its word is stored, and it may wait three
+                                                               cycles like any other first pixel. The pacer needs
+                                                               about five cycles for K, so the short-frame cases
+                                                               run with the twin off
 C3   The drain-time proof of the pacer, restated for  Medium   Its invariants were restated to close in one step  ``pacer:drain_entry``, ``drain_words``,
      the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
      s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal-long``, all

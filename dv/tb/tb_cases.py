@@ -279,6 +279,24 @@ def tall_no_blanking(seed, outdir):
     return info
 
 
+@case("tall_port_events")
+def tall_port_events(seed, outdir):
+    # At one pixel per cycle the source cache fills and the rectifier holds the input, so the
+    # last beat of every row waits in the framer's FIFO for up to 512 beats. MAX_ROW_LAG must
+    # still count from the cycle that beat was taken at the ports, as the testbench does.
+    c = Case("tall_port_events", "160 rows at one pixel per cycle without blanking, the inputs held "
+             "back at the source cache: MAX_ROW_LAG equals the largest lag measured from the ports.",
+             pixel_gap=1, line_blank=0, frame_blank=0, check_tready=0, **TALL)
+    c.done_slack = 50000
+    today(c)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    info = c.build(outdir)
+    add_config(outdir, expect_input_stall=1, lag_register_slack=0, check_lag_limit=0, check_lag_step=0,
+               check_lag_rule=0, check_events=1)
+    return info
+
+
 def rect_case(name, description, **cfg):
     """Identity grids in memory and RECT_EN: the output is the unrectified one."""
     c = Case(name, description, future=True, **cfg)
@@ -473,7 +491,7 @@ def seam_future(seed, outdir):
              axi_rd_latency=400, frame_blank=4 * 3968, **LAG)
     seam_case(c, seed)
     info = c.build(outdir)
-    add_config(outdir, lag_register_slack=0, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    add_config(outdir, lag_register_slack=0, min_read_bursts=2 * grid_bursts(c), check_events=1, **LAG_AXI)
     return info
 
 
@@ -624,7 +642,7 @@ def lag_case(seed, outdir, name, description, left_rows, right_rows, line_blank=
     set_grids(c, left, right)
     c.add_scene(random_scene(c, seed))
     info = c.build(outdir)
-    add_config(outdir, lag_register_slack=0, **LAG_AXI)
+    add_config(outdir, lag_register_slack=0, check_events=1, **LAG_AXI)
     return info
 
 
@@ -765,7 +783,9 @@ def lag_layout_identity(seed, outdir):
              **LAYOUT)
     today(c)
     c.add_scene(random_scene(c, seed))
-    return c.build(outdir)
+    info = c.build(outdir)
+    add_config(outdir, check_events=1)
+    return info
 
 
 @case("lag_layout_shift_up_future")
@@ -1539,7 +1559,7 @@ def gate_hold_lag(seed, outdir):
     start = int(c.simulate().output_frames()[0].deadline[10]) - c.width
     info = c.build(outdir)
     add_config(outdir, out_hold_start=start, out_hold_cycles=120 * c.line_period, expect_input_stall=1,
-               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0, check_events=1)
     return info
 
 

@@ -36,8 +36,10 @@ module tb_gsn_top_pace;
                         int'(cycle) < hold_start + hold_cycles);
   logic row_done_left = 1'b0;
   logic row_done_left_tag = 1'b0;
+  logic [TIME_W-1:0] row_done_left_stamp = '0;
   logic row_done_right = 1'b0;
   logic row_done_right_tag = 1'b0;
+  logic [TIME_W-1:0] row_done_right_stamp = '0;
   logic clear = 1'b0;
   logic clear_tag = 1'b0;
   logic [ROW_W-1:0] rows_done0, rows_done1;
@@ -50,27 +52,29 @@ module tb_gsn_top_pace;
   gsn_top_events #(
       .IMG_HEIGHT(H)
   ) u_events (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cycle             (cycle),
-      .row_done_left     (row_done_left),
-      .row_done_left_tag (row_done_left_tag),
-      .row_done_right    (row_done_right),
-      .row_done_right_tag(row_done_right_tag),
-      .clear             (clear),
-      .clear_tag         (clear_tag),
-      .rows_done0        (rows_done0),
-      .rows_done1        (rows_done1),
-      .last_event0       (last_event0),
-      .last_event1       (last_event1),
-      .period0           (period0),
-      .period1           (period1),
-      .newest_event0     (newest_event0),
-      .newest_event1     (newest_event1),
-      .ring_rd_en        (ring_rd_en),
-      .ring_rd_tag       (ring_rd_tag),
-      .ring_rd_row       (ring_rd_row),
-      .ring_rd_data      (ring_rd_data)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cycle               (cycle),
+      .row_done_left       (row_done_left),
+      .row_done_left_tag   (row_done_left_tag),
+      .row_done_left_stamp (row_done_left_stamp),
+      .row_done_right      (row_done_right),
+      .row_done_right_tag  (row_done_right_tag),
+      .row_done_right_stamp(row_done_right_stamp),
+      .clear               (clear),
+      .clear_tag           (clear_tag),
+      .rows_done0          (rows_done0),
+      .rows_done1          (rows_done1),
+      .last_event0         (last_event0),
+      .last_event1         (last_event1),
+      .period0             (period0),
+      .period1             (period1),
+      .newest_event0       (newest_event0),
+      .newest_event1       (newest_event1),
+      .ring_rd_en          (ring_rd_en),
+      .ring_rd_tag         (ring_rd_tag),
+      .ring_rd_row         (ring_rd_row),
+      .ring_rd_data        (ring_rd_data)
   );
 
   // Started rows
@@ -186,6 +190,8 @@ module tb_gsn_top_pace;
   endfunction
 
   // Stimulus, loaded before reset
+  // The last field of a schedule line is the reach of a started row, and the
+  // port cycle of a row event's last beat.
   int sched_when[$], sched_kind[$], sched_tag[$], sched_row[$], sched_reach[$];
   int ahead_when[$], ahead_tag_list[$], ahead_row_list[$], ahead_reach_list[$];
   int word_tag[$], word_row[$], word_first[$], word_step[$], word_reserve[$];
@@ -255,10 +261,12 @@ module tb_gsn_top_pace;
           1: begin
             left = 1'b1;
             row_done_left_tag <= sched_tag[sched_index][0];
+            row_done_left_stamp <= TIME_W'(sched_reach[sched_index]);
           end
           2: begin
             right = 1'b1;
             row_done_right_tag <= sched_tag[sched_index][0];
+            row_done_right_stamp <= TIME_W'(sched_reach[sched_index]);
           end
           default: begin
             push = 1'b1;

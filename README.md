@@ -176,6 +176,7 @@ describes; the others name their own run.
 | Pair pitch, back-to-back pairs | 4W | exactly 4W at W = 12, 24, 32 and 640 | `make test ONLY='census_unit_w12 census_unit_w24 census_unit_w32 census_unit_w640'` |
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep | `make test ONLY=rect_rate` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
+| Row events with the input held at the source cache (32 x 160, one pixel per cycle, no blanking) | `MAX_ROW_LAG` equal to the lag at the ports, every E(s) equal to the ports' | both 6,727 cycles, 320 row events equal to the ports | `make test ONLY=tb_tall_port_events` |
 | Paused and slow input lines (a 3,000-cycle pause inside a line, a pixel every 6 cycles) | words exact | bit-exact | `make test ONLY='tb_line_pause_identity_small tb_line_slow_grid_mid'` |
 | Previous-map words late across three frame seams, 1920 columns, read latency 400 | none | none of 92,160 | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
@@ -209,13 +210,13 @@ two-port RAMs and a gate-level case that was not run.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
-| Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
+| Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). Nine of the 16 layouts are from earlier runs, and the whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 1 ps of estimated slack, and the latest path after repair runs through the target engine's floor products. Before repair the worst path runs from the left rectifier's ring tail into its reach decode (1,700 ps short with ideal clocks and unbuffered nets). Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
-| Row events stamped behind the framer | Weakness | A source row's event time is taken where the framer hands it to the rectifier, less 4 cycles, not at the port. While the rectifier holds the input, the framer's FIFO delays that hand-over, and the schedule and `MAX_ROW_LAG` work from a later E than the port shows, so the lag at the ports can exceed 16P by the FIFO's delay (design review C1, found by reading, not run) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks of `make formal-long`) are each proven unbounded, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof), groups of rows that share a source row, and the event stamp at the ports (design review C1). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
+| First pixel after a late row | Known failing | The pacer works out a row's late-row term K in about five cycles after the row before it ends. A row whose deadline less 2(W - 1) lies within those cycles has its first pixel due at once by the specification, and it leaves a few cycles later (design review C2). `tb_late_first_short_frame` shows it on the padded rows of a short frame, which share one E: the first pixel of row 23 waits four cycles and `a_engine_late_first_wait` stops the run. By reasoning a late row whose U16 lies less than 2W - 1 cycles after the previous row's end does the same. The short-frame cases `tb_err_l_short_frame` and `tb_err_r_short_frame` run with this twin off, every other top-level test with it on, and the proofs don't bound the wait |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Previous map behind held grid reads | Weakness | While the memory holds one grid's reads, that grid keeps 8 of the 16 reads, so the previous map gets 7 or 8 against the 12.5 it needs at the fastest pixel rate with a read latency of 400 cycles. Its in-order prefetch then falls behind at the first costed row and never catches up: with the left grid held through frame 0 at 1920 x 72, 136,134 of its 138,240 words are late (`tb_read_left_held_prev`), and with both grids held the previous map gets 32 of the frame's 8,640 bursts and 137,728 words are late (`tb_read_grids_held_prev`). Words stay exact, the late ones get no bonus and count in `PREV_UNDERRUNS`. Design review L1 and L2 give the fix we suggest |
