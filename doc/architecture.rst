@@ -431,7 +431,7 @@ blanking keep ``tready`` high.
 A beat may wait in that FIFO for as long as the rectifier holds its input, so
 the row events can't be taken where the framer hands a row over. Every beat
 enters the FIFO with the cycle it was accepted at the port, 32 bits beside its
-16, which still fit the four 128 x 64 macros of the FIFO at full size. The
+16, which still fit the 64-bit words of the FIFO's register files. The
 framer hands each row's last pixel over with the stamp of the beat that
 completed the row, or, for a padded row, of the ``tlast`` or start of frame
 that cut it short. The events unit takes the later of the two eyes' stamps as
