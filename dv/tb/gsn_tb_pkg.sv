@@ -1477,6 +1477,7 @@ package gsn_tb_pkg;
     gsn_apb_master apb;
     longint now;
     longint timeout;
+    longint progress;
     bit last_rst_n;
     bit finished;
     bit final_ops_added;
@@ -1499,6 +1500,7 @@ package gsn_tb_pkg;
                                  run_case.get("num_disp"), build_width, build_height, build_disp));
       width = build_width;
       height = build_height;
+      if (!$value$plusargs("progress=%d", progress)) progress = 0;
       axi_seed = run_case.get("axi_seed") + 7919 * seed;
       out_seed = run_case.get("out_ready_seed") + 7919 * seed;
 
@@ -1584,6 +1586,8 @@ package gsn_tb_pkg;
         memory.sample(now, rst_n);
         apb.sample(now);
         if (apb.state == gsn_apb_master::DONE) finish_script();
+        if (progress > 0 && now > 0 && now % progress == 0)
+          gsn_log::note($sformatf("progress: %0d words out, %0d wrong", board.observed, board.mismatches));
         if (now >= timeout) begin
           gsn_log::error($sformatf("watchdog: %0d cycles", timeout));
           finish();
