@@ -600,9 +600,9 @@ C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gate
 C6   The simulation-only initial value of the         Low      Initial value removed; the checkers of the late    Top-level and unit tests, ``make formal-
      registered unit resets let simulation start               units wait for their own reset, the RAM checkers   sva``
      differently from the netlist                              skip the first two edges
-C7   The pacer's buffer write address drives a fan-   Medium   Open; synthesis repairs it, leaving +3 ps          ``make synth``
-     out of 61 unbuffered, the worst path before               estimated
-     repair at full size (-768 ps)
+C7   The pacer's buffer write address drives a fan-   Medium   Open; synthesis repairs it, leaving +9 ps          ``make synth``
+     out of 61 unbuffered, the second worst path               estimated (C15)
+     before repair at full size (-768 ps)
 C8   Detailed routing cannot close on the M4 pin edge High     Open. A halo of 2, 5 or 10 um does not help, nor   ``make pnr-check`` (fails on those units)
      of ``fakeregfile_128x64``, whose pins are 0.144           would a reduced size; the RAM wrapper must map
      um apart with the macro's supply rail 0.024 um            those arrays to another shape
@@ -628,4 +628,11 @@ C13  The test step's summary piped ``sort`` into      High     The last stage re
 C14  ``make test ONLY=name`` skipped a name that      Low      A pattern of ``ONLY`` that names no test fails the ``make test ONLY=tb_no_such_test`` fails
      matched no test without a word, so a misspelt             run
      test looked run
+C15  The grid unit's ``frame_head`` register of each  Medium   Open; synthesis repairs it, leaving +9 ps          ``make synth`` (its ``paths.txt``)
+     rectifier fans out to 32 pins and reaches the             estimated
+     bound unit's ``dec_reach`` through a carry chain
+     and an inverter that drives 36 pins. It is the
+     worst path before repair in the latest full-size
+     run, -841 ps on the right eye and -715 ps on the
+     left
 ==== ================================================ ======== ================================================== ==========================================

@@ -174,8 +174,8 @@ describes; the others name their own run.
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (same run) | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel (same run) | `make quality-model` |
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` (a release test since that run) |
-| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +3 ps estimated after repair; before repair the worst path is 768 ps short (the pacer's buffer write address, fan-out 61). Run on the tree before the target engine's floor change and the rectifier fixes of this release | `make synth` |
-| Cells and area, full size | | 620,817 cells (150,560 registers), 1,037,235 um2 of which 965 macros take 943,706 (same run) | `make synth` |
+| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +9 ps estimated after repair; before repair the worst path is 841 ps short (the right rectifier grid's `frame_head` register, fan-out 32, to its bound unit's `dec_reach`, design review C15) and the pacer's buffer write address is next at 768 ps. Run on the RTL of this release | `make synth` |
+| Cells and area, full size | | 620,743 cells (150,561 registers), 1,037,262 um2 of which 965 macros take 943,706 (same run) | `make synth` |
 | Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by 10 of 16 units (regs, dma, select, lrc, cost, agg and the top's acceptance, sequencer, queue and events units); not met by the target engine, framers, pacer, rectifier, census and refinement, which fail detailed routing on the pin edges of `fakeregfile_128x64` (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
 | Equivalence of the routed netlists with the RTL | proven | 15 of 16 units proven, the refinement unit has no routed netlist | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles, on the tree before the target engine's floor change and the rectifier fixes | `make eqcheck-synth` |
@@ -204,7 +204,7 @@ that was not run.
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
 | Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
-| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 3 ps of estimated slack. Before repair the worst path is the pacer's buffer write address with a fan-out of 61 (768 ps short), and the latest path after repair runs through the target engine's floor products. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL. The merged tree of this release was not synthesized |
+| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 9 ps of estimated slack, short of the 100 ps aimed at. Before repair the worst path runs from the right rectifier grid's `frame_head` register (fan-out 32) to its bound unit (841 ps short, review C15), then the pacer's buffer write address with a fan-out of 61 (768 ps short, review C7). The latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Row events stamped behind the framer | Weakness | A source row's event time is taken where the framer hands it to the rectifier, less 4 cycles, not at the port. While the rectifier holds the input, the framer's FIFO delays that hand-over, and the schedule and `MAX_ROW_LAG` work from a later E than the port shows, so the lag at the ports can exceed 16P by the FIFO's delay (design review C1, found by reading, not run) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49 |
