@@ -1,36 +1,54 @@
 # One top-level case on the synthesized layout-size netlist, in Verilator
 
-# The netlist runs with the platform's two-state cell models. The gates come
-# from its Verilog models and the flip-flops from dff.v, its replacement of
-# the sequential tables that Verilator does not take. The macros take their
+# Cells inlined
+# The standard cells are replaced by their logic before the build, so that
+# Verilator reads plain assigns and registers instead of 387,000 module
+# instances. Each gate's assign comes from the primitives of the platform's
+# Verilog model and each flip-flop from its dff.v, and every cell kind is
+# checked against its Liberty function first. The macros keep their
 # simulation models.
 GATE_LEVEL_CASE ?= lag_layout_identity
 GATE_LEVEL_DIR := $(GATE_DIR)/level
-GATE_LEVEL_CELLS = $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+GATE_LEVEL_NETLIST := $(GATE_LEVEL_DIR)/netlist.v
+GATE_LEVEL_MODELS = $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v dff.v)
 GATE_LEVEL_BUILD := gate/level_sim
-GATE_LEVEL_WARNINGS := -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD \
-  -Wno-SPECIFYIGN
+GATE_LEVEL_WARNINGS := -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD
+
+# Every C++ file of the build reads the design's class header (16 MB), so the
+# build writes fewer and larger files (84 instead of 265).
+GATE_LEVEL_SPLIT := --output-split 200000 --output-split-cfuncs 20000 --verilate-jobs 4
+
+# Wall-clock limits of the build and of the run, in seconds
+GATE_LEVEL_BUILD_LIMIT ?= 3600
+GATE_LEVEL_RUN_LIMIT ?= 3600
+GATE_LEVEL_PROGRESS ?= 100000
 
 .PHONY: gate-level
 
-# The C++ of some 400,000 cell instances compiles for long at -O2.
-gate-level: VERILATOR_OPT := -O1
+# The C++ of some 400,000 gates (179 MB) compiles about twice as fast at -O0
+# as at -O1.
+gate-level: VERILATOR_OPT := -O0
 
 gate-level:
 	$(gate_netlist_check)
 	rm -rf $(GATE_LEVEL_DIR) $(BUILD)/$(GATE_LEVEL_BUILD)
 	mkdir -p $(GATE_LEVEL_DIR)
+	python3 dv/gate/inline_cells.py --models $(GATE_LEVEL_MODELS) --liberty $(SYNTH_CELL_LIBS) \
+	  --netlist $(GATE_NETLIST) --out $(GATE_LEVEL_NETLIST)
 	@start=$$(date +%s); \
-	$(call verilator_build,$(GATE_LEVEL_BUILD),tb_gsn_top,$(call tb_defines,layout) -DGSN_NETLIST +incdir+rtl \
-	  $(GATE_LEVEL_WARNINGS) $(TB_SOURCES) $(GATE_NETLIST) $(GATE_LEVEL_CELLS) -y $(MODELS)); \
+	timeout $(GATE_LEVEL_BUILD_LIMIT) env $(call verilator_build,$(GATE_LEVEL_BUILD),tb_gsn_top,$(call tb_defines,layout) \
+	  -DGSN_NETLIST +incdir+rtl $(GATE_LEVEL_WARNINGS) $(GATE_LEVEL_SPLIT) $(TB_SOURCES) $(GATE_LEVEL_NETLIST) \
+	  -y $(MODELS)) || { status=$$?; echo "gate-level: build failed or passed $(GATE_LEVEL_BUILD_LIMIT) s (exit $$status)" >&2; exit 1; }; \
 	echo "gate-level: build took $$(( $$(date +%s) - start )) s"
 	python3 $(TB_OWN_CASES) $(GATE_LEVEL_CASE) $(GATE_LEVEL_DIR)/case
-	@start=$$(date +%s); \
-	$(BUILD)/$(GATE_LEVEL_BUILD)/sim $(VERILATOR_RUN_FLAGS) +case=$(GATE_LEVEL_DIR)/case +name=$(GATE_LEVEL_CASE) \
-	  > $(GATE_LEVEL_DIR)/run.log 2>&1 || touch $(GATE_LEVEL_DIR)/sim_failed; \
-	echo "gate-level: $(GATE_LEVEL_CASE) ran $$(( $$(date +%s) - start )) s"; \
-	tail -n 8 $(GATE_LEVEL_DIR)/run.log
+	@start=$$(date +%s); status=0; \
+	timeout $(GATE_LEVEL_RUN_LIMIT) $(BUILD)/$(GATE_LEVEL_BUILD)/sim $(VERILATOR_RUN_FLAGS) +case=$(GATE_LEVEL_DIR)/case \
+	  +name=$(GATE_LEVEL_CASE) +progress=$(GATE_LEVEL_PROGRESS) > $(GATE_LEVEL_DIR)/run.log 2>&1 || status=$$?; \
+	echo "gate-level: $(GATE_LEVEL_CASE) ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	tail -n 8 $(GATE_LEVEL_DIR)/run.log; \
+	if [ $$status = 124 ]; then echo "gate-level: the run passed $(GATE_LEVEL_RUN_LIMIT) s" >&2; exit 1; fi; \
+	if [ $$status != 0 ]; then touch $(GATE_LEVEL_DIR)/sim_failed; fi
 	python3 dv/tests/cases/check_case.py $(GATE_LEVEL_DIR)/case
 	$(call expect_line,$(GATE_LEVEL_DIR)/run.log,TB PASS $(GATE_LEVEL_CASE))
 	test ! -e $(GATE_LEVEL_DIR)/sim_failed
