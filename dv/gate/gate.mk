@@ -6,7 +6,8 @@
 # instances. Each gate's assign comes from the primitives of the platform's
 # Verilog model and each flip-flop from its dff.v, and every cell kind is
 # checked against its Liberty function first. The macros keep their
-# simulation models.
+# simulation models. The reset testbench runs on the result in four states
+# before the long build.
 GATE_LEVEL_CASE ?= lag_layout_identity
 GATE_LEVEL_DIR := $(GATE_DIR)/level
 GATE_LEVEL_NETLIST := $(GATE_LEVEL_DIR)/netlist.v
@@ -32,10 +33,12 @@ gate-level: VERILATOR_OPT := -O0
 
 gate-level:
 	$(gate_netlist_check)
-	rm -rf $(GATE_LEVEL_DIR) $(BUILD)/$(GATE_LEVEL_BUILD)
+	rm -rf $(GATE_LEVEL_DIR) $(BUILD)/$(GATE_LEVEL_BUILD) $(BUILD)/gate/level_reset
 	mkdir -p $(GATE_LEVEL_DIR)
 	python3 dv/gate/inline_cells.py --models $(GATE_LEVEL_MODELS) --liberty $(SYNTH_CELL_LIBS) \
 	  --netlist $(GATE_NETLIST) --out $(GATE_LEVEL_NETLIST)
+	$(call sim_run,gate/level_reset,tb_gate_reset,$(GATE_RESET_SOURCES) $(GATE_LEVEL_NETLIST) -y $(MODELS),)
+	$(call expect_line,$(BUILD)/gate/level_reset/run.log,GATE RESET PASS)
 	@start=$$(date +%s); \
 	timeout $(GATE_LEVEL_BUILD_LIMIT) env $(call verilator_build,$(GATE_LEVEL_BUILD),tb_gsn_top,$(call tb_defines,layout) \
 	  -DGSN_NETLIST +incdir+rtl $(GATE_LEVEL_WARNINGS) $(GATE_LEVEL_SPLIT) $(TB_SOURCES) $(GATE_LEVEL_NETLIST) \
