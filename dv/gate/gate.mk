@@ -20,10 +20,12 @@ GATE_LEVEL_WARNINGS := -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTI
 # build writes fewer and larger files (84 instead of 265).
 GATE_LEVEL_SPLIT := --output-split 200000 --output-split-cfuncs 20000 --verilate-jobs 4
 
-# Wall-clock limits of the build and of the run, in seconds
+# Wall-clock limits of the build and of the run, in seconds, and a progress
+# line every so many cycles. The run's output is line-buffered so that the
+# progress of a run stopped by its limit is in the log.
 GATE_LEVEL_BUILD_LIMIT ?= 3600
 GATE_LEVEL_RUN_LIMIT ?= 3600
-GATE_LEVEL_PROGRESS ?= 100000
+GATE_LEVEL_PROGRESS ?= 10000
 
 .PHONY: gate-level
 
@@ -46,7 +48,7 @@ gate-level:
 	echo "gate-level: build took $$(( $$(date +%s) - start )) s"
 	python3 $(TB_OWN_CASES) $(GATE_LEVEL_CASE) $(GATE_LEVEL_DIR)/case
 	@start=$$(date +%s); status=0; \
-	timeout $(GATE_LEVEL_RUN_LIMIT) $(BUILD)/$(GATE_LEVEL_BUILD)/sim $(VERILATOR_RUN_FLAGS) +case=$(GATE_LEVEL_DIR)/case \
+	timeout $(GATE_LEVEL_RUN_LIMIT) stdbuf -oL $(BUILD)/$(GATE_LEVEL_BUILD)/sim $(VERILATOR_RUN_FLAGS) +case=$(GATE_LEVEL_DIR)/case \
 	  +name=$(GATE_LEVEL_CASE) +progress=$(GATE_LEVEL_PROGRESS) > $(GATE_LEVEL_DIR)/run.log 2>&1 || status=$$?; \
 	echo "gate-level: $(GATE_LEVEL_CASE) ran $$(( $$(date +%s) - start )) s, exit $$status"; \
 	tail -n 8 $(GATE_LEVEL_DIR)/run.log; \
