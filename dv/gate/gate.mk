@@ -29,8 +29,8 @@ GATE_LEVEL_PROGRESS ?= 10000
 
 .PHONY: gate-level
 
-# The C++ of some 400,000 gates (179 MB) compiles about twice as fast at -O0
-# as at -O1.
+# The C++ of some 400,000 gates (179 MB) compiled about five times as fast at
+# -O0 as at -O1, where it would take two hours with three jobs.
 gate-level: VERILATOR_OPT := -O0
 
 gate-level:
