@@ -178,8 +178,8 @@ describes; the others name their own run.
 | Cells and area, full size | | 620,743 cells (150,561 registers), 1,037,262 um2 of which 965 macros take 943,706 (same run) | `make synth` |
 | Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by 10 of 16 units (regs, dma, select, lrc, cost, agg and the top's acceptance, sequencer, queue and events units); not met by the target engine, framers, pacer, rectifier, census and refinement, which fail detailed routing on the pin edges of `fakeregfile_128x64` (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
 | Equivalence of the routed netlists with the RTL | proven | 15 of 16 units proven, the refinement unit has no routed netlist | `make eqcheck` |
-| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles, on the tree before the target engine's floor change and the rectifier fixes | `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset`, 15,159 checks over 1,008 cycles); the top-level case was not run, because the netlist's Verilator build did not finish | `make gate-reset`, `make gate-level` |
+| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on the RTL of this release, in 25 minutes with three threads | `make eqcheck-synth` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset`, 15,159 checks over 1,008 cycles, on the netlist and on the inlined netlist that `make gate-level` builds); the top-level case stops at its one-hour limit after 340,000 of about 1.7 million cycles, its first 143,933 words equal to the model's (Known issues) | `make gate-reset`, `make gate-level` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,493 of 3,501) and 99.6% of branches (1,886 of 1,893) over 206 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 17 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row; 6 minutes in CI with two tasks at a time, 8 minutes on two cores of its own. The 16-line limit at the engine's ports is not proven, and the drain-time proof is undecided (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 38 rows, 19 control and 19 data: 33 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 4 minutes in CI | `make mutants`, `make mutant-proofs` |
@@ -196,14 +196,14 @@ quality target, so they are unchanged.
 Each failing test below is listed in `dv/known_issues.mk` with what was seen.
 No release is claimed: the items below include wrong words when one eye's
 grid reads are held, a layout that misses on six units and a gate-level case
-that was not run.
+that does not finish within its hour.
 
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Data corruption, and cases beyond the specification | Top-level cases of the write gate's windows found one fault, now fixed (design review V8: a cancel of a later frame withdrew the reach answers of the current one). Four cases still fail. With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the later frames are discarded as unpaired. The specification allows that, but the cases expect the frames, so their expectations must follow the specification (`tb_gate_pair_far`, `tb_gate_pair_fold`, `tb_gate_pair_cancel`, review V9; frame 0 is exact in each and the runs stop on the watchdog). With the left grid's reads held, the 16 outstanding reads block the right grid as well, the right eye is held inside the source row that would make its rows underruns, and frame 0 leaves 7,562 wrong words in rows 58 to 71 before frame 1 is discarded (`tb_rect_left_grid_underrun_held`, review V10, a gap in the specification, a release test). Every refused beat of the four cases meets the hold rule |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 12,183 cycles back to back at P = 3968, and for 4,503 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Layout of six units | Target missed after two attempts | The target engine, framers, pacer, rectifier, census and refinement use `fakeregfile_128x64`, whose M4 pins are 0.144 um apart with the macro's supply rail 0.024 um from the nearest pin. Detailed routing leaves 666 to 8,727 violations on those units (the refinement unit was stopped at 9,436 in its fourth pass), so they have no routed timing. Halos of 2, 5 and 10 um do not help, and a reduced size keeps the same pin edge. The RAM wrapper must map those arrays to another macro shape (design review C8). An earlier flat layout of the whole top did not finish detailed routing either |
-| Gate-level case | Not run | `make gate-level` builds the synthesized layout-size netlist with the platform's cell models in Verilator. The build did not finish in 42 minutes on a loaded machine, and a flattened netlist grew the build past 9.5 GB, so no case has run on the netlist |
+| Gate-level case | Target missed | `make gate-level` rewrites the synthesized layout-size netlist with its 386,966 standard cells as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. On 8 cores shared at a load of 11 to 46, verilating took 14.5 minutes (4.5 GB) and compiling the 179 MB of C++ at -O0 with four jobs 16.3 minutes. The run then managed about 118 cycles per second of CPU (340,000 cycles in 48 minutes of CPU within the hour), so the frame of `lag_layout_identity` (about 1.7 million cycles) needs about four hours. It stopped at the one-hour limit with 143,933 words out, every one equal to the model's. At -O1 the C++ compiled about five times slower (26 MB in 17 minutes with three jobs, stopped). The build was measured in two steps, because the target was stopped after verilating at -O1 and the same C++ was then compiled at -O0 and run by hand with the target's commands. The four-state simulator ran this netlist at about 35 cycles a second, and at 9 to 15 with the platform's cell models |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 9 ps of estimated slack, short of the 100 ps aimed at. Before repair the worst path runs from the right rectifier grid's `frame_head` register (fan-out 32) to its bound unit (841 ps short, review C15), then the pacer's buffer write address with a fan-out of 61 (768 ps short, review C7). The latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Row events stamped behind the framer | Weakness | A source row's event time is taken where the framer hands it to the rectifier, less 4 cycles, not at the port. While the rectifier holds the input, the framer's FIFO delays that hand-over, and the schedule and `MAX_ROW_LAG` work from a later E than the port shows, so the lag at the ports can exceed 16P by the FIFO's delay (design review C1, found by reading, not run) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven: no task runs the target engine's arithmetic, the pacer's deadline rule and the events unit together, and a bounded run reaches about 60 of the more than 2,300 steps of the first row. The pacer's drain-time proof is undecided after 900 s and runs in `make formal-long`, where it fails; its twin checks every row that meets its assumptions in simulation. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
