@@ -674,7 +674,6 @@ C17  The 16-line limit at the ports is joined from    Medium   Open. The target,
      (Lo is cut in ``lag:target``), groups of rows             steps are not proven                               ``a_engine_u16_spacing`` and
      that share a source row, or the event stamp at                                                               ``a_engine_end_u16``; the lag tests
      the ports (C1)                                                                                               measure the limit
-==== ================================================ ======== ================================================== ==========================================
 
 Review of the per-client read limits
 ------------------------------------
@@ -738,4 +737,12 @@ L4   The order rules are stated over clients that     Low      The bound checker
                                                                ``a_grid_turns``) and at the ports only for the
                                                                example of L3. The specification should state the
                                                                order as the ports show it
-==== ================================================ ======== ================================================== ==========================================
+=======
+C18  The grid unit's ``frame_head`` register of each  Medium   Open; synthesis repairs it, leaving +9 ps          ``make synth`` (its ``paths.txt``)
+     rectifier fans out to 32 pins and reaches the             estimated
+     bound unit's ``dec_reach`` through a carry chain
+     and an inverter that drives 36 pins. It is the
+     worst path before repair in the latest full-size
+     run, -841 ps on the right eye and -715 ps on the
+     left
+==== ================================================ ======== ================================================== ======================================= ================================================ ======== ================================================== ==========================================
