@@ -628,7 +628,7 @@ C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gate
 C6   The simulation-only initial value of the         Low      Initial value removed; the checkers of the late    Top-level and unit tests, ``make formal-
      registered unit resets let simulation start               units wait for their own reset, the RAM checkers   sva``
      differently from the netlist                              skip the first two edges
-C7   The pacer's buffer write address drives a fan-   Medium   Open; synthesis repairs it, leaving +1 ps          ``make synth``
+C7   The pacer's buffer write address drives a fan-   Medium   Open; synthesis repairs it, leaving +11 ps         ``make synth``
      out of 61 unbuffered, the worst path before               estimated
      repair at full size (-768 ps)
 C8   Detailed routing cannot close on the M4 pin edge High     ``gsn_ram_1r1w`` no longer uses the 128x64 shape   ``make pnr-check`` and ``make eqcheck`` on
@@ -674,6 +674,15 @@ C17  The 16-line limit at the ports is joined from    Medium   Open. The target,
      (Lo is cut in ``lag:target``), groups of rows             steps are not proven                               ``a_engine_u16_spacing`` and
      that share a source row, or the event stamp at                                                               ``a_engine_end_u16``; the lag tests
      the ports (C1)                                                                                               measure the limit
+C18  The rectifier grid unit's ring tail and frame    Medium   Open; synthesis repairs it, leaving +11 ps         ``make synth`` (its ``paths.txt``)
+     head registers reach the bound unit's dec_reach           estimated
+     through a carry chain of full adders and an
+     inverter that drives about 33 pins. It is the
+     worst path before repair at full size: -1,344 ps
+     on the left eye in the run on the final tree,
+     -841 ps (right eye, frame head) in an earlier
+     one
+==== ================================================ ======== ================================================== ==========================================
 
 Review of the per-client read limits
 ------------------------------------
@@ -737,12 +746,4 @@ L4   The order rules are stated over clients that     Low      The bound checker
                                                                ``a_grid_turns``) and at the ports only for the
                                                                example of L3. The specification should state the
                                                                order as the ports show it
-=======
-C18  The grid unit's ``frame_head`` register of each  Medium   Open; synthesis repairs it, leaving +9 ps          ``make synth`` (its ``paths.txt``)
-     rectifier fans out to 32 pins and reaches the             estimated
-     bound unit's ``dec_reach`` through a carry chain
-     and an inverter that drives 36 pins. It is the
-     worst path before repair in the latest full-size
-     run, -841 ps on the right eye and -715 ps on the
-     left
-==== ================================================ ======== ================================================== ======================================= ================================================ ======== ================================================== ==========================================
+==== ================================================ ======== ================================================== ==========================================
