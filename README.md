@@ -106,32 +106,23 @@ and `CI_TMP_GB` change the figures). A step that fails names the builds,
 tests or proofs that failed and their logs, and every step has a limit of 90
 minutes.
 
-The last run of `.ci/run` on a clean clone, with an empty HOME, on 8 cores,
-passed in 32 minutes: 21 s of lint, 22 minutes of `make test COVERAGE=1`
-(312 tests, 308 passed and the 4 listed known issues failing as listed,
-9,278 s of user and system time in builds and tests), 12 s of `make
-coverage`, 3 s of `make elab`, 6 minutes of `make formal` and 4 minutes of `make
-mutants`. That run was made on the tree before the last two changes to
-`dv/release_tests.mk`, which move five more runs from `make test` to `make
-test-long`; only documents and a comment of `.ci/run` changed after them,
-until the cases of the write gate with one eye far from the other came to run
-two or three times and four cases were added to `make test`
-(`tb_rect_late_grid_gate`, `tb_lag_line_pause`, `tb_lag_line_pause_mirror` and
-`tb_gate_pair_far_seam`). The four took about 150 s of user time, in `make test
-ONLY=...` runs of them on 8 loaded cores, and the three cases that now run
-more than once took 15 s (`tb_gate_pair_far`, two runs), 20 s and 74 s
-(`tb_gate_pair_fold` and `tb_gate_pair_cancel`, three runs). CI has not run on
-that tree.
+The last run of `.ci/run` on a clean clone, with an empty HOME, was made on
+six of the machine's eight cores (`taskset`) while synthesis and layout ran
+on the other two, and passed in 46 minutes: 40 s of lint, 30 minutes of
+`make test COVERAGE=1` (315 tests, 313 passed and the 2 listed known issues
+failing as listed, 9,745 s of user and system time in builds and tests), 9 s
+of `make coverage`, 3 s of `make elab`, 495 s of `make formal` and 7 minutes of
+`make mutants`. Only documents changed after that run.
 
-A run of `.ci/run` restricted to two cores (`taskset`) on the tree at the
-start of this release took 89 minutes: 72 minutes of `make test COVERAGE=1`
-and 17 of `make mutants`. Its test step failed only because the summary's
-`sort` was stopped by a closed pipe, which is fixed (design review C13).
-`make formal` takes 8 minutes on two cores of its own. This release moves
-nine runs that repeat a figure to `make test-long` and adds six new cases to
-`make test` (four more run in `make test-long`), about 1,100 s less
-processor time in all, so the whole run on two cores is estimated at about 90
-minutes. That figure was not measured on this tree.
+A run of `.ci/run` restricted to two cores (`taskset`), on the tree at the
+start of this release and with the two cores to itself, passed in 84 minutes:
+30 s of lint, 60 minutes of `make test COVERAGE=1` (6,793 s of user and
+system time), 8 s of `make coverage`, 3 s of `make elab`, 7 minutes of `make
+formal` and 16 minutes of `make mutants`. This release adds ten builds and
+tests to `make test`, which took 389 s of user time in the run above, and the
+tests both runs share took 38% more there than on the two cores. Scaled by
+that, the test step on two cores grows by about 4%, and the whole run is
+estimated at about 87 minutes. That figure was not measured on this tree.
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/tests/cases`.
@@ -186,13 +177,13 @@ describes; the others name their own run.
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` (a release test since that run) |
 | Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +11 ps estimated after repair, 456 ps of headroom; the latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode, 1,344 ps short (design review C18) | `make synth` |
 | Cells and area, full size | | 663,478 cells (160,081 registers), 1,176,258 um2 of which 1,689 macros take 1,076,531 (same run) | `make synth` |
-| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by all 16 units, with at least +102.7 ps of WC setup slack (rectifier) and +10.7 ps of BC hold slack (census and register file). The target engine, framers, pacer, rectifier, census, refinement and cost units were laid out again after the two-port RAMs left `fakeregfile_128x64`, the other nine are from earlier runs whose netlists the change leaves alone (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
-| Equivalence of the routed netlists with the RTL | proven | all 16 units proven, the seven new layouts among them | `make eqcheck` |
-| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles, on the tree before the target engine's floor change, the rectifier fixes and the change of the two-port RAM macros | `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known (`make gate-reset`, 15,159 checks over 1,008 cycles, on the netlist and on the inlined netlist that `make gate-level` builds); the top-level case stops at its one-hour limit after 340,000 of about 1.7 million cycles, its first 143,933 words equal to the model's (Known issues) | `make gate-reset`, `make gate-level` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,493 of 3,501) and 99.6% of branches (1,886 of 1,893) over 206 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 17 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row; 6 minutes in CI with two tasks at a time, 8 minutes on two cores of its own. The pacer's drain time (every row ends by its deadline) is proven by k-induction in five tasks of `make formal-long`, 218 s of processor time in all. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal`, `make formal-long` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 38 rows, 19 control and 19 data: 33 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 4 minutes in CI | `make mutants`, `make mutant-proofs` |
+| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by all 16 units, with at least +43.3 ps of WC setup slack (events unit) and +10.7 ps of BC hold slack (census and register file), no timing exception. Ten units were laid out on this tree, the other six on a tree whose RTL for them is the same (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
+| Equivalence of the routed netlists with the RTL | proven | all 16 units proven | `make eqcheck` |
+| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in 6 minutes with two threads | `make eqcheck-synth` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The top-level case, run on the netlist of an earlier tree (before the RAM mapping and the port stamps), stopped at its one-hour limit after 340,000 of about 1.7 million cycles, its first 143,933 words equal to the model's (Known issues) | `make gate-reset`, `make gate-level` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,516 of 3,524) and 99.6% of branches (1,911 of 1,918) over 211 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 17 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row; 8 minutes in the last CI run with two tasks at a time, 7 minutes in the run on two cores. The pacer's drain time (every row ends by its deadline) is proven by k-induction in five tasks of `make formal-long`, 218 s of processor time in all. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal`, `make formal-long` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 38 rows, 19 control and 19 data: 33 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 7 minutes in the last CI run | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -211,8 +202,8 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
-| Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). Nine of the 16 layouts are from earlier runs, and the whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
-| Gate-level case | Target missed | `make gate-level` rewrites the synthesized layout-size netlist with its 386,966 standard cells as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. On 8 cores shared at a load of 11 to 46, verilating took 14.5 minutes (4.5 GB) and compiling the 179 MB of C++ at -O0 with four jobs 16.3 minutes. The run then managed about 118 cycles per second of CPU (340,000 cycles in 48 minutes of CPU within the hour), so the frame of `lag_layout_identity` (about 1.7 million cycles) needs about four hours. It stopped at the one-hour limit with 143,933 words out, every one equal to the model's. At -O1 the C++ compiled about five times slower (26 MB in 17 minutes with three jobs, stopped). The build was measured in two steps, because the target was stopped after verilating at -O1 and the same C++ was then compiled at -O0 and run by hand with the target's commands. The four-state simulator ran this netlist at about 35 cycles a second, and at 9 to 15 with the platform's cell models |
+| Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
+| Gate-level case | Target missed after two attempts | `make gate-level` rewrites the synthesized layout-size netlist with its 386,966 standard cells as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. On 8 cores shared at a load of 11 to 46, verilating took 14.5 minutes (4.5 GB) and compiling the 179 MB of C++ at -O0 with four jobs 16.3 minutes. The run then managed about 118 cycles per second of CPU (340,000 cycles in 48 minutes of CPU within the hour), so the frame of `lag_layout_identity` (about 1.7 million cycles) needs about four hours. It stopped at the one-hour limit with 143,933 words out, every one equal to the model's. At -O1 the C++ compiled about five times slower (26 MB in 17 minutes with three jobs, stopped). The build was measured in two steps, because the target was stopped after verilating at -O1 and the same C++ was then compiled at -O0 and run by hand with the target's commands. The four-state simulator ran this netlist at about 35 cycles a second, and at 9 to 15 with the platform's cell models. The first attempt's build did not finish. These runs used the netlist of the tree at the start of this release, before the two-port RAM mapping and the port stamps of the row events, and `make gate-level` has not run on this tree |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 11 ps of estimated slack, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,344 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks of `make formal-long`) are each proven unbounded, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof), groups of rows that share a source row, and the event stamp at the ports (design review C1). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
@@ -226,4 +217,4 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Quality in CI | Weakness | The quality targets are measured at full size by `make quality-model` (about four minutes on 8 cores), and the RTL's bit-exact runs of the scenes at 320 x 64 are in `make quality-rtl` and `make test-long`. CI runs neither, for its time on two cores |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
-| CI time on two cores | Not measured on this tree | `.ci/run` on two cores took 89 minutes on the tree at the start of this release and is estimated at about 90 minutes on this one (Build and test), inside the limit of 120 but not well inside it. The step limit of 90 minutes leaves the test step some room on two cores |
+| CI time on two cores | Not measured on this tree | `.ci/run` on two cores took 84 minutes on the tree at the start of this release and is estimated at about 87 minutes on this one (Build and test), inside the limit of 120 but not well inside it. The test step would take about 62 of its 90-minute step limit |
