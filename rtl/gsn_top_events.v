@@ -116,10 +116,10 @@ module gsn_top_events #(
   wire left_first = left_reg & ~left_second & ~together;
   wire right_first = right_reg & ~right_second & ~together;
 
-  // Stamps of one row lie close together, so the later one is found from the
-  // sign of their difference, which holds across a wrap of the counter.
-  wire [TIME_W-1:0] eyes_apart = left_stamp_reg - right_stamp_reg;
-  wire [TIME_W-1:0] together_stamp = eyes_apart[TIME_W-1] ? right_stamp_reg : left_stamp_reg;
+  // Stamps of one row lie close together, so the later one is found by the
+  // wrap-around compare, which holds across a wrap of the counter.
+  wire [TIME_W-1:0] together_stamp = `GSN_WRAP_BEFORE(left_stamp_reg, right_stamp_reg, TIME_W) ?
+      right_stamp_reg : left_stamp_reg;
 
   genvar tag;
   generate
@@ -188,8 +188,7 @@ module gsn_top_events #(
       wire right_done = right_second & (right_tag_reg == tag);
       wire together_done = together & (left_tag_reg == tag);
       wire [TIME_W-1:0] second_stamp = left_done ? left_stamp_reg : right_stamp_reg;
-      wire [TIME_W-1:0] second_apart = second_stamp - first_data[tag];
-      wire second_later = ~second_apart[TIME_W-1];
+      wire second_later = ~`GSN_WRAP_BEFORE(second_stamp, first_data[tag], TIME_W);
       wire [TIME_W-1:0] newest = event_now[tag] ? event_stamp_reg[tag] : prev_event_reg[tag];
       wire [TIME_W-1:0] second_gap = second_stamp - newest;
       wire [TIME_W-1:0] first_gap = first_data[tag] - newest;
