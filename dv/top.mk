@@ -137,20 +137,30 @@ $(foreach size,$(TB_SIZES),$(foreach name,$(TB_CASES_$(size)), \
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_OWN_$(size)), \
   $(eval $(call tb_test,tb_$(name),$(TB_OWN_CASES),$(name),$(size),yes))))
 
-# $(call tb_test_two_runs,TEST,CASE,SIZE)
+# $(call tb_probe_run,TEST,CASE,SIZE,DIR,OPTIONS)
+# A run that only records the cycle in which every input beat was taken, in
+# $(BUILD)/TEST/DIR. Its own result does not matter.
+define tb_probe_run
+	python3 $(TB_OWN_CASES) --probe $(strip $(5) $(2)) $(BUILD)/$(1)/$(4)
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/$(4) +name=$(2) > $(BUILD)/$(1)/$(4)/run.log 2>&1 \
+	  || true
+endef
+
+# $(call tb_test_probed,TEST,CASE,SIZE,ALIGNED)
 # Cases whose frame pairing depends on how long the write gate holds each eye. The first run only
 # records the cycle in which every input beat was taken. The model then pairs the frames at those
-# cycles, and the second run is checked, the checker asking that it took every beat alike.
-define tb_test_two_runs
+# cycles, and the last run is checked, the checker asking that it took every beat alike. With
+# ALIGNED the case delays a start of frame by the lead the first run measured, a second run takes
+# every beat with that delay, and the checked run is modelled on the second.
+define tb_test_probed
 TESTS += $(1)
 TEST_NEEDS_$(1) := $(call tb_sim,$(3))
 $(1): $(call tb_sim,$(3))
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
-	python3 $(TB_OWN_CASES) --probe $(2) $(BUILD)/$(1)/first
-	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/first +name=$(2) > $(BUILD)/$(1)/first/run.log 2>&1 \
-	  || true
-	python3 $(TB_OWN_CASES) --port-times $(BUILD)/$(1)/first $(2) $(BUILD)/$(1)/case
+$(call tb_probe_run,$(1),$(2),$(3),first,)
+$(if $(4),$(call tb_probe_run,$(1),$(2),$(3),second,--align $(BUILD)/$(1)/first))
+	python3 $(TB_OWN_CASES) $(if $(4),--align $(BUILD)/$(1)/first --port-times $(BUILD)/$(1)/second,--port-times $(BUILD)/$(1)/first) $(2) $(BUILD)/$(1)/case
 	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
 	  || touch $(BUILD)/$(1)/sim_failed
 	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
@@ -160,38 +170,14 @@ $(1): $(call tb_sim,$(3))
 endef
 
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_TWO_RUN_$(size)), \
-  $(eval $(call tb_test_two_runs,tb_$(name),$(name),$(size)))))
-
-# $(call tb_test_three_runs,TEST,CASE,SIZE)
-# As above, with a start of frame that the case delays by the lead the first run measured. The
-# second run takes every beat with that delay, and the third is modelled on it and checked.
-define tb_test_three_runs
-TESTS += $(1)
-TEST_NEEDS_$(1) := $(call tb_sim,$(3))
-$(1): $(call tb_sim,$(3))
-	rm -rf $(BUILD)/$(1)
-	mkdir -p $(BUILD)/$(1)
-	python3 $(TB_OWN_CASES) --probe $(2) $(BUILD)/$(1)/first
-	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/first +name=$(2) > $(BUILD)/$(1)/first/run.log 2>&1 \
-	  || true
-	python3 $(TB_OWN_CASES) --probe --align $(BUILD)/$(1)/first $(2) $(BUILD)/$(1)/second
-	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/second +name=$(2) > $(BUILD)/$(1)/second/run.log 2>&1 \
-	  || true
-	python3 $(TB_OWN_CASES) --align $(BUILD)/$(1)/first --port-times $(BUILD)/$(1)/second $(2) $(BUILD)/$(1)/case
-	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
-	  || touch $(BUILD)/$(1)/sim_failed
-	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
-	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(2))
-	test ! -e $(BUILD)/$(1)/sim_failed
-	test ! -e $(BUILD)/$(1)/check_failed
-endef
+  $(eval $(call tb_test_probed,tb_$(name),$(name),$(size),))))
 
 # One eye far from the other across a seam of two paired frames, and a frame paired after a
 # cancelled one
 TB_THREE_RUN_tall := gate_pair_fold gate_pair_far_seam gate_pair_cancel
 
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_THREE_RUN_$(size)), \
-  $(eval $(call tb_test_three_runs,tb_$(name),$(name),$(size)))))
+  $(eval $(call tb_test_probed,tb_$(name),$(name),$(size),aligned))))
 
 # The short-frame cases run with the twin of the late first pixel off, because
 # the pacer's K outlasts its bound there. The known issue
