@@ -430,10 +430,11 @@ include dv/gate/gate.mk
 # formal-long with the drain proof.
 FORMAL_DIR := $(BUILD)/formal
 # lag:target alone takes about 270 s of processor time since it checks U16,
-# the later of U and Lo and the late-row fields, so a task may take 540 s and
-# the whole set 600 s on two cores.
-FORMAL_TIMEOUT ?= 540
-FORMAL_BUDGET ?= 600
+# the later of U and Lo and the late-row fields. The whole set took 450 s on
+# two cores here and ran past 600 s on a slower CI machine, so the limits
+# leave room for a machine at half this one's speed.
+FORMAL_TIMEOUT ?= 1200
+FORMAL_BUDGET ?= 1500
 FORMAL_LONG_TIMEOUT ?= 2400
 FORMAL_JOBS ?= 2
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
