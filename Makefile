@@ -479,7 +479,7 @@ formal-long: formal-tools
 # Each twin prints the cycles it checked at the end of the run, and the run
 # fails when a twin is missing or saw no traffic.
 FORMAL_SVA_DIR := $(BUILD)/formal_sva
-FORMAL_SVA_TWINS := engine pacer census agg
+FORMAL_SVA_TWINS := engine pacer census agg framer
 
 .PHONY: formal-sva formal-sva-proof formal-sva-map
 
