@@ -4,7 +4,7 @@ cover
 
 [options]
 target: mode prove
-target: depth 2
+target: depth 1
 cover: mode cover
 cover: depth 40
 

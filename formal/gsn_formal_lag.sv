@@ -441,18 +441,19 @@ module gsn_formal_lag #(
         assert (u_target.row_reach_reg == head_entry[ROW_W-1:0]);
       end
       if (walk_state == WALK_HEAD) assert (u_target.entry_data == head_entry);
-      if (walk_loaded) begin
+      if (walk_state == WALK_LOAD || walk_loaded) begin
         assert (u_target.base_row_reg == u_target.row_reach_reg);
         assert (u_target.row_rows_done > u_target.base_row_reg);
         assert (u_target.row_rows_done > PERIOD_ROWS);
         assert (u_target.period_reg == walk_period);
-        assert (u_target.lag_reg == walk_lag);
       end
+      if (walk_loaded) assert (u_target.lag_reg == walk_lag);
       if (!walk_loaded) assert (head_stage_reg == 6'd0);
       if (walk_state != WALK_STEP && walk_state != WALK_DRAIN) assert (stage_valid == 6'd0);
       if (walk_state == WALK_STEP) assert (head_stage_reg == 6'd0);
       if (walk_state == WALK_STEP) assert (!head_past4_reg && !head_past6_reg);
       if (walk_state == WALK_STEP) assert ((stage_valid & (stage_valid + 1'b1)) == 6'd0);
+      if (walk_state == WALK_STEP && u_target.step_reg > u_target.span_reg) assert (stage_valid == 6'd0);
       if (walk_state == WALK_DRAIN) assert (((stage_valid + stage_lowest) & stage_valid) == 6'd0);
       if (walk_state == WALK_DRAIN) assert (head_stage_reg == stage_lowest);
       if (walk_state == WALK_DRAIN) assert (head_past4_reg == (head_stage_reg[5:4] != 2'd0 || stage_valid == 6'd0));
