@@ -619,7 +619,7 @@ C3   The drain-time proof of the pacer, restated for  Medium   Its invariants we
      the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
      s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal-long``, all
                                                                against its bound) and split into five layered     proven, 218 s of processor time
-                                                               tasks, each assuming only the layers below it
+                                                               tasks, which assume each other's layers (C19)
 C4   The target entry and the reach-queue entry are   Low      None needed in RTL, now proven                     ``engine:ports`` and
      popped together and never compared in the RTL                                                                ``a_engine_target_row``
 C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gated by ``tvalid`` in the pacer      ``make gate-reset`` (failed on the RTL
@@ -668,12 +668,14 @@ C16  The drain proof's assumptions (output ready,     Medium   Asserted by the e
      break them unnoticed                                                                                         ``tb_lag_proof_identity`` and ``make
                                                                                                                   formal-sva-proof``; a fault run with
                                                                                                                   targets 700 cycles early fails
-C17  The 16-line limit at the ports is joined from    Medium   Open. The target, entry and drain links are        Premises and the end by U16 asserted
-     its links by argument only, and the argument              proven; the formal README (The lag bound at the    in the envelope cases by
-     does not reach rows set by the floor schedule             ports) lists what the argument needs and which     ``a_engine_target_u16``,
-     (Lo is cut in ``lag:target``), groups of rows             steps are not proven                               ``a_engine_u16_spacing`` and
-     that share a source row, or the event stamp at                                                               ``a_engine_end_u16``; the lag tests
-     the ports (C1)                                                                                               measure the limit
+C17  The 16-line limit at the ports is joined from    Medium   Partly closed. The port cycle is now proven        ``events:framer``, ``events:prove`` and
+     its links by argument only, and the argument              through the framer to the event and its ring read, ``lag:target`` (make formal),
+     does not reach rows set by the floor schedule             so E(s) is taken at the ports. The floor schedule  ``a_framer_stamp``, ``a_events_stamp`` and
+     (Lo is cut in ``lag:target``), groups of rows             and the W spacing of U16 stay argued, with their   ``a_engine_target_base``; premises and the
+     that share a source row, or the event stamp at            premises asserted; the formal README (The lag      end by U16 asserted in the envelope cases
+     the ports (C1)                                            bound at the ports) gives what each would need     by ``a_engine_target_u16``,
+                                                                                                                  ``a_engine_u16_spacing`` and
+                                                                                                                  ``a_engine_end_u16``
 C18  The rectifier grid unit's ring tail and frame    Medium   Open; synthesis repairs it, leaving +11 ps         ``make synth`` (its ``paths.txt``)
      head registers reach the bound unit's dec_reach           estimated
      through a carry chain of full adders and an
@@ -682,6 +684,18 @@ C18  The rectifier grid unit's ring tail and frame    Medium   Open; synthesis r
      on the left eye in the run on the final tree,
      -841 ps (right eye, frame head) in an earlier
      one
+C19  The five drain tasks each assume the invariants  Medium   Open. The tasks must be ordered so that each       None yet; ``a_engine_drain`` checks the
+     of the other four, not only those below them, so          assumes only the layers before it; until then the  drain deadline in simulation
+     their layers rest on each other in a circle and           drain link is listed as unproven in the formal
+     can pass with every layer false (found by                 README
+     reading the harness)
+C20  Each walk predicts the events past its own       Low      Open. Within a group that shares one source row d  ``a_engine_u16_spacing`` in
+     source row from E(Rc(y)) and P, and the next              = 0. The premise is asserted in the envelope cases ``tb_lag_proof_identity`` and ``make
+     walk reads the real event, so U16(y) <= U16(y +                                                              formal-sva-proof``
+     1) - W - d with d the real event less the
+     prediction. Where the reach advances and a later
+     line is shorter than P, two rows can be closer
+     than W (found by reading)
 ==== ================================================ ======== ================================================== ==========================================
 
 Review of the per-client read limits
