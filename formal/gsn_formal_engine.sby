@@ -29,6 +29,7 @@ cover: read_slang -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engin
 cutpoint -blackbox
 prep -top gsn_formal_engine
 ports: flatten
+ports: cutpoint gsn_formal_engine/u_top.u_target.target_reg gsn_formal_engine/u_top.u_target.cap_reg gsn_formal_engine/u_top.u_target.gap_reg gsn_formal_engine/u_top.u_target.event_next_reg
 source: flatten
 cover: flatten
 
