@@ -369,24 +369,34 @@ module gsn_formal_pacer #(
   // steps (drain_entry), the words and the skid buffer (drain_words), the
   // leads against the deadline (drain_lead), the waiting row (drain_wait),
   // and the row in progress with the drain property itself (drain).
+  // A task proves its own layer and assumes only the layers below it. The
+  // layers above it are left out, since assuming them would let the layers
+  // rest on each other in a circle.
+`define GSN_SKIP_FACT if (1'b0) assume
 `ifdef GSN_FORMAL_ENTRY
 `define GSN_ENTRY_FACT assert
-`else
+`define GSN_WORDS_FACT `GSN_SKIP_FACT
+`define GSN_LEAD_FACT `GSN_SKIP_FACT
+`define GSN_WAIT_FACT `GSN_SKIP_FACT
+`elsif GSN_FORMAL_WORDS
 `define GSN_ENTRY_FACT assume
-`endif
-`ifdef GSN_FORMAL_WORDS
 `define GSN_WORDS_FACT assert
-`else
+`define GSN_LEAD_FACT `GSN_SKIP_FACT
+`define GSN_WAIT_FACT `GSN_SKIP_FACT
+`elsif GSN_FORMAL_LEAD
+`define GSN_ENTRY_FACT assume
 `define GSN_WORDS_FACT assume
-`endif
-`ifdef GSN_FORMAL_LEAD
 `define GSN_LEAD_FACT assert
-`else
+`define GSN_WAIT_FACT `GSN_SKIP_FACT
+`elsif GSN_FORMAL_WAIT
+`define GSN_ENTRY_FACT assume
+`define GSN_WORDS_FACT assume
 `define GSN_LEAD_FACT assume
-`endif
-`ifdef GSN_FORMAL_WAIT
 `define GSN_WAIT_FACT assert
 `else
+`define GSN_ENTRY_FACT assume
+`define GSN_WORDS_FACT assume
+`define GSN_LEAD_FACT assume
 `define GSN_WAIT_FACT assume
 `endif
   localparam [TIME_W-1:0] LEAD_OFFSET = 2 * IMG_WIDTH - 1;
