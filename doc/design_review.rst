@@ -619,7 +619,7 @@ C3   The drain-time proof of the pacer, restated for  Medium   Its invariants we
      the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
      s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal-long``, all
                                                                against its bound) and split into five layered     proven, 218 s of processor time
-                                                               tasks, which assume each other's layers (C19)
+                                                               tasks, each assuming only the layers below it (C19)
 C4   The target entry and the reach-queue entry are   Low      None needed in RTL, now proven                     ``engine:ports`` and
      popped together and never compared in the RTL                                                                ``a_engine_target_row``
 C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gated by ``tvalid`` in the pacer      ``make gate-reset`` (failed on the RTL
@@ -684,10 +684,10 @@ C18  The rectifier grid unit's ring tail and frame    Medium   Open; synthesis r
      on the left eye in the run on the final tree,
      -841 ps (right eye, frame head) in an earlier
      one
-C19  The five drain tasks each assume the invariants  Medium   Open. The tasks must be ordered so that each       None yet; ``a_engine_drain`` checks the
-     of the other four, not only those below them, so          assumes only the layers before it; until then the  drain deadline in simulation
-     their layers rest on each other in a circle and           drain link is listed as unproven in the formal
-     can pass with every layer false (found by                 README
+C19  The five drain tasks each assumed the invariants Medium   Each task now assumes only the layers below it and ``pacer:drain_entry``, ``drain_words``,
+     of the other four, not only those below them, so          leaves those above out; all five pass in that      ``drain_lead``, ``drain_wait`` and
+     their layers rested on each other in a circle             order                                              ``drain`` (make formal-long)
+     and could pass with every layer false (found by
      reading the harness)
 C20  Each walk predicts the events past its own       Low      Open. Within a group that shares one source row d  ``a_engine_u16_spacing`` in
      source row from E(Rc(y)) and P, and the next              = 0. The premise is asserted in the envelope cases ``tb_lag_proof_identity`` and ``make
