@@ -441,7 +441,7 @@ FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
 FORMAL_RUNS := lag:target engine:ports engine:source engine:deadline dma:cover dma:prove census:cover \
   census:prove pacer:cover dma:cover_read rlc:cover agg:word pacer:prove agg:skew \
   rlc:prove4 rlc:prove agg:timing events:prove events:framer events:cover events:framer_cover
-# The five layers of the pacer's drain proof take about 220 to 240 s of
+# The five layers of the pacer's drain proof take about 220 to 280 s of
 # processor time together, which would leave formal 15 to 30 s of its budget
 FORMAL_LONG_RUNS := pacer:drain_wait pacer:drain_lead pacer:drain_entry pacer:drain_words pacer:drain \
   agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
