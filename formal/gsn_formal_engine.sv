@@ -507,33 +507,30 @@ module gsn_formal_engine #(
   // lead of the row compares with its target modulo 2^32. The wait of such a
   // row's first pixel is not checked. A row is never stalled for 2^30 cycles.
   reg [TIME_W-1:0] cap_time_reg;
+  reg [TIME_W-1:0] gap_time_reg;
 
   always @(posedge clk) if (take_reg) cap_time_reg <= u_top.target_late[TIME_W-1:0];
+  always @(posedge clk) if (take_reg) gap_time_reg <= u_top.target_late[2*TIME_W-1:TIME_W];
 
   wire [TIME_W-1:0] entry_cap_gap = u_top.target_late[TIME_W-1:0] - entry_time;
-  wire [TIME_W-1:0] late_sum_gap = u_top.u_pacer.leave_reg + u_top.u_pacer.late_gap_reg -
-      u_top.u_pacer.row_lead_reg;
+  wire [TIME_W-1:0] late_sum_gap = u_top.u_pacer.late_sum - u_top.u_pacer.row_lead_reg;
 
   always @(*) begin
     if (take_reg) assume (entry_cap_gap[TIME_W-1:TIME_W-3] == 3'b000 || entry_cap_gap[TIME_W-1:TIME_W-3] == 3'b111);
-    if (running && u_top.u_pacer.late_state_reg == 3'd1)
+    if (running && u_top.u_pacer.late_resolve)
       assume (late_sum_gap[TIME_W-1:TIME_W-3] == 3'b000 || late_sum_gap[TIME_W-1:TIME_W-3] == 3'b111);
     if (running && out_col_reg != {COL_W{1'b0}}) assume (row_age[TIME_W-1:TIME_W-2] == 2'b00);
   end
 
   // Invariants for the induction
   wire entry_loading = u_top.u_pacer.derive_reg || u_top.u_pacer.cap_derive_reg || u_top.u_pacer.sched_valid_reg;
+  wire entry_derived = u_top.u_pacer.cap_derive_reg || u_top.u_pacer.sched_valid_reg;
+  wire late_known = u_top.u_pacer.late_known_reg;
   wire [TIME_W-1:0] row_lead = target_time_reg - LEAD_OFFSET;
   wire [TIME_W-1:0] col_lead = row_line_reg - 1'b1 + {out_col_reg, 1'b0};
-  wire [2:0] late_state = u_top.u_pacer.late_state_reg;
   wire [TIME_W-1:0] lead_gain = u_top.u_pacer.row_lead_reg - row_lead;
-  wire [TIME_W-1:0] late_gain = u_top.u_pacer.late_lead_reg - row_lead;
-  wire [TIME_W-1:0] capped_gain = u_top.u_pacer.capped_lead_reg - row_lead;
   wire [TIME_W-1:0] cap_gap = cap_time_reg - target_time_reg;
-  wire [TIME_W-1:0] cap_gain = u_top.u_pacer.late_cap_reg - row_lead;
   wire [TIME_W-1:0] head_gain = u_top.u_pacer.head_lead_reg - col_lead;
-  wire [TIME_W-1:0] first_lead = (u_top.u_pacer.sched_step_one_reg && late_state != 3'd5) ?
-      u_top.u_pacer.capped_lead_reg : u_top.u_pacer.row_lead_reg;
 
   always @(*) begin
     if (running) begin
@@ -542,34 +539,36 @@ module gsn_formal_engine #(
       assert (u_top.u_pacer.take_reg + u_top.u_pacer.derive_reg + u_top.u_pacer.cap_derive_reg +
           u_top.u_pacer.sched_valid_reg <= 1);
       if (target_held_reg) assert (u_top.u_pacer.sched_target_reg == target_time_reg);
+      if (target_held_reg) assert (u_top.u_pacer.sched_gap_reg == gap_time_reg);
+      if (target_held_reg) assert (u_top.u_pacer.sched_cap_reg == cap_time_reg);
       if (u_top.u_pacer.derive_reg && target_early_reg)
         assert (cycle_before(u_top.cycle - 1'b1, target_time_reg - START_OFFSET));
       if (u_top.u_pacer.cap_derive_reg && target_early_reg)
         assert (cycle_before(u_top.cycle - 2'd2, target_time_reg - START_OFFSET));
       if (target_held_reg) assert (u_top.u_pacer.sched_step_one_reg == target_step_one_reg);
-      assert (late_state <= 3'd5);
-      if (late_state != 3'd0)
-        assert (u_top.u_pacer.sched_valid_reg && u_top.u_pacer.sched_step_one_reg && out_col_reg == {COL_W{1'b0}});
-      if (u_top.u_pacer.cap_derive_reg || (u_top.u_pacer.sched_valid_reg && late_state != 3'd5))
+      if (u_top.u_pacer.derive_reg || u_top.u_pacer.cap_derive_reg) assert (!late_known);
+      if (entry_derived && late_known) assert (u_top.u_pacer.sched_step_one_reg);
+      if (entry_derived && !late_known)
         assert (u_top.u_pacer.row_lead_reg == row_lead && u_top.u_pacer.row_lead2_reg == row_lead + 2'd2);
-      if (u_top.u_pacer.sched_valid_reg && late_state == 3'd5)
-        assert (u_top.u_pacer.row_lead_reg == u_top.u_pacer.late_lead_reg && lead_gain[TIME_W-1:TIME_W-3] == 3'b000 &&
+      if (entry_derived && late_known)
+        assert (lead_gain[TIME_W-1:TIME_W-3] == 3'b000 &&
             u_top.u_pacer.row_lead2_reg == u_top.u_pacer.row_lead_reg + 2'd2);
-      if (u_top.u_pacer.sched_valid_reg)
-        assert (u_top.u_pacer.capped_lead_reg == (cap_gain[TIME_W-1] ? row_lead : u_top.u_pacer.late_cap_reg));
-      if (late_state == 3'd2 || late_state == 3'd3)
-        assert (late_gain[TIME_W-1:TIME_W-3] == 3'b000 || late_gain[TIME_W-1:TIME_W-3] == 3'b111);
-      if (late_state == 3'd3) assert ($signed(late_gain) <= $signed(cap_gain));
-      if (late_state == 3'd4 || late_state == 3'd5)
-        assert (late_gain[TIME_W-1:TIME_W-3] == 3'b000 && late_gain <= capped_gain);
-      if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}})
-        assert (!cycle_before(u_top.cycle - 1'b1, first_lead));
-      if (u_top.u_pacer.cap_derive_reg || u_top.u_pacer.sched_valid_reg)
+      if (entry_derived) begin
         assert (u_top.u_pacer.late_cap_reg == cap_time_reg - LEAD_OFFSET &&
             (cap_gap[TIME_W-1:TIME_W-3] == 3'b000 || cap_gap[TIME_W-1:TIME_W-3] == 3'b111));
-      if (u_top.u_pacer.sched_valid_reg)
-        assert (capped_gain[TIME_W-1:TIME_W-3] == 3'b000 &&
-            u_top.u_pacer.capped_lead2_reg == u_top.u_pacer.capped_lead_reg + 2'd2);
+        assert (u_top.u_pacer.late_cap2_reg == u_top.u_pacer.late_cap_reg + 2'd2);
+        assert (u_top.u_pacer.late_gap_reg == gap_time_reg - `GSN_LAG_STEP - LEAD_OFFSET);
+        assert (u_top.u_pacer.late_gap2_reg == u_top.u_pacer.late_gap_reg + 2'd2);
+        assert (u_top.u_pacer.gap_passed_reg == !cycle_before({TIME_W{1'b0}}, u_top.u_pacer.late_gap_reg));
+        assert (u_top.u_pacer.cap_switch_reg == u_top.u_pacer.late_cap_reg - u_top.u_pacer.late_gap_reg);
+        assert (u_top.u_pacer.target_switch_reg == row_lead - u_top.u_pacer.late_gap_reg);
+        assert (u_top.u_pacer.cap_low_reg == cap_gap[TIME_W-1]);
+      end
+      if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}})
+        assert (!cycle_before(u_top.cycle - 1'b1, row_lead));
+      if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}})
+        assert (!cycle_before(u_top.cycle - 1'b1, u_top.u_pacer.row_lead_reg));
+      if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}} && target_step_one_reg) assert (late_known);
       assert (out_col_reg == u_top.u_pacer.col_reg);
       assert (out_col_reg <= LAST_COL);
       if (out_col_reg != {COL_W{1'b0}})

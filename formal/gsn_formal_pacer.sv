@@ -392,17 +392,14 @@ module gsn_formal_pacer #(
   localparam [TIME_W-1:0] LEAD_OFFSET = 2 * IMG_WIDTH - 1;
   localparam [TIME_W-1:0] LATE_SLACK = IMG_WIDTH + 7;
   localparam [TIME_W-1:0] DERIVE_AHEAD = 2 * IMG_WIDTH + 5;
-  localparam [TIME_W-1:0] STEP_AHEAD = 2 * IMG_WIDTH + 4;
   localparam [TIME_W-1:0] LAST_BEAT = IMG_WIDTH - 1;
   wire entry_loaded = u_pacer.derive_reg || u_pacer.cap_derive_reg || u_pacer.sched_valid_reg;
-  wire late_stepped = u_pacer.late_state_reg == 3'd5;
+  wire entry_derived = u_pacer.cap_derive_reg || u_pacer.sched_valid_reg;
+  wire late_known = u_pacer.late_known_reg;
   wire [TIME_W-1:0] own_lead = sched_time_reg - LEAD_OFFSET;
-  wire [TIME_W-1:0] cap_lead = sched_cap_reg - LEAD_OFFSET;
-  wire [TIME_W-1:0] capped_lead = `GSN_FORMAL_EARLIER(cap_lead, own_lead) ? own_lead : cap_lead;
   wire [TIME_W-1:0] late_lead = `GSN_FORMAL_EARLIER(late_time - LEAD_OFFSET, own_lead) ? own_lead :
       late_time - LEAD_OFFSET;
   wire waiting = sched_held_reg && out_col_reg == {COL_W{1'b0}} && !u_pacer.tvalid_reg;
-  wire fsm_busy = u_pacer.sched_valid_reg && sched_step_reg && !u_pacer.late_done && !u_pacer.cap_passed;
   wire [TIME_W-1:0] floor_time = sched_time_reg - FLOOR_LEAD;
   wire [TIME_W-1:0] time_ahead = sched_time_reg - cycle;
 
@@ -440,26 +437,23 @@ module gsn_formal_pacer #(
         `GSN_ENTRY_FACT (u_pacer.sched_gap_reg == sched_gap_reg);
         `GSN_ENTRY_FACT (u_pacer.sched_cap_reg == sched_cap_reg);
       end
-      if (u_pacer.cap_derive_reg || u_pacer.sched_valid_reg) begin
+      if (entry_derived) begin
         `GSN_ENTRY_FACT (u_pacer.late_gap_reg == sched_gap_reg - LAG_STEP - LEAD_OFFSET);
+        `GSN_ENTRY_FACT (u_pacer.late_gap2_reg == u_pacer.late_gap_reg + 2'd2);
         `GSN_ENTRY_FACT (u_pacer.late_cap_reg == sched_cap_reg - LEAD_OFFSET);
+        `GSN_ENTRY_FACT (u_pacer.late_cap2_reg == u_pacer.late_cap_reg + 2'd2);
+        `GSN_ENTRY_FACT (u_pacer.cap_switch_reg == u_pacer.late_cap_reg - u_pacer.late_gap_reg);
+        `GSN_ENTRY_FACT (u_pacer.target_switch_reg == own_lead - u_pacer.late_gap_reg);
+        `GSN_ENTRY_FACT (u_pacer.cap_low_reg == `GSN_FORMAL_EARLIER(sched_cap_reg, sched_time_reg));
+        `GSN_ENTRY_FACT (u_pacer.gap_passed_reg == !`GSN_FORMAL_EARLIER({TIME_W{1'b0}}, u_pacer.late_gap_reg));
         `GSN_ENTRY_FACT (u_pacer.row_lead2_reg == u_pacer.row_lead_reg + 2'd2);
-        `GSN_ENTRY_FACT (!`GSN_FORMAL_EARLIER(u_pacer.row_lead_reg, own_lead));
-        if (!late_stepped) `GSN_ENTRY_FACT (u_pacer.row_lead_reg == own_lead);
+        if (!late_known) `GSN_ENTRY_FACT (u_pacer.row_lead_reg == own_lead);
+        if (late_known) `GSN_ENTRY_FACT (sched_step_reg && prev_end_valid_reg && out_col_reg == {COL_W{1'b0}});
+        if (late_known) `GSN_ENTRY_FACT (u_pacer.row_lead_reg == late_lead);
       end
-      if (u_pacer.sched_valid_reg) begin
-        `GSN_ENTRY_FACT (u_pacer.capped_lead_reg == capped_lead);
-        `GSN_ENTRY_FACT (u_pacer.capped_lead2_reg == capped_lead + 2'd2);
-      end
-      if (!u_pacer.sched_valid_reg || !sched_step_reg || out_col_reg != {COL_W{1'b0}})
-        `GSN_ENTRY_FACT (u_pacer.late_state_reg == 3'd0);
-      `GSN_ENTRY_FACT (u_pacer.late_state_reg <= 3'd5);
+      if (u_pacer.derive_reg || u_pacer.cap_derive_reg) `GSN_ENTRY_FACT (!late_known);
+      if (u_pacer.sched_valid_reg && sched_step_reg && out_col_reg == {COL_W{1'b0}}) `GSN_ENTRY_FACT (late_known);
       if (prev_end_valid_reg) `GSN_ENTRY_FACT (u_pacer.leave_reg == prev_end_reg);
-      if (u_pacer.late_state_reg != 3'd0) `GSN_ENTRY_FACT (prev_end_valid_reg);
-      if (u_pacer.late_state_reg == 3'd2) `GSN_ENTRY_FACT (u_pacer.late_lead_reg == late_sum - LEAD_OFFSET);
-      if (u_pacer.late_state_reg == 3'd3) `GSN_ENTRY_FACT (u_pacer.late_lead_reg == late_time - LEAD_OFFSET);
-      if (u_pacer.late_state_reg >= 3'd4) `GSN_ENTRY_FACT (u_pacer.late_lead_reg == late_lead);
-      if (u_pacer.late_state_reg == 3'd5) `GSN_ENTRY_FACT (u_pacer.row_lead_reg == late_lead);
       if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
         `GSN_ENTRY_FACT (u_pacer.sched_valid_reg && !`GSN_FORMAL_EARLIER(cycle - 1'b1, own_lead));
     end
@@ -477,7 +471,7 @@ module gsn_formal_pacer #(
       if (u_pacer.derive_reg) `GSN_WORDS_FACT (time_ahead > DERIVE_AHEAD + 1'b1 && time_ahead < WINDOW);
       if (u_pacer.cap_derive_reg) `GSN_WORDS_FACT (time_ahead > DERIVE_AHEAD && time_ahead < WINDOW);
       if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
-        `GSN_WORDS_FACT (u_pacer.late_clear || u_pacer.late_done);
+        `GSN_WORDS_FACT (u_pacer.late_clear);
     end
   end
 
@@ -485,12 +479,8 @@ module gsn_formal_pacer #(
   always @(*) begin
     if (started_reg && rst_n) begin
       // Leads of the held row against its deadline
-      if (u_pacer.sched_valid_reg && out_col_reg == {COL_W{1'b0}} && (u_pacer.late_clear || u_pacer.late_done))
-        `GSN_LEAD_FACT (!`GSN_FORMAL_EARLIER(deadline - LEAD_OFFSET, u_pacer.first_lead));
-      if (waiting && fsm_busy && u_pacer.late_state_reg <= 3'd4)
-        `GSN_LEAD_FACT (prev_end_reg == cycle - 1'b1 - u_pacer.late_state_reg ||
-            (time_ahead > STEP_AHEAD - u_pacer.late_state_reg && time_ahead < WINDOW));
-      if (waiting && fsm_busy) `GSN_LEAD_FACT (!`GSN_FORMAL_EARLIER(deadline, late_reach));
+      if (u_pacer.sched_valid_reg && out_col_reg == {COL_W{1'b0}} && u_pacer.late_clear)
+        `GSN_LEAD_FACT (!`GSN_FORMAL_EARLIER(deadline - LEAD_OFFSET, u_pacer.row_lead_reg));
       if (out_col_reg != {COL_W{1'b0}}) `GSN_LEAD_FACT (u_pacer.head_lead2_reg == u_pacer.head_lead_reg + 2'd2);
     end
   end
@@ -501,8 +491,8 @@ module gsn_formal_pacer #(
       // The held row while it waits
       if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
         `GSN_WAIT_FACT (!`GSN_FORMAL_EARLIER(deadline, cycle + LAST_BEAT));
-      if (waiting && !fsm_busy && u_pacer.sched_valid_reg)
-        `GSN_WAIT_FACT (!`GSN_FORMAL_EARLIER(u_pacer.first_lead + 1'b1, cycle) ||
+      if (waiting && u_pacer.sched_valid_reg)
+        `GSN_WAIT_FACT (!`GSN_FORMAL_EARLIER(u_pacer.row_lead_reg + 1'b1, cycle) ||
             !`GSN_FORMAL_EARLIER(deadline, late_reach));
     end
   end

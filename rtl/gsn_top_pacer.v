@@ -206,9 +206,13 @@ module gsn_top_pacer #(
   reg [TIME_W-1:0] row_lead_reg;
   reg [TIME_W-1:0] row_lead2_reg;
   reg [TIME_W-1:0] late_gap_reg;
+  reg [TIME_W-1:0] late_gap2_reg;
   reg [TIME_W-1:0] late_cap_reg;
-  reg [TIME_W-1:0] capped_lead_reg;
-  reg [TIME_W-1:0] capped_lead2_reg;
+  reg [TIME_W-1:0] late_cap2_reg;
+  reg [TIME_W-1:0] cap_switch_reg;
+  reg [TIME_W-1:0] target_switch_reg;
+  reg cap_low_reg;
+  reg gap_passed_reg;
 
   wire [TIME_W-1:0] target_time = target_data[2*TIME_W-1:TIME_W];
   wire [TIME_W-1:0] target_base = target_data[TIME_W-1:0];
@@ -245,84 +249,62 @@ module gsn_top_pacer #(
       sched_gap_reg      <= target_gap;
       sched_cap_reg      <= target_cap;
     end
-    if (derive_reg) begin
-      late_gap_reg  <= sched_gap_reg - LAG_STEP - LEAD_OFFSET;
-      late_cap_reg  <= sched_cap_reg - LEAD_OFFSET;
-    end
-  end
 
-  // Leads of a row whose late-row term is held at the cap
-  always @(posedge clk) begin
-    if (cap_derive_reg) begin
-      if (`GSN_WRAP_BEFORE(late_cap_reg, row_lead_reg, TIME_W)) begin
-        capped_lead_reg  <= row_lead_reg;
-        capped_lead2_reg <= row_lead2_reg;
-      end else begin
-        capped_lead_reg  <= late_cap_reg;
-        capped_lead2_reg <= late_cap_reg + PIXEL_TIME;
-      end
+    // Late-row leads and their switch points
+    // cap_switch and target_switch are the ends of the previous row at which
+    // the sum term meets the cap and the target, so the row's end need not
+    // be added before it is compared.
+    if (derive_reg) begin
+      late_gap_reg      <= sched_gap_reg - (LAG_STEP + LEAD_OFFSET);
+      late_gap2_reg     <= sched_gap_reg - (LAG_STEP + LEAD_OFFSET - PIXEL_TIME);
+      late_cap_reg      <= sched_cap_reg - LEAD_OFFSET;
+      late_cap2_reg     <= sched_cap_reg - (LEAD_OFFSET - PIXEL_TIME);
+      cap_switch_reg    <= sched_cap_reg - sched_gap_reg + LAG_STEP;
+      target_switch_reg <= sched_target_reg - sched_gap_reg + LAG_STEP;
+      cap_low_reg       <= `GSN_WRAP_BEFORE(sched_cap_reg, sched_target_reg, TIME_W);
+      gap_passed_reg    <= ~`GSN_WRAP_BEFORE(LAG_STEP + LEAD_OFFSET, sched_gap_reg, TIME_W);
     end
   end
 
   // Late-row rule
   // Where the reach advances by one from the previous row, the first pixel
-  // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). The first
-  // term is at least P - 2W - 62 cycles after the previous row, so we have
-  // time to find it after the previous row's last pixel has left. A cap that
-  // passes before then is the smaller term, so the row may go on the leads
-  // of max(target, cap) without waiting for the sum.
-  localparam LATE_IDLE = 3'd0;
-  localparam LATE_SUM = 3'd1;
-  localparam LATE_MIN = 3'd2;
-  localparam LATE_MAX = 3'd3;
-  localparam LATE_STEP = 3'd4;
-  localparam LATE_DONE = 3'd5;
-
-  reg [2:0] late_state_reg;
-  reg [TIME_W-1:0] leave_reg;
-  reg [TIME_W-1:0] late_lead_reg;
-
+  // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). We resolve
+  // that lead in the cycle the previous row's last pixel leaves, from the
+  // cycle count and the switch points, or from leave_reg once the entry is
+  // derived if that row had already ended. Until then the first pixel may
+  // follow the last one at once only where the sum or the cap has passed, so
+  // its lead is the target's.
   reg [COL_W-1:0] col_reg;
+  reg late_known_reg;
+  reg [TIME_W-1:0] leave_reg;
+
   wire col_first = (col_reg == {COL_W{1'b0}});
   wire col_last = (col_reg == LAST_COL);
   wire row_end = handshake & col_last;
 
+  wire entry_derived = cap_derive_reg | sched_valid_reg;
+  wire late_resolve = entry_derived & sched_step_one_reg & ~late_known_reg & (row_end | col_first);
+  wire [TIME_W-1:0] late_end = col_first ? leave_reg : cycle;
+  wire [TIME_W-1:0] late_sum = late_end + late_gap_reg;
+  wire [TIME_W-1:0] late_sum2 = late_end + late_gap2_reg;
+  wire sum_below_cap = `GSN_WRAP_BEFORE(late_end, cap_switch_reg, TIME_W);
+  wire sum_below_target = `GSN_WRAP_BEFORE(late_end, target_switch_reg, TIME_W);
+  wire late_on_target = sum_below_cap ? sum_below_target : cap_low_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      late_state_reg <= LATE_IDLE;
-    end else if (row_start) begin
-      late_state_reg <= LATE_IDLE;
-    end else begin
-      case (late_state_reg)
-        LATE_IDLE:
-        if (sched_valid_reg && sched_step_one_reg && col_first && !handshake)
-          late_state_reg <= LATE_SUM;
-        LATE_SUM: late_state_reg <= LATE_MIN;
-        LATE_MIN: late_state_reg <= LATE_MAX;
-        LATE_MAX: late_state_reg <= LATE_STEP;
-        LATE_STEP: late_state_reg <= LATE_DONE;
-        LATE_DONE: ;
-        default: late_state_reg <= LATE_IDLE;
-      endcase
-    end
+    if (!rst_n) late_known_reg <= 1'b0;
+    else if (take_reg) late_known_reg <= 1'b0;
+    else if (late_resolve) late_known_reg <= 1'b1;
 
     if (row_end) leave_reg <= cycle;
-    case (late_state_reg)
-      LATE_SUM: late_lead_reg <= leave_reg + late_gap_reg;
-      LATE_MIN:
-      if (`GSN_WRAP_BEFORE(late_cap_reg, late_lead_reg, TIME_W)) late_lead_reg <= late_cap_reg;
-      LATE_MAX:
-      if (`GSN_WRAP_BEFORE(late_lead_reg, row_lead_reg, TIME_W)) late_lead_reg <= row_lead_reg;
-      default: ;
-    endcase
 
     // Leads of the row's first two pixels, raised by the late-row term
     if (derive_reg) begin
       row_lead_reg  <= sched_target_reg - LEAD_OFFSET;
-      row_lead2_reg <= sched_target_reg - LEAD_OFFSET + PIXEL_TIME;
-    end else if (late_state_reg == LATE_STEP && !row_start) begin
-      row_lead_reg  <= late_lead_reg;
-      row_lead2_reg <= late_lead_reg + PIXEL_TIME;
+      row_lead2_reg <= sched_target_reg - (LEAD_OFFSET - PIXEL_TIME);
+    end else if (late_resolve && !late_on_target) begin
+      row_lead_reg  <= sum_below_cap ? late_sum : late_cap_reg;
+      row_lead2_reg <= sum_below_cap ? late_sum2 : late_cap2_reg;
     end
   end
 
@@ -338,22 +320,20 @@ module gsn_top_pacer #(
   reg [TIME_W-1:0] head_lead_reg;
   reg [TIME_W-1:0] head_lead2_reg;
 
-  wire late_done = (late_state_reg == LATE_DONE);
-  wire use_cap = sched_step_one_reg & ~late_done;
   wire cap_passed = ~`GSN_WRAP_BEFORE(cycle, late_cap_reg, TIME_W);
-  wire late_clear = ~sched_step_one_reg | cap_passed;
-  wire row_ready = sched_valid_reg & (late_clear | late_done);
-  wire [TIME_W-1:0] first_lead = use_cap ? capped_lead_reg : row_lead_reg;
-  wire [TIME_W-1:0] first_lead2 = use_cap ? capped_lead2_reg : row_lead2_reg;
-  wire [TIME_W-1:0] lead_now = col_first ? first_lead : head_lead_reg;
-  wire [TIME_W-1:0] lead_after = col_first ? first_lead2 : head_lead2_reg;
+  wire late_clear = ~sched_step_one_reg | late_known_reg;
+  wire row_ready = sched_valid_reg & late_clear;
+  wire [TIME_W-1:0] lead_now = col_first ? row_lead_reg : head_lead_reg;
+  wire [TIME_W-1:0] lead_after = col_first ? row_lead2_reg : head_lead2_reg;
   wire due_now = ~`GSN_WRAP_BEFORE(cycle, lead_now, TIME_W);
   wire due_after = ~`GSN_WRAP_BEFORE(cycle, lead_after, TIME_W);
-  wire due_row = ~`GSN_WRAP_BEFORE(cycle, first_lead, TIME_W);
+  wire due_row = ~`GSN_WRAP_BEFORE(cycle, row_lead_reg, TIME_W);
 
-  // The next row's first pixel may follow the last one at once only where its
-  // late-row term, if any, is held at the cap, which has passed.
-  wire offer_after = col_last ? (sched_valid_reg & late_clear & due_row) : due_after;
+  // In the cycle the last pixel leaves, row_lead_reg still holds the target's
+  // lead, so we test the lead that late_resolve picks. The sum has passed
+  // there exactly where gap - LAG_STEP <= 2 (W - 1) + 1 (gap_passed_reg).
+  wire late_passed = late_clear | late_on_target | (sum_below_cap ? gap_passed_reg : cap_passed);
+  wire offer_after = col_last ? (sched_valid_reg & late_passed & due_row) : due_after;
   wire offer_now = col_first ? (row_ready & due_now) : due_now;
 
   assign handshake = tvalid_reg & m_axis_out_tready;

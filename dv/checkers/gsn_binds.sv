@@ -106,10 +106,10 @@ bind gsn_top_pacer gsn_cover_pacer #(
     .col_first        (col_first),
     .col_last         (col_last),
     .lead_now         (lead_now),
-    .late_state_reg   (late_state_reg),
-    .late_lead_reg    (late_lead_reg),
+    .late_resolve     (late_resolve),
+    .late_end         (late_end),
+    .late_sum         (late_sum),
     .late_cap_reg     (late_cap_reg),
-    .leave_reg        (leave_reg),
     .row_lead_reg     (row_lead_reg)
 );
 

@@ -16,15 +16,12 @@ module gsn_cover_pacer #(
     input logic        col_first,
     input logic        col_last,
     input logic [31:0] lead_now,
-    input logic [ 2:0] late_state_reg,
-    input logic [31:0] late_lead_reg,
+    input logic        late_resolve,
+    input logic [31:0] late_end,
+    input logic [31:0] late_sum,
     input logic [31:0] late_cap_reg,
-    input logic [31:0] leave_reg,
     input logic [31:0] row_lead_reg
 );
-
-  localparam logic [2:0] LATE_MIN = 3'd2;
-  localparam logic [2:0] LATE_MAX = 3'd3;
 
   // Offer and line of the pixel at the port
   // A pixel is on its line when it is offered in the cycle after its lead.
@@ -55,11 +52,13 @@ module gsn_cover_pacer #(
   wire mid_row = !col_first && !col_last;
 
   // Late-row term of the row at the head against its target and against
-  // leave + W, as leads. The lead of deadline D is D - 2W + 1.
+  // leave + W, as leads, in the cycle it is resolved. The lead of deadline D
+  // is D - 2W + 1.
   localparam logic [31:0] SPACING_LEAD = 32'(IMG_WIDTH - 1);
-  wire [31:0] term_over_target = late_lead_reg - row_lead_reg;
-  wire [31:0] term_over_spacing = late_lead_reg - (leave_reg - SPACING_LEAD);
-  wire [31:0] cap_under_term = late_cap_reg - late_lead_reg;
+  wire [31:0] late_term = cap_under_sum[31] ? late_cap_reg : late_sum;
+  wire [31:0] term_over_target = late_term - row_lead_reg;
+  wire [31:0] term_over_spacing = late_term - (late_end - SPACING_LEAD);
+  wire [31:0] cap_under_sum = late_cap_reg - late_sum;
 
   default clocking @(posedge clk);
   endclocking
@@ -80,9 +79,8 @@ module gsn_cover_pacer #(
   // Late-row term K later than the target, from the previous row's leave
   // and held at Ev + 16P
   c_late_row_term : cover property (disable iff (!rst_n)
-      late_state_reg == LATE_MAX && !term_over_target[31] && term_over_target != 32'd0 &&
+      late_resolve && !term_over_target[31] && term_over_target != 32'd0 &&
       !term_over_spacing[31] && term_over_spacing != 32'd0);
-  c_late_row_cap : cover property (disable iff (!rst_n)
-      late_state_reg == LATE_MIN && cap_under_term[31]);
+  c_late_row_cap : cover property (disable iff (!rst_n) late_resolve && cap_under_sum[31]);
 
 endmodule
