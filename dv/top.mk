@@ -179,11 +179,8 @@ TB_THREE_RUN_tall := gate_pair_fold gate_pair_far_seam gate_pair_cancel
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_THREE_RUN_$(size)), \
   $(eval $(call tb_test_probed,tb_$(name),$(name),$(size),aligned))))
 
-# The short-frame cases run with the twin of the late first pixel off, because
-# the pacer's K outlasts its bound there. The known issue
-# tb_late_first_short_frame runs the left one with it.
-TB_PLUSARGS_tb_err_l_short_frame := +late_first_wait_off
-TB_PLUSARGS_tb_err_r_short_frame := +late_first_wait_off
+# The left short-frame case again under the name of the late first pixel it
+# once stopped at (review C2)
 $(eval $(call tb_test,tb_late_first_short_frame,$(TB_MAKE_CASE),err_l_short_frame,small,yes))
 
 # The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.

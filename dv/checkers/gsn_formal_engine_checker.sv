@@ -731,26 +731,25 @@ module gsn_formal_engine_checker #(
   // Such a row's first pixel is due once the row before has ended, its word
   // is stored and the cycle has reached its deadline less 2(W - 1), the
   // deadline taking K from that row's end. It may wait as long as any other
-  // first pixel. The pacer takes about five cycles for K after a row ends,
-  // which the short-frame cases exceed, so they turn the check off with
-  // +late_first_wait_off and a known issue runs one of them with it.
-  bit late_first_off;
-  initial late_first_off = $test$plusargs("late_first_wait_off");
-
+  // first pixel, three cycles where its target entry came late and two
+  // otherwise.
   wire late_first_due = target_held && target_step_one && prev_end_valid && out_col == '0 && stores > beats &&
       !cycle_before(cycle, deadline - FirstLead);
   int unsigned late_wait_cycles;
+  int unsigned late_wait_longest;
   int unsigned late_first_checked;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !late_first_due || m_axis_out_tvalid) late_wait_cycles <= 0;
     else late_wait_cycles <= late_wait_cycles + 1;
+    if (!rst_n) late_wait_longest <= 0;
+    else if (late_wait_cycles > late_wait_longest) late_wait_longest <= late_wait_cycles;
     if (!rst_n) late_first_checked <= 0;
     else if (late_first_due && beat) late_first_checked <= late_first_checked + 1;
   end
 
   a_engine_late_first_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || late_first_off) late_wait_cycles <= FirstWaitMax)
+  assert property (@(posedge clk) disable iff (!rst_n) late_wait_cycles <= (target_early ? WaitMax : FirstWaitMax))
   else $error("%m: first pixel of row %0d due at its deadline %0d less 2(W - 1) for %0d cycles without tvalid",
               out_row, deadline, late_wait_cycles);
   // Run report, read by make formal-sva
@@ -770,7 +769,8 @@ module gsn_formal_engine_checker #(
         beats,
         drain_checked
     );
-    $display("%m: %0d first pixels of rows with the late-row term checked for their wait", late_first_checked);
+    $display("%m: %0d first pixels of rows with the late-row term checked for their wait, the longest %0d cycles",
+             late_first_checked, late_wait_longest);
   end
   final
     if (drain_assumed)
