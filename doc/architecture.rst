@@ -513,6 +513,30 @@ the lag down the buffer is full at the end of each row and the words wait in
 refinement's record ring, up to 10 of its 16 rows, so the pipeline is not held
 with the output ready.
 
+The late-row term depends on the cycle in which the previous row's last pixel
+leaves, and where K and the target lie at or before that cycle plus 2W - 1
+the next row's first pixel is due in the very next cycle. The pacer therefore settles K in
+the cycle of that last beat. When an entry is derived, two cycles after its
+pop, it also forms two switch points, ``cap - gap + 64`` and
+``target - gap + 64``. They are the ends of the previous row at which the sum
+``leave + gap - 64`` reaches the cap and the target, so the end never has to
+be added before it is compared. In the cycle of the last beat the cycle count
+is compared with both points, the sum is formed beside them, and the chosen
+lead (target, sum or cap, less 2W - 1) is registered for the next cycle. The
+same test lets the first pixel be offered in that last cycle. Where the
+entry is derived only after the previous row has ended, its last derive
+cycle takes the same path from the stored end (``leave_reg``), so the row is
+ready with its lead as soon as the entry is. Each path is one 32-bit add or
+compare followed by a two-level select in front of a register. The add from
+the cycle count is the latest path of the pacer synthesized alone, which
+meets 2083 ps by an estimated 59 ps (``make synth-unit-gsn_top_pacer``).
+
+For example, the last two rows of a short frame at 64 columns are padded
+and share one E, so row 23 has a gap of 0 and its K lies 64 cycles before
+row 22's end. Its first pixel is due as soon as row 22 has ended. It leaves
+in the next cycle, and row 23 ends exactly W after row 22, at cycle 33,352
+of that case (``make test ONLY=tb_late_first_short_frame``).
+
 Budget of the lag at full size, with P = 3968. Refinement votes each column
 of row y while row y + 8, the A row of the pair that needs source row y + 12,
 goes through, so the last word of row y is ready shortly after the last pixel

@@ -603,18 +603,19 @@ C1   The engine's source rows were stamped at the     Medium   Every beat carrie
      16P by that delay (found by reading). At one
      pixel per cycle on 160-row frames MAX_ROW_LAG
      read 5,705 against 6,727 measured at the ports
-C2   With the identity map every row after row 0 of a Medium   Open for the first pixel. The drain proof bounds   tb_late_first_short_frame (known issue),
-     frame carries the late-row term, and neither the          the end of every row, with or without the term, by a_engine_late_first_wait in every other
-     proof nor its twin bounded the wait of such a             its deadline under the drain assumptions, and      top-level test, pacer:drain and its four
-     row's first pixel. The new twin then showed the           engine:deadline keeps the rule that no row leaves  layers (make formal-long), engine:deadline
-     padded row 23 of a short frame (its E shared              early. The twin a_engine_late_first_wait bounds    (make formal)
-     with row 22) waiting four cycles for the pacer's          the first pixel's wait in simulation: it is due
-     K                                                         from its deadline less 2(W - 1), with K taken from
-                                                               the previous row's end, once that row has ended
-                                                               and its word is stored, and it may wait three
-                                                               cycles like any other first pixel. The pacer needs
-                                                               about five cycles for K, so the short-frame cases
-                                                               run with the twin off
+C2   With the identity map every row after row 0 of a Medium   Fixed in the pacer. When the entry is derived it   ``tb_late_first_short_frame``,
+     frame carries the late-row term, and neither the          also forms the ends of the previous row at which   ``tb_err_l_short_frame`` and
+     proof nor its twin bounded the wait of such a             the sum term meets the cap and the target (cap -   ``tb_err_r_short_frame`` (each failed on
+     row's first pixel. The new twin then showed the           gap + 64 and target - gap + 64). In the cycle that the earlier pacer with the twin on),
+     padded row 23 of a short frame (its E shared              row's last pixel leaves, the first lead is chosen  a_engine_late_first_wait in every
+     with row 22) waiting four cycles for the pacer's          from the cycle count against those points, or from top-level test, ``engine:deadline`` (make
+     K                                                         the stored end where that row ended before the     formal), ``pacer:drain`` and its four
+                                                               entry was derived, and the same test can offer the layers (make formal-long)
+                                                               first pixel in that cycle. The twin
+                                                               a_engine_late_first_wait is on in every top-level
+                                                               test and allows two cycles, or three where the
+                                                               entry came late, as for any other first pixel. Row
+                                                               23 now leaves W after row 22
 C3   The drain-time proof of the pacer, restated for  Medium   Its invariants were restated to close in one step  ``pacer:drain_entry``, ``drain_words``,
      the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
      s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal-long``, all

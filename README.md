@@ -182,7 +182,7 @@ describes; the others name their own run.
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in 6 minutes with two threads | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The top-level case, run on the netlist of an earlier tree (before the RAM mapping and the port stamps), stopped at its one-hour limit after 340,000 of about 1.7 million cycles, its first 143,933 words equal to the model's (Known issues) | `make gate-reset`, `make gate-level` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,516 of 3,524) and 99.6% of branches (1,911 of 1,918) over 211 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 17 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row; 8 minutes in the last CI run with two tasks at a time, 7 minutes in the run on two cores. The pacer's drain time (every row ends by its deadline) is proven by k-induction in five tasks of `make formal-long`, 218 s of processor time in all. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal`, `make formal-long` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 17 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row; 8 minutes in the last CI run with two tasks at a time, 7 minutes in the run on two cores. The pacer's drain time (every row ends by its deadline) is proven by k-induction in five tasks of `make formal-long`, 178 s of processor time in all on this tree. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal`, `make formal-long` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 38 rows, 19 control and 19 data: 33 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 7 minutes in the last CI run | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
@@ -207,7 +207,6 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 11 ps of estimated slack, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,344 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks of `make formal-long`) are each proven unbounded, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof), groups of rows that share a source row, and the event stamp at the ports (design review C1). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
-| First pixel after a late row | Known failing | The pacer works out a row's late-row term K in about five cycles after the row before it ends. A row whose deadline less 2(W - 1) lies within those cycles has its first pixel due at once by the specification, and it leaves a few cycles later (design review C2). `tb_late_first_short_frame` shows it on the padded rows of a short frame, which share one E: the first pixel of row 23 waits four cycles and `a_engine_late_first_wait` stops the run. By reasoning a late row whose U16 lies less than 2W - 1 cycles after the previous row's end does the same. The short-frame cases `tb_err_l_short_frame` and `tb_err_r_short_frame` run with this twin off, every other top-level test with it on, and the proofs don't bound the wait |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Previous map behind held grid reads | Weakness | While the memory holds one grid's reads, that grid keeps 8 of the 16 reads, so the previous map gets 7 or 8 against the 12.5 it needs at the fastest pixel rate with a read latency of 400 cycles. Its in-order prefetch then falls behind at the first costed row and never catches up: with the left grid held through frame 0 at 1920 x 72, 136,134 of its 138,240 words are late (`tb_read_left_held_prev`), and with both grids held the previous map gets 32 of the frame's 8,640 bursts and 137,728 words are late (`tb_read_grids_held_prev`). Words stay exact, the late ones get no bonus and count in `PREV_UNDERRUNS`. Design review L1 and L2 give the fix we suggest |
