@@ -271,9 +271,8 @@ module gsn_top_pacer #(
   // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). We resolve
   // that lead in the cycle the previous row's last pixel leaves, from the
   // cycle count and the switch points, or from leave_reg once the entry is
-  // derived if that row had already ended. Until then the first pixel may
-  // follow the last one at once only where the sum or the cap has passed, so
-  // its lead is the target's.
+  // derived if that row had already ended, so a first pixel that is due at
+  // once can follow the last one in the next cycle.
   reg [COL_W-1:0] col_reg;
   reg late_known_reg;
   reg [TIME_W-1:0] leave_reg;
