@@ -18,6 +18,7 @@ EQUIVALENT = os.path.join(HERE, "equivalent.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 RUNTIME = os.path.join(ROOT, "build", "verilator_runtime")
 OPTIMIZATION = "-O1"
+MAX_WAIVERS = 2
 
 
 def read_reasons(path):
@@ -89,10 +90,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--keep", action="store_true",
                         help="keep each mutant's copy of the tree, which is deleted after its run")
+    parser.add_argument("--table", default=TABLE,
+                        help="rows to run, mutants.tsv unless given (removed.tsv rechecks rows that left)")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
-    with open(TABLE) as handle:
+    with open(args.table) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     enabled = set()
     if os.path.exists(ENABLED):
@@ -110,7 +113,7 @@ def main():
     proved = read_reasons(EQUIVALENT)
 
     os.makedirs(WORK, exist_ok=True)
-    bad = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0, "open": 0}
     # The results also go to a file, because the caller's output may be held
     # back until the run ends.
     with open(os.path.join(WORK, "results.txt"), "w") as results:
@@ -122,17 +125,31 @@ def main():
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             outcomes = pool.map(lambda row: (row, run_one(row, args.timeout, args.keep)), rows)
             for row, outcome in outcomes:
-                if outcome == "survived" and row["id"] in proved:
+                if outcome == "killed":
+                    counts["killed"] += 1
+                elif outcome == "survived" and row["id"] in proved:
+                    counts["proved"] += 1
                     outcome = "survived, proved equivalent (%s)" % proved[row["id"]]
                 elif outcome == "survived" and row["id"] in waived:
+                    counts["waived"] += 1
                     outcome = "survived, waived"
                 else:
-                    bad += outcome != "killed"
+                    counts["open"] += 1
                 report("%s %-12s %-28s %s, log in %s" % (row["id"], row["unit"], row["test"], outcome,
                                                          os.path.relpath(os.path.join(WORK, row["id"] + ".log"), ROOT)))
-        report("%d mutants, %d not killed without a waiver or a proof" % (len(rows), bad))
-    return 1 if bad else 0
 
+        # Waivers count over the whole table, whichever rows ran
+        table_waivers = len(waived)
+        report("%d rows, %d killed, %d proved equivalent, %d waived, %d survived without a proof or a waiver"
+               % (len(rows), counts["killed"], counts["proved"], counts["waived"], counts["open"]))
+        report("%d waivers in waivers.tsv, at most %d allowed" % (table_waivers, MAX_WAIVERS))
+    if counts["open"]:
+        print("mutants: FAIL, %d rows neither killed, proved nor waived" % counts["open"], file=sys.stderr)
+        return 1
+    if table_waivers > MAX_WAIVERS:
+        print("mutants: FAIL, %d waivers" % table_waivers, file=sys.stderr)
+        return 1
+    return 0
 
 if __name__ == "__main__":
     sys.exit(main())
