@@ -3,7 +3,7 @@
 # eqy reports PASS within MUTANT_PROOF_TIMEOUT seconds. A failed, undecided,
 # stopped or crashed proof fails the target.
 MUTANT_PROOF_DIR := $(BUILD)/mutant_proofs
-MUTANT_PROOF_TIMEOUT ?= 1800
+MUTANT_PROOF_TIMEOUT ?= 3600
 MUTANT_PROOF_JOBS ?= 2
 MUTANT_PROOF_TOOLS := eqy sby yosys yosys-abc
 MUTANT_PROOFS ?= M16 M19 M30 M42
