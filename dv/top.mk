@@ -183,6 +183,35 @@ $(foreach size,$(TB_SIZES),$(foreach name,$(TB_THREE_RUN_$(size)), \
 # once stopped at (review C2)
 $(eval $(call tb_test,tb_late_first_short_frame,$(TB_MAKE_CASE),err_l_short_frame,small,yes))
 
+# Late-row term at the previous row's last beat. The held cases first run the case without the
+# hold, whose row times place one cycle of output hold at or just after a row's last beat.
+$(eval $(call tb_test,tb_late_row_pause_small,$(TB_OWN_CASES),late_row_pause_small,small,yes))
+
+# $(call tb_test_after,TEST,CASE,SIZE,BASE)
+define tb_test_after
+TESTS += $(1)
+TEST_NEEDS_$(1) := $(call tb_sim,$(3))
+$(1): $(call tb_sim,$(3))
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	python3 $(TB_OWN_CASES) $(4) $(BUILD)/$(1)/base
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/base +name=$(4) > $(BUILD)/$(1)/base/run.log 2>&1 \
+	  || true
+	python3 $(TB_OWN_CASES) --after $(BUILD)/$(1)/base $(2) $(BUILD)/$(1)/case
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
+	  || touch $(BUILD)/$(1)/sim_failed
+	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
+	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(2))
+	test ! -e $(BUILD)/$(1)/sim_failed
+	test ! -e $(BUILD)/$(1)/check_failed
+endef
+
+$(eval $(call tb_test_after,tb_late_row_hold_last_beat,late_row_hold_last_beat,small,late_row_pause_small))
+$(eval $(call tb_test_after,tb_late_row_hold_after_beat,late_row_hold_after_beat,small,late_row_pause_small))
+$(eval $(call tb_test,tb_late_short_small,$(TB_OWN_CASES),late_short_small,small,yes))
+$(eval $(call tb_test_after,tb_late_short_hold_last_beat,late_short_hold_last_beat,small,late_short_small))
+$(eval $(call tb_test_after,tb_late_short_hold_after_beat,late_short_hold_after_beat,small,late_short_small))
+
 # The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
 

@@ -11,8 +11,8 @@ sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 
 import numpy as np  # noqa: E402
 
-from caselib import LEAD, Case, join, lines_of  # noqa: E402
-from check_case import beat_times, read_config  # noqa: E402
+from caselib import LEAD, Case, drop_lines, join, lines_of  # noqa: E402
+from check_case import beat_times, read_config, read_times  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
 from model import gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
@@ -2054,6 +2054,94 @@ for _size in ("small", "mid"):
                         slow_line_case(seed, outdir, name, text + " Words, flags and tready against the model.",
                                        edit, grid, size))
 
+# Late-row term around the previous row's last beat
+# Source row 8 of both eyes pauses, so the rows before it find their words late and K holds the
+# lag of the rows after them. The held variants drop tready for one cycle exactly in the cycle of
+# a row's last beat, or in the cycle after it, taken from the run of the case without the hold.
+LATE_PAUSE_ROW = 8
+LATE_PAUSE_CYCLES = 3000
+LATE_HOLD_ROW = 9
+# Run whose row_times.txt places the hold (--after)
+late_after_run = None
+
+
+def late_hold(name, cfg, frame, row, offset):
+    """One cycle of output hold at offset cycles from the last beat of row in the run without it."""
+    if offset is None:
+        return
+    if late_after_run is None:
+        raise RuntimeError(f"{name} needs --after with the run of the case without the hold")
+    _, leave = read_times(os.path.join(late_after_run, "row_times.txt"))
+    cfg.update(out_hold_start=leave[frame][row] + offset, out_hold_cycles=1)
+
+
+def late_row_case(seed, outdir, name, description, offset=None):
+    c = Case(name, description, future=True, **STRESS_SIZES["small"])
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    pause = pause_lines((LATE_PAUSE_ROW,), LATE_PAUSE_CYCLES)
+    c.add_scene(random_scene(c, seed), edits=tuple(then(pause, hold) for hold in GRID_WAIT_EDITS))
+    cfg = dict(check_pace_limit=0, check_pace_step=0, check_lag_limit=0, check_lag_step=0)
+    late_hold(name, cfg, 0, LATE_HOLD_ROW, offset)
+    return pace_case(c, outdir, **cfg)
+
+
+# Frame 1 of the left eye ends two lines early, so rows 22 and 23 share one E and row 23's first
+# pixel is due in the cycle after row 22's last beat.
+def late_short_case(seed, outdir, name, description, offset=None):
+    c = Case(name, description, check_lag=0, check_tready=0)
+    today(c)
+    for k in range(3):
+        c.add_scene(random_scene(c, seed + k), edits=(drop_lines(2) if k == 1 else None, None))
+    info = c.build(outdir)
+    cfg = dict(PACE_CHECKS, check_pace_limit=0, check_pace_step=0, check_pace_ready=0)
+    late_hold(name, cfg, 1, c.height - 2, offset)
+    add_config(outdir, **cfg)
+    return info
+
+
+@case("late_short_small")
+def late_short_small(seed, outdir):
+    return late_short_case(seed, outdir, "late_short_small", "Frame 1 of the left eye two lines short: rows "
+                           "22 and 23 share one E, and row 23 ends on its deadline W after row 22.")
+
+
+@case("late_short_hold_last_beat")
+def late_short_hold_last_beat(seed, outdir):
+    return late_short_case(seed, outdir, "late_short_hold_last_beat", "As late_short_small, with tready low "
+                           "for one cycle in the cycle of row 22's last beat of frame 1: row 23 is due "
+                           "in the cycle after the beat actually left.", offset=0)
+
+
+@case("late_short_hold_after_beat")
+def late_short_hold_after_beat(seed, outdir):
+    return late_short_case(seed, outdir, "late_short_hold_after_beat", "As late_short_small, with tready "
+                           "low for one cycle just after row 22's last beat of frame 1, when row 23's first "
+                           "pixel is due.", offset=1)
+
+
+@case("late_row_pause_small")
+def late_row_pause_small(seed, outdir):
+    return late_row_case(seed, outdir, "late_row_pause_small", f"Identity grids at 64 columns, both eyes "
+                         f"pausing {LATE_PAUSE_CYCLES:,} cycles in source row {LATE_PAUSE_ROW}: every word "
+                         "bit-exact, and every row ends on its deadline with K taken from the row before, "
+                         "or by R(y) + 16 where its words are late.")
+
+
+@case("late_row_hold_last_beat")
+def late_row_hold_last_beat(seed, outdir):
+    return late_row_case(seed, outdir, "late_row_hold_last_beat", "As late_row_pause_small, with tready low "
+                         f"for one cycle in the cycle of row {LATE_HOLD_ROW}'s last beat: row "
+                         f"{LATE_HOLD_ROW + 1} takes K from the cycle the beat actually left.", offset=0)
+
+
+@case("late_row_hold_after_beat")
+def late_row_hold_after_beat(seed, outdir):
+    return late_row_case(seed, outdir, "late_row_hold_after_beat", "As late_row_pause_small, with tready low "
+                         f"for one cycle just after row {LATE_HOLD_ROW}'s last beat, as row "
+                         f"{LATE_HOLD_ROW + 1}'s first pixel may be offered.", offset=1)
+
+
 # Cases whose input may be held: the refused beats are logged and held to the specification's rule.
 HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_hold_lag",
               "gate_floor_drop_backpressure", "gate_mirror_release", "gate_seam_full_span",
@@ -2088,6 +2176,8 @@ def main():
                         help="model the case at the cycles in which the run in RUN took every beat")
     parser.add_argument("--align", metavar="RUN",
                         help="align the starts of frame a case asks for by the cycles of the run in RUN")
+    parser.add_argument("--after", metavar="RUN",
+                        help="place an output hold by the row times of the run in RUN")
     args = parser.parse_args()
     if args.list:
         print("\n".join(CASES))
@@ -2100,6 +2190,9 @@ def main():
         Case.port_times = probe_times(args.port_times)
     if args.align:
         Case.align_times = probe_times(args.align)
+    if args.after:
+        global late_after_run
+        late_after_run = args.after
     info = build(args.seed, args.outdir)
     # After the build, which writes case.cfg afresh
     if args.name in HOLD_CASES:
