@@ -208,9 +208,12 @@ endef
 
 $(eval $(call tb_test_after,tb_late_row_hold_last_beat,late_row_hold_last_beat,small,late_row_pause_small))
 $(eval $(call tb_test_after,tb_late_row_hold_after_beat,late_row_hold_after_beat,small,late_row_pause_small))
+$(eval $(call tb_test,tb_late_seam_pause_small,$(TB_OWN_CASES),late_seam_pause_small,small,yes))
 $(eval $(call tb_test,tb_late_short_small,$(TB_OWN_CASES),late_short_small,small,yes))
 $(eval $(call tb_test_after,tb_late_short_hold_last_beat,late_short_hold_last_beat,small,late_short_small))
 $(eval $(call tb_test_after,tb_late_short_hold_after_beat,late_short_hold_after_beat,small,late_short_small))
+$(eval $(call tb_test,tb_late_short4_small,$(TB_OWN_CASES),late_short4_small,small,yes))
+$(eval $(call tb_test_after,tb_late_short4_hold_last_beat,late_short4_hold_last_beat,small,late_short4_small))
 
 # The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))

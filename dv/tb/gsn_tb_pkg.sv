@@ -488,6 +488,7 @@ package gsn_tb_pkg;
     longint rows_left[$];
     longint rows_right[$];
     longint row_out[$];
+    longint row_first[$];
     int words_out;
     int design_rows;
     int design_tag = -1;
@@ -614,6 +615,10 @@ package gsn_tb_pkg;
       if (frame_index >= frames.size()) return;
       frame = frames[frame_index];
       frame.words_out++;
+      if (col == 0) begin
+        while (frame.row_first.size() < row) frame.row_first.push_back(-1);
+        frame.row_first.push_back(now);
+      end
       if (col != width - 1) return;
       while (frame.row_out.size() < row) frame.row_out.push_back(-1);
       frame.row_out.push_back(now);
@@ -703,6 +708,19 @@ package gsn_tb_pkg;
         foreach (frame.row_out[y])
           if (frame.row_out[y] >= 0) $fdisplay(fd, "O %0d %0d %0d", k, y, frame.row_out[y]);
       end
+      $fclose(fd);
+    endfunction
+
+    // Cycle in which the first pixel of every output row left
+    function void first_times(string file);
+      int fd = $fopen(file, "w");
+      if (fd == 0) begin
+        gsn_log::error($sformatf("cannot write %s", file));
+        return;
+      end
+      foreach (frames[k])
+        foreach (frames[k].row_first[y])
+          if (frames[k].row_first[y] >= 0) $fdisplay(fd, "F %0d %0d %0d", k, y, frames[k].row_first[y]);
       $fclose(fd);
     endfunction
   endclass
@@ -1774,6 +1792,7 @@ package gsn_tb_pkg;
       tracker.report(run_case.path("lag.txt"), run_case.get("check_lag") != 0, run_case.get("check_lag_limit") != 0,
                      run_case.get("check_lag_step") != 0);
       tracker.times(run_case.path("row_times.txt"));
+      tracker.first_times(run_case.path("first_times.txt"));
       gsn_log::note($sformatf("inputs: left %0d beats, %0d refused; right %0d beats, %0d refused; %0d APB accesses",
                               left.transfers, left.refusals, right.transfers, right.refusals, apb.accesses));
       if (gsn_log::errors == 0) $display("TB PASS %s", run_case.name);

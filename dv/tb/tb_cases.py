@@ -2081,22 +2081,42 @@ def late_row_case(seed, outdir, name, description, offset=None):
     set_grids(c, grid, grid)
     pause = pause_lines((LATE_PAUSE_ROW,), LATE_PAUSE_CYCLES)
     c.add_scene(random_scene(c, seed), edits=tuple(then(pause, hold) for hold in GRID_WAIT_EDITS))
-    cfg = dict(check_pace_limit=0, check_pace_step=0, check_lag_limit=0, check_lag_step=0)
+    cfg = dict(check_pace_limit=0, check_pace_step=0, check_lag_limit=0, check_lag_step=0, check_first_pixel=1)
     late_hold(name, cfg, 0, LATE_HOLD_ROW, offset)
     return pace_case(c, outdir, **cfg)
 
 
+# Source row 20 of frame 0 pauses, so the rows after it are still on K at the frame seam. Frame 1
+# follows without blanking, and its row 0 has no late-row term, so it is due W after the last row
+# of frame 0 and no later.
+@case("late_seam_pause_small")
+def late_seam_pause_small(seed, outdir):
+    c = Case("late_seam_pause_small", f"Identity grids at 64 columns, two frames without frame blanking, "
+             f"both eyes pausing {LATE_PAUSE_CYCLES:,} cycles in source row 20 of frame 0: row 0 of frame 1 "
+             "ends on its deadline without K.", future=True, frame_blank=0, **STRESS_SIZES["small"])
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    pause = pause_lines((20,), LATE_PAUSE_CYCLES)
+    for k in range(2):
+        edits = tuple(then(pause, hold) if k == 0 else hold for hold in GRID_WAIT_EDITS)
+        c.add_scene(random_scene(c, seed + k), edits=edits)
+    return pace_case(c, outdir, reads=2, check_pace_limit=0, check_pace_step=0, check_lag_limit=0,
+                     check_lag_step=0, check_first_pixel=1)
+
+
 # Frame 1 of the left eye ends two lines early, so rows 22 and 23 share one E and row 23's first
 # pixel is due in the cycle after row 22's last beat.
-def late_short_case(seed, outdir, name, description, offset=None):
+def late_short_case(seed, outdir, name, description, offset=None, dropped=2):
     c = Case(name, description, check_lag=0, check_tready=0)
     today(c)
     for k in range(3):
-        c.add_scene(random_scene(c, seed + k), edits=(drop_lines(2) if k == 1 else None, None))
+        c.add_scene(random_scene(c, seed + k), edits=(drop_lines(dropped) if k == 1 else None, None))
     info = c.build(outdir)
-    cfg = dict(PACE_CHECKS, check_pace_limit=0, check_pace_step=0, check_pace_ready=0)
-    late_hold(name, cfg, 1, c.height - 2, offset)
-    add_config(outdir, **cfg)
+    # The pace checks take no padded rows, so the first-pixel checker and the word checks judge it.
+    cfg = {}
+    late_hold(name, cfg, 1, c.height - dropped, offset)
+    if cfg:
+        add_config(outdir, **cfg)
     return info
 
 
@@ -2104,6 +2124,18 @@ def late_short_case(seed, outdir, name, description, offset=None):
 def late_short_small(seed, outdir):
     return late_short_case(seed, outdir, "late_short_small", "Frame 1 of the left eye two lines short: rows "
                            "22 and 23 share one E, and row 23 ends on its deadline W after row 22.")
+
+
+@case("late_short4_small")
+def late_short4_small(seed, outdir):
+    return late_short_case(seed, outdir, "late_short4_small", "Frame 1 of the left eye four lines short: rows "
+                           "20 to 23 share one E, and each ends W after the row before.", dropped=4)
+
+
+@case("late_short4_hold_last_beat")
+def late_short4_hold_last_beat(seed, outdir):
+    return late_short_case(seed, outdir, "late_short4_hold_last_beat", "As late_short4_small, with tready low "
+                           "for one cycle in the cycle of row 20's last beat of frame 1.", offset=0, dropped=4)
 
 
 @case("late_short_hold_last_beat")

@@ -526,6 +526,8 @@ class Checker:
                                   f"than {gsn_pace.STALL_GAP} rows, floors above U16 or data bounds "
                                   f"above U)")
         self.check_deadlines()
+        if self.config.get("check_first_pixel", 0):
+            self.check_first_pixels()
         holds = read_holds(self.path("holds.txt"))
         if not self.config.get("check_pace_ready", 1):
             self.notes.append(f"input tready low in {len(holds)} cycles, not checked (check_pace_ready 0)")
@@ -619,6 +621,44 @@ class Checker:
                           f"{ready[row]})")
             if early.size + over.size > 10:
                 self.fail(f"frame {frame}: {early.size} rows early and {over.size} past their bound in all")
+
+
+    def check_first_pixels(self):
+        """The first pixel of every row whose words are ready by its deadline against the pixel rule.
+
+        Pixel 0 is due at max(deadline(y) - 2(W - 1), leave(y - 1) + 1). Only rows whose
+        bound is their deadline are judged, and none due within one cycle after the output hold.
+        """
+        path = self.path("first_times.txt")
+        if not os.path.exists(path):
+            raise CaseError("first_times.txt is missing")
+        first = {}
+        with open(path) as source:
+            for number, line in enumerate(source, 1):
+                fields = line.split()
+                if len(fields) != 4 or fields[0] != "F":
+                    raise CaseError(f"{path}:{number}: expected 'F frame row cycle'")
+                first[int(fields[1]), int(fields[2])] = int(fields[3])
+        width = self.info["width"]
+        hold_start = self.config.get("out_hold_start", 0)
+        hold_end = hold_start + self.config.get("out_hold_cycles", 0)
+        judged, previous = 0, None
+        for frame in sorted(self.pace):
+            entry = self.pace[frame]
+            for row, end in enumerate(entry["leave"]):
+                due, bound = int(entry["deadline"][row]), int(entry["bound"][row])
+                if previous is not None and bound == due:
+                    expected = max(due - 2 * (width - 1), previous + 1)
+                    if not hold_start <= expected <= hold_end:
+                        judged += 1
+                        seen = first.get((frame, row))
+                        if seen != expected:
+                            self.fail(f"frame {frame} row {row}: first pixel at {seen}, due at {expected} "
+                                      f"(deadline {due}, row above ended at {previous})")
+                previous = int(end)
+        if judged == 0:
+            self.fail("no first pixel could be judged")
+        self.notes.append(f"{judged} first pixels judged against the pixel rule")
 
 
 def main():
