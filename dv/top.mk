@@ -209,6 +209,8 @@ endef
 $(eval $(call tb_test_after,tb_late_row_hold_last_beat,late_row_hold_last_beat,small,late_row_pause_small))
 $(eval $(call tb_test_after,tb_late_row_hold_after_beat,late_row_hold_after_beat,small,late_row_pause_small))
 $(eval $(call tb_test,tb_late_seam_pause_small,$(TB_OWN_CASES),late_seam_pause_small,small,yes))
+$(eval $(call tb_test,tb_late_row_fast_lines,$(TB_OWN_CASES),late_row_fast_lines,small,yes))
+$(eval $(call tb_test_after,tb_late_fast_hold_last_beat,late_fast_hold_last_beat,small,late_row_fast_lines))
 $(eval $(call tb_test,tb_late_short_small,$(TB_OWN_CASES),late_short_small,small,yes))
 $(eval $(call tb_test_after,tb_late_short_hold_last_beat,late_short_hold_last_beat,small,late_short_small))
 $(eval $(call tb_test_after,tb_late_short_hold_after_beat,late_short_hold_after_beat,small,late_short_small))

@@ -2104,6 +2104,50 @@ def late_seam_pause_small(seed, outdir):
                      check_lag_step=0, check_first_pixel=1)
 
 
+# Lines of 160 cycles after four of 448, so P is 448 and the gap between source rows from row 5
+# on is 160, less than 2W + 64. Source row 8 pauses for longer than the lag's slack over the
+# fast lines, and the rows after it are held by K at
+# leave(y - 1) + 96, so each row's first pixel is due in the cycle after the row before ends.
+FAST_PAUSE_CYCLES = 6000
+
+
+def slow_head_pause(items):
+    lines = lines_of(items)
+    half = len(lines[LATE_PAUSE_ROW]) // 2
+    lines[LATE_PAUSE_ROW] = (lines[LATE_PAUSE_ROW][:half] + [("gap", FAST_PAUSE_CYCLES)]
+                             + lines[LATE_PAUSE_ROW][half:])
+    for row in range(1, 5):
+        lines[row] = [("gap", 288)] + lines[row]
+    return join(lines)
+
+
+def late_fast_case(seed, outdir, name, description, offset=None):
+    c = Case(name, description, future=True, line_blank=32, **STRESS_SIZES["small"])
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    edits = tuple(then(slow_head_pause, hold) for hold in GRID_WAIT_EDITS)
+    c.add_scene(random_scene(c, seed), edits=edits)
+    cfg = dict(check_pace_limit=0, check_pace_step=0, check_lag_limit=0, check_lag_step=0, check_first_pixel=1)
+    late_hold(name, cfg, 0, LATE_HOLD_ROW, offset)
+    return pace_case(c, outdir, **cfg)
+
+
+@case("late_row_fast_lines")
+def late_row_fast_lines(seed, outdir):
+    return late_fast_case(seed, outdir, "late_row_fast_lines", "Identity grids at 64 columns, lines 1 to 4 at "
+                          f"448 cycles and the rest at 160, both eyes pausing {FAST_PAUSE_CYCLES:,} cycles in "
+                          f"source row {LATE_PAUSE_ROW}: the rows after it follow K at 96 cycles a row, each "
+                          "first pixel in the cycle after the row before ends.")
+
+
+@case("late_fast_hold_last_beat")
+def late_fast_hold_last_beat(seed, outdir):
+    return late_fast_case(seed, outdir, "late_fast_hold_last_beat", "As late_row_fast_lines, with tready low "
+                          f"for one cycle in the cycle of row {LATE_HOLD_ROW}'s last beat: row "
+                          f"{LATE_HOLD_ROW + 1}'s first pixel leaves in the cycle after the beat actually "
+                          "left.", offset=0)
+
+
 # Frame 1 of the left eye ends two lines early, so rows 22 and 23 share one E and row 23's first
 # pixel is due in the cycle after row 22's last beat.
 def late_short_case(seed, outdir, name, description, offset=None, dropped=2):
