@@ -762,3 +762,62 @@ L4   The order rules are stated over clients that     Low      The bound checker
                                                                example of L3. The specification should state the
                                                                order as the ports show it
 ==== ================================================ ======== ================================================== ==========================================
+
+Review of the late-row lead at the previous row's end
+-----------------------------------------------------
+
+The pacer now settles the late-row term in the cycle of the previous row's
+last beat, from two switch points formed when the entry is derived. It was
+reviewed from the requirements, the changed specification and architecture
+and the pacer's ports, without the RTL. Each case below was worked through the
+lead ``max(target, min(end + gap - 64, cap)) - (2W - 1)`` and the pixel rule
+first, and then run at the top level at 64 x 24 with 16 disparities. Beside
+the row ends that the pace checks hold to their deadlines, the testbench now
+logs the cycle in which each row's first pixel leaves, and these cases hold
+that pixel to the rule (``check_first_pixel``). A planted one-cycle shift of a
+first pixel in a copy of a run's log fails that check.
+
+Every case held, and no fault could be shown. A source row paused for 3,000
+cycles leaves the rows after it on K at 384 cycles a row
+(``tb_late_row_pause_small``). With tready low for one cycle in the cycle of
+row 9's last beat, row 10 ends 384 cycles after the cycle in which that beat
+actually left, and a hold in the cycle after the beat changes nothing
+(``tb_late_row_hold_last_beat``, ``tb_late_row_hold_after_beat``). On lines
+of 160 cycles after four of 448, P is 448 and the gap is 160, within
+``64 + 2W - 1``. There K puts every first pixel in the cycle after the row before ends,
+which is where each one left, also after a one-cycle hold at the last beat
+(``tb_late_row_fast_lines``, ``tb_late_fast_hold_last_beat``). Padded rows of
+a short frame that share one E (two or four of them) end W apart, with a
+one-cycle hold at or just after the last beat of the first padded row
+(``tb_late_short_small``, ``tb_late_short_hold_last_beat``,
+``tb_late_short_hold_after_beat``, ``tb_late_short4_small``,
+``tb_late_short4_hold_last_beat``). At a seam without frame blanking, frame
+0's last row leaves 512 cycles above L and row 0 of frame 1 leaves on its
+target, so K is not carried across the seam (``tb_late_seam_pause_small``). ``tb_reset_mid_frame`` and
+``tb_late_first_short_frame`` were run again with the new log.
+``a_engine_late_first_wait`` held in every run, with a longest wait of 2
+cycles.
+
+Some cases were worked on paper only. The switch points are compared with
+the cycle count by the sign of their difference, which is right while the
+two lie within 2^31 cycles of each other. With a gap below that, the end, the
+cap and both switch points lie within about 16P of one another, so counts
+near 2^32 and switch points that wrap change nothing. A gap of 2^31 cycles or
+more, a source line paused for over 4 seconds, is outside every 32-bit time
+in the engine, not only this one. A cancelled frame leaves its next row 0
+with no K, as at the seam. An entry derived in the same cycle as the previous
+row's last beat could not be placed from the ports, so the path from the
+stored end was run only where the cases happened to reach it. A first pixel
+due before the previous row ends is the padded-row and fast-line case above.
+The cases at 1920 columns were not run again.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+P5   The checks at the ports judged a row only by its Low      The testbench logs every first pixel, and          ``tb_late_row_pause_small``,
+     last pixel, and ``a_engine_late_first_wait``              ``check_first_pixel`` holds it to the rule where   ``tb_late_row_fast_lines``,
+     lets a first pixel wait 2 or 3 cycles, so a               the row's bound is its deadline. Only the late-row ``tb_late_seam_pause_small`` and the held
+     first pixel late by a few cycles passed wherever          cases set it so far, and the lag cases at 1920     variants of the first two
+     its row had slack (found by reading, no such              columns were not run with it
+     pixel seen)
+==== ================================================ ======== ================================================== ==========================================
