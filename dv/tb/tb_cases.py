@@ -11,8 +11,8 @@ sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 
 import numpy as np  # noqa: E402
 
-from caselib import LEAD, Case, join, lines_of  # noqa: E402
-from check_case import beat_times, read_config  # noqa: E402
+from caselib import LEAD, Case, drop_lines, join, lines_of  # noqa: E402
+from check_case import beat_times, read_config, read_times  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
 from model import gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
@@ -2054,6 +2054,170 @@ for _size in ("small", "mid"):
                         slow_line_case(seed, outdir, name, text + " Words, flags and tready against the model.",
                                        edit, grid, size))
 
+# Late-row term around the previous row's last beat
+# Source row 8 of both eyes pauses, so the rows before it find their words late and K holds the
+# lag of the rows after them. The held variants drop tready for one cycle exactly in the cycle of
+# a row's last beat, or in the cycle after it, taken from the run of the case without the hold.
+LATE_PAUSE_ROW = 8
+LATE_PAUSE_CYCLES = 3000
+LATE_HOLD_ROW = 9
+# Run whose row_times.txt places the hold (--after)
+late_after_run = None
+
+
+def late_hold(name, cfg, frame, row, offset):
+    """One cycle of output hold at offset cycles from the last beat of row in the run without it."""
+    if offset is None:
+        return
+    if late_after_run is None:
+        raise RuntimeError(f"{name} needs --after with the run of the case without the hold")
+    _, leave = read_times(os.path.join(late_after_run, "row_times.txt"))
+    cfg.update(out_hold_start=leave[frame][row] + offset, out_hold_cycles=1)
+
+
+def late_row_case(seed, outdir, name, description, offset=None):
+    c = Case(name, description, future=True, **STRESS_SIZES["small"])
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    pause = pause_lines((LATE_PAUSE_ROW,), LATE_PAUSE_CYCLES)
+    c.add_scene(random_scene(c, seed), edits=tuple(then(pause, hold) for hold in GRID_WAIT_EDITS))
+    cfg = dict(check_pace_limit=0, check_pace_step=0, check_lag_limit=0, check_lag_step=0, check_first_pixel=1)
+    late_hold(name, cfg, 0, LATE_HOLD_ROW, offset)
+    return pace_case(c, outdir, **cfg)
+
+
+# Source row 20 of frame 0 pauses, so the rows after it are still on K at the frame seam. Frame 1
+# follows without blanking, and its row 0 has no late-row term, so it is due W after the last row
+# of frame 0 and no later.
+@case("late_seam_pause_small")
+def late_seam_pause_small(seed, outdir):
+    c = Case("late_seam_pause_small", f"Identity grids at 64 columns, two frames without frame blanking, "
+             f"both eyes pausing {LATE_PAUSE_CYCLES:,} cycles in source row 20 of frame 0: row 0 of frame 1 "
+             "ends on its deadline without K.", future=True, frame_blank=0, **STRESS_SIZES["small"])
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    pause = pause_lines((20,), LATE_PAUSE_CYCLES)
+    for k in range(2):
+        edits = tuple(then(pause, hold) if k == 0 else hold for hold in GRID_WAIT_EDITS)
+        c.add_scene(random_scene(c, seed + k), edits=edits)
+    return pace_case(c, outdir, reads=2, check_pace_limit=0, check_pace_step=0, check_lag_limit=0,
+                     check_lag_step=0, check_first_pixel=1)
+
+
+# Lines of 160 cycles after four of 448, so P is 448 and the gap between source rows from row 5
+# on is 160, less than 2W + 64. Source row 8 pauses for longer than the lag's slack over the
+# fast lines, and the rows after it are held by K at
+# leave(y - 1) + 96, so each row's first pixel is due in the cycle after the row before ends.
+FAST_PAUSE_CYCLES = 6000
+
+
+def slow_head_pause(items):
+    lines = lines_of(items)
+    half = len(lines[LATE_PAUSE_ROW]) // 2
+    lines[LATE_PAUSE_ROW] = (lines[LATE_PAUSE_ROW][:half] + [("gap", FAST_PAUSE_CYCLES)]
+                             + lines[LATE_PAUSE_ROW][half:])
+    for row in range(1, 5):
+        lines[row] = [("gap", 288)] + lines[row]
+    return join(lines)
+
+
+def late_fast_case(seed, outdir, name, description, offset=None):
+    c = Case(name, description, future=True, line_blank=32, **STRESS_SIZES["small"])
+    grid = map_grid(c)
+    set_grids(c, grid, grid)
+    edits = tuple(then(slow_head_pause, hold) for hold in GRID_WAIT_EDITS)
+    c.add_scene(random_scene(c, seed), edits=edits)
+    cfg = dict(check_pace_limit=0, check_pace_step=0, check_lag_limit=0, check_lag_step=0, check_first_pixel=1)
+    late_hold(name, cfg, 0, LATE_HOLD_ROW, offset)
+    return pace_case(c, outdir, **cfg)
+
+
+@case("late_row_fast_lines")
+def late_row_fast_lines(seed, outdir):
+    return late_fast_case(seed, outdir, "late_row_fast_lines", "Identity grids at 64 columns, lines 1 to 4 at "
+                          f"448 cycles and the rest at 160, both eyes pausing {FAST_PAUSE_CYCLES:,} cycles in "
+                          f"source row {LATE_PAUSE_ROW}: the rows after it follow K at 96 cycles a row, each "
+                          "first pixel in the cycle after the row before ends.")
+
+
+@case("late_fast_hold_last_beat")
+def late_fast_hold_last_beat(seed, outdir):
+    return late_fast_case(seed, outdir, "late_fast_hold_last_beat", "As late_row_fast_lines, with tready low "
+                          f"for one cycle in the cycle of row {LATE_HOLD_ROW}'s last beat: row "
+                          f"{LATE_HOLD_ROW + 1}'s first pixel leaves in the cycle after the beat actually "
+                          "left.", offset=0)
+
+
+# Frame 1 of the left eye ends two lines early, so rows 22 and 23 share one E and row 23's first
+# pixel is due in the cycle after row 22's last beat.
+def late_short_case(seed, outdir, name, description, offset=None, dropped=2):
+    c = Case(name, description, check_lag=0, check_tready=0)
+    today(c)
+    for k in range(3):
+        c.add_scene(random_scene(c, seed + k), edits=(drop_lines(dropped) if k == 1 else None, None))
+    info = c.build(outdir)
+    # The pace checks take no padded rows, so the first-pixel checker and the word checks judge it.
+    cfg = {}
+    late_hold(name, cfg, 1, c.height - dropped, offset)
+    if cfg:
+        add_config(outdir, **cfg)
+    return info
+
+
+@case("late_short_small")
+def late_short_small(seed, outdir):
+    return late_short_case(seed, outdir, "late_short_small", "Frame 1 of the left eye two lines short: rows "
+                           "22 and 23 share one E, and row 23 ends on its deadline W after row 22.")
+
+
+@case("late_short4_small")
+def late_short4_small(seed, outdir):
+    return late_short_case(seed, outdir, "late_short4_small", "Frame 1 of the left eye four lines short: rows "
+                           "20 to 23 share one E, and each ends W after the row before.", dropped=4)
+
+
+@case("late_short4_hold_last_beat")
+def late_short4_hold_last_beat(seed, outdir):
+    return late_short_case(seed, outdir, "late_short4_hold_last_beat", "As late_short4_small, with tready low "
+                           "for one cycle in the cycle of row 20's last beat of frame 1.", offset=0, dropped=4)
+
+
+@case("late_short_hold_last_beat")
+def late_short_hold_last_beat(seed, outdir):
+    return late_short_case(seed, outdir, "late_short_hold_last_beat", "As late_short_small, with tready low "
+                           "for one cycle in the cycle of row 22's last beat of frame 1: row 23 is due "
+                           "in the cycle after the beat actually left.", offset=0)
+
+
+@case("late_short_hold_after_beat")
+def late_short_hold_after_beat(seed, outdir):
+    return late_short_case(seed, outdir, "late_short_hold_after_beat", "As late_short_small, with tready "
+                           "low for one cycle just after row 22's last beat of frame 1, when row 23's first "
+                           "pixel is due.", offset=1)
+
+
+@case("late_row_pause_small")
+def late_row_pause_small(seed, outdir):
+    return late_row_case(seed, outdir, "late_row_pause_small", f"Identity grids at 64 columns, both eyes "
+                         f"pausing {LATE_PAUSE_CYCLES:,} cycles in source row {LATE_PAUSE_ROW}: every word "
+                         "bit-exact, and every row ends on its deadline with K taken from the row before, "
+                         "or by R(y) + 16 where its words are late.")
+
+
+@case("late_row_hold_last_beat")
+def late_row_hold_last_beat(seed, outdir):
+    return late_row_case(seed, outdir, "late_row_hold_last_beat", "As late_row_pause_small, with tready low "
+                         f"for one cycle in the cycle of row {LATE_HOLD_ROW}'s last beat: row "
+                         f"{LATE_HOLD_ROW + 1} takes K from the cycle the beat actually left.", offset=0)
+
+
+@case("late_row_hold_after_beat")
+def late_row_hold_after_beat(seed, outdir):
+    return late_row_case(seed, outdir, "late_row_hold_after_beat", "As late_row_pause_small, with tready low "
+                         f"for one cycle just after row {LATE_HOLD_ROW}'s last beat, as row "
+                         f"{LATE_HOLD_ROW + 1}'s first pixel may be offered.", offset=1)
+
+
 # Cases whose input may be held: the refused beats are logged and held to the specification's rule.
 HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_hold_lag",
               "gate_floor_drop_backpressure", "gate_mirror_release", "gate_seam_full_span",
@@ -2088,6 +2252,8 @@ def main():
                         help="model the case at the cycles in which the run in RUN took every beat")
     parser.add_argument("--align", metavar="RUN",
                         help="align the starts of frame a case asks for by the cycles of the run in RUN")
+    parser.add_argument("--after", metavar="RUN",
+                        help="place an output hold by the row times of the run in RUN")
     args = parser.parse_args()
     if args.list:
         print("\n".join(CASES))
@@ -2100,6 +2266,9 @@ def main():
         Case.port_times = probe_times(args.port_times)
     if args.align:
         Case.align_times = probe_times(args.align)
+    if args.after:
+        global late_after_run
+        late_after_run = args.after
     info = build(args.seed, args.outdir)
     # After the build, which writes case.cfg afresh
     if args.name in HOLD_CASES:
