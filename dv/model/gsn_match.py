@@ -58,13 +58,15 @@ def candidate_valid(width, num_disp, offset):
 def costs(left_sig, right_sig, num_disp, offset):
     """Matching cost C(y, x, d), 62 for invalid candidates."""
     height, width = left_sig.shape
-    cost = np.full((height, width, num_disp), INVALID_COST, dtype=np.int32)
+    # One plane a disparity, turned once at the end, because writing every
+    # disparity into the last axis strides through the whole volume.
+    planes = np.full((num_disp, height, width), INVALID_COST, dtype=np.int32)
     for d in range(num_disp):
         first = offset + d
         if first >= width:
             break
-        cost[:, first:, d] = popcount64(left_sig[:, first:] ^ right_sig[:, : width - first])
-    return cost
+        planes[d, :, first:] = popcount64(left_sig[:, first:] ^ right_sig[:, : width - first])
+    return np.ascontiguousarray(planes.transpose(1, 2, 0))
 
 
 def temporal_bonus(cost, prev_words, luma8, bank):
@@ -149,10 +151,7 @@ def select(total, bank):
     has_candidate = valid[0].any(axis=-1)[None, :].repeat(height, axis=0)
     s1 = np.take_along_axis(masked, dstar[..., None], axis=-1)[..., 0]
 
-    d = np.arange(num_disp)
-    far = np.abs(d[None, None, :] - dstar[..., None]) > 1
-    s2 = np.where(far, masked, BIG).min(axis=-1)
-    s2 = np.where(s2 >= BIG, NO_SECOND, s2)
+    s2 = _second_best(masked, dstar)
     unique = s1 * 256 <= s2 * (256 - bank.uniqueness)
 
     fraction = np.zeros((height, width), dtype=np.int32)
@@ -169,6 +168,17 @@ def select(total, bank):
         fraction = np.where(fit, f, 0).astype(np.int32)
     return dict(dstar=dstar.astype(np.int32), has_candidate=has_candidate, s1=s1.astype(np.int32),
                 s2=s2.astype(np.int32), unique=unique, fraction=fraction)
+
+
+def _second_best(masked, dstar):
+    """Lowest cost more than one disparity from dstar, NO_SECOND where there is none."""
+    num_disp = masked.shape[-1]
+    far = masked.copy()
+    for step in (-1, 0, 1):
+        near = np.clip(dstar + step, 0, num_disp - 1)[..., None]
+        np.put_along_axis(far, near, BIG, axis=-1)
+    s2 = far.min(axis=-1)
+    return np.where(s2 >= BIG, NO_SECOND, s2)
 
 
 def subpixel_float(total, dstar, offset):

@@ -45,11 +45,14 @@ def _segment_vote(values, low, high, num_values, axis):
         onehot[rows, cols, chunk[rows, cols]] = 1
         cumulative = np.zeros((chunk.shape[0], size + 1, num_values), dtype=np.int16)
         np.cumsum(onehot, axis=1, out=cumulative[:, 1:])
-        upper = np.take_along_axis(cumulative, (index + high[part] + 1)[..., None], axis=1)
-        lower = np.take_along_axis(cumulative, (index - low[part])[..., None], axis=1)
-        counts = upper - lower
+        # Whole rows of counts are gathered by plain indexing, which is several
+        # times faster than take_along_axis on the same indices.
+        line = np.arange(chunk.shape[0])[:, None]
+        counts = cumulative[line, index + high[part] + 1]
+        counts -= cumulative[line, index - low[part]]
         best = counts.argmax(axis=-1)
-        vote[part] = np.where(counts.max(axis=-1) > 0, best, NO_VOTE)
+        peak = np.take_along_axis(counts, best[..., None], axis=-1)[..., 0]
+        vote[part] = np.where(peak > 0, best, NO_VOTE)
     return np.moveaxis(vote, -1, axis)
 
 
