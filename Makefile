@@ -179,6 +179,11 @@ RELEASE_TESTS :=
 -include dv/top.mk
 -include dv/top_quality.mk
 
+# Unit tests that build their own testbench and run it for about a second or
+# less compile it at -O0. The run-time library stays at VERILATOR_OPT, because
+# it is copied in, and a DMA build took a third of its -O2 time.
+dma_write dma_read ram_macros ram_behav ram_collision cost_temporal_%: VERILATOR_OPT := -O0
+
 .PHONY: $(TESTS)
 
 TEST_DIR := $(BUILD)/tests
