@@ -1,7 +1,7 @@
 # Quality runs: the reference model at full size and the RTL at 320 x 64
 
 QUALITY_DIR := $(BUILD)/quality
-QUALITY_JOBS ?= 3
+QUALITY_JOBS ?= $(NPROC)
 QUALITY_FLAGS ?=
 
 # Build of the quality cases: width, height and disparities
