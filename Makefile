@@ -58,7 +58,7 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data
 COVERAGE_STAMP := $(BUILD)/coverage_setting.txt
-unexport GSN_COVERAGE_DATA GSN_COVERAGE_BUILDS GSN_COVERAGE_FLAGS GSN_BUILD_ROOT
+unexport GSN_COVERAGE_DATA GSN_COVERAGE_BUILDS GSN_COVERAGE_FLAGS GSN_BUILD_ROOT GSN_O0_BUILDS
 $(shell mkdir -p $(BUILD) && { echo $(COVERAGE) | cmp -s - $(COVERAGE_STAMP) || echo $(COVERAGE) > $(COVERAGE_STAMP); })
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this
@@ -80,9 +80,16 @@ $(VERILATOR_RUNTIME)_coverage/flags.txt: $(VERILATOR_SCRIPT)
 
 # $(call verilator_build,NAME,TOP,SOURCES)
 # The script picks the coverage builds itself, because some callers name the
-# build by $@, which is only known when the recipe runs.
+# build by $@, which is only known when the recipe runs. It also compiles the
+# builds of VERILATOR_O0_BUILDS at -O0, because some unit makefiles expand this
+# call when they are read, before a target's own VERILATOR_OPT is known.
+# These are unit tests that build their own testbench, or share one, and run
+# it for a few seconds at most. The run-time library stays at VERILATOR_OPT,
+# because it is copied in. A DMA build took a third of its -O2 time.
+VERILATOR_O0_BUILDS := refine/% dma_write dma_read ram_macros ram_behav ram_collision cost_temporal_%
 verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" \
-  $(if $(filter 1,$(COVERAGE)),GSN_BUILD_ROOT="$(BUILD)" GSN_COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
+  GSN_BUILD_ROOT="$(BUILD)" GSN_O0_BUILDS="$(VERILATOR_O0_BUILDS)" \
+  $(if $(filter 1,$(COVERAGE)),GSN_COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
   GSN_COVERAGE_FLAGS="$(COVERAGE_FLAGS)" GSN_COVERAGE_DATA="$(abspath $(COVERAGE_DATA))") \
   bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
 
@@ -179,10 +186,9 @@ RELEASE_TESTS :=
 -include dv/top.mk
 -include dv/top_quality.mk
 
-# Unit tests that build their own testbench and run it for about a second or
-# less compile it at -O0. The run-time library stays at VERILATOR_OPT, because
-# it is copied in, and a DMA build took a third of its -O2 time.
-dma_write dma_read ram_macros ram_behav ram_collision cost_temporal_%: VERILATOR_OPT := -O0
+# The gsn_top unit cases run for one or two seconds each, so their builds
+# take -O1.
+$(BUILD)/top/%/sim: VERILATOR_OPT := -O1
 
 .PHONY: $(TESTS)
 

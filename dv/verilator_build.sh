@@ -67,13 +67,23 @@ shift 4
 # The mutant runner tells a build that failed from a test that failed by this line.
 trap 'status=$?; if [ $status -ne 0 ]; then echo "verilator_build.sh: the build in $dir failed" >&2; fi' EXIT
 
+# Builds of GSN_O0_BUILDS, make patterns of their folders below
+# GSN_BUILD_ROOT, compile their own code at -O0.
+name=${dir#"${GSN_BUILD_ROOT:-build}"/}
+for pattern in ${GSN_O0_BUILDS:-}; do
+  # shellcheck disable=SC2053
+  if [[ $name == ${pattern/\%/*} ]]; then
+    optimization=(OPT_FAST=-O0 OPT_GLOBAL=-O0)
+    break
+  fi
+done
+
 # Coverage builds
 # With GSN_COVERAGE_DATA set, a build whose folder below GSN_BUILD_ROOT matches
 # one of the make patterns of GSN_COVERAGE_BUILDS is verilated with
 # GSN_COVERAGE_FLAGS and links the coverage twin of the run-time library.
 coverage=()
 if [ -n "${GSN_COVERAGE_DATA:-}" ]; then
-  name=${dir#"${GSN_BUILD_ROOT:-build}"/}
   for pattern in ${GSN_COVERAGE_BUILDS:-}; do
     # shellcheck disable=SC2053
     if [[ $name == ${pattern/\%/*} ]]; then
