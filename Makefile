@@ -43,16 +43,16 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 # With COVERAGE=1 the builds named by COVERAGE_BUILDS count lines, branches and
 # the cover points of the checkers, and every run of them writes its own file to
 # COVERAGE_DATA (see dv/verilator_build.sh). make coverage merges them. These
-# are the top-level builds of the error, control and corner cases, the
-# stub-datapath build at full size and the unit builds of the units whose error
-# and corner paths the top level reaches least. The other builds stay plain,
-# because the instrumentation costs a build 70% more compile time at 64 columns
-# and 120% more at 1920. Their RTL runs instrumented in the builds above, and
-# the merged report was the same with and without the data of the proof-size,
-# quality, gsn_top unit and rectifier rate builds, so those are plain too.
+# are the top-level builds of the error, control and corner cases and the unit
+# builds of the units whose error and corner paths the top level reaches least.
+# The other builds stay plain, because the instrumentation costs a build 70%
+# more compile time at 64 columns and 120% more at 1920. Their RTL runs
+# instrumented in the builds above, and the merged report was the same with and
+# without the data of the proof-size, quality, stub-datapath, gsn_top unit and
+# rectifier rate builds, so those are plain too.
 # A change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
 COVERAGE ?= 0
-COVERAGE_BUILDS := tb_sim_small tb_sim_odd tb_sim_short tb_sim_tall pace \
+COVERAGE_BUILDS := tb_sim_small tb_sim_odd tb_sim_short tb_sim_tall \
   rect/sampler_% rect/unit_% rect/pair% rect/ahead_% rect/floor_% dma_% cost_temporal_% ram_macros
 COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_DIR := $(BUILD)/coverage
