@@ -95,34 +95,57 @@ one runs.
 | `make synth`, `make synth-layout` | Synthesis at the slow corner, 2083 ps, at full size and at the layout size |
 | `make pnr`, `make pnr-check`, `make eqcheck` | Layout of each unit at 640 x 1200 x 32 at both corners, the check of its reports, and the equivalence of each routed netlist with the RTL (`pnr/README.rst`) |
 | `make gate-reset`, `make gate-level`, `make eqcheck-synth` | The synthesized layout-size netlist leaving reset from unknown values, one top-level case on it, and its equivalence with the RTL, after `make synth-layout` |
-| `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, about four minutes |
+| `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, one scene a core (`QUALITY_JOBS`), 316 s of processor time in its last run |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
 
-CI runs `.ci/run`, which installs what it needs and calls `make lint`,
-`make test COVERAGE=1`, `make coverage`, `make elab`, `make formal` and
-`make mutants`. It first checks that the disk holds 4 GB for the build folder
-and 1 GB in TMPDIR, and stops with a plain message otherwise (`CI_BUILD_GB`
-and `CI_TMP_GB` change the figures). A step that fails names the builds,
-tests or proofs that failed and their logs, and every step has a limit of 90
-minutes.
+CI runs `.ci/run`, which installs what it needs and runs these steps in
+order, each with every core of the machine:
 
-The last run of `.ci/run` on a clean clone, with an empty HOME, was made on
-six of the machine's eight cores (`taskset`) while synthesis and layout ran
-on the other two, and passed in 46 minutes: 40 s of lint, 30 minutes of
-`make test COVERAGE=1` (315 tests, 313 passed and the 2 listed known issues
-failing as listed, 9,745 s of user and system time in builds and tests), 9 s
-of `make coverage`, 3 s of `make elab`, 495 s of `make formal` and 7 minutes of
-`make mutants`. Only documents changed after that run.
+| Step | What it runs |
+|---|---|
+| `make lint` | Verilator and slang |
+| `make test COVERAGE=1` | Every test of `make test`, with the coverage builds of `COVERAGE_BUILDS` instrumented |
+| `make coverage` | The report on the data of the tests |
+| `make quality-model QUALITY_JOBS=N` | The quality targets at full size on the reference model, one scene a core |
+| `make elab` | Elaboration in synthesis |
+| `make formal FORMAL_JOBS=N` | The proofs of `FORMAL_RUNS`, one task a core |
+| `make mutants` | The mutants of the enabled units |
 
-A run of `.ci/run` restricted to two cores (`taskset`), on the tree at the
-start of this release and with the two cores to itself, passed in 84 minutes:
-30 s of lint, 60 minutes of `make test COVERAGE=1` (6,793 s of user and
-system time), 8 s of `make coverage`, 3 s of `make elab`, 7 minutes of `make
-formal` and 16 minutes of `make mutants`. This release adds ten builds and
-tests to `make test`, which took 389 s of user time in the run above, and the
-tests both runs share took 38% more there than on the two cores. Scaled by
-that, the test step on two cores grows by about 4%, and the whole run is
-estimated at about 87 minutes. That figure was not measured on this tree.
+It first checks that the disk holds 4 GB for the build folder and 1 GB in
+TMPDIR, and stops with a plain message otherwise (`CI_BUILD_GB` and
+`CI_TMP_GB` change the figures). A step that fails names the builds, tests or
+proofs that failed and their logs, and every step has a limit of 90 minutes.
+Every figure of the measured results below comes from a step of CI, except
+those of synthesis, layout, equivalence and the gate-level runs, which name
+their own targets. The release tests of `make test-long` state no figure
+there, and `dv/release_tests.mk` gives the reason each of them is left out.
+
+The CI time on two cores has not been measured on this tree. A run of
+`.ci/run` on two cores (`taskset`) of the tree at the start of this release
+passed in 84 minutes: 30 s of lint, 60 minutes of `make test COVERAGE=1`
+(6,793 s of user and system time), 8 s of `make coverage`, 3 s of `make
+elab`, 7 minutes of `make formal` and 16 minutes of `make mutants`. The last
+run of `.ci/run` on eight cores, on the tree before this change, spent 7,903 s
+of user and system time in the builds and tests of `make test COVERAGE=1`.
+
+On this tree `make test COVERAGE=1 -j6` was started on six cores of a machine
+that other work kept at a load of about 35, and was stopped after 45 minutes
+with 49 builds and tests done. Four long tests in it ran into the limit of
+600 s of wall time while they got a small share of a core, so they give no
+result (`tb_lag_back_to_back`, `tb_seam_p6666_future`, `pace_identity_p6666`,
+`pace_hold_p6666`). The other 45 took 1,713 s of user and system time against
+2,172 s in the last run on eight cores. The unit tests that now compile at
+-O0 took 357 s against 743 s (`dma_write` 47 s against 170 s), and the five
+refinement builds measured took 166 s against 220 s. `make quality-model`
+with two jobs took 316 s of user and system time, against 542 s before the
+model was made faster, and printed the same table. Taking the last run's time
+for every build and test not measured here, about 200 s for the quality
+build, the gsn_top unit and proof-size builds at 60% of their instrumented
+time and the two tests moved in at the time of their twins, the test step
+comes to about 7,450 s against 7,903 s. Scaled from the 60 minutes of the run
+on two cores, that is about 58 minutes for the test step and about 85 minutes
+for the whole run with `make quality-model`, which misses the aim of 75
+minutes (Known issues).
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/tests/cases`.
@@ -130,8 +153,12 @@ reference model in `dv/model`, through the case generator in `dv/tests/cases`.
 test` builds each shared build once, keeps only its binary and starts the
 tests on the 1920-column builds first, in a make of their own beside the make
 of the other tests. Verilator's C++ is compiled under the job server of the
-calling make, and the run-time library is compiled once per run. The logs are
-in `build/tests`, those of the shared builds in `build/tests/builds`.
+calling make, and the run-time library is compiled once per run. A build
+whose cases run for seconds is compiled at -O1, or at -O0 when it is a unit
+testbench (`VERILATOR_O0_BUILDS`), because compiling at -O2 would take longer
+than its runs save. The logs are in `build/tests`, those of the shared builds
+in `build/tests/builds`, and each has a `.time` file with its wall, user and
+system time.
 
 ## Measured results
 
@@ -140,8 +167,15 @@ with AR and R backpressure. 16P is 63,488 cycles at 1920 columns and
 P = 3,968, 22,528 at the layout size (640 x 1200 x 32, P = 1,408) and 2,432
 at the proof size (12 x 8 x 8, P = 152). "Change" is the largest lag change
 between consecutive rows whose reach advances by one. A figure marked "make
-test" was measured by the last run of `.ci/run` on the tree this README
-describes; the others name their own run.
+test" was measured by the last run of `.ci/run`, on the tree before the last
+change to the build options, the coverage builds and the test lists, which
+changed no RTL, test or check. The coverage figures of that run were the same
+when the data of the builds now left plain was taken out. The three tests
+moved into `make test` by that change (`tb_lag_shift_up_future`,
+`tb_seam_short_blank_future` and `tb_quality_steps_future`) have not run in
+`make test` since, so their figures come from their last runs in `make
+test-long`. The quality figures of the model come from `make quality-model`
+on this tree, and the others name their own run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -149,21 +183,21 @@ describes; the others name their own run.
 | Row lag, identity, P about 6,600 | at most 16P | 94,496 on every row | `make test ONLY=tb_lag_identity_slow` |
 | Row lag, layout size, identity | at most 22,528 | 22,464 on every row | `make test ONLY=tb_lag_layout_identity` |
 | Row lag, proof size, identity, three frames | at most 2,432 | 2,368 on every row | `make test ONLY=tb_lag_proof_identity` |
-| Row lag, both eyes at v = y + 4 | at most 16P, change at most 64 | at most 63,104, change 64 (1920 x 72); 55,424 to 63,104, change 64 (stub datapath at 1920 x 1200); at most 22,464, change 64 (layout size) | `make test ONLY='tb_lag_shift_down_future pace_up4'`, `make test-long` for the layout size |
-| Row lag, both eyes at v = y - 4 | at most 16P, change at most 64 | at most 22,464, change 0 (layout size) | `make test ONLY=tb_lag_layout_shift_up_future`, `make test-long` for 1920 columns |
+| Row lag, both eyes at v = y + 4 | at most 16P, change at most 64 | at most 63,104, change 64 (1920 x 72); 55,424 to 63,104, change 64 (stub datapath at 1920 x 1200) | `make test ONLY='tb_lag_shift_down_future pace_up4'` |
+| Row lag, both eyes at v = y - 4 | at most 16P, change at most 64 | at most 22,464, change 0 (layout size) | `make test ONLY='tb_lag_layout_shift_up_future tb_lag_shift_up_future'` |
 | Row lag, left eye at v = y - 2, right at v = y + 2 | at most 16P, change at most 64 | 59,072 to 62,912, change 64, on the stub datapath at 1920 x 1200; at most 62,912, change 64, at 1920 x 72 | `make test ONLY='tb_lag_split_future pace_split'` |
-| Row lag, reach steps of two | at most 16P, change at most 64 | 55,424 to 63,104, change 64 at 1920 x 1200 on the stub datapath | `make test ONLY=pace_step2`, `make test-long` for the case at 1920 x 72 |
-| Row lag, about 1% and 3% magnification, stalls 31 rows apart | at most 16P, change at most 64 | at most 62,912, change 64 (1%, 1920 x 72); 60,992 to 62,912, change 64 (3% and 31-row stalls, stub datapath at 1920 x 1200) | `make test ONLY='tb_lag_stall_future pace_mag3 pace_stall31'`, `make test-long` for the layout-size cases |
+| Row lag, reach steps of two | at most 16P, change at most 64 | 55,424 to 63,104, change 64 at 1920 x 1200 on the stub datapath | `make test ONLY=pace_step2` |
+| Row lag, about 1% and 3% magnification, stalls 31 rows apart | at most 16P, change at most 64 | at most 62,912, change 64 (1%, 1920 x 72); 60,992 to 62,912, change 64 (3% and 31-row stalls, stub datapath at 1920 x 1200) | `make test ONLY='tb_lag_stall_future pace_mag3 pace_stall31'` |
 | Row lag, isolated stalls at 1920 x 1200, stub datapath | at most 16P, change at most 64 | 60,992 to 62,912, change 64 | `make test ONLY=pace_stall` |
 | Row lag, a late bottom group, stub datapath | at most 16P | 52,544 to 63,424 | `make test ONLY=pace_bottom_late` |
 | Row lag, stalls close to the bottom, stub datapath | outside the envelope now, no target | 52,736 to 65,128, row 1158 past 16P | `make test ONLY=pace_bottom_stalls` |
-| Crowded reach steps (outside the envelope) | each row no earlier than its floor | row 600 at 68,096 = 15P + PACE_FLOOR at 1920 x 1200 (stub datapath); 20,544 to 24,192 at the layout size, 34 rows late by up to 832 cycles | `make test ONLY=pace_crowd`, `make test-long` for the layout size |
+| Crowded reach steps (outside the envelope) | each row no earlier than its floor | row 600 at 68,096 = 15P + PACE_FLOOR at 1920 x 1200 (stub datapath) | `make test ONLY=pace_crowd` |
 | Seam, identity frame then v = y - 4, four line periods of blanking | at most 16P | at most 62,912, change 0 | `make test ONLY=tb_seam_future` |
-| Seam at 60 frames per second, P = 6,666, 800 cycles of blanking | at most 16P | at most 97,422 (frame 1 row 4), change 64, at 1920 x 72; on the stub datapath at 1920 x 1200 in `make test-long` (`pace_down4_seam_p6666`) | `make test ONLY=tb_seam_p6666_future` |
+| Seam at 60 frames per second, P = 6,666, 800 cycles of blanking | at most 16P | at most 97,422 (frame 1 row 4), change 64, at 1920 x 72 | `make test ONLY=tb_seam_p6666_future` |
 | Back-to-back identity frames, P = 3,968 and 6,666 | `tready` never low, lag at most 16P | never low, 62,912 on every row (1920 x 72); 95,288 on every row at 6,666 (stub datapath) | `make test ONLY='tb_lag_back_to_back pace_identity_p6666'` |
-| Output held for 10 line periods, stub datapath, P = 3,968, 5,000 and 6,666 | once the rows are back on their deadlines, the pipeline never held while the output is ready | at 6,666, from row 312 on (back on its deadline) no frozen cycle, the record ring at most 10 of 16 rows and the output buffer full at row ends; before that, while the rows recover, 1,290 cycles frozen with the output ready, which the specification excepts | `make test ONLY=pace_hold_p6666`, `make test-long` for the other two |
-| Rows after a late row (outside the lag target's conditions) | the specification's late-row bound | every row within it; peaks and rows over 16P in Known issues | `make test ONLY='tb_out_hold_p6666 tb_lag_line_pause tb_lag_line_pause_mirror'`, `make test-long` for `tb_seam_short_blank_future` and `tb_out_hold_shift_down_future` |
-| Grid row 0 at read latency 400 | no underrun, within 1 LSB of the floating-point sampler | no underrun row, every rectified pixel within 1 LSB | `make test ONLY=rect_grid_latency400`, `make test-long` for the top-level case |
+| Output held for 10 line periods, stub datapath, P = 6,666 | once the rows are back on their deadlines, the pipeline never held while the output is ready | at 6,666, from row 312 on (back on its deadline) no frozen cycle, the record ring at most 10 of 16 rows and the output buffer full at row ends; before that, while the rows recover, 1,290 cycles frozen with the output ready, which the specification excepts | `make test ONLY=pace_hold_p6666` |
+| Rows after a late row (outside the lag target's conditions) | the specification's late-row bound | every row within it; peaks and rows over 16P in Known issues | `make test ONLY='tb_out_hold_p6666 tb_lag_line_pause tb_lag_line_pause_mirror tb_seam_short_blank_future'` |
+| Grid row 0 at read latency 400 | no underrun, within 1 LSB of the floating-point sampler | no underrun row, every rectified pixel within 1 LSB | `make test ONLY=rect_grid_latency400` |
 | Pair pitch, back-to-back pairs | 4W | exactly 4W at W = 12, 24, 32 and 640 | `make test ONLY='census_unit_w12 census_unit_w24 census_unit_w32 census_unit_w640'` |
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep | `make test ONLY=rect_rate` |
 | Input `tready` at one pair every 2 cycles, 128 cycles of blanking | never low | never low | `make test ONLY='tb_rate_max tb_tall_rate_max'` |
@@ -171,10 +205,10 @@ describes; the others name their own run.
 | Paused and slow input lines (a 3,000-cycle pause inside a line, a pixel every 6 cycles) | words exact | bit-exact | `make test ONLY='tb_line_pause_identity_small tb_line_slow_grid_mid'` |
 | Previous-map words late across three frame seams, 1920 columns, read latency 400 | none | none of 92,160 | `make test ONLY='dma_seam dma_seam_backpressure'` |
 | Rectified luma of grid maps against the floating-point sampler | within 1 LSB | within 1 LSB on every pixel of the 5% magnification with roll | `make test ONLY='tb_rect_zoom_roll_future rect_grid_roll'` |
-| Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% (model, earlier release; the floor change moves no word) | `make quality-model` |
-| The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (same run) | `make quality-model` |
+| Share within 1 disparity, 1920 x 1200, D = 128, plane / slanted / steps | at least 95% | 99.98% / 99.996% / 99.80% (model) | `make quality-model` |
+| The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (model, same run) | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel (same run) | `make quality-model` |
-| RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` (a release test since that run) |
+| RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` |
 | Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +11 ps estimated after repair, 456 ps of headroom; the latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode, 1,344 ps short (design review C18) | `make synth` |
 | Cells and area, full size | | 663,478 cells (160,081 registers), 1,176,258 um2 of which 1,689 macros take 1,076,531 (same run) | `make synth` |
 | Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by all 16 units, with at least +43.3 ps of WC setup slack (events unit) and +10.7 ps of BC hold slack (census and register file), no timing exception. Ten units were laid out on this tree, the other six on a tree whose RTL for them is the same (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
@@ -206,7 +240,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Gate-level case | Target missed after two attempts | `make gate-level` rewrites the synthesized layout-size netlist with its 386,966 standard cells as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. On 8 cores shared at a load of 11 to 46, verilating took 14.5 minutes (4.5 GB) and compiling the 179 MB of C++ at -O0 with four jobs 16.3 minutes. The run then managed about 118 cycles per second of CPU (340,000 cycles in 48 minutes of CPU within the hour), so the frame of `lag_layout_identity` (about 1.7 million cycles) needs about four hours. It stopped at the one-hour limit with 143,933 words out, every one equal to the model's. At -O1 the C++ compiled about five times slower (26 MB in 17 minutes with three jobs, stopped). The build was measured in two steps, because the target was stopped after verilating at -O1 and the same C++ was then compiled at -O0 and run by hand with the target's commands. The four-state simulator ran this netlist at about 35 cycles a second, and at 9 to 15 with the platform's cell models. The first attempt's build did not finish. These runs used the netlist of the tree at the start of this release, before the two-port RAM mapping and the port stamps of the row events, and `make gate-level` has not run on this tree |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 11 ps of estimated slack, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,344 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames and the line rule for every row. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks of `make formal-long`) are each proven unbounded, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof), groups of rows that share a source row, and the event stamp at the ports (design review C1). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
-| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
+| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
 | First pixel after a late row | Known failing | The pacer works out a row's late-row term K in about five cycles after the row before it ends. A row whose deadline less 2(W - 1) lies within those cycles has its first pixel due at once by the specification, and it leaves a few cycles later (design review C2). `tb_late_first_short_frame` shows it on the padded rows of a short frame, which share one E: the first pixel of row 23 waits four cycles and `a_engine_late_first_wait` stops the run. By reasoning a late row whose U16 lies less than 2W - 1 cycles after the previous row's end does the same. The short-frame cases `tb_err_l_short_frame` and `tb_err_r_short_frame` run with this twin off, every other top-level test with it on, and the proofs don't bound the wait |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
@@ -214,7 +248,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Read order at the start of a frame | New test fails | With identity grids and a valid previous map at read latency 400 all three read clients have reads to make from the acceptance, yet the first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3 2, not 1, 2, 1 and then 3 as in the specification's example, so the grids take 8 of the 16 reads. Words are exact and no word is late. The previous map's request is not valid in every cycle, and the specification's order rules can't be told apart from that at the ports (design review L3, L4). Test `tb_read_order_start` |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
-| Quality in CI | Weakness | The quality targets are measured at full size by `make quality-model` (about four minutes on 8 cores), and the RTL's bit-exact runs of the scenes at 320 x 64 are in `make quality-rtl` and `make test-long`. CI runs neither, for its time on two cores |
+| Quality scenes of the RTL | Weakness | CI measures the quality targets at full size with `make quality-model` and runs the RTL on the occluding steps at 320 x 64 (`tb_quality_steps_future`). The other five scenes at 320 x 64 run only in `make quality-rtl` and `make test-long`, for their time on two cores |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
-| CI time on two cores | Not measured on this tree | `.ci/run` on two cores took 84 minutes on the tree at the start of this release and is estimated at about 87 minutes on this one (Build and test), inside the limit of 120 but not well inside it. The test step would take about 62 of its 90-minute step limit |
+| CI time on two cores | Target missed, not measured | `.ci/run` on two cores is estimated at about 85 minutes on this tree (Build and test), inside the limit of 120 but above the 75 minutes aimed at. The test step takes about 58 of them, formal 7, mutants 16 and `make quality-model` about 3. Much of the time of the top-level tests is spent outside the simulator, in the case generator and the reference model's per-beat loop (`tb_gate_pair_cancel` spent about 100 s of its 165 s outside its three simulator runs in the last run on eight cores), which is not yet made faster |
