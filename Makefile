@@ -83,10 +83,12 @@ $(VERILATOR_RUNTIME)_coverage/flags.txt: $(VERILATOR_SCRIPT)
 # build by $@, which is only known when the recipe runs. It also compiles the
 # builds of VERILATOR_O0_BUILDS at -O0, because some unit makefiles expand this
 # call when they are read, before a target's own VERILATOR_OPT is known.
-# These are unit tests that build their own testbench, or share one, and run
-# it for a few seconds at most. The run-time library stays at VERILATOR_OPT,
-# because it is copied in. A DMA build took a third of its -O2 time.
-VERILATOR_O0_BUILDS := refine/% dma_write dma_read ram_macros ram_behav ram_collision cost_temporal_%
+# These are unit tests that build their own testbench and run it for about a
+# second. The run-time library stays at VERILATOR_OPT, because it is copied in.
+# A DMA build took a third of its -O2 time. The refinement builds are left at
+# -O2, because their cases ran four to seven times slower at -O0, which cost
+# more than the build saved.
+VERILATOR_O0_BUILDS := dma_write dma_read ram_macros ram_behav ram_collision cost_temporal_%
 verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" \
   GSN_BUILD_ROOT="$(BUILD)" GSN_O0_BUILDS="$(VERILATOR_O0_BUILDS)" \
   $(if $(filter 1,$(COVERAGE)),GSN_COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
