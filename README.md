@@ -135,17 +135,20 @@ with 49 builds and tests done. Four long tests in it ran into the limit of
 result (`tb_lag_back_to_back`, `tb_seam_p6666_future`, `pace_identity_p6666`,
 `pace_hold_p6666`). The other 45 took 1,713 s of user and system time against
 2,172 s in the last run on eight cores. The unit tests that now compile at
--O0 took 357 s against 743 s (`dma_write` 47 s against 170 s), and the five
-refinement builds measured took 166 s against 220 s. `make quality-model`
-with two jobs took 316 s of user and system time, against 542 s before the
-model was made faster, and printed the same table. Taking the last run's time
-for every build and test not measured here, about 200 s for the quality
-build, the gsn_top unit and proof-size builds at 60% of their instrumented
-time and the two tests moved in at the time of their twins, the test step
-comes to about 7,450 s against 7,903 s. Scaled from the 60 minutes of the run
-on two cores, that is about 58 minutes for the test step and about 85 minutes
-for the whole run with `make quality-model`, which misses the aim of 75
-minutes (Known issues).
+-O0 took 357 s against 743 s (`dma_write` 47 s against 170 s). The gsn_top
+unit builds, now plain and at -O1, took 109 s and 103 s against 237 s and
+189 s, and the plain proof-size build 178 s against 144 s, so the load may
+have inflated these figures. The refinement builds were also tried at -O0
+and took 166 s against 220 s for five of them, but their cases ran four to
+seven times slower, so they stay at -O2. `make quality-model` with two jobs
+took 316 s of user and system time, against 542 s before the model was made
+faster, and printed the same table. Taking the last run's time for every build
+and test not measured here, about 260 s for the quality build and its case,
+and the time of their twins for the two other tests moved in, the test step
+comes to about 7,620 s against 7,903 s. The earlier estimate of 62 minutes
+for the test step on two cores, made for the tree before this change, then
+becomes about 60 minutes,
+and the whole run with `make quality-model` about 86 minutes (Known issues).
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/tests/cases`.
@@ -154,9 +157,9 @@ test` builds each shared build once, keeps only its binary and starts the
 tests on the 1920-column builds first, in a make of their own beside the make
 of the other tests. Verilator's C++ is compiled under the job server of the
 calling make, and the run-time library is compiled once per run. A build
-whose cases run for seconds is compiled at -O1, or at -O0 when it is a unit
-testbench (`VERILATOR_O0_BUILDS`), because compiling at -O2 would take longer
-than its runs save. The logs are in `build/tests`, those of the shared builds
+whose cases run for seconds is compiled at -O1, and the unit testbenches of
+`VERILATOR_O0_BUILDS`, whose runs take about a second, at -O0, because
+compiling at -O2 would take longer than their runs save. The logs are in `build/tests`, those of the shared builds
 in `build/tests/builds`, and each has a `.time` file with its wall, user and
 system time.
 
@@ -251,4 +254,4 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Quality scenes of the RTL | Weakness | CI measures the quality targets at full size with `make quality-model` and runs the RTL on the occluding steps at 320 x 64 (`tb_quality_steps_future`). The other five scenes at 320 x 64 run only in `make quality-rtl` and `make test-long`, for their time on two cores |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
-| CI time on two cores | Target missed, not measured | `.ci/run` on two cores is estimated at about 85 minutes on this tree (Build and test), inside the limit of 120 but above the 75 minutes aimed at. The test step takes about 58 of them, formal 7, mutants 16 and `make quality-model` about 3. Much of the time of the top-level tests is spent outside the simulator, in the case generator and the reference model's per-beat loop (`tb_gate_pair_cancel` spent about 100 s of its 165 s outside its three simulator runs in the last run on eight cores), which is not yet made faster |
+| CI time on two cores | Target missed, not measured | `.ci/run` on two cores is estimated at about 86 minutes on this tree (Build and test), inside the limit of 120 but above the 75 minutes aimed at. The test step takes about 60 of them, formal 7, mutants 16 and `make quality-model` about 3. Much of the time of the top-level tests is spent outside the simulator, in the case generator and the reference model's per-beat loop (`tb_gate_pair_cancel` spent about 100 s of its 165 s outside its three simulator runs in the last run on eight cores), which is not yet made faster |
