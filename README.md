@@ -143,9 +143,9 @@ and took 166 s against 220 s for five of them, but their cases ran four to
 seven times slower, so they stay at -O2. `make quality-model` with two jobs
 took 316 s of user and system time, against 542 s before the model was made
 faster, and printed the same table. Taking the last run's time for every build
-and test not measured here, about 260 s for the quality build and its case,
-and the time of their twins for the two other tests moved in, the test step
-comes to about 7,620 s against 7,903 s. The earlier estimate of 62 minutes
+and test not measured here, the 338 s measured for the quality build and its
+case, and the time of their twins for the two other tests moved in, the test
+step comes to about 7,700 s against 7,903 s. The earlier estimate of 62 minutes
 for the test step on two cores, made for the tree before this change, then
 becomes about 60 minutes,
 and the whole run with `make quality-model` about 86 minutes (Known issues).
@@ -173,9 +173,10 @@ between consecutive rows whose reach advances by one. A figure marked "make
 test" was measured by the last run of `.ci/run`, on the tree before the last
 change to the build options, the coverage builds and the test lists, which
 changed no RTL, test or check. The coverage figures of that run were the same
-when the data of the builds now left plain was taken out. The three tests
-moved into `make test` by that change (`tb_lag_shift_up_future`,
-`tb_seam_short_blank_future` and `tb_quality_steps_future`) have not run in
+when the data of the builds now left plain was taken out. Of the three tests moved
+into `make test` by that change, `tb_quality_steps_future` passed bit-exact
+on this tree (`make test COVERAGE=1 ONLY=tb_quality_steps_future`), and
+`tb_lag_shift_up_future` and `tb_seam_short_blank_future` have not run in
 `make test` since, so their figures come from their last runs in `make
 test-long`. The quality figures of the model come from `make quality-model`
 on this tree, and the others name their own run.
