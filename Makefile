@@ -43,21 +43,22 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 # With COVERAGE=1 the builds named by COVERAGE_BUILDS count lines, branches and
 # the cover points of the checkers, and every run of them writes its own file to
 # COVERAGE_DATA (see dv/verilator_build.sh). make coverage merges them. These
-# are the top-level builds of the error, control and corner cases, the quality
-# build at 320 columns, the stub-datapath build at full size and the unit
-# builds of the units whose error and corner paths the top level reaches
-# least. The other builds stay plain, because the instrumentation costs a
-# build 70% more compile time at 64 columns and 120% more at 1920, and their
-# RTL runs instrumented in the builds above.
+# are the top-level builds of the error, control and corner cases and the unit
+# builds of the units whose error and corner paths the top level reaches least.
+# The other builds stay plain, because the instrumentation costs a build 70%
+# more compile time at 64 columns and 120% more at 1920. Their RTL runs
+# instrumented in the builds above, and the merged report was the same with and
+# without the data of the proof-size, quality, stub-datapath, gsn_top unit and
+# rectifier rate builds, so those are plain too.
 # A change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
 COVERAGE ?= 0
-COVERAGE_BUILDS := tb_sim_small tb_sim_odd tb_sim_short tb_sim_tall tb_sim_proof \
-  tb_sim_quality top/% pace rect/% dma_% cost_temporal_% ram_macros
+COVERAGE_BUILDS := tb_sim_small tb_sim_odd tb_sim_short tb_sim_tall \
+  rect/sampler_% rect/unit_% rect/pair% rect/ahead_% rect/floor_% dma_% cost_temporal_% ram_macros
 COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data
 COVERAGE_STAMP := $(BUILD)/coverage_setting.txt
-unexport GSN_COVERAGE_DATA GSN_COVERAGE_BUILDS GSN_COVERAGE_FLAGS GSN_BUILD_ROOT
+unexport GSN_COVERAGE_DATA GSN_COVERAGE_BUILDS GSN_COVERAGE_FLAGS GSN_BUILD_ROOT GSN_O0_BUILDS
 $(shell mkdir -p $(BUILD) && { echo $(COVERAGE) | cmp -s - $(COVERAGE_STAMP) || echo $(COVERAGE) > $(COVERAGE_STAMP); })
 
 # Builds go through dv/verilator_build.sh, which compiles the C++ under this
@@ -79,9 +80,18 @@ $(VERILATOR_RUNTIME)_coverage/flags.txt: $(VERILATOR_SCRIPT)
 
 # $(call verilator_build,NAME,TOP,SOURCES)
 # The script picks the coverage builds itself, because some callers name the
-# build by $@, which is only known when the recipe runs.
+# build by $@, which is only known when the recipe runs. It also compiles the
+# builds of VERILATOR_O0_BUILDS at -O0, because some unit makefiles expand this
+# call when they are read, before a target's own VERILATOR_OPT is known.
+# These are unit tests that build their own testbench and run it for about a
+# second. The run-time library stays at VERILATOR_OPT, because it is copied in.
+# A DMA build took a third of its -O2 time. The refinement builds are left at
+# -O2, because their cases ran four to seven times slower at -O0, which cost
+# more than the build saved.
+VERILATOR_O0_BUILDS := dma_write dma_read ram_macros ram_behav ram_collision cost_temporal_%
 verilator_build = MAKE="$(MAKE)" VERILATOR="$(VERILATOR)" VERILATOR_OPT="$(VERILATOR_OPT)" \
-  $(if $(filter 1,$(COVERAGE)),GSN_BUILD_ROOT="$(BUILD)" GSN_COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
+  GSN_BUILD_ROOT="$(BUILD)" GSN_O0_BUILDS="$(VERILATOR_O0_BUILDS)" \
+  $(if $(filter 1,$(COVERAGE)),GSN_COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
   GSN_COVERAGE_FLAGS="$(COVERAGE_FLAGS)" GSN_COVERAGE_DATA="$(abspath $(COVERAGE_DATA))") \
   bash $(VERILATOR_SCRIPT) $(BUILD)/$(1) $(2) $(VERILATOR_RUNTIME) -- $(VERILATOR_BUILD_FLAGS) $(3)
 
@@ -177,6 +187,10 @@ RELEASE_TESTS :=
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top.mk
 -include dv/top_quality.mk
+
+# The gsn_top unit cases run for one or two seconds each, so their builds
+# take -O1.
+$(BUILD)/top/%/sim: VERILATOR_OPT := -O1
 
 .PHONY: $(TESTS)
 
