@@ -188,11 +188,15 @@ Read clients to DMA
   ``GSN_AXI_MAX_READS`` (16) bursts are outstanding, and each client has its
   own limit within them, ``GSN_AXI_EYE_READS`` (8) for each grid and
   ``GSN_AXI_PREV_READS`` (14) for the previous map, so a client whose reads
-  the memory holds cannot take every slot. While the previous map asks, a
-  grid request wins over it only with no burst of its own open, or with one
-  while the grids together hold fewer than ``GSN_AXI_GRID_READS`` (3). The
-  held reads of one eye therefore never keep the other eye's grid off the
-  bus. The two grids take turns, and map writes never wait for reads. None of this is frozen by ``pipe_en``.
+  the memory holds cannot take every slot. While ``rd_prev_busy`` is high
+  or a previous-map burst is open, each grid is held to
+  ``GSN_AXI_GRID_EYE_READS`` (2) and both grids to ``GSN_AXI_GRID_READS``
+  (3), which keeps 13 for the previous map even when the memory holds the
+  grid reads. The previous-map client raises ``rd_prev_busy`` from a frame's
+  acceptance to its last request, and never asks without it. Below their
+  limits and the cap the grids win over the previous map, so the held reads
+  of one eye never keep the other eye's grid off the bus. The two grids take
+  turns, and map writes never wait for reads. None of this is frozen by ``pipe_en``.
 
   A request is taken in a cycle where ``rd_req_valid`` and ``rd_req_ready`` are
   both high. ``rd_req_ready`` is a function of the requests of that cycle, so a
@@ -359,10 +363,21 @@ Previous map to cost
   flight free. The slots take one word per pixel as they pass. A word that has
   not arrived by then is an underrun, and the slots move on without it.
 
+  The cursor judges each stream's next burst one cycle ahead, from registers,
+  and takes the streams in turn, so it can reserve a burst in every cycle and
+  its request stays up while the rings have room. With a step every second
+  cycle the request dropped after each grant, and before the grid cap a grid
+  took the free slot in that cycle, which gave the grids 8 of a frame's first
+  16 reads instead of 3.
+
   Each ring slot keeps the number of the burst it was reserved for, counted per
   row stream, so a beat that arrives after its slot moved on is dropped and a
   slot never answers for another burst. A burst the slots have already passed
-  is skipped instead of fetched. On ``frame_cancel`` the cancelled frame's
+  is skipped instead of fetched. A late word of the frame being fetched also
+  sets a floor 8 bursts ahead of that stream's slots, and bursts below it are
+  skipped too. Without the floor a prefetch short of reads fetches just ahead
+  of the slots, every burst arrives late, and it never catches up. With it the
+  reads that the memory serves go to bursts that can still arrive in time. On ``frame_cancel`` the cancelled frame's
   burst numbers go back to the next frame, and its bursts in flight are marked
   to be dropped. With 256 pixels of read-ahead per row stream, a 400-cycle read
   latency leaves about 600 cycles of margin at the fastest slot rate. The two
@@ -373,8 +388,8 @@ Previous map to cost
   for 12 grid rows per eye at full width) while the last pairs of the frame
   before still take words. With grids strictly first they took every free
   read for up to 2,836 cycles per seam in the seam test below, and 5,243 of
-  92,160 words were late. The DMA therefore lets the grids hold at most three
-  reads while the previous map asks, which leaves it 13. ``make test
+  92,160 words were late. The grid cap keeps the grids to three reads while
+  the previous map is busy, which leaves it 13. ``make test
   ONLY='dma_seam dma_seam_backpressure'`` runs three such seams at 1920
   columns and latency 400 with no word late and at least 508 cycles between a
   word's beat and its pixel, and the grids' first two rows of both eyes come

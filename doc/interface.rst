@@ -932,7 +932,19 @@ Whether a word arrives in time depends on memory timing, so no model predicts
 an underrun near the boundary. A word is used if its read beat has reached the
 engine a few cycles before its pixel's costs are formed. A missing word gives
 no bonus and counts one underrun. Nothing waits for it, and when it arrives it
-is dropped, so later words keep their pixels. Tests therefore keep the read
+is dropped, so later words keep their pixels.
+
+A late word of the frame being read also shows that its row parity's reads
+arrive too slowly for the costs, and a read made just ahead of the costs
+would be late as well. After a late word, the previous map therefore skips
+every burst of that row parity which is fewer than 8 bursts (128 pixels) ahead
+of the burst being costed and has not yet been issued, and reads on from
+there. When the memory serves fewer reads than the costs need, the words
+that are read then arrive in time, and the underruns are about the share of
+words that the missing reads would have carried. For example, with 8 reads
+in flight at a latency of 400 and the fastest pixel rate, about a third of
+the words are late, not all of them. A skipped burst's words count as
+underruns like any other late word. Tests therefore keep the read
 latency well inside the read-ahead, or hold the reads long enough that every
 word of the pixels concerned is late. With a read latency of 400 cycles at the
 fastest pixel rate, no word is late (``make test ONLY=cost_temporal_rate``),
@@ -1068,32 +1080,57 @@ All together          16
 
 A client at its own limit waits, and the other clients are issued meanwhile.
 No read is issued while 16 are outstanding. ``m_axi_rready`` is high in every
-cycle out of reset, and R beats of different IDs may interleave. Among the
-clients that wait and are below their limits, the order on AR follows two
-rules:
+cycle out of reset, and R beats of different IDs may interleave.
 
-* a grid read is issued before a previous-map read, unless its own grid has
-  two or more reads outstanding, or has one while the two grids together have
-  three or more. In that case the previous-map read goes first;
+While the previous map is busy, the grids are held to a tighter cap of 2 reads
+outstanding for each grid and 3 for both together. The previous map is busy
+from the acceptance of a frame with ``TEMPORAL_EN`` until that frame's last
+previous-map read is on AR, and in every cycle in which a previous-map read is
+outstanding. A grid at its cap waits as it would at its limit. Reads that a
+grid already has outstanding when the previous map becomes busy are not
+affected, and no further grid read is issued until the grid is below the cap.
+The cap leaves the previous map at least 13 reads whatever the memory does
+with the grid reads, against the 12.5 it needs at the fastest pixel rate and
+a read latency of 400 cycles.
+
+A grid asks for a read while it has grid rows to fetch. The previous map asks
+in every cycle in which the frame it reads has bursts left and its read-ahead
+(see Costs) has room for the next one. Among the clients that ask and are below
+their limits and the cap, the order on AR follows two rules:
+
+* a grid read goes before a previous-map read;
 * when both grids could go, the grid that was not issued most recently goes
   first, and the left grid goes first after reset.
 
-For example, with both grids and the previous map asking continuously and a
-read latency of 400 cycles, the ARIDs after reset are 1, 2, 1 and then 3 until
-16 reads are outstanding. From then on a grid read that completes is followed
-by the next grid read (2, 1, 2, ...) and a previous-map read by a previous-map
-read. In this example the grids never get a fourth read, which
-leaves the previous map 13 reads against the 12.5 it needs at the fastest
-pixel rate and a read latency of 400 cycles, so a frame's grid fetch can't
-starve the previous-map reads of the frame before it.
+For example, with both grids and the previous map asking from a frame's
+acceptance and a read latency of 400 cycles, the ARIDs after reset are 1, 2, 1
+and then 3 until 16 reads are outstanding (``make test
+ONLY=tb_read_order_start``). From then on a grid read that completes is
+followed by the next grid read (2, 1, 2, ...) and a previous-map read by a
+previous-map read, so the grids never get a fourth read and a frame's grid
+fetch can't starve the previous-map reads of the frame before it.
 
-The limits keep reads that the memory holds for one client from stalling the
-others. When the memory holds every left grid read, for example, the left
-grid stops at 8 outstanding, and the right grid can still have 8 while the
-previous map is idle. While the previous map asks, the right grid still keeps
-one read in flight, because a grid with nothing outstanding goes before the
-previous map, and the previous map gets the 7 reads left over. Held
-previous-map reads leave the grids 2.
+The ports show the order as follows, counting a read from its first cycle on
+AR to its last R beat:
+
+* ARIDs 1, 2 and 3 never have more than 8, 8 and 14 reads outstanding, and
+  all IDs together never more than 16;
+* a read with ARID 1 or 2 that is new on AR while a read with ARID 3 is
+  outstanding brings its own ARID to at most 2 outstanding and ARIDs 1 and 2
+  together to at most 3;
+* where every client is known to ask, as from the acceptance of the first
+  frame after reset in the example, the ARIDs follow the two rules above.
+
+Whether a grid or the previous map asks in a given cycle depends on its
+progress inside the engine, so the ports alone show the two rules only in
+such cases.
+
+The limits and the cap keep reads that the memory holds for one client from
+stalling the others. When the memory holds every left grid read, for example,
+the left grid stops at 8 outstanding, and the right grid can still have 8
+while the previous map is idle. While the previous map is busy, the left grid
+stops at 2, the right grid keeps one read in flight and the previous map gets
+the 13 left over. Held previous-map reads stop at 14 and leave the grids 2.
 
 An RRESP other than OKAY raises ``AXI_READ`` and the data is
 used as returned. A BRESP other than OKAY raises ``AXI_WRITE``.
