@@ -4,7 +4,5 @@
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 2,566 cycles per eye (4,503 before the floor change of this release). Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
-# One 1920 x 72 frame with identity grids and a valid previous map at read latency 400 (review L3): words bit-exact and no previous-map word late, but the first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3 2 against 1, 2, 1 and then 3 in the specification's example, so the grids hold 8 of the 16 reads. The DMA's order checks pass because the previous map's request is not valid in every cycle, which the example does not allow for
-KNOWN_FAILING += tb_read_order_start
 # The left short-frame case with the twin of the late first pixel on (review C2): frame 1 of the left eye has 2 lines less, so rows 22 and 23 are padded and share the E of frame 2's start of frame. The first pixel of row 23 is due at once after row 22 ends, and a_engine_late_first_wait stops the run at cycle 66,607 when it has waited four cycles without tvalid, because the pacer works out K in about five cycles after the row before ends. tb_err_l_short_frame and tb_err_r_short_frame run with the twin off and pass
 KNOWN_FAILING += tb_late_first_short_frame

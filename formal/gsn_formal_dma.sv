@@ -14,6 +14,7 @@ module gsn_formal_dma #(
     input                   map_valid,
     input [`GSN_WORD_W-1:0] map_word,
 
+    input                                                rd_prev_busy,
     input [                         `GSN_RD_CLIENTS-1:0] rd_req_valid,
     input [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
 
@@ -123,6 +124,7 @@ module gsn_formal_dma #(
       .map_row           (row_reg),
       .map_col           (col_reg),
       .map_tag           (tag_reg),
+      .rd_prev_busy      (rd_prev_busy),
       .rd_req_valid      (rd_req_valid),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),
@@ -313,6 +315,7 @@ module gsn_formal_dma #(
   localparam OPEN_W = 6;
   localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
   localparam [OPEN_W-1:0] GRID_READS = `GSN_AXI_GRID_READS;
+  localparam [OPEN_W-1:0] GRID_EYE_READS = `GSN_AXI_GRID_EYE_READS;
   localparam [OPEN_W-1:0] EYE_READS = `GSN_AXI_EYE_READS;
   localparam [OPEN_W-1:0] PREV_READS = `GSN_AXI_PREV_READS;
   localparam GRID_L = `GSN_RD_GRID_L;
@@ -518,12 +521,14 @@ module gsn_formal_dma #(
   wire [OPEN_W-1:0] grid_held = held_l + held_r;
   wire [OPEN_W-1:0] reads_held = grid_held + held_p;
 
-  // Which clients may go, and which grids go before a waiting previous map
-  wire may_l = rd_req_valid[GRID_L] && (held_l < EYE_READS);
-  wire may_r = rd_req_valid[GRID_R] && (held_r < EYE_READS);
+  // Which clients may go, with the grid cap while the previous map is busy
+  // or has reads open
+  wire capped = rd_prev_busy || (held_p != 6'd0);
+  wire cap_l = !capped || (held_l < GRID_EYE_READS && grid_held < GRID_READS);
+  wire cap_r = !capped || (held_r < GRID_EYE_READS && grid_held < GRID_READS);
+  wire may_l = rd_req_valid[GRID_L] && (held_l < EYE_READS) && cap_l;
+  wire may_r = rd_req_valid[GRID_R] && (held_r < EYE_READS) && cap_r;
   wire may_p = rd_req_valid[PREV] && (held_p < PREV_READS);
-  wire ahead_l = (held_l == 6'd0) || (held_l == 6'd1 && grid_held < GRID_READS);
-  wire ahead_r = (held_r == 6'd0) || (held_r == 6'd1 && grid_held < GRID_READS);
 
   // Properties
   always @(*) begin
@@ -607,11 +612,11 @@ module gsn_formal_dma #(
       if (rd_req_ready[GRID_L]) assert (held_l < EYE_READS);
       if (rd_req_ready[GRID_R]) assert (held_r < EYE_READS);
       if (rd_req_ready[PREV]) assert (held_p < PREV_READS);
-      if (rd_req_ready[PREV]) assert (!(may_l && ahead_l) && !(may_r && ahead_r));
-      if (may_p && rd_req_ready[GRID_L]) assert (ahead_l);
-      if (may_p && rd_req_ready[GRID_R]) assert (ahead_r);
-      if (may_l && may_r && (!may_p || (ahead_l && ahead_r)) && last_left_reg) assert (!rd_req_ready[GRID_L]);
-      if (may_l && may_r && (!may_p || (ahead_l && ahead_r)) && !last_left_reg) assert (!rd_req_ready[GRID_R]);
+      if (rd_req_ready[PREV]) assert (!may_l && !may_r);
+      if (rd_req_ready[GRID_L]) assert (cap_l);
+      if (rd_req_ready[GRID_R]) assert (cap_r);
+      if (may_l && may_r && last_left_reg) assert (!rd_req_ready[GRID_L]);
+      if (may_l && may_r && !last_left_reg) assert (!rd_req_ready[GRID_R]);
       if ((may_l || may_r || may_p) && (!m_axi_arvalid || m_axi_arready) && reads_held < MAX_READS)
         assert (grant_any);
 
@@ -652,6 +657,8 @@ module gsn_formal_dma #(
       cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && past_req_ready_reg[GRID_L]);
       cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && rd_req_valid[GRID_R]);
       cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && held_l == EYE_READS && may_p);
+      cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && held_l == GRID_EYE_READS && rd_prev_busy);
+      cover (rd_req_ready[GRID_L] && held_r == EYE_READS - 1'b1 && !capped);
       cover (rd_req_ready[GRID_L] && rd_req_valid[PREV] && held_p == PREV_READS);
 `endif
     end

@@ -26,6 +26,7 @@ module gsn_cost_prefetch #(
     input wire frame_cancel,
     input wire cancel_tag,
 
+    output wire                       prev_busy,
     output wire                       prev_req_valid,
     input  wire                       prev_req_ready,
     output wire [`GSN_AXI_ADDR_W-1:0] prev_req_addr,
@@ -67,6 +68,7 @@ module gsn_cost_prefetch #(
   localparam [ROW_W-1:0] LAST_PAIR = PAIRS[ROW_W-1:0] - 1'b1;
   localparam [ROW_W-1:0] B_PAIR_LIMIT = B_PAIRS[ROW_W-1:0];
   localparam [SEQ_W-1:0] ROOM = SLOTS;
+  localparam [SEQ_W-1:0] CATCH_UP = SLOTS / 2;
   localparam [QUEUE_W:0] QUEUE_LIMIT = QUEUE;
 
   // Frames to fetch
@@ -111,18 +113,43 @@ module gsn_cost_prefetch #(
   wire             step_b = phase_b_reg;
   wire [SEQ_W-1:0] step_seq = step_b ? next_b_reg : next_a_reg;
 
-  // The cursor's next burst is judged one cycle ahead and acted on only if
-  // the cursor has not moved since, so it steps at most every second cycle.
-  // This keeps the subtract off the step. Slots that move on meanwhile only
-  // make room, and a burst they have just passed is fetched and not used.
+  // Each stream's next burst is judged one cycle ahead and acted on only if
+  // that stream has not stepped since. This keeps the subtract off the step.
+  // The cursor takes the streams in turn, so it can still step every cycle
+  // and keep its request up while the ring has room. Slots that move on
+  // meanwhile only make room, and a burst they have just passed is fetched
+  // and not used.
   wire [SEQ_W-1:0] lead_a = next_a_reg - used_a_reg;
   wire [SEQ_W-1:0] lead_b = next_b_reg - used_b_reg;
   wire             room_a = !lead_a[SEQ_W-1] && (lead_a < ROOM);
   wire             room_b = !lead_b[SEQ_W-1] && (lead_b < ROOM);
 
-  reg              judged_reg;
-  reg              passed_reg;
-  reg              room_reg;
+  // Catch-up floors
+  // A late word means the stream's reads arrive too slowly for the costs, and
+  // a burst requested just ahead of the costs would be late too. So after a
+  // late word of the frame being fetched, the stream's bursts fewer than
+  // CATCH_UP ahead of its costs are skipped, and the reads that the memory
+  // can serve go to bursts that can still arrive in time.
+  reg              floor_a_on_reg;
+  reg              floor_b_on_reg;
+  reg [ SEQ_W-1:0] floor_a_reg;
+  reg [ SEQ_W-1:0] floor_b_reg;
+
+  wire [SEQ_W-1:0] below_floor_a = next_a_reg - floor_a_reg;
+  wire [SEQ_W-1:0] below_floor_b = next_b_reg - floor_b_reg;
+  wire             short_a = floor_a_on_reg && below_floor_a[SEQ_W-1];
+  wire             short_b = floor_b_on_reg && below_floor_b[SEQ_W-1];
+
+  reg              judged_a_reg;
+  reg              judged_b_reg;
+  reg              passed_a_reg;
+  reg              passed_b_reg;
+  reg              room_a_reg;
+  reg              room_b_reg;
+
+  wire             judged = step_b ? judged_b_reg : judged_a_reg;
+  wire             passed = step_b ? passed_b_reg : passed_a_reg;
+  wire             room = step_b ? room_b_reg : room_a_reg;
 
   // Request register and queue places
   reg              req_valid_reg;
@@ -137,9 +164,9 @@ module gsn_cost_prefetch #(
   wire             req_free = !req_valid_reg || prev_req_ready;
   wire             queue_room = (queue_count_reg + {{QUEUE_W{1'b0}}, req_valid_reg}) < QUEUE_LIMIT;
 
-  wire             step_enable = active_reg && judged_reg;
-  wire             skip = step_enable && passed_reg;
-  wire             reserve = step_enable && !passed_reg && room_reg && req_free && queue_room;
+  wire             step_enable = active_reg && judged;
+  wire             skip = step_enable && passed;
+  wire             reserve = step_enable && !passed && room && req_free && queue_room;
   wire             step = skip || reserve;
   wire             frame_end = (pair_reg == LAST_PAIR) && row_end && (step_b || !has_b);
 
@@ -155,13 +182,19 @@ module gsn_cost_prefetch #(
   // Frames and cursor
   always @(posedge clk) begin
     if (!rst_n) begin
-      judged_reg <= 1'b0;
-      passed_reg <= 1'b0;
-      room_reg   <= 1'b0;
+      judged_a_reg <= 1'b0;
+      judged_b_reg <= 1'b0;
+      passed_a_reg <= 1'b0;
+      passed_b_reg <= 1'b0;
+      room_a_reg   <= 1'b0;
+      room_b_reg   <= 1'b0;
     end else begin
-      judged_reg <= !(step || start || cancel_started);
-      passed_reg <= step_b ? lead_b[SEQ_W-1] : lead_a[SEQ_W-1];
-      room_reg   <= step_b ? room_b : room_a;
+      judged_a_reg <= !((step && !step_b) || start || cancel_started);
+      judged_b_reg <= !((step && step_b) || start || cancel_started);
+      passed_a_reg <= lead_a[SEQ_W-1] || short_a;
+      passed_b_reg <= lead_b[SEQ_W-1] || short_b;
+      room_a_reg   <= room_a;
+      room_b_reg   <= room_b;
     end
   end
 
@@ -397,6 +430,37 @@ module gsn_cost_prefetch #(
 
   assign take_hit  = take_word && take_found;
   assign take_miss = take_word && !take_found;
+
+  wire late_fetched = take_miss && active_reg && (take_tag == active_tag_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      floor_a_on_reg <= 1'b0;
+      floor_b_on_reg <= 1'b0;
+      floor_a_reg    <= {SEQ_W{1'b0}};
+      floor_b_reg    <= {SEQ_W{1'b0}};
+    end else if (start || cancel_started) begin
+      floor_a_on_reg <= 1'b0;
+      floor_b_on_reg <= 1'b0;
+    end else begin
+      if (late_fetched && !take_slot_b) begin
+        floor_a_on_reg <= 1'b1;
+        floor_a_reg    <= used_a_reg + CATCH_UP;
+      end else if (!short_a) begin
+        floor_a_on_reg <= 1'b0;
+      end
+
+      if (late_fetched && take_slot_b) begin
+        floor_b_on_reg <= 1'b1;
+        floor_b_reg    <= used_b_reg + CATCH_UP;
+      end else if (!short_b) begin
+        floor_b_on_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Busy from a frame's acceptance to its last request
+  assign prev_busy = (pend_reg && pend_temporal) || active_reg || req_valid_reg;
 
   // Landing buffer
   gsn_ram_1r1w #(

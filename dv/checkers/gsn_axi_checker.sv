@@ -41,6 +41,7 @@ module gsn_axi_checker (
     input logic         rlast,
     input logic         rvalid,
     input logic         rready,
+    input logic         rd_prev_busy,
     input logic [  2:0] rd_req_valid,
     input logic [  2:0] rd_req_ready,
     input logic [ 95:0] rd_req_addr,
@@ -102,21 +103,17 @@ module gsn_axi_checker (
       if (!rst_n) held[client] <= 6'd0;
       else held[client] <= held[client] + 6'(rd_req_ready[client]) - 6'(last_beat[client]);
 
-  // Which waiting clients may be issued, by their limits and the grids' order
-  // against a waiting previous-map read
+  // Which waiting clients may be issued, by their limits and by the grid cap
+  // that holds while the previous map is busy or has reads open
+  wire capped = rd_prev_busy || held[Prev] != 6'd0;
+  wire grids_few = grid_held < 6'(`GSN_AXI_GRID_READS);
   wire [2:0] below;
-  assign below[GridL] = held[GridL] < 6'(`GSN_AXI_EYE_READS);
-  assign below[GridR] = held[GridR] < 6'(`GSN_AXI_EYE_READS);
+  assign below[GridL] = held[GridL] < 6'(`GSN_AXI_EYE_READS) &&
+      (!capped || held[GridL] < 6'(`GSN_AXI_GRID_EYE_READS) && grids_few);
+  assign below[GridR] = held[GridR] < 6'(`GSN_AXI_EYE_READS) &&
+      (!capped || held[GridR] < 6'(`GSN_AXI_GRID_EYE_READS) && grids_few);
   assign below[Prev] = held[Prev] < 6'(`GSN_AXI_PREV_READS);
-  wire prev_asks = rd_req_valid[Prev] && below[Prev];
-  wire [2:0] may;
-  assign may[GridL] = rd_req_valid[GridL] && below[GridL];
-  assign may[GridR] = rd_req_valid[GridR] && below[GridR];
-  assign may[Prev] = prev_asks;
-  wire [2:0] grid_ahead;
-  assign grid_ahead[GridL] = held[GridL] == 6'd0 || (held[GridL] == 6'd1 && grid_held < 6'(`GSN_AXI_GRID_READS));
-  assign grid_ahead[GridR] = held[GridR] == 6'd0 || (held[GridR] == 6'd1 && grid_held < 6'(`GSN_AXI_GRID_READS));
-  assign grid_ahead[Prev] = 1'b0;
+  wire [2:0] may = rd_req_valid & below;
 
   // Requests granted and bursts handed on, per client
   logic [5:0] client_open[3];
@@ -266,31 +263,48 @@ module gsn_axi_checker (
   assert property (@(posedge clk) rst_n |-> rready)
   else $error("%m: rready low out of reset");
 
-  // Read arbitration: one grant, only to a client below its limit, grids first
-  // unless they yield, and the grids in turn
+  // Read arbitration: one grant, only to a client below its limit and the
+  // grids below their cap, grids first, and the grids in turn
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_req_ready) && (rd_req_ready & ~rd_req_valid) == 3'd0)
   else $error("%m: ready %b for requests %b", rd_req_ready, rd_req_valid);
 
   a_grant_below :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_req_ready & ~below) == 3'd0)
-  else $error("%m: ready %b with reads held %0d %0d %0d", rd_req_ready, held[GridL], held[GridR], held[Prev]);
+  else $error("%m: ready %b with reads held %0d %0d %0d, capped %b", rd_req_ready, held[GridL], held[GridR],
+              held[Prev], capped);
 
   a_grid_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_ready[Prev] |-> (may & grid_ahead) == 3'd0)
-  else $error("%m: previous map granted over a grid that goes first (held %0d %0d)", held[GridL], held[GridR]);
-
-  a_grid_yield :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prev_asks |-> (rd_req_ready & ~grid_ahead & ~(3'd1 << Prev)) == 3'd0)
-  else $error("%m: grid granted over the previous map while it holds %0d of the grids' %0d reads",
-              rd_req_ready[GridL] ? held[GridL] : held[GridR], grid_held);
+      rd_req_ready[Prev] |-> !may[GridL] && !may[GridR])
+  else $error("%m: previous map granted over a grid below its cap (held %0d %0d)", held[GridL], held[GridR]);
 
   a_grid_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      may[GridL] && may[GridR] && (!prev_asks || grid_ahead[GridL] && grid_ahead[GridR]) |-> !rd_req_ready[last_grid])
+      may[GridL] && may[GridR] |-> !rd_req_ready[last_grid])
   else $error("%m: grid %0d granted twice in a row while the other may go", last_grid);
+
+  a_prev_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_ready[Prev] |-> rd_prev_busy)
+  else $error("%m: previous-map read granted while the client is not busy");
+
+  // The grid cap at the ports alone. While a previous-map read is outstanding
+  // at the ports, a grid read new on AR leaves its own ARID at most 2
+  // outstanding and the two grid ARIDs at most 3.
+  localparam int PortGridEyeReads = 2;
+  localparam int PortGridReads = 3;
+  logic ar_waited;
+  always_ff @(posedge clk) ar_waited <= rst_n && arvalid && !arready;
+  wire ar_new_grid = arvalid && !ar_waited && (arid == `GSN_AXI_ID_GRID_L || arid == `GSN_AXI_ID_GRID_R);
+  wire [5:0] port_grid_open = id_open[1] + id_open[2] + 6'd1;
+  wire [5:0] port_own_open = id_open[arid[1:0]] + 6'd1;
+
+  a_port_grid_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_new_grid && id_open[3] != 6'd0 |->
+      port_own_open <= 6'(PortGridEyeReads) && port_grid_open <= 6'(PortGridReads))
+  else $error("%m: grid read %0d on AR with %0d of its ID and %0d grid reads outstanding while the previous map reads",
+              arid, port_own_open, port_grid_open);
 
   // The reset is also sampled here, because disable iff sees the new value in
   // the cycle reset ends, while the request vector is sampled from reset.
@@ -373,6 +387,7 @@ bind gsn_top gsn_axi_checker u_axi_checker (
     .rlast  (m_axi_rlast),
     .rvalid (m_axi_rvalid),
     .rready (m_axi_rready),
+    .rd_prev_busy (rd_prev_busy && rd_req_live[`GSN_RD_PREV]),
     .rd_req_valid (rd_req_valid),
     .rd_req_ready (rd_req_ready),
     .rd_req_addr  (rd_req_addr),

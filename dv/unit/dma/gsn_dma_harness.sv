@@ -7,6 +7,7 @@ module gsn_dma_harness #(
 ) (
     output logic                                     clk,
     input  logic                                     rst_n,
+    input  logic                                     rd_prev_busy,
     input  logic [              `GSN_RD_CLIENTS-1:0] rd_req_valid,
     output logic [              `GSN_RD_CLIENTS-1:0] rd_req_ready,
     input  logic [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
@@ -74,6 +75,7 @@ module gsn_dma_harness #(
       .map_row           (map_row),
       .map_col           (map_col),
       .map_tag           (map_tag),
+      .rd_prev_busy      (rd_prev_busy),
       .rd_req_valid      (rd_req_valid),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),
@@ -166,6 +168,7 @@ module gsn_dma_harness #(
       .rlast        (rlast),
       .rvalid       (rvalid),
       .rready       (rready),
+      .rd_prev_busy (rd_prev_busy),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req_addr  (rd_req_addr),

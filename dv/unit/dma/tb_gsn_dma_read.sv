@@ -11,6 +11,7 @@ module tb_gsn_dma_read #(
   localparam int Clients = `GSN_RD_CLIENTS;
   localparam int MaxReads = `GSN_AXI_MAX_READS;
   localparam int GridReads = `GSN_AXI_GRID_READS;
+  localparam int GridEyeReads = `GSN_AXI_GRID_EYE_READS;
   localparam int EyeReads = `GSN_AXI_EYE_READS;
   localparam int PrevReads = `GSN_AXI_PREV_READS;
   localparam int GridL = `GSN_RD_GRID_L;
@@ -24,6 +25,7 @@ module tb_gsn_dma_read #(
   logic rst_n = 1'b0;
 
   logic [Clients-1:0] rd_req_valid;
+  logic prev_busy;
   logic [Clients-1:0] rd_req_ready;
   logic [Clients*32-1:0] rd_req_addr;
   logic [Clients-1:0] rd_beat_valid;
@@ -36,6 +38,7 @@ module tb_gsn_dma_read #(
   ) bench (
       .clk          (clk),
       .rst_n        (rst_n),
+      .rd_prev_busy (prev_busy),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req_addr  (rd_req_addr),
@@ -66,6 +69,11 @@ module tb_gsn_dma_read #(
   int both_grid_grants = 0;
   int limit_waits[Clients] = '{0, 0, 0};
   logic [3:0] ar_order[$];
+  int cap_waits = 0;
+
+  // The previous-map client is busy while it has bursts to ask for, as the
+  // prefetch is from a frame's acceptance to its last request.
+  assign prev_busy = rd_req_valid[Prev] || quota[Prev] != 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -82,37 +90,43 @@ module tb_gsn_dma_read #(
       last_grid = GridR;
       foreach (held[client]) held[client] = 0;
     end else begin
-      // Arbitration seen at the clients. A client at its own limit waits. A
-      // grid goes before a previous-map read that may go only while it holds
-      // no read, or one read with fewer than GridReads held by both grids.
+      // Arbitration seen at the clients. A client at its own limit waits.
+      // While the previous map is busy or has reads held, a grid also waits
+      // at GridEyeReads of its own or GridReads of both grids. A grid that
+      // may go goes before the previous map.
       begin
         int grid_held;
+        bit capped;
         bit below[Clients];
+        bit under_cap[Clients];
         bit may[Clients];
-        bit ahead[Clients];
         grid_held = held[GridL] + held[GridR];
+        capped = prev_busy || held[Prev] != 0;
         for (int client = 0; client < Clients; client++) begin
           below[client] = held[client] < (client == Prev ? PrevReads : EyeReads);
-          may[client] = rd_req_valid[client] && below[client];
+          under_cap[client] = client == Prev || !capped ||
+              (held[client] < GridEyeReads && grid_held < GridReads);
+          may[client] = rd_req_valid[client] && below[client] && under_cap[client];
         end
         for (int client = 0; client < Clients; client++) begin
-          ahead[client] = client != Prev && (!may[Prev] || held[client] == 0 ||
-                                             (held[client] == 1 && grid_held < GridReads));
           if (rd_req_ready[client] && !below[client])
             bench.fail($sformatf("client %0d granted with %0d reads held", client, held[client]));
+          if (rd_req_ready[client] && !under_cap[client])
+            bench.fail($sformatf("grid %0d granted over its cap with %0d of the grids' %0d reads", client,
+                                 held[client], grid_held));
           if (rd_req_valid[client] && !below[client]) limit_waits[client]++;
+          if (rd_req_valid[client] && below[client] && !under_cap[client]) cap_waits++;
         end
         if ($countones(rd_req_ready) > 1) bench.fail($sformatf("ready %b to several clients", rd_req_ready));
         if ((rd_req_ready & ~rd_req_valid) != '0) bench.fail("ready without a request");
-        if (rd_req_ready[Prev] && (may[GridL] && ahead[GridL] || may[GridR] && ahead[GridR]))
-          bench.fail($sformatf("previous map granted over a grid that goes first, grids hold %0d and %0d",
+        if (rd_req_ready[Prev] && (may[GridL] || may[GridR]))
+          bench.fail($sformatf("previous map granted over a grid below its cap, grids hold %0d and %0d",
                                held[GridL], held[GridR]));
-        if (rd_req_ready[Prev] && (may[GridL] || may[GridR])) yield_grants++;
-        for (int client = 0; client < Prev; client++)
-        if (rd_req_ready[client] && !ahead[client])
-          bench.fail($sformatf("grid %0d granted over the previous map with %0d of the grids' %0d reads", client,
-                               held[client], grid_held));
-        if (may[GridL] && ahead[GridL] && may[GridR] && ahead[GridR] && (rd_req_ready[GridL] || rd_req_ready[GridR])) begin
+        if (rd_req_ready[Prev] && (rd_req_valid[GridL] || rd_req_valid[GridR])) yield_grants++;
+        if ((may[GridL] || may[GridR] || may[Prev]) && rd_req_ready == '0 && grid_held + held[Prev] < MaxReads &&
+            (!bench.arvalid || bench.arready))
+          bench.fail("a client may go, AR is free, and nothing was granted");
+        if (may[GridL] && may[GridR] && (rd_req_ready[GridL] || rd_req_ready[GridR])) begin
           both_grid_grants++;
           if (rd_req_ready[last_grid]) bench.fail("a grid took two turns in a row");
         end
@@ -288,14 +302,18 @@ module tb_gsn_dma_read #(
     $display("latency 400: %0d bursts back, at most %0d open", total_completed(), bench.reads_open_max);
     if (bench.reads_open_max != MaxReads) bench.fail($sformatf("the read limit was never reached (%0d)", bench.reads_open_max));
 
-    // Reads at the limit, then AR held off: a full-rate frame must still be written
+    // Reads at the limit, then AR held off: a full-rate frame must still be written.
+    // The previous map is busy throughout, so the grids stop at their cap and
+    // the previous map takes the other 13.
     bench.memory.delete();
     bench.drops = 0;
     count_before = bench.done_count;
     bench.latency_min = 400;
     bench.latency_max = 400;
     bench.ar_ready_pct = 100;
+    capacity[Prev] = PrevReads;
     run_reads(8, 100);
+    quota[Prev] = MaxReads - GridReads;
     wait_open(MaxReads);
     bench.ar_ready_pct = 0;
     bench.send_frame(1'b0, 3, 0);
@@ -305,6 +323,7 @@ module tb_gsn_dma_read #(
     void'(bench.check_frame(MapBase, 3, 1'b1));
     bench.ar_ready_pct = 100;
     wait_reads(20000);
+    capacity[Prev] = 8;
 
     // Arbitration order with every client asking at once. No read completes
     // during the run, so the grids take their share, the previous map takes
@@ -408,7 +427,9 @@ module tb_gsn_dma_read #(
       $display("client %0d: %0d bursts asked, %0d came back", client, requested[client], completed[client]);
     $display("%0d grants with both grids asking, %0d grants of the previous map, %0d of them while a grid asked",
              both_grid_grants, prev_grants, yield_grants);
-    if (both_grid_grants == 0 || prev_grants == 0 || yield_grants == 0) bench.fail("arbitration cases not reached");
+    $display("%0d cycles with a grid waiting at its cap", cap_waits);
+    if (both_grid_grants == 0 || prev_grants == 0 || yield_grants == 0 || cap_waits == 0)
+      bench.fail("arbitration cases not reached");
 
     bench.finish("tb_gsn_dma_read");
   end
