@@ -192,8 +192,9 @@ Read clients to DMA
   or a previous-map burst is open, each grid is held to
   ``GSN_AXI_GRID_EYE_READS`` (2) and both grids to ``GSN_AXI_GRID_READS``
   (3), which keeps 13 for the previous map even when the memory holds the
-  grid reads. The previous-map client raises ``rd_prev_busy`` from a frame's
-  acceptance to its last request, and never asks without it. Below their
+  grid reads. The previous-map client raises ``rd_prev_busy`` from the
+  acceptance of a frame with ``TEMPORAL_EN`` until a frame without it starts,
+  and never asks without it. Below their
   limits and the cap the grids win over the previous map, so the held reads
   of one eye never keep the other eye's grid off the bus. The two grids take
   turns, and map writes never wait for reads. None of this is frozen by ``pipe_en``.

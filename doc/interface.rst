@@ -1084,14 +1084,18 @@ cycle out of reset, and R beats of different IDs may interleave.
 
 While the previous map is busy, the grids are held to a tighter cap of 2 reads
 outstanding for each grid and 3 for both together. The previous map is busy
-from the acceptance of a frame with ``TEMPORAL_EN`` until that frame's last
-previous-map read is on AR, and in every cycle in which a previous-map read is
-outstanding. A grid at its cap waits as it would at its limit. Reads that a
+from the acceptance of a frame with ``TEMPORAL_EN`` until a later frame without
+it is accepted and the last previous-map read of the frames before it is on
+AR, and in every cycle in which a previous-map read is outstanding. With
+``TEMPORAL_EN`` set in every frame the cap therefore holds from the first
+acceptance on. A grid at its cap waits as it would at its limit. Reads that a
 grid already has outstanding when the previous map becomes busy are not
 affected, and no further grid read is issued until the grid is below the cap.
 The cap leaves the previous map at least 13 reads whatever the memory does
 with the grid reads, against the 12.5 it needs at the fastest pixel rate and
-a read latency of 400 cycles.
+a read latency of 400 cycles. So no previous-map word is late there even
+while the memory holds every grid read (``make test
+ONLY='tb_read_left_held_prev tb_read_grids_held_prev'``).
 
 A grid asks for a read while it has grid rows to fetch. The previous map asks
 in every cycle in which the frame it reads has bursts left and its read-ahead
