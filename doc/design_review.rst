@@ -712,38 +712,38 @@ worked on paper only and were not run.
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Open. The specification gives the previous map 7   ``tb_read_left_held_prev`` (release test,
-     held until shortly before frame 1, right grid             or 8 reads here and no way to catch up. We suggest passes: words exact, ``PREV_UNDERRUNS``
-     the identity, temporal bonus at latency 400: the          that while a frame has ``TEMPORAL_EN`` the grids   must be at least 10,000 and reads 136,134,
-     left grid takes 8 reads in the pause after the            hold at most 2 reads each and 3 together whether   frame 1 has no late word)
-     first beat, and the previous map then keeps 8 in          or not a previous-map request waits in that cycle,
-     flight, 0.32 words a cycle against 0.5 while              which keeps 13 for the previous map, and that the
-     pairs are costed. The in-order prefetch falls             prefetch skips to the pixel being costed once a
-     behind at the first costed row and never catches          word is late, so a shortfall costs only its own
-     up, so 136,134 of 138,240 words are late, not             share of the words
+L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Fixed. While the previous map is busy each grid    ``tb_read_left_held_prev`` (release test,
+     held until shortly before frame 1, right grid             holds at most 2 reads and both grids 3, which      words exact, ``PREV_UNDERRUNS`` must
+     the identity, temporal bonus at latency 400: the          keeps 13 for the previous map. The cap lasts from  be 0), ``a_port_grid_cap`` and
+     left grid takes 8 reads in the pause after the            the acceptance of a frame with ``TEMPORAL_EN``     ``a_grant_below`` in every top-level
+     first beat, and the previous map then keeps 8 in          until a frame without it starts, and while any     test, ``dma_read``, ``make formal``
+     flight, 0.32 words a cycle against 0.5 while              previous-map read is open. After a late word the   (``dma:prove``)
+     pairs are costed. The in-order prefetch falls             prefetch also skips the bursts of that row parity
+     behind at the first costed row and never catches          fewer than 8 ahead of the costs, so a shortfall
+     up, so 136,134 of 138,240 words are late, not             of reads costs about its own share of the words
      the third the read counts suggest
-L2   Both grids held as in L1: the grids take 8 each  Low      As specified, because two held clients may take    ``tb_read_grids_held_prev`` (release test,
-     in the pause after the first beat, no read is             all 16. Every row of the frame is an underrun too, passes, ``PREV_UNDERRUNS`` must be at
-     issued while 16 are open, and the previous map            so the lost bonus is the smaller loss. The cap     least 130,000 and reads 137,728)
-     gets 32 of frame 0's 8,640 bursts, so 137,728             suggested in L1 would keep 13 reads for the
-     words are late. The architecture's claim that a           previous map
+L2   Both grids held as in L1: the grids take 8 each  Low      Fixed by the cap of L1. The held grids stop at 3   ``tb_read_grids_held_prev`` (release test,
+     in the pause after the first beat, no read is             together and the previous map keeps 13             words exact, ``PREV_UNDERRUNS`` must
+     issued while 16 are open, and the previous map                                                               be 0)
+     gets 32 of frame 0's 8,640 bursts, so 137,728
+     words are late. The architecture's claim that a
      held client cannot take every slot holds for one
      client only
-L3   One frame with identity grids and a valid        Medium   Open. Either the previous-map client keeps its     ``tb_read_order_start`` (known issue)
-     previous map at latency 400: all three clients            request valid while its read-ahead has room, which
-     have reads to make from the acceptance, yet the           the example and the seam argument of 13 reads
-     first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3          against 12.5 assume, or the specification says
-     2 and not 1, 2, 1 and then 3 as in the                    that a client without a request in a cycle gives
-     specification's example. The grids hold 8 of the          up that cycle and takes the example from that. At
-     16, so the previous map starts with 8. The DMA's          the seam of ``tb_temporal_seam_future`` the ARIDs
-     own order checks pass, because the previous               at frame 1's acceptance are 1 2 1 2 and then 3, so
-     map's request is not valid in every cycle                 the grids hold 4, and still no word is late
-L4   The order rules are stated over clients that     Low      The bound checker now holds each ARID to 8, 8 and  ``a_port_client_limit`` and
-     wait, which the AXI ports do not show, so a               14 and all reads to 16 at the ports, counting a    ``a_port_reads_open`` in every top-level
-     verifier at the ports can check only the limits,          read from its first cycle on AR. The order is      test, ``tb_read_order_start``
-     and L3 passes every check on the DMA's request            checked on the DMA's request interface
-     interface                                                 (``a_grid_first``, ``a_grid_yield``,
-                                                               ``a_grid_turns``) and at the ports only for the
-                                                               example of L3. The specification should state the
-                                                               order as the ports show it
+L3   One frame with identity grids and a valid        Medium   Fixed. The prefetch judges each row stream's next  ``tb_read_order_start`` (checks the first
+     previous map at latency 400: all three clients            burst one cycle ahead on its own, so its request   16 ARIDs at the ports), ``dma_read``
+     have reads to make from the acceptance, yet the           stays valid in every cycle in which its rings      (order with every client asking)
+     first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3          have room, and the cap of L1 stops the grids at 3
+     2 and not 1, 2, 1 and then 3 as in the                    while the previous map is busy. The first 16
+     specification's example. The grids hold 8 of the          ARIDs are now 1 2 1 and then 3
+     16, so the previous map starts with 8. The DMA's
+     own order checks pass, because the previous
+     map's request is not valid in every cycle
+L4   The order rules are stated over clients that     Low      Fixed as far as the ports can show it. The         ``a_port_client_limit``,
+     wait, which the AXI ports do not show, so a               specification now states the order as seen at the  ``a_port_reads_open`` and
+     verifier at the ports can check only the limits,          ports: the limits, the grid cap while a read with  ``a_port_grid_cap`` in every top-level
+     and L3 passes every check on the DMA's request            ARID 3 is outstanding, and the example where every test, ``tb_read_order_start``
+     interface                                                 client is known to ask. Which client asks in a
+                                                               given cycle is not visible there, so the two
+                                                               order rules are checked on the DMA's request
+                                                               interface (``a_grid_first``, ``a_grid_turns``)
 ==== ================================================ ======== ================================================== ==========================================

@@ -1070,22 +1070,6 @@ READ_LIMIT_SIZE = dict(LATE_HELD, frame_blank=100 * 3968)
 READ_HOLD_MARGIN = 20000
 
 
-def status_at_least(outdir, name, minimum):
-    """The register's final value must be at least minimum instead of an exact one."""
-    path = os.path.join(outdir, "expected_status.txt")
-    with open(path) as source:
-        lines = [line.split() for line in source if line.strip()]
-    found = False
-    for k, fields in enumerate(lines):
-        if fields[0] == "R" and int(fields[1], 16) == ADDRESS[name]:
-            lines[k] = ["RMIN", fields[1], str(int(minimum))]
-            found = True
-    if not found:
-        raise RuntimeError(f"expected_status.txt does not read {name}")
-    with open(path, "w") as out:
-        out.write("".join(" ".join(fields) + "\n" for fields in lines))
-
-
 def read_limit_case(name, description, seed):
     c = Case(name, description, map_base=MAP_A, axi_rd_latency=400, **READ_LIMIT_SIZE)
     set_grids(c, shift_grid(c, -4.0), map_grid(c), enable=READ_LIMIT_ENABLE, MAP_BASE=MAP_A,
@@ -1095,10 +1079,9 @@ def read_limit_case(name, description, seed):
     return c
 
 
-def held_reads_case(seed, outdir, name, description, hold_ids, late_words):
+def held_reads_case(seed, outdir, name, description, hold_ids):
     c = read_limit_case(name, description, seed)
     c.options.grid_identity_rows = {0: tuple(range(c.height))}
-    c.options.prev_late_frames = (0,)
     c.wait_until(c.frame_start(0) + c.frame_period // 2)
     c.write("PREV_MAP_BASE", PREV_VALID)
     c.go()
@@ -1110,42 +1093,33 @@ def held_reads_case(seed, outdir, name, description, hold_ids, late_words):
         # The right grid is the identity and in time, so its rows equal the model's identity rows
         # but are not underruns.
         set_status(outdir, "GRID_UNDERRUNS", c.height)
-    status_at_least(outdir, "PREV_UNDERRUNS", late_words)
     add_config(outdir, axi_rd_hold_ids=hold_ids, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c),
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0, axi_read_log=1)
     return info
 
 
 # Both cases rest on the 4,000-cycle pause after each first beat. The previous map reads at most
-# 256 pixels of each row parity ahead, 512 words, and then waits for the costs to start, so the
-# held grids take the free slots up to their own limits. From then on the previous map has at
-# most 8 reads open (left grid held) or none (both held) until the hold ends after frame 0.
+# 256 pixels of each row parity ahead, 512 words, and then waits for the costs to start. The
+# held grids stop at their cap of 2 each and 3 together, so the previous map keeps 13 reads
+# against the 12.5 it needs, and no word of either frame may be late.
 @case("read_left_held_prev")
 def read_left_held_prev(seed, outdir):
-    # With 8 reads open, each for at least 404 cycles, at most 0.32 words a cycle arrive, while
-    # the costs take 0.5 words a cycle over a pair of rows. So about a third of the words costed
-    # after the left grid holds its 8 are late, some 40,000 of the frame. The check asks for 10,000.
     return held_reads_case(seed, outdir, "read_left_held_prev", "Left grid at v = y - 4 with its reads of "
                            "frame 0 held until the frame has left, right grid the identity, temporal bonus "
                            "on a previous map of invalid words, AXI read latency 400 at the fastest pixel "
-                           "rate: the left grid keeps 8 reads and the previous map gets at most 8 against "
-                           "the 12.5 it needs, so at least 10,000 words count in PREV_UNDERRUNS. Words "
-                           "bit-exact, GRID_UNDERRUNS counts 72, and frame 1 gets its bonus from a valid "
-                           "previous map with no late word.", 0b0010, 10000)
+                           "rate: the left grid stops at its cap of 2 and the previous map keeps 13 reads, "
+                           "so PREV_UNDERRUNS stays 0. Words bit-exact, GRID_UNDERRUNS counts 72, and "
+                           "frame 1 gets its bonus from a valid previous map with no late word.", 0b0010)
 
 
 @case("read_grids_held_prev")
 def read_grids_held_prev(seed, outdir):
-    # No read is issued while 16 are open, so the previous map reads nothing of frame 0 beyond
-    # the 512 words of its read-ahead until the hold ends, after frame 0 has been costed. That
-    # leaves more than 137,000 words late, and the check asks for 130,000.
     return held_reads_case(seed, outdir, "read_grids_held_prev", "Both grids with their reads of frame 0 "
                            "held until the frame has left, temporal bonus on a previous map of invalid "
-                           "words, AXI read latency 400: the grids take all 16 reads, so the previous map "
-                           "gets no read until they return and at least 130,000 words count in "
-                           "PREV_UNDERRUNS. Words bit-exact, GRID_UNDERRUNS counts 144, and frame 1 gets "
-                           "its bonus from a valid previous map with no late word.", GRID_IDS,
-                           130000)
+                           "words, AXI read latency 400: the grids stop at their cap of 3 together, so the "
+                           "previous map keeps 13 reads and PREV_UNDERRUNS stays 0. Words bit-exact, "
+                           "GRID_UNDERRUNS counts 144, and frame 1 gets its bonus from a valid previous "
+                           "map with no late word.", GRID_IDS)
 
 
 @case("read_reset_at_limits")

@@ -69,8 +69,9 @@ review with the test that covers each finding is in
   and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
   (two grids and the previous map), at most 16 reads outstanding, of which
-  each grid may hold 8 and the previous map 14, and grids first up to three
-  reads while the previous map waits.
+  each grid may hold 8 and the previous map 14. While the previous map is
+  busy the grids hold at most 2 each and 3 together, and go first within
+  that cap.
 - The APB4 register file with status, interrupts and counters.
 - Per-unit registered resets, with the register file, framers, acceptance,
   DMA and pacer on the reset input itself, so every port keeps the
@@ -210,8 +211,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | First pixel after a late row | Known failing | The pacer works out a row's late-row term K in about five cycles after the row before it ends. A row whose deadline less 2(W - 1) lies within those cycles has its first pixel due at once by the specification, and it leaves a few cycles later (design review C2). `tb_late_first_short_frame` shows it on the padded rows of a short frame, which share one E: the first pixel of row 23 waits four cycles and `a_engine_late_first_wait` stops the run. By reasoning a late row whose U16 lies less than 2W - 1 cycles after the previous row's end does the same. The short-frame cases `tb_err_l_short_frame` and `tb_err_r_short_frame` run with this twin off, every other top-level test with it on, and the proofs don't bound the wait |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
-| Previous map behind held grid reads | Weakness | While the memory holds one grid's reads, that grid keeps 8 of the 16 reads, so the previous map gets 7 or 8 against the 12.5 it needs at the fastest pixel rate with a read latency of 400 cycles. Its in-order prefetch then falls behind at the first costed row and never catches up: with the left grid held through frame 0 at 1920 x 72, 136,134 of its 138,240 words are late (`tb_read_left_held_prev`), and with both grids held the previous map gets 32 of the frame's 8,640 bursts and 137,728 words are late (`tb_read_grids_held_prev`). Words stay exact, the late ones get no bonus and count in `PREV_UNDERRUNS`. Design review L1 and L2 give the fix we suggest |
-| Read order at the start of a frame | New test fails | With identity grids and a valid previous map at read latency 400 all three read clients have reads to make from the acceptance, yet the first 16 ARIDs are 1 2 1 3 3 3 2 3 1 3 2 3 1 3 3 2, not 1, 2, 1 and then 3 as in the specification's example, so the grids take 8 of the 16 reads. Words are exact and no word is late. The previous map's request is not valid in every cycle, and the specification's order rules can't be told apart from that at the ports (design review L3, L4). Test `tb_read_order_start` |
+| Previous map short of reads | Weakness | While the previous map is busy the grids hold at most 2 reads each and 3 together, so reads that the memory holds for the grids leave the previous map 13, and `tb_read_left_held_prev` and `tb_read_grids_held_prev` now have no late word (design review L1, L2). Grid reads that the memory holds from before the first frame with `TEMPORAL_EN` are not taken back, and 13 reads carry a read latency of at most 416 cycles at the fastest pixel rate. Beyond that words are late, and after a late word the prefetch skips the bursts fewer than 8 ahead of the costs so that the reads it makes arrive in time. How much that saves has been worked through by hand only, and no test measures it |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Quality in CI | Weakness | The quality targets are measured at full size by `make quality-model` (about four minutes on 8 cores), and the RTL's bit-exact runs of the scenes at 320 x 64 are in `make quality-rtl` and `make test-long`. CI runs neither, for its time on two cores |
