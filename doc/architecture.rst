@@ -375,7 +375,7 @@ Previous map to cost
   row stream, so a beat that arrives after its slot moved on is dropped and a
   slot never answers for another burst. A burst the slots have already passed
   is skipped instead of fetched. A late word of the frame being fetched also
-  sets a floor 8 bursts ahead of that stream's slots, and bursts below it are
+  sets a floor 12 bursts ahead of that stream's slots, and bursts below it are
   skipped too. Without the floor a prefetch short of reads fetches just ahead
   of the slots, every burst arrives late, and it never catches up. With it the
   reads that the memory serves go to bursts that can still arrive in time. On ``frame_cancel`` the cancelled frame's
@@ -392,9 +392,9 @@ Previous map to cost
   92,160 words were late. The grid cap keeps the grids to three reads while
   the previous map is busy, which leaves it 13. ``make test
   ONLY='dma_seam dma_seam_backpressure'`` runs three such seams at 1920
-  columns and latency 400 with no word late and at least 508 cycles between a
+  columns and latency 400 with no word late and at least 550 cycles between a
   word's beat and its pixel, and the grids' first two rows of both eyes come
-  back within 2,059 cycles, well before source row 0 is complete (3,840).
+  back within 2,457 cycles, well before source row 0 is complete (3,840).
   Note that 13 reads carry a read latency of at most 13 x 32 = 416 cycles at
   the fastest slot rate, and the same test at latency 450 loses words at the
   seams.

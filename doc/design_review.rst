@@ -719,7 +719,7 @@ L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Fixed. While the 
      first beat, and the previous map then keeps 8 in          until a frame without it starts, and while any     test, ``dma_read``, ``make formal``
      flight, 0.32 words a cycle against 0.5 while              previous-map read is open. After a late word the   (``dma:prove``)
      pairs are costed. The in-order prefetch falls             prefetch also skips the bursts of that row parity
-     behind at the first costed row and never catches          fewer than 8 ahead of the costs, so a shortfall
+     behind at the first costed row and never catches          fewer than 12 ahead of the costs, so a shortfall
      up, so 136,134 of 138,240 words are late, not             of reads costs about its own share of the words
      the third the read counts suggest
 L2   Both grids held as in L1: the grids take 8 each  Low      Fixed by the cap of L1. The held grids stop at 3   ``tb_read_grids_held_prev`` (release test,

@@ -932,24 +932,22 @@ Whether a word arrives in time depends on memory timing, so no model predicts
 an underrun near the boundary. A word is used if its read beat has reached the
 engine a few cycles before its pixel's costs are formed. A missing word gives
 no bonus and counts one underrun. Nothing waits for it, and when it arrives it
-is dropped, so later words keep their pixels.
-
-A late word of the frame being read also shows that its row parity's reads
-arrive too slowly for the costs, and a read made just ahead of the costs
-would be late as well. After a late word, the previous map therefore skips
-every burst of that row parity which is fewer than 8 bursts (128 pixels) ahead
-of the burst being costed and has not yet been issued, and reads on from
-there. When the memory serves fewer reads than the costs need, the words
-that are read then arrive in time, and the underruns are about the share of
-words that the missing reads would have carried. For example, with 8 reads
-in flight at a latency of 400 and the fastest pixel rate, about a third of
-the words are late, not all of them. A skipped burst's words count as
-underruns like any other late word. Tests therefore keep the read
+is dropped, so later words keep their pixels. Tests therefore keep the read
 latency well inside the read-ahead, or hold the reads long enough that every
 word of the pixels concerned is late. With a read latency of 400 cycles at the
 fastest pixel rate, no word is late (``make test ONLY=cost_temporal_rate``),
 also across frame seams where both grids fetch the next frame's first rows at
 the same time (``make test ONLY=dma_seam``).
+
+A late word of the frame being read also shows that its row parity's reads
+arrive too slowly for the costs, and a read made just ahead of the costs
+would be late as well. After a late word, the previous map therefore skips
+every burst of that row parity which is fewer than 12 bursts (192 pixels)
+ahead of the burst being costed and has not yet been issued, and reads on
+from there. A skipped burst's words count as underruns like any other late
+word. When the memory serves fewer reads than the costs need, the reads that
+are made then go to words that can still arrive in time, so fewer words are
+late than if every read came too late. No figure is promised for it.
 
 Aggregation
 ~~~~~~~~~~~

@@ -68,7 +68,7 @@ module gsn_cost_prefetch #(
   localparam [ROW_W-1:0] LAST_PAIR = PAIRS[ROW_W-1:0] - 1'b1;
   localparam [ROW_W-1:0] B_PAIR_LIMIT = B_PAIRS[ROW_W-1:0];
   localparam [SEQ_W-1:0] ROOM = SLOTS;
-  localparam [SEQ_W-1:0] CATCH_UP = SLOTS / 2;
+  localparam [SEQ_W-1:0] CATCH_UP = SLOTS * 3 / 4;
   localparam [QUEUE_W:0] QUEUE_LIMIT = QUEUE;
 
   // Frames to fetch
