@@ -122,7 +122,6 @@ module gsn_census_tb #(
       .prev_beat_valid(1'b0),
       .prev_beat_data (128'd0),
       .prev_beat_index(2'd0),
-      .prev_busy      (),
       .prev_req_valid (),
       .prev_req_addr  ()
   );

@@ -84,7 +84,6 @@ module tb_gsn_cost #(
       .prev_beat_valid(prev_beat_valid),
       .prev_beat_data (prev_beat_data),
       .prev_beat_index(prev_beat_index),
-      .prev_busy      (),
       .prev_req_valid (prev_req_valid),
       .prev_req_addr  (prev_req_addr)
   );
