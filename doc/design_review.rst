@@ -747,3 +747,11 @@ L4   The order rules are stated over clients that     Low      Fixed as far as t
                                                                order rules are checked on the DMA's request
                                                                interface (``a_grid_first``, ``a_grid_turns``)
 ==== ================================================ ======== ================================================== ==========================================
+
+The catch-up of L1 was also run outside the suite, with the testbench of
+``make test ONLY=dma_seam`` at read latencies past what 13 reads carry. Of the
+92,160 words of its three seams 3,015 were late at a latency of 450, 11,987 at
+500 and 30,463 at 600 (``+latency=450`` and so on), against 79,178, 89,660
+and 90,976 with the in-order prefetch of the tree before. With the floor 8
+bursts ahead instead of 12, 32,369, 87,090 and 90,976 were late, because at
+the fastest pixel rate 8 bursts of a row parity last only 512 cycles.
