@@ -374,11 +374,7 @@ Previous map to cost
   Each ring slot keeps the number of the burst it was reserved for, counted per
   row stream, so a beat that arrives after its slot moved on is dropped and a
   slot never answers for another burst. A burst the slots have already passed
-  is skipped instead of fetched. A late word of the frame being fetched also
-  sets a floor 12 bursts ahead of that stream's slots, and bursts below it are
-  skipped too. Without the floor a prefetch short of reads fetches just ahead
-  of the slots, every burst arrives late, and it never catches up. With it the
-  reads that the memory serves go to bursts that can still arrive in time. On ``frame_cancel`` the cancelled frame's
+  is skipped instead of fetched. On ``frame_cancel`` the cancelled frame's
   burst numbers go back to the next frame, and its bursts in flight are marked
   to be dropped. With 256 pixels of read-ahead per row stream, a 400-cycle read
   latency leaves about 600 cycles of margin at the fastest slot rate. The two

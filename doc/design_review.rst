@@ -712,15 +712,15 @@ worked on paper only and were not run.
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Fixed. While the previous map is busy each grid    ``tb_read_left_held_prev`` (release test,
-     held until shortly before frame 1, right grid             holds at most 2 reads and both grids 3, which      words exact, ``PREV_UNDERRUNS`` must
-     the identity, temporal bonus at latency 400: the          keeps 13 for the previous map. The cap lasts from  be 0), ``a_port_grid_cap`` and
-     left grid takes 8 reads in the pause after the            the acceptance of a frame with ``TEMPORAL_EN``     ``a_grant_below`` in every top-level
-     first beat, and the previous map then keeps 8 in          until a frame without it starts, and while any     test, ``dma_read``, ``make formal``
-     flight, 0.32 words a cycle against 0.5 while              previous-map read is open. After a late word the   (``dma:prove``)
-     pairs are costed. The in-order prefetch falls             prefetch also skips the bursts of that row parity
-     behind at the first costed row and never catches          fewer than 12 ahead of the costs, so a shortfall
-     up, so 136,134 of 138,240 words are late, not             of reads costs about its own share of the words
+L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Fixed by a cap. While the previous map is busy     ``tb_read_left_held_prev`` (release test,
+     held until shortly before frame 1, right grid             each grid holds at most 2 reads and both grids 3,  words exact, ``PREV_UNDERRUNS`` must
+     the identity, temporal bonus at latency 400: the          which keeps 13 for the previous map. The cap lasts be 0), ``a_port_grid_cap`` and
+     left grid takes 8 reads in the pause after the            from the acceptance of a frame with                ``a_grant_below`` in every top-level
+     first beat, and the previous map then keeps 8 in          ``TEMPORAL_EN`` until a frame without it starts,   test, ``dma_read``, ``make formal``
+     flight, 0.32 words a cycle against 0.5 while              and while any previous-map read is open. The       (``dma:prove``)
+     pairs are costed. The in-order prefetch falls             suggested skip-ahead after a late word is not
+     behind at the first costed row and never catches          built, see below
+     up, so 136,134 of 138,240 words are late, not
      the third the read counts suggest
 L2   Both grids held as in L1: the grids take 8 each  Low      Fixed by the cap of L1. The held grids stop at 3   ``tb_read_grids_held_prev`` (release test,
      in the pause after the first beat, no read is             together and the previous map keeps 13             words exact, ``PREV_UNDERRUNS`` must
@@ -748,10 +748,18 @@ L4   The order rules are stated over clients that     Low      Fixed as far as t
                                                                interface (``a_grid_first``, ``a_grid_turns``)
 ==== ================================================ ======== ================================================== ==========================================
 
-The catch-up of L1 was also run outside the suite, with the testbench of
-``make test ONLY=dma_seam`` at read latencies past what 13 reads carry. Of the
-92,160 words of its three seams 3,015 were late at a latency of 450, 11,987 at
-500 and 30,463 at 600 (``+latency=450`` and so on), against 79,178, 89,660
-and 90,976 with the in-order prefetch of the tree before. With the floor 8
-bursts ahead instead of 12, 32,369, 87,090 and 90,976 were late, because at
-the fastest pixel rate 8 bursts of a row parity last only 512 cycles.
+The skip-ahead suggested in L1 was built and then taken out again. After a
+late word the prefetch skipped every burst of that row parity fewer than 12
+ahead of the costs. Run outside the suite with the testbench of ``make test
+ONLY=dma_seam`` at read latencies past what 13 reads carry, it left 3,015,
+11,987 and 30,463 of the 92,160 words late at latencies of 450, 500 and 600
+(``+latency=450`` and so on), against 79,178, 89,660 and 90,976 on the tree
+before. A floor 8 bursts ahead gave 32,369, 87,090 and 90,976. But
+``cost_temporal_underrun``, whose memory answers in order, failed with it. In
+its frame 3 the reads of rows 6 and 7 take 4,000 cycles longer, and every
+burst behind them waits. The late words kept moving the floor while no read
+could go out, so the prefetch skipped to the end of the frame and rows 6 to 23
+were all late, where the in-order prefetch loses rows 6 and 7 and a few after
+them. A skip-ahead must therefore tell a shortfall of reads from a stall of
+the memory, and that is open. The prefetch still falls behind for good once
+the memory serves fewer than 12.5 reads at the fastest pixel rate.

@@ -939,16 +939,6 @@ fastest pixel rate, no word is late (``make test ONLY=cost_temporal_rate``),
 also across frame seams where both grids fetch the next frame's first rows at
 the same time (``make test ONLY=dma_seam``).
 
-A late word of the frame being read also shows that its row parity's reads
-arrive too slowly for the costs, and a read made just ahead of the costs
-would be late as well. After a late word, the previous map therefore skips
-every burst of that row parity which is fewer than 12 bursts (192 pixels)
-ahead of the burst being costed and has not yet been issued, and reads on
-from there. A skipped burst's words count as underruns like any other late
-word. When the memory serves fewer reads than the costs need, the reads that
-are made then go to words that can still arrive in time, so fewer words are
-late than if every read came too late. No figure is promised for it.
-
 Aggregation
 ~~~~~~~~~~~
 

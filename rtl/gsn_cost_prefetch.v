@@ -68,7 +68,6 @@ module gsn_cost_prefetch #(
   localparam [ROW_W-1:0] LAST_PAIR = PAIRS[ROW_W-1:0] - 1'b1;
   localparam [ROW_W-1:0] B_PAIR_LIMIT = B_PAIRS[ROW_W-1:0];
   localparam [SEQ_W-1:0] ROOM = SLOTS;
-  localparam [SEQ_W-1:0] CATCH_UP = SLOTS * 3 / 4;
   localparam [QUEUE_W:0] QUEUE_LIMIT = QUEUE;
 
   // Frames to fetch
@@ -125,22 +124,6 @@ module gsn_cost_prefetch #(
   wire             room_a = !lead_a[SEQ_W-1] && (lead_a < ROOM);
   wire             room_b = !lead_b[SEQ_W-1] && (lead_b < ROOM);
 
-  // Catch-up floors
-  // A late word means the stream's reads arrive too slowly for the costs, and
-  // a burst requested just ahead of the costs would be late too. So after a
-  // late word of the frame being fetched, the stream's bursts fewer than
-  // CATCH_UP ahead of its costs are skipped, and the reads that the memory
-  // can serve go to bursts that can still arrive in time.
-  reg              floor_a_on_reg;
-  reg              floor_b_on_reg;
-  reg [ SEQ_W-1:0] floor_a_reg;
-  reg [ SEQ_W-1:0] floor_b_reg;
-
-  wire [SEQ_W-1:0] below_floor_a = next_a_reg - floor_a_reg;
-  wire [SEQ_W-1:0] below_floor_b = next_b_reg - floor_b_reg;
-  wire             short_a = floor_a_on_reg && below_floor_a[SEQ_W-1];
-  wire             short_b = floor_b_on_reg && below_floor_b[SEQ_W-1];
-
   reg              judged_a_reg;
   reg              judged_b_reg;
   reg              passed_a_reg;
@@ -192,8 +175,8 @@ module gsn_cost_prefetch #(
     end else begin
       judged_a_reg <= !((step && !step_b) || start || cancel_started);
       judged_b_reg <= !((step && step_b) || start || cancel_started);
-      passed_a_reg <= lead_a[SEQ_W-1] || short_a;
-      passed_b_reg <= lead_b[SEQ_W-1] || short_b;
+      passed_a_reg <= lead_a[SEQ_W-1];
+      passed_b_reg <= lead_b[SEQ_W-1];
       room_a_reg   <= room_a;
       room_b_reg   <= room_b;
     end
@@ -433,34 +416,6 @@ module gsn_cost_prefetch #(
 
   assign take_hit  = take_word && take_found;
   assign take_miss = take_word && !take_found;
-
-  wire late_fetched = take_miss && active_reg && (take_tag == active_tag_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      floor_a_on_reg <= 1'b0;
-      floor_b_on_reg <= 1'b0;
-      floor_a_reg    <= {SEQ_W{1'b0}};
-      floor_b_reg    <= {SEQ_W{1'b0}};
-    end else if (start || cancel_started) begin
-      floor_a_on_reg <= 1'b0;
-      floor_b_on_reg <= 1'b0;
-    end else begin
-      if (late_fetched && !take_slot_b) begin
-        floor_a_on_reg <= 1'b1;
-        floor_a_reg    <= used_a_reg + CATCH_UP;
-      end else if (!short_a) begin
-        floor_a_on_reg <= 1'b0;
-      end
-
-      if (late_fetched && take_slot_b) begin
-        floor_b_on_reg <= 1'b1;
-        floor_b_reg    <= used_b_reg + CATCH_UP;
-      end else if (!short_b) begin
-        floor_b_on_reg <= 1'b0;
-      end
-    end
-  end
 
   // Busy from the acceptance of a frame with TEMPORAL_EN until a frame
   // without it is started, so that grid reads held between two such frames
