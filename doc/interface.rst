@@ -1081,8 +1081,8 @@ grid already has outstanding when the previous map becomes busy are not
 affected, and no further grid read is issued until the grid is below the cap.
 The cap leaves the previous map at least 13 reads whatever the memory does
 with the grid reads, against the 12.5 it needs at the fastest pixel rate and
-a read latency of 400 cycles. So no previous-map word is late there even
-while the memory holds every grid read (``make test
+a read latency of 400 cycles. At that rate and latency no previous-map word
+is late, even while the memory holds every grid read (``make test
 ONLY='tb_read_left_held_prev tb_read_grids_held_prev'``).
 
 A grid asks for a read while it has grid rows to fetch. The previous map asks
