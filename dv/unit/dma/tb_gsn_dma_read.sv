@@ -71,8 +71,7 @@ module tb_gsn_dma_read #(
   logic [3:0] ar_order[$];
   int cap_waits = 0;
 
-  // The previous-map client is busy while it has bursts to ask for, as the
-  // prefetch is from a frame's acceptance to its last request.
+  // The previous-map client counts as busy while it has bursts to ask for.
   assign prev_busy = rd_req_valid[Prev] || quota[Prev] != 0;
 
   always @(posedge clk) begin
