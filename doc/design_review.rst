@@ -746,20 +746,20 @@ L4   The order rules are stated over clients that     Low      Fixed as far as t
                                                                given cycle is not visible there, so the two
                                                                order rules are checked on the DMA's request
                                                                interface (``a_grid_first``, ``a_grid_turns``)
+L5   The skip-ahead suggested in L1, built with a     Medium   Taken out again, so the prefetch stays in order    ``cost_temporal_underrun`` (frame 3 must
+     floor 12 bursts ahead of the costs after a late           and still falls behind for good once the memory    have no underrun in its last pair),
+     word, against a memory that answers in order:             serves fewer than 12.5 reads at the fastest pixel  README Known issues
+     the reads of rows 6 and 7 take 4,000 cycles               rate. A skip-ahead must tell a shortfall of reads
+     longer, the late words keep moving the floor              from a stall of the memory, and that is open
+     while no read can go out, and the prefetch skips
+     to the end of the frame, so rows 6 to 23 are
+     late where the in-order prefetch loses rows 6
+     and 7 and a few after them
 ==== ================================================ ======== ================================================== ==========================================
 
-The skip-ahead suggested in L1 was built and then taken out again. After a
-late word the prefetch skipped every burst of that row parity fewer than 12
-ahead of the costs. Run outside the suite with the testbench of ``make test
-ONLY=dma_seam`` at read latencies past what 13 reads carry, it left 3,015,
-11,987 and 30,463 of the 92,160 words late at latencies of 450, 500 and 600
-(``+latency=450`` and so on), against 79,178, 89,660 and 90,976 on the tree
-before. A floor 8 bursts ahead gave 32,369, 87,090 and 90,976. But
-``cost_temporal_underrun``, whose memory answers in order, failed with it. In
-its frame 3 the reads of rows 6 and 7 take 4,000 cycles longer, and every
-burst behind them waits. The late words kept moving the floor while no read
-could go out, so the prefetch skipped to the end of the frame and rows 6 to 23
-were all late, where the in-order prefetch loses rows 6 and 7 and a few after
-them. A skip-ahead must therefore tell a shortfall of reads from a stall of
-the memory, and that is open. The prefetch still falls behind for good once
-the memory serves fewer than 12.5 reads at the fastest pixel rate.
+The skip-ahead of L5 helped where the reads fall short. Run outside the suite
+with the testbench of ``make test ONLY=dma_seam`` at read latencies past what
+13 reads carry, it left 3,015, 11,987 and 30,463 of the 92,160 words late at
+latencies of 450, 500 and 600 (``+latency=450`` and so on), against 79,178,
+89,660 and 90,976 on the tree before. A floor 8 bursts ahead gave 32,369,
+87,090 and 90,976. The tree without it gives 79,178 at a latency of 450.
