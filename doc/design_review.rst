@@ -719,7 +719,7 @@ L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Fixed by a cap. W
      first beat, and the previous map then keeps 8 in          ``TEMPORAL_EN`` until a frame without it starts,   test, ``dma_read``, ``make formal``
      flight, 0.32 words a cycle against 0.5 while              and while any previous-map read is open. The       (``dma:prove``)
      pairs are costed. The in-order prefetch falls             suggested skip-ahead after a late word is not
-     behind at the first costed row and never catches          built, see below
+     behind at the first costed row and never catches          built (L5)
      up, so 136,134 of 138,240 words are late, not
      the third the read counts suggest
 L2   Both grids held as in L1: the grids take 8 each  Low      Fixed by the cap of L1. The held grids stop at 3   ``tb_read_grids_held_prev`` (release test,

@@ -211,7 +211,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | First pixel after a late row | Known failing | The pacer works out a row's late-row term K in about five cycles after the row before it ends. A row whose deadline less 2(W - 1) lies within those cycles has its first pixel due at once by the specification, and it leaves a few cycles later (design review C2). `tb_late_first_short_frame` shows it on the padded rows of a short frame, which share one E: the first pixel of row 23 waits four cycles and `a_engine_late_first_wait` stops the run. By reasoning a late row whose U16 lies less than 2W - 1 cycles after the previous row's end does the same. The short-frame cases `tb_err_l_short_frame` and `tb_err_r_short_frame` run with this twin off, every other top-level test with it on, and the proofs don't bound the wait |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
-| Previous map short of reads | Weakness | While the previous map is busy the grids hold at most 2 reads each and 3 together, so reads that the memory holds for the grids leave the previous map 13, and `tb_read_left_held_prev` and `tb_read_grids_held_prev` now have no late word (design review L1, L2). Grid reads that the memory holds from before the first frame with `TEMPORAL_EN` are not taken back, and 13 reads carry a read latency of at most 416 cycles at the fastest pixel rate. Beyond that the in-order prefetch falls behind and nearly every word after the first late one is late too (79,178 of 92,160 in the seam testbench at latency 450, run by hand). A skip-ahead after a late word helped there but lost the rest of a frame behind a memory stall, so it was taken out again (design review, per-client read limits) |
+| Previous map short of reads | Weakness | While the previous map is busy the grids hold at most 2 reads each and 3 together, so reads that the memory holds for the grids leave the previous map 13, and `tb_read_left_held_prev` and `tb_read_grids_held_prev` now have no late word (design review L1, L2). Grid reads that the memory holds from before the first frame with `TEMPORAL_EN` are not taken back, and 13 reads carry a read latency of at most 416 cycles at the fastest pixel rate. Beyond that the in-order prefetch falls behind and nearly every word after the first late one is late too (79,178 of 92,160 in the seam testbench at latency 450, run by hand). A skip-ahead after a late word helped there but lost the rest of a frame behind a memory stall, so it was taken out again (design review L5) |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Quality in CI | Weakness | The quality targets are measured at full size by `make quality-model` (about four minutes on 8 cores), and the RTL's bit-exact runs of the scenes at 320 x 64 are in `make quality-rtl` and `make test-long`. CI runs neither, for its time on two cores |
