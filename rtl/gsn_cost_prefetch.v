@@ -26,6 +26,7 @@ module gsn_cost_prefetch #(
     input wire frame_cancel,
     input wire cancel_tag,
 
+    output wire                       prev_busy,
     output wire                       prev_req_valid,
     input  wire                       prev_req_ready,
     output wire [`GSN_AXI_ADDR_W-1:0] prev_req_addr,
@@ -79,6 +80,7 @@ module gsn_cost_prefetch #(
   reg        active_tag_reg;
   reg        newest_reg;
   reg        newest_tag_reg;
+  reg        temporal_reg;
   reg [SEQ_W-1:0] newest_start_a_reg;
   reg [SEQ_W-1:0] newest_start_b_reg;
 
@@ -111,18 +113,27 @@ module gsn_cost_prefetch #(
   wire             step_b = phase_b_reg;
   wire [SEQ_W-1:0] step_seq = step_b ? next_b_reg : next_a_reg;
 
-  // The cursor's next burst is judged one cycle ahead and acted on only if
-  // the cursor has not moved since, so it steps at most every second cycle.
-  // This keeps the subtract off the step. Slots that move on meanwhile only
-  // make room, and a burst they have just passed is fetched and not used.
+  // Each stream's next burst is judged one cycle ahead and acted on only if
+  // that stream has not stepped since. This keeps the subtract off the step.
+  // The cursor takes the streams in turn, so it can still step every cycle
+  // and keep its request up while the ring has room. Slots that move on
+  // meanwhile only make room, and a burst they have just passed is fetched
+  // and not used.
   wire [SEQ_W-1:0] lead_a = next_a_reg - used_a_reg;
   wire [SEQ_W-1:0] lead_b = next_b_reg - used_b_reg;
   wire             room_a = !lead_a[SEQ_W-1] && (lead_a < ROOM);
   wire             room_b = !lead_b[SEQ_W-1] && (lead_b < ROOM);
 
-  reg              judged_reg;
-  reg              passed_reg;
-  reg              room_reg;
+  reg              judged_a_reg;
+  reg              judged_b_reg;
+  reg              passed_a_reg;
+  reg              passed_b_reg;
+  reg              room_a_reg;
+  reg              room_b_reg;
+
+  wire             judged = step_b ? judged_b_reg : judged_a_reg;
+  wire             passed = step_b ? passed_b_reg : passed_a_reg;
+  wire             room = step_b ? room_b_reg : room_a_reg;
 
   // Request register and queue places
   reg              req_valid_reg;
@@ -137,9 +148,9 @@ module gsn_cost_prefetch #(
   wire             req_free = !req_valid_reg || prev_req_ready;
   wire             queue_room = (queue_count_reg + {{QUEUE_W{1'b0}}, req_valid_reg}) < QUEUE_LIMIT;
 
-  wire             step_enable = active_reg && judged_reg;
-  wire             skip = step_enable && passed_reg;
-  wire             reserve = step_enable && !passed_reg && room_reg && req_free && queue_room;
+  wire             step_enable = active_reg && judged;
+  wire             skip = step_enable && passed;
+  wire             reserve = step_enable && !passed && room && req_free && queue_room;
   wire             step = skip || reserve;
   wire             frame_end = (pair_reg == LAST_PAIR) && row_end && (step_b || !has_b);
 
@@ -155,13 +166,19 @@ module gsn_cost_prefetch #(
   // Frames and cursor
   always @(posedge clk) begin
     if (!rst_n) begin
-      judged_reg <= 1'b0;
-      passed_reg <= 1'b0;
-      room_reg   <= 1'b0;
+      judged_a_reg <= 1'b0;
+      judged_b_reg <= 1'b0;
+      passed_a_reg <= 1'b0;
+      passed_b_reg <= 1'b0;
+      room_a_reg   <= 1'b0;
+      room_b_reg   <= 1'b0;
     end else begin
-      judged_reg <= !(step || start || cancel_started);
-      passed_reg <= step_b ? lead_b[SEQ_W-1] : lead_a[SEQ_W-1];
-      room_reg   <= step_b ? room_b : room_a;
+      judged_a_reg <= !((step && !step_b) || start || cancel_started);
+      judged_b_reg <= !((step && step_b) || start || cancel_started);
+      passed_a_reg <= lead_a[SEQ_W-1];
+      passed_b_reg <= lead_b[SEQ_W-1];
+      room_a_reg   <= room_a;
+      room_b_reg   <= room_b;
     end
   end
 
@@ -175,6 +192,7 @@ module gsn_cost_prefetch #(
       active_tag_reg     <= 1'b0;
       newest_reg         <= 1'b0;
       newest_tag_reg     <= 1'b0;
+      temporal_reg       <= 1'b0;
       newest_start_a_reg <= {SEQ_W{1'b0}};
       newest_start_b_reg <= {SEQ_W{1'b0}};
       pair_reg           <= {ROW_W{1'b0}};
@@ -200,6 +218,7 @@ module gsn_cost_prefetch #(
         active_tag_reg     <= pend_tag_reg;
         newest_reg         <= 1'b1;
         newest_tag_reg     <= pend_tag_reg;
+        temporal_reg       <= pend_temporal;
         newest_start_a_reg <= next_a_reg;
         newest_start_b_reg <= next_b_reg;
         pair_reg           <= {ROW_W{1'b0}};
@@ -397,6 +416,11 @@ module gsn_cost_prefetch #(
 
   assign take_hit  = take_word && take_found;
   assign take_miss = take_word && !take_found;
+
+  // Busy from the acceptance of a frame with TEMPORAL_EN until a frame
+  // without it is started, so that grid reads held between two such frames
+  // cannot take the next frame's reads either.
+  assign prev_busy = (pend_reg && pend_temporal) || temporal_reg || active_reg || req_valid_reg;
 
   // Landing buffer
   gsn_ram_1r1w #(
