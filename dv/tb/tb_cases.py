@@ -1169,6 +1169,88 @@ def read_order_start(seed, outdir):
     return info
 
 
+
+# Grid cap at a seam out of the temporal bonus, at full width and the fastest pixel rate without
+# vertical blanking. Frame 0 reads its previous map and frame 1 does not. At frame 1's acceptance
+# frame 0 still reads the previous map for its last rows, so the previous map stays busy until the
+# last of those reads is on AR. At read latency 8 its read-ahead is full most of the time and no
+# ARID 3 read is outstanding, so only the busy rule keeps frame 1's grids to their cap.
+SEAM_CAP_ENABLE = enable_word(path_en=0xF, rect=True, temporal=True)
+
+
+def seam_cap_case(seed, name, description):
+    c = Case(name, description, future=True, frame_blank=0, check_lag=0, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, enable=SEAM_CAP_ENABLE, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.write("ENABLE", RECT_ENABLE)
+    c.go()
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    return c
+
+
+@case("read_seam_cap")
+def read_seam_cap(seed, outdir):
+    c = seam_cap_case(seed, "read_seam_cap", "Frame 0 with the temporal bonus and identity grids, frame 1 "
+                      "with the grids alone, back to back at 1920 x 72 and read latency 8: frame 1 is "
+                      "accepted while frame 0 still reads its previous map, so frame 1's grid reads keep "
+                      "to the cap of 2 per ARID and 3 together until frame 0's last previous-map read is "
+                      "on AR. Words bit-exact.")
+    info = c.build(outdir)
+    add_config(outdir, axi_read_log=1, check_read_cap=1, min_read_bursts=grid_bursts(c))
+    return info
+
+
+@case("read_seam_cap_grids_held")
+def read_seam_cap_grids_held(seed, outdir):
+    # Frame 0 reads 16 bursts of each grid, and the memory holds every later grid read until
+    # frame 1 has left. The previous map answers at latency 8, so it has no read outstanding
+    # for most of the seam, and the busy rule alone keeps 13 reads for it.
+    c = seam_cap_case(seed, "read_seam_cap_grids_held", "As read_seam_cap, with frame 1's grid reads "
+                      "held by the memory until frame 1 has left: the grids stop at 3 reads together, "
+                      "frame 0's previous map keeps 13 and PREV_UNDERRUNS stays 0. Frame 1's rows take "
+                      "the identity map, flagged, and count 144 underruns. Words bit-exact.")
+    c.options.grid_identity_rows = {1: tuple(range(c.height))}
+    frames = c.simulate().output_frames()
+    hold = int(frames[1].deadline[-1]) + 200
+    info = c.build(outdir)
+    add_config(outdir, axi_read_log=1, check_read_cap=1, axi_rd_hold_ids=GRID_IDS,
+               axi_rd_hold_from=grid_bursts(c) // 2, axi_rd_hold_until=hold, min_read_bursts=grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
+    return info
+
+
+# Grid reads still open when the previous map becomes busy. Frame 0 runs without the temporal
+# bonus, and the memory holds its 6 left grid reads until frame 1 has left. Frame 1 turns the
+# bonus on, so the cap starts at its acceptance with the left grid 4 reads over it.
+@case("read_cap_left_held_into_temporal")
+def read_cap_left_held_into_temporal(seed, outdir):
+    c = Case("read_cap_left_held_into_temporal", "Identity grids on 160-row frames, frame 0 without the "
+             "temporal bonus and its left grid reads held by the memory until frame 1 has left, frame 1 "
+             "with the bonus at read latency 8: the left grid's held reads must not keep the right grid "
+             "off the bus, so every left row counts an underrun (320) and no right row does. Words "
+             "bit-exact.", future=True, **TALL)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    c.options.grid_identity_rows = {0: tuple(range(c.height)), 1: tuple(range(c.height))}
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.write("ENABLE", SEAM_CAP_ENABLE)
+    c.go()
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    frames = c.simulate().output_frames()
+    hold = int(frames[1].deadline[-1]) + 200
+    info = c.build(outdir)
+    # Identity grids make a right row taken late give the same words, so the count alone
+    # tells whether the right grid was kept off the bus.
+    set_status(outdir, "GRID_UNDERRUNS", 2 * c.height)
+    add_config(outdir, axi_rd_hold_ids=0b0010, axi_rd_hold_until=hold, min_read_bursts=grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0, axi_read_log=1)
+    return info
+
 # Randomized grid rectification against the model
 STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width=96, height=40, num_disp=32),
                     wide=dict(width=160, height=48, num_disp=32))

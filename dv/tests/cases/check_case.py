@@ -218,6 +218,8 @@ class Checker:
             self.check_pace()
         if self.config.get("check_read_order", 0):
             self.check_read_order()
+        if self.config.get("check_read_cap", 0):
+            self.check_read_cap()
 
     def check_read_order(self):
         """The specification's example: with both grids and the previous map asking from the
@@ -237,6 +239,40 @@ class Checker:
         if order[:16] != expected:
             self.fail("ARIDs of the first 16 reads " + " ".join(map(str, order[:16])) + ", expected " +
                       " ".join(map(str, expected)))
+
+    def read_events(self):
+        if not os.path.exists(self.path("reads.txt")):
+            raise CaseError("reads.txt is missing")
+        with open(self.path("reads.txt")) as source:
+            events = [line.split() for line in source if line.strip()]
+        if any(len(fields) != 3 or fields[0] not in "AR" for fields in events):
+            raise CaseError("reads.txt has a line that is not an AR or last R event")
+        return [(kind, int(cycle), int(ident)) for kind, cycle, ident in events]
+
+    def check_read_cap(self):
+        """The grid cap for runs whose frames with the temporal bonus all come first: the previous
+        map is busy until its last read is on AR, so no grid read before that read may leave its
+        own ARID above 2 outstanding or ARIDs 1 and 2 above 3."""
+        events = self.read_events()
+        last_prev = max((k for k, (kind, _, ident) in enumerate(events) if kind == "A" and ident == 3),
+                        default=-1)
+        if last_prev < 0:
+            raise CaseError("reads.txt has no previous-map read")
+        open_reads = {1: 0, 2: 0, 3: 0}
+        over = []
+        for k, (kind, cycle, ident) in enumerate(events):
+            if kind == "R":
+                open_reads[ident] -= 1
+                continue
+            open_reads[ident] += 1
+            if k < last_prev and ident in (1, 2) and (open_reads[ident] > 2 or open_reads[1] + open_reads[2] > 3):
+                over.append(f"cycle {cycle} ARID {ident} with {open_reads[1]}, {open_reads[2]}, "
+                            f"{open_reads[3]} open")
+        if over:
+            self.fail(f"{len(over)} grid reads over the cap before the last previous-map read at cycle "
+                      f"{events[last_prev][1]}, first " + "; ".join(over[:4]))
+        else:
+            self.notes.append(f"grid cap kept up to the last previous-map read at cycle {events[last_prev][1]}")
 
     def check_words(self, expected, observed):
         if len(observed) != len(expected):
