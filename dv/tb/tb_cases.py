@@ -1251,6 +1251,28 @@ def read_cap_left_held_into_temporal(seed, outdir):
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0, axi_read_log=1)
     return info
 
+
+@case("read_prev_rresp_error")
+def read_prev_rresp_error(seed, outdir):
+    # Frame 0 reads only its previous map, so burst 5 has ARID 3.
+    c = Case("read_prev_rresp_error", "Frame 0 with the temporal bonus alone and its sixth previous-map "
+             "read answered with SLVERR, frame 1 with identity grids alone: AXI_READ is raised, the "
+             "data is used as returned, every word is bit-exact and frame 1's grid rows are in time.",
+             future=True)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, enable=enable_word(path_en=0xF, temporal=True), PREV_MAP_BASE=PREV_VALID,
+              **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.write("ENABLE", RECT_ENABLE)
+    c.go()
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    info = c.build(outdir)
+    add_config(outdir, axi_rresp_error=5, axi_read_log=1, check_read_cap=1, min_read_bursts=grid_bursts(c) // 2)
+    edit_status(outdir, {"ERROR_STATUS": (AXI_READ, 0xFFFF), "IRQ_STATUS": (2, 0x3)})
+    return info
+
 # Randomized grid rectification against the model
 STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width=96, height=40, num_disp=32),
                     wide=dict(width=160, height=48, num_disp=32))
