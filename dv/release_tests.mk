@@ -47,3 +47,6 @@ RELEASE_TESTS += tb_lag_layout_shift_down_future pace_down4_seam_p6666 \
 # Held read cases of the read-limit review at 1920 x 72, with 100 line periods between their two frames, two
 # minutes of processor time each. make test keeps the start of a frame's reads at the same size (tb_read_order_start)
 RELEASE_TESTS += tb_read_left_held_prev tb_read_grids_held_prev tb_read_reset_at_limits
+# The seam out of the temporal bonus with frame 1's grid reads held, two minutes of processor time. make test
+# keeps the same seam with the reads answered (tb_read_seam_cap)
+RELEASE_TESTS += tb_read_seam_cap_grids_held
