@@ -9,3 +9,8 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 # frame 1 until the memory answers the left ones, and every right row of frame 1 is an underrun
 # (GRID_UNDERRUNS 480, expected 320). The previous map also gets 10 reads, not 13
 KNOWN_FAILING += tb_read_cap_left_held_into_temporal
+# Left grid and previous-map reads held on two frames with the temporal bonus (review R10): the right grid
+# fetches frame 0's grid rows, then the previous map takes its 14th read beside the left grid's 2, so all 16
+# are open and the right grid issues no read of frame 1 until the memory answers. Every right row of frame 1
+# is an underrun (GRID_UNDERRUNS 480, expected 320)
+KNOWN_FAILING += tb_read_cap_prev_left_held

@@ -1273,6 +1273,32 @@ def read_prev_rresp_error(seed, outdir):
     edit_status(outdir, {"ERROR_STATUS": (AXI_READ, 0xFFFF), "IRQ_STATUS": (2, 0x3)})
     return info
 
+
+# The previous map's limit of 14 and the left grid's cap of 2 fill all 16 reads. The memory holds
+# the left grid and previous-map reads until frame 1 has left, and the right grid, answered at
+# latency 8, has fetched frame 0's six grid rows before the previous map reaches 14.
+@case("read_cap_prev_left_held")
+def read_cap_prev_left_held(seed, outdir):
+    c = Case("read_cap_prev_left_held", "Identity grids and the temporal bonus on two 160-row frames, "
+             "the left grid and previous-map reads held by the memory until frame 1 has left, the right "
+             "grid answered at latency 8: the held reads must not keep the right grid off the bus when "
+             "frame 1 starts, so every left row counts an underrun (320) and no right row does, and "
+             "every previous-map word is late. Words bit-exact.", future=True, **TALL)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, enable=SEAM_CAP_ENABLE, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    c.options.grid_identity_rows = {0: tuple(range(c.height)), 1: tuple(range(c.height))}
+    c.options.prev_late_frames = (0, 1)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    frames = c.simulate().output_frames()
+    hold = int(frames[1].deadline[-1]) + 200
+    info = c.build(outdir)
+    set_status(outdir, "GRID_UNDERRUNS", 2 * c.height)
+    add_config(outdir, axi_rd_hold_ids=0b1010, axi_rd_hold_until=hold, min_read_bursts=grid_bursts(c),
+               check_lag_limit=0, check_lag_step=0, check_lag_rule=0, axi_read_log=1)
+    return info
+
 # Randomized grid rectification against the model
 STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width=96, height=40, num_disp=32),
                     wide=dict(width=160, height=48, num_disp=32))
