@@ -108,7 +108,7 @@ TB_OWN_lag += lag_line_pause lag_line_pause_mirror
 TB_OWN_lag += read_left_held_prev read_grids_held_prev read_reset_at_limits read_order_start
 TB_OWN_lag += read_seam_cap read_seam_cap_grids_held
 TB_OWN_tall += read_cap_left_held_into_temporal read_cap_prev_left_held
-TB_OWN_small += read_prev_rresp_error
+TB_OWN_small += read_prev_rresp_error read_cancel_temporal
 
 # Output held for 20 line periods at P = 6,666, where the output buffer fills during the recovery
 TB_OWN_lag += out_hold_p6666

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 
 import numpy as np  # noqa: E402
 
-from caselib import LEAD, Case, drop_lines, join, lines_of  # noqa: E402
+from caselib import LEAD, Case, drop_lines, drop_tuser, join, lines_of  # noqa: E402
 from check_case import beat_times, read_config, read_times  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
 from model import gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
@@ -1297,6 +1297,24 @@ def read_cap_prev_left_held(seed, outdir):
     set_status(outdir, "GRID_UNDERRUNS", 2 * c.height)
     add_config(outdir, axi_rd_hold_ids=0b1010, axi_rd_hold_until=hold, min_read_bursts=grid_bursts(c),
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0, axi_read_log=1)
+    return info
+
+
+# A frame with the temporal bonus cancelled while its first reads are open. Frame 1's right eye has
+# no tuser, so the pairing window closes 1,024 cycles after its left start of frame, and at read
+# latency 400 its previous-map reads are still open then.
+@case("read_cancel_temporal")
+def read_cancel_temporal(seed, outdir):
+    c = Case("read_cancel_temporal", "Three frames with the temporal bonus at read latency 400, frame 1 "
+             "cancelled for a missing right tuser with 14 previous-map reads open: frame 2 gets its "
+             "bonus from its own previous map with no word late, and every word is bit-exact.",
+             future=True, axi_rd_latency=400, check_lag=0, check_tready=0)
+    today(c, ENABLE=enable_word(path_en=0xF, temporal=True), PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    for k in range(3):
+        c.add_scene(random_scene(c, seed + k), edits=(None, drop_tuser()) if k == 1 else (None, None))
+    info = c.build(outdir)
+    add_config(outdir, axi_read_log=1)
     return info
 
 # Randomized grid rectification against the model
