@@ -837,3 +837,63 @@ P5   The checks at the ports judged a row only by its Low      The testbench log
      its row had slack (found by reading, no such              columns were not run with it
      pixel seen)
 ==== ================================================ ======== ================================================== ==========================================
+
+Review of the grid cap and the previous map's request
+-----------------------------------------------------
+
+The change that caps the grids while the previous map is busy (2 reads for
+each grid, 3 for both) and has the previous map ask in every cycle with room
+was reviewed from the requirements, the changed specification and
+architecture and the top's ports, without the RTL. Each case was worked
+through the limits, the cap and the order rules first and then run at the
+top level. The cases log every read and last beat at the ports, and a new
+port check (``check_read_cap``) holds the grids to the cap up to the last
+previous-map read in runs whose frames with ``TEMPORAL_EN`` all come first.
+
+Several cases held. At a seam from a frame with ``TEMPORAL_EN`` into one
+without it, at 1920 x 72 without blanking and read latency 8, frame 1 was
+accepted about 18,500 cycles before frame 0's last previous-map read. The
+previous map had no read open for most of that time, yet frame 1's grids
+stayed at 3 reads until that read was on AR, and took 8 each only after it
+(``tb_read_seam_cap``). With frame 1's grid reads held by the memory through
+the same seam, frame 0 lost no word (``tb_read_seam_cap_grids_held``, a
+release test). SLVERR on a previous-map read raised ``AXI_READ`` and left
+every word exact (``tb_read_prev_rresp_error``). A frame with
+``TEMPORAL_EN`` cancelled for a missing right ``tuser`` with 14 previous-map
+reads open at latency 400 left the next frame exact with no late word
+(``tb_read_cancel_temporal``). ``tb_read_order_start`` still gives the
+example's 1, 2, 1 and then 3, with at most 2, 2 and 13 reads open.
+
+Some cases were worked on paper only. Grid rows at large magnification or
+on steep maps ask no more of the cap, because row y needs grid rows
+``y // 32`` and ``y // 32 + 1`` whatever the map. The first two grid rows of
+both eyes at 1920 columns are 16 bursts, six rounds of at most 3 reads, about
+2,460 cycles at latency 400 against 3,840 to source row 0. AR backpressure
+only lengthens each round by the cycles AR waits. A reset with reads open was
+not run again beyond ``tb_read_reset_at_limits``.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+R9   Identity grids on 160-row frames (32 columns),   Medium   Open. The specification keeps grid reads that are  ``tb_read_cap_left_held_into_temporal``
+     frame 0 without ``TEMPORAL_EN`` and its six               open when the cap starts, and its claims that the  (known issue)
+     left grid reads held by the memory until frame            right grid keeps one read and the previous map
+     1 has left, frame 1 with it at latency 8. The             13 do not hold then. Suggested fix: hold the grids
+     cap starts at frame 1's acceptance with the               to the cap in every cycle. Both eyes' first two
+     grids at 6 reads, so the right grid issues no             grid rows at full width then take about 2,460
+     read of frame 1 until the memory answers the              cycles at latency 400 in every frame, still
+     left ones 66,600 cycles later. Every right row            inside the 3,840 to source row 0
+     of frame 1 is an underrun (``GRID_UNDERRUNS``
+     480, expected 320), and the previous map gets
+     10 reads, not 13
+R10  Identity grids and ``TEMPORAL_EN`` on two        Medium   Open. The previous map's limit of 14 leaves the    ``tb_read_cap_prev_left_held``
+     160-row frames, left grid and previous-map                grids 2 in all, so one eye's held pair keeps the   (known issue)
+     reads held until frame 1 has left, right grid             other eye off the bus. Suggested fix: a limit of
+     answered at latency 8. The right grid fetches             13 for the previous map, which leaves the grids
+     frame 0's rows, then the previous map takes its           their cap of 3 and still covers the 12.5 reads the
+     14th read beside the left grid's 2, and all 16            previous map needs
+     are open when frame 1 starts. The right grid
+     issues no read of frame 1 until the memory
+     answers, and every right row of frame 1 is an
+     underrun (``GRID_UNDERRUNS`` 480, expected 320)
+==== ================================================ ======== ================================================== ==========================================
