@@ -862,15 +862,23 @@ every word exact (``tb_read_prev_rresp_error``). A frame with
 ``TEMPORAL_EN`` cancelled for a missing right ``tuser`` with 14 previous-map
 reads open at latency 400 left the next frame exact with no late word
 (``tb_read_cancel_temporal``). ``tb_read_order_start`` still gives the
-example's 1, 2, 1 and then 3, with at most 2, 2 and 13 reads open.
+example's 1, 2, 1 and then 3, with at most 2, 2 and 13 reads open. Without
+the pause after the first beat, at 1920 x 72, latency 400 and AR and R
+backpressure, both eyes' first two grid rows arrived on the cap within 2,441
+cycles of the acceptance, against 3,840 to source row 0, in the first frame
+and at the seam, and no grid row or word was late
+(``tb_read_cap_row0_latency400``). ``tb_read_reset_at_limits`` passed on
+this tree.
 
 Some cases were worked on paper only. Grid rows at large magnification or
 on steep maps ask no more of the cap, because row y needs grid rows
 ``y // 32`` and ``y // 32 + 1`` whatever the map. The first two grid rows of
 both eyes at 1920 columns are 16 bursts, six rounds of at most 3 reads, about
-2,460 cycles at latency 400 against 3,840 to source row 0. AR backpressure
-only lengthens each round by the cycles AR waits. A reset with reads open was
-not run again beyond ``tb_read_reset_at_limits``.
+2,460 cycles at latency 400, which the run above bears out. The paper case of
+the read-limit review, that held previous-map reads leave each grid one read,
+holds only while both grids ask when the previous map takes its 14th read
+(R10). Neither a reset in the middle of a seam nor RRESP errors on the grid
+reads under the cap were run.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by

@@ -106,7 +106,7 @@ TB_OWN_lag += lag_line_pause lag_line_pause_mirror
 # Per-client read limits under held reads at the fastest pixel rate, and a reset with all 16
 # reads open
 TB_OWN_lag += read_left_held_prev read_grids_held_prev read_reset_at_limits read_order_start
-TB_OWN_lag += read_seam_cap read_seam_cap_grids_held
+TB_OWN_lag += read_seam_cap read_seam_cap_grids_held read_cap_row0_latency400
 TB_OWN_tall += read_cap_left_held_into_temporal read_cap_prev_left_held
 TB_OWN_small += read_prev_rresp_error read_cancel_temporal
 

@@ -1317,6 +1317,27 @@ def read_cancel_temporal(seed, outdir):
     add_config(outdir, axi_read_log=1)
     return info
 
+
+# The cap from the first beat on. Without the pause after the first beat, both eyes' grid rows 0 and
+# 1 (16 bursts) must arrive on 3 reads in flight before source row 0 is complete, 3,840 cycles
+# after the acceptance, also at the seam where frame 0's previous map still reads.
+@case("read_cap_row0_latency400")
+def read_cap_row0_latency400(seed, outdir):
+    c = Case("read_cap_row0_latency400", "Identity grids and the temporal bonus on two back-to-back "
+             "1920 x 72 frames at the fastest pixel rate, read latency 400 with arready high half the "
+             "time and 30% of due beats held back, no pause after the first beat: the grids' first two "
+             "rows arrive on their cap of 3 reads before source row 0 is complete, so GRID_UNDERRUNS "
+             "and PREV_UNDERRUNS stay 0. Words bit-exact.", future=True, axi_rd_latency=400,
+             frame_blank=0, check_lag=0, axi_seed=seed + 3, **LAG)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, enable=SEAM_CAP_ENABLE, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    info = c.build(outdir)
+    add_config(outdir, axi_read_log=1, min_read_bursts=2 * grid_bursts(c), **LAG_AXI)
+    return info
+
 # Randomized grid rectification against the model
 STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width=96, height=40, num_disp=32),
                     wide=dict(width=160, height=48, num_disp=32))
