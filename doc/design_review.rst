@@ -861,7 +861,10 @@ release test). SLVERR on a previous-map read raised ``AXI_READ`` and left
 every word exact (``tb_read_prev_rresp_error``). A frame with
 ``TEMPORAL_EN`` cancelled for a missing right ``tuser`` with 14 previous-map
 reads open at latency 400 left the next frame exact with no late word
-(``tb_read_cancel_temporal``). ``tb_read_order_start`` still gives the
+(``tb_read_cancel_temporal``). With such a cancelled frame followed by a
+frame without ``TEMPORAL_EN`` on 160-row frames, the cap ended at that
+frame's acceptance and each grid had 6 reads open at latency 150
+(``tb_read_cap_end_after_cancel``). ``tb_read_order_start`` still gives the
 example's 1, 2, 1 and then 3, with at most 2, 2 and 13 reads open. Without
 the pause after the first beat, at 1920 x 72, latency 400 and AR and R
 backpressure, both eyes' first two grid rows arrived on the cap within 2,441

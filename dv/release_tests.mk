@@ -50,3 +50,7 @@ RELEASE_TESTS += tb_read_left_held_prev tb_read_grids_held_prev tb_read_reset_at
 # The seam out of the temporal bonus with frame 1's grid reads held, two minutes of processor time. make test
 # keeps the same seam with the reads answered (tb_read_seam_cap)
 RELEASE_TESTS += tb_read_seam_cap_grids_held
+# The first grid rows on the cap at 1920 x 72 without a pause after the first beat, two minutes of processor
+# time. make test keeps the first rows at the same size with the pause (tb_read_order_start) and the seam at
+# unit level (dma_seam)
+RELEASE_TESTS += tb_read_cap_row0_latency400

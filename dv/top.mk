@@ -107,7 +107,7 @@ TB_OWN_lag += lag_line_pause lag_line_pause_mirror
 # reads open
 TB_OWN_lag += read_left_held_prev read_grids_held_prev read_reset_at_limits read_order_start
 TB_OWN_lag += read_seam_cap read_seam_cap_grids_held read_cap_row0_latency400
-TB_OWN_tall += read_cap_left_held_into_temporal read_cap_prev_left_held
+TB_OWN_tall += read_cap_left_held_into_temporal read_cap_prev_left_held read_cap_end_after_cancel
 TB_OWN_small += read_prev_rresp_error read_cancel_temporal
 
 # Output held for 20 line periods at P = 6,666, where the output buffer fills during the recovery

@@ -220,6 +220,8 @@ class Checker:
             self.check_read_order()
         if self.config.get("check_read_cap", 0):
             self.check_read_cap()
+        if self.config.get("min_grid_open", 0):
+            self.check_grid_open(self.config["min_grid_open"])
 
     def check_read_order(self):
         """The specification's example: with both grids and the previous map asking from the
@@ -273,6 +275,20 @@ class Checker:
                       f"{events[last_prev][1]}, first " + "; ".join(over[:4]))
         else:
             self.notes.append(f"grid cap kept up to the last previous-map read at cycle {events[last_prev][1]}")
+
+    def check_grid_open(self, least):
+        """Each grid ARID must at some point have at least this many reads open at the ports."""
+        open_reads = {1: 0, 2: 0, 3: 0}
+        most = {1: 0, 2: 0}
+        for kind, _, ident in self.read_events():
+            open_reads[ident] += 1 if kind == "A" else -1
+            if ident in most:
+                most[ident] = max(most[ident], open_reads[ident])
+        if min(most.values()) < least:
+            self.fail(f"grid reads open at most {most[1]} (ARID 1) and {most[2]} (ARID 2), expected at least "
+                      f"{least} each")
+        else:
+            self.notes.append(f"grid reads open at most {most[1]} and {most[2]}")
 
     def check_words(self, expected, observed):
         if len(observed) != len(expected):
