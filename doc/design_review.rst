@@ -854,16 +854,16 @@ Several cases held. At a seam from a frame with ``TEMPORAL_EN`` into one
 without it, at 1920 x 72 without blanking and read latency 8, frame 1 was
 accepted about 18,500 cycles before frame 0's last previous-map read. The
 previous map had no read open for most of that time, yet frame 1's grids
-stayed at 3 reads until that read was on AR, and took 8 each only after it
-(``tb_read_seam_cap``). With frame 1's grid reads held by the memory through
-the same seam, frame 0 lost no word (``tb_read_seam_cap_grids_held``, a
-release test). SLVERR on a previous-map read raised ``AXI_READ`` and left
+stayed within the cap until that read was on AR (``tb_read_seam_cap``). With
+frame 1's grid reads held by the memory through the same seam, the grids
+stopped at 3 reads until then and took 8 each only after it, and frame 0
+lost no word (``tb_read_seam_cap_grids_held``, a release test). SLVERR on a previous-map read raised ``AXI_READ`` and left
 every word exact (``tb_read_prev_rresp_error``). A frame with
 ``TEMPORAL_EN`` cancelled for a missing right ``tuser`` with 14 previous-map
 reads open at latency 400 left the next frame exact with no late word
 (``tb_read_cancel_temporal``). With such a cancelled frame followed by a
-frame without ``TEMPORAL_EN`` on 160-row frames, the cap ended at that
-frame's acceptance and each grid had 6 reads open at latency 150
+frame without ``TEMPORAL_EN`` on 160-row frames, the cap was off for that
+frame's grid fetch and each grid had 6 reads open at latency 150
 (``tb_read_cap_end_after_cancel``). ``tb_read_order_start`` still gives the
 example's 1, 2, 1 and then 3, with at most 2, 2 and 13 reads open. Without
 the pause after the first beat, at 1920 x 72, latency 400 and AR and R
