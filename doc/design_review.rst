@@ -881,7 +881,10 @@ both eyes at 1920 columns are 16 bursts, six rounds of at most 3 reads, about
 the read-limit review, that held previous-map reads leave each grid one read,
 holds only while both grids ask when the previous map takes its 14th read
 (R10). Neither a reset in the middle of a seam nor RRESP errors on the grid
-reads under the cap were run.
+reads under the cap were run. By reading we found that the architecture and
+row L1 end ``rd_prev_busy`` when a frame without ``TEMPORAL_EN`` starts, which
+is shorter than the specification's rule. The seam runs above follow the
+specification, so only the two texts are behind.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
