@@ -220,6 +220,10 @@ $(eval $(call tb_test_after,tb_late_short_hold_after_beat,late_short_hold_after_
 $(eval $(call tb_test,tb_late_short4_small,$(TB_OWN_CASES),late_short4_small,small,yes))
 $(eval $(call tb_test_after,tb_late_short4_hold_last_beat,late_short4_hold_last_beat,small,late_short4_small))
 
+TB_LATE_CASES := late_row_pause_small late_row_hold_last_beat late_row_hold_after_beat late_seam_pause_small \
+  late_row_fast_lines late_fast_hold_last_beat late_short_small late_short_hold_last_beat \
+  late_short_hold_after_beat late_short4_small late_short4_hold_last_beat
+
 # The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
 
@@ -248,7 +252,7 @@ tb_case_list:
 	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt
 	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size)) \
 	  $(TB_THREE_RUN_$(size))) \
-	  reset_mid_frame) | tr ' ' '\n' \
+	  $(TB_LATE_CASES) reset_mid_frame) | tr ' ' '\n' \
 	  | sort > $(BUILD)/$@/targets.txt
 	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \
 	  { echo "cases without a test (<) or tests without a case (>)" >&2; exit 1; }
