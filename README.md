@@ -222,7 +222,7 @@ on this tree, and the others name their own run.
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The top-level case, run on the netlist of an earlier tree (before the RAM mapping and the port stamps), stopped at its one-hour limit after 340,000 of about 1.7 million cycles, its first 143,933 words equal to the model's (Known issues) | `make gate-reset`, `make gate-level` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,516 of 3,524) and 99.6% of branches (1,911 of 1,918) over 211 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 21 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 1,208 s of wall time and 946 s of processor time in the last run, two tasks at a time at a load average of about 30 on 8 cores (above the aim of 600 s of processor time). The pacer's drain time (every row ends by its deadline) is proven by k-induction in five tasks of `make formal-long`, 275 s of processor time in all when its five tasks were last run one by one with SymbiYosys, each layer assuming only those below it. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal`, `make formal-long` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 46 minutes with two jobs on a loaded machine (the runner prints these counts and fails on an open row or a third waiver). The proofs of M16, M30 and M42 were rerun on this tree, that of M19 comes from an earlier tree | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 46 minutes with two jobs on a loaded machine (the runner prints these counts and fails on an open row or a third waiver). The four proofs pass on this tree (`make mutant-proofs`) | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
