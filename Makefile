@@ -441,7 +441,7 @@ include dv/gate/gate.mk
 # or crashed proof, a missing tool and a time-out fail the target. The longest
 # tasks start first. The cover tasks of FORMAL_LONG_RUNS take three minutes
 # or more each and show only that the checked events happen, so they run in
-# formal-long with the drain proof.
+# formal-long.
 FORMAL_DIR := $(BUILD)/formal
 # lag:target alone takes about 270 s of processor time since it checks U16,
 # the later of U and Lo and the late-row fields. The whole set took 450 s on
@@ -452,13 +452,12 @@ FORMAL_BUDGET ?= 1500
 FORMAL_LONG_TIMEOUT ?= 2400
 FORMAL_JOBS ?= 2
 FORMAL_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc
-FORMAL_RUNS := lag:target engine:ports engine:source engine:deadline dma:cover dma:prove census:cover \
-  census:prove pacer:cover dma:cover_read rlc:cover agg:word pacer:prove agg:skew \
-  rlc:prove4 rlc:prove agg:timing events:prove events:framer events:cover events:framer_cover
-# The five layers of the pacer's drain proof take about 220 to 280 s of
-# processor time together, which would leave formal 15 to 30 s of its budget
-FORMAL_LONG_RUNS := pacer:drain_wait pacer:drain_lead pacer:drain_entry pacer:drain_words pacer:drain \
-  agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
+FORMAL_RUNS := engine:ports lag:target pacer:drain_entry dma:cover engine:source engine:deadline census:cover \
+  dma:prove dma:cover_read pacer:drain_wait census:prove rlc:cover pacer:drain events:prove agg:word \
+  pacer:prove pacer:drain_words pacer:drain_lead agg:skew rlc:prove4 pacer:cover events:cover \
+  events:framer_cover events:framer rlc:prove agg:timing
+# The cover tasks that take three minutes or more
+FORMAL_LONG_RUNS := agg:cover engine:cover lag:cover pacer:drain_cover pacer:full_cover
 
 .PHONY: formal formal-long formal-tools
 

@@ -610,7 +610,7 @@ C2   With the identity map every row after row 0 of a Medium   Fixed in the pace
      padded row 23 of a short frame (its E shared              row's last pixel leaves, the first lead is chosen  a_engine_late_first_wait in every
      with row 22) waiting four cycles for the pacer's          from the cycle count against those points, or from top-level test, ``engine:deadline`` (make
      K                                                         the stored end where that row ended before the     formal), ``pacer:drain`` and its four
-                                                               entry was derived, and the same test can offer the layers (make formal-long)
+                                                               entry was derived, and the same test can offer the layers (make formal)    
                                                                first pixel in that cycle. The twin
                                                                a_engine_late_first_wait is on in every top-level
                                                                test and allows two cycles, or three where the
@@ -618,7 +618,7 @@ C2   With the identity map every row after row 0 of a Medium   Fixed in the pace
                                                                23 now leaves W after row 22
 C3   The drain-time proof of the pacer, restated for  Medium   Its invariants were restated to close in one step  ``pacer:drain_entry``, ``drain_words``,
      the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
-     s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal-long``, all
+     s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal``, all     
                                                                against its bound) and split into five layered     proven, 218 s of processor time
                                                                tasks, each assuming only the layers below it (C19)
 C4   The target entry and the reach-queue entry are   Low      None needed in RTL, now proven                     ``engine:ports`` and
@@ -687,7 +687,7 @@ C18  The rectifier grid unit's ring tail and frame    Medium   Open; synthesis r
      one
 C19  The five drain tasks each assumed the invariants Medium   Each task now assumes only the layers below it and ``pacer:drain_entry``, ``drain_words``,
      of the other four, not only those below them, so          leaves those above out; all five pass in that      ``drain_lead``, ``drain_wait`` and
-     their layers rested on each other in a circle             order                                              ``drain`` (make formal-long)
+     their layers rested on each other in a circle             order                                              ``drain`` (make formal)     
      and could pass with every layer false (found by
      reading the harness)
 C20  Each walk predicts the events past its own       Low      Open. Within a group that shares one source row d  ``a_engine_u16_spacing`` in

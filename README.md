@@ -91,7 +91,7 @@ one runs.
 | `make test-long` | The release tests of `dv/release_tests.mk`, each with the reason it is not in `make test` |
 | `make lint` | Verilator `-Wall` and slang on the full, layout and proof builds |
 | `make elab` | Synthesis elaboration at full size: no latch, loop, undriven or multiply driven net |
-| `make formal`, `make formal-long`, `make formal-sva` | The proofs of `formal/` at 12 columns and 8 disparities, the long covers and the pacer's drain proof, and the properties' concurrent twins in the four-state simulator |
+| `make formal`, `make formal-long`, `make formal-sva` | The proofs of `formal/` at 12 columns and 8 disparities, the long covers, and the properties' concurrent twins in the four-state simulator |
 | `make mutants`, `make mutant-proofs` | The mutant table of `dv/mutants` for the enabled units, and the equivalence proofs of the mutants that no test can kill |
 | `make synth`, `make synth-layout` | Synthesis at the slow corner, 2083 ps, at full size and at the layout size |
 | `make pnr`, `make pnr-check`, `make eqcheck` | Layout of each unit at 640 x 1200 x 32 at both corners, the check of its reports, and the equivalence of each routed netlist with the RTL (`pnr/README.rst`) |
@@ -221,7 +221,7 @@ on this tree, and the others name their own run.
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in 6 minutes with two threads | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The top-level case, run on the netlist of an earlier tree (before the RAM mapping and the port stamps), stopped at its one-hour limit after 340,000 of about 1.7 million cycles, its first 143,933 words equal to the model's (Known issues) | `make gate-reset`, `make gate-level` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,516 of 3,524) and 99.6% of branches (1,911 of 1,918) over 211 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 21 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer, the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 1,208 s of wall time and 946 s of processor time in the last run, two tasks at a time at a load average of about 30 on 8 cores (above the aim of 600 s of processor time). The pacer's drain time (every row ends by its deadline) is proven by k-induction in five tasks of `make formal-long`, 275 s of processor time in all when its five tasks were last run one by one with SymbiYosys, each layer assuming only those below it. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal`, `make formal-long` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; FORMAL_CI_FIGURE. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 46 minutes with two jobs on a loaded machine (the runner prints these counts and fails on an open row or a third waiver). The four proofs pass on this tree (`make mutant-proofs`) | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
@@ -244,7 +244,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Target missed after two attempts | `make gate-level` rewrites the synthesized layout-size netlist with its 386,966 standard cells as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. On 8 cores shared at a load of 11 to 46, verilating took 14.5 minutes (4.5 GB) and compiling the 179 MB of C++ at -O0 with four jobs 16.3 minutes. The run then managed about 118 cycles per second of CPU (340,000 cycles in 48 minutes of CPU within the hour), so the frame of `lag_layout_identity` (about 1.7 million cycles) needs about four hours. It stopped at the one-hour limit with 143,933 words out, every one equal to the model's. At -O1 the C++ compiled about five times slower (26 MB in 17 minutes with three jobs, stopped). The build was measured in two steps, because the target was stopped after verilating at -O1 and the same C++ was then compiled at -O0 and run by hand with the target's commands. The four-state simulator ran this netlist at about 35 cycles a second, and at 9 to 15 with the platform's cell models. The first attempt's build did not finish. These runs used the netlist of the tree at the start of this release, before the two-port RAM mapping and the port stamps of the row events, and `make gate-level` has not run on this tree |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 11 ps of estimated slack, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,344 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs from the sequencer's `pair_frame` register to its `virtual_time`. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
-| Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks of `make formal-long`) are each proven unbounded, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
+| Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
