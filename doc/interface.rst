@@ -1054,41 +1054,33 @@ is full. The previous map uses the same layout at ``PREV_MAP_BASE``.
 All reads are four-beat INCR bursts of 64 bytes to 64-byte aligned addresses,
 with ARID 1 for the left grid, 2 for the right grid and 3 for the previous map.
 A read is outstanding from the first cycle it is on AR up to and including the
-cycle of its last R beat. Each of the three clients has a limit of its own,
-within a limit of 16 for all reads together:
+cycle of its last R beat. Each client has a limit of its own, and the limits
+add up to the 16 reads that may be outstanding in all:
 
 =============== ===== ===============================
 Client          ARID  Most reads outstanding
 =============== ===== ===============================
-Left grid       1     8
-Right grid      2     8
-Previous map    3     14
+Left grid       1     2
+Right grid      2     2
+Both grids      1, 2  3
+Previous map    3     13
 All together          16
 =============== ===== ===============================
 
-A client at its own limit waits, and the other clients are issued meanwhile.
-No read is issued while 16 are outstanding. ``m_axi_rready`` is high in every
-cycle out of reset, and R beats of different IDs may interleave.
+The limits hold in every cycle, whether or not the frame has ``TEMPORAL_EN``.
+A client at its limit waits, and the other clients are issued meanwhile.
+``m_axi_rready`` is high in every cycle out of reset, and R beats of different
+IDs may interleave.
 
-While the previous map is busy, the grids are held to a tighter cap of 2 reads
-outstanding for each grid and 3 for both together. The previous map is busy
-from the acceptance of a frame with ``TEMPORAL_EN`` until a later frame without
-it is accepted and the last previous-map read of the frames before it is on
-AR, and in every cycle in which a previous-map read is outstanding. With
-``TEMPORAL_EN`` set in every frame the cap therefore holds from the first
-acceptance on. A grid at its cap waits as it would at its limit. Reads that a
-grid already has outstanding when the previous map becomes busy are not
-affected, and no further grid read is issued until the grid is below the cap.
-The cap leaves the previous map at least 13 reads whatever the memory does
-with the grid reads, against the 12.5 it needs at the fastest pixel rate and
-a read latency of 400 cycles. At that rate and latency no previous-map word
-is late, even while the memory holds every grid read (``make test
-ONLY='tb_read_left_held_prev tb_read_grids_held_prev'``).
+Because 13 + 3 = 16, reads that the memory holds for one client never take a
+slot from another. The previous map always has its 13, against the 12.5 it
+needs at the fastest pixel rate and a read latency of 400 cycles, and the
+grids always have their 3.
 
 A grid asks for a read while it has grid rows to fetch. The previous map asks
 in every cycle in which the frame it reads has bursts left and its read-ahead
 (see Costs) has room for the next one. Among the clients that ask and are below
-their limits and the cap, the order on AR follows two rules:
+their limits, the order on AR follows two rules:
 
 * a grid read goes before a previous-map read;
 * when both grids could go, the grid that was not issued most recently goes
@@ -1105,11 +1097,9 @@ fetch can't starve the previous-map reads of the frame before it.
 The ports show the order as follows, counting a read from its first cycle on
 AR to its last R beat:
 
-* ARIDs 1, 2 and 3 never have more than 8, 8 and 14 reads outstanding, and
-  all IDs together never more than 16;
-* a read with ARID 1 or 2 that is new on AR while a read with ARID 3 is
-  outstanding brings its own ARID to at most 2 outstanding and ARIDs 1 and 2
-  together to at most 3;
+* ARIDs 1, 2 and 3 never have more than 2, 2 and 13 reads outstanding,
+  ARIDs 1 and 2 together never more than 3, and all IDs together never more
+  than 16;
 * where every client is known to ask, as from the acceptance of the first
   frame after reset in the example, the ARIDs follow the two rules above.
 
@@ -1117,12 +1107,12 @@ Whether a grid or the previous map asks in a given cycle depends on its
 progress inside the engine, so the ports alone show the two rules only in
 such cases.
 
-The limits and the cap keep reads that the memory holds for one client from
-stalling the others. When the memory holds every left grid read, for example,
-the left grid stops at 8 outstanding, and the right grid can still have 8
-while the previous map is idle. While the previous map is busy, the left grid
-stops at 2, the right grid keeps one read in flight and the previous map gets
-the 13 left over. Held previous-map reads stop at 14 and leave the grids 2.
+When the memory holds every left grid read, for example, the left grid
+stops at 2 outstanding, the right grid keeps one read in flight and the
+previous map still gets its 13. Held previous-map reads stop at 13 and leave
+the grids their 3. At the fastest pixel rate and a read latency of 400
+cycles no previous-map word is late, even while the memory holds every grid
+read (``make test ONLY='tb_read_left_held_prev tb_read_grids_held_prev'``).
 
 An RRESP other than OKAY raises ``AXI_READ`` and the data is
 used as returned. A BRESP other than OKAY raises ``AXI_WRITE``.
