@@ -26,7 +26,6 @@ module gsn_cost_prefetch #(
     input wire frame_cancel,
     input wire cancel_tag,
 
-    output wire                       prev_busy,
     output wire                       prev_req_valid,
     input  wire                       prev_req_ready,
     output wire [`GSN_AXI_ADDR_W-1:0] prev_req_addr,
@@ -80,7 +79,6 @@ module gsn_cost_prefetch #(
   reg        active_tag_reg;
   reg        newest_reg;
   reg        newest_tag_reg;
-  reg        temporal_reg;
   reg [SEQ_W-1:0] newest_start_a_reg;
   reg [SEQ_W-1:0] newest_start_b_reg;
 
@@ -192,7 +190,6 @@ module gsn_cost_prefetch #(
       active_tag_reg     <= 1'b0;
       newest_reg         <= 1'b0;
       newest_tag_reg     <= 1'b0;
-      temporal_reg       <= 1'b0;
       newest_start_a_reg <= {SEQ_W{1'b0}};
       newest_start_b_reg <= {SEQ_W{1'b0}};
       pair_reg           <= {ROW_W{1'b0}};
@@ -218,7 +215,6 @@ module gsn_cost_prefetch #(
         active_tag_reg     <= pend_tag_reg;
         newest_reg         <= 1'b1;
         newest_tag_reg     <= pend_tag_reg;
-        temporal_reg       <= pend_temporal;
         newest_start_a_reg <= next_a_reg;
         newest_start_b_reg <= next_b_reg;
         pair_reg           <= {ROW_W{1'b0}};
@@ -416,11 +412,6 @@ module gsn_cost_prefetch #(
 
   assign take_hit  = take_word && take_found;
   assign take_miss = take_word && !take_found;
-
-  // Busy from the acceptance of a frame with TEMPORAL_EN until a frame
-  // without it is started, so that grid reads held between two such frames
-  // cannot take the next frame's reads either.
-  assign prev_busy = (pend_reg && pend_temporal) || temporal_reg || active_reg || req_valid_reg;
 
   // Landing buffer
   gsn_ram_1r1w #(

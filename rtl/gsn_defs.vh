@@ -177,8 +177,7 @@
 `define GSN_AXI_MAX_READS 16
 `define GSN_AXI_GRID_READS 3
 `define GSN_AXI_GRID_EYE_READS 2
-`define GSN_AXI_EYE_READS 8
-`define GSN_AXI_PREV_READS 14
+`define GSN_AXI_PREV_READS 13
 
 // Read clients of gsn_dma, one bit each in the client vectors
 `define GSN_RD_CLIENTS 3

@@ -27,7 +27,6 @@ module gsn_dma #(
     input [ `GSN_TAG_W-1:0] map_tag,
 
     // Read clients, one bit each
-    input                                      rd_prev_busy,
     input      [         `GSN_RD_CLIENTS-1:0] rd_req_valid,
     output     [         `GSN_RD_CLIENTS-1:0] rd_req_ready,
     input      [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
@@ -344,7 +343,6 @@ module gsn_dma #(
   gsn_dma_read u_read (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_prev_busy (rd_prev_busy),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req_addr  (rd_req_addr),

@@ -1,12 +1,12 @@
 // AXI4 read side: client arbiter, AR register and R routing
 //
 // A client request is granted straight into the AR register while fewer than
-// 16 bursts are open and the client is below its own limit (8 for each grid,
-// 14 for the previous map), so reads that the memory holds for one client
-// never take the last slots from the others. While the previous map is busy
-// the grids are held to 2 reads each and 3 together. Grid requests win over
-// the previous map, and the two grids take turns. R beats are registered once
-// and handed to the client named by RID, with the beat's place in its burst.
+// 16 bursts are open and the client is below its own limit. Each grid may have
+// 2 reads open and both grids 3, and the previous map 13, so the limits add up
+// to 16 and reads that the memory holds for one client never take a slot from
+// another. Grid requests win over the previous map, and the two grids take
+// turns. R beats are registered once and handed to the client named by RID,
+// with the beat's place in its burst.
 
 `include "gsn_defs.vh"
 
@@ -14,7 +14,6 @@ module gsn_dma_read (
     input clk,
     input rst_n,
 
-    input                                                rd_prev_busy,
     input  [                        `GSN_RD_CLIENTS-1:0] rd_req_valid,
     output [                        `GSN_RD_CLIENTS-1:0] rd_req_ready,
     input  [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
@@ -41,7 +40,6 @@ module gsn_dma_read (
   localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
   localparam [OPEN_W-1:0] GRID_READS = `GSN_AXI_GRID_READS;
   localparam [OPEN_W-1:0] GRID_EYE_READS = `GSN_AXI_GRID_EYE_READS;
-  localparam [OPEN_W-1:0] EYE_READS = `GSN_AXI_EYE_READS;
   localparam [OPEN_W-1:0] PREV_READS = `GSN_AXI_PREV_READS;
   localparam [BEAT_W-1:0] LAST_BEAT = {BEAT_W{1'b1}};
   localparam GRID_L = `GSN_RD_GRID_L;
@@ -65,14 +63,9 @@ module gsn_dma_read (
   wire ask_prev = rd_req_valid[PREV] && (client_open_reg[PREV] != PREV_READS);
 
   // Grid cap
-  // The cap also lasts while previous-map reads are open, so that reads the
-  // memory holds for the grids never leave the previous map fewer than 13.
-  wire capped = rd_prev_busy || (client_open_reg[PREV] != {OPEN_W{1'b0}});
   wire grid_few = (grid_open_reg < GRID_READS);
-  wire room_l = !capped || ((client_open_reg[GRID_L] < GRID_EYE_READS) && grid_few);
-  wire room_r = !capped || ((client_open_reg[GRID_R] < GRID_EYE_READS) && grid_few);
-  wire ask_l = rd_req_valid[GRID_L] && (client_open_reg[GRID_L] != EYE_READS) && room_l;
-  wire ask_r = rd_req_valid[GRID_R] && (client_open_reg[GRID_R] != EYE_READS) && room_r;
+  wire ask_l = rd_req_valid[GRID_L] && (client_open_reg[GRID_L] < GRID_EYE_READS) && grid_few;
+  wire ask_r = rd_req_valid[GRID_R] && (client_open_reg[GRID_R] < GRID_EYE_READS) && grid_few;
 
   wire [CLIENTS-1:0] pick;
   assign pick[GRID_L] = ask_l && (!ask_r || !right_turn_reg);

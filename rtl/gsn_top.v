@@ -504,7 +504,6 @@ module gsn_top #(
 
   // Read clients of the DMA
   wire [`GSN_RD_CLIENTS-1:0] rd_req_valid;
-  wire                       rd_prev_busy;
   wire [`GSN_RD_CLIENTS-1:0] rd_req_ready;
   wire [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr;
   wire [`GSN_RD_CLIENTS-1:0] rd_beat_valid;
@@ -758,7 +757,6 @@ module gsn_top #(
       .accept_tag     (accept_tag),
       .frame_cancel   (frame_cancel),
       .cancel_tag     (cancel_tag),
-      .prev_busy      (rd_prev_busy),
       .prev_req_valid (rd_req_valid[`GSN_RD_PREV]),
       .prev_req_ready (rd_req_ready[`GSN_RD_PREV]),
       .prev_req_addr  (rd_req_addr[`GSN_RD_PREV*`GSN_AXI_ADDR_W+:`GSN_AXI_ADDR_W]),
@@ -1119,7 +1117,6 @@ module gsn_top #(
       .map_row           (map_row),
       .map_col           (map_col),
       .map_tag           (map_tag),
-      .rd_prev_busy      (rd_prev_busy && rd_req_live[`GSN_RD_PREV]),
       .rd_req_valid      (rd_req_valid & rd_req_live),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),
