@@ -14,7 +14,6 @@ module gsn_formal_dma #(
     input                   map_valid,
     input [`GSN_WORD_W-1:0] map_word,
 
-    input                                                rd_prev_busy,
     input [                         `GSN_RD_CLIENTS-1:0] rd_req_valid,
     input [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
 
@@ -124,7 +123,6 @@ module gsn_formal_dma #(
       .map_row           (row_reg),
       .map_col           (col_reg),
       .map_tag           (tag_reg),
-      .rd_prev_busy      (rd_prev_busy),
       .rd_req_valid      (rd_req_valid),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),
@@ -316,7 +314,6 @@ module gsn_formal_dma #(
   localparam [OPEN_W-1:0] MAX_READS = `GSN_AXI_MAX_READS;
   localparam [OPEN_W-1:0] GRID_READS = `GSN_AXI_GRID_READS;
   localparam [OPEN_W-1:0] GRID_EYE_READS = `GSN_AXI_GRID_EYE_READS;
-  localparam [OPEN_W-1:0] EYE_READS = `GSN_AXI_EYE_READS;
   localparam [OPEN_W-1:0] PREV_READS = `GSN_AXI_PREV_READS;
   localparam GRID_L = `GSN_RD_GRID_L;
   localparam GRID_R = `GSN_RD_GRID_R;
@@ -521,13 +518,11 @@ module gsn_formal_dma #(
   wire [OPEN_W-1:0] grid_held = held_l + held_r;
   wire [OPEN_W-1:0] reads_held = grid_held + held_p;
 
-  // Which clients may go, with the grid cap while the previous map is busy
-  // or has reads open
-  wire capped = rd_prev_busy || (held_p != 6'd0);
-  wire cap_l = !capped || (held_l < GRID_EYE_READS && grid_held < GRID_READS);
-  wire cap_r = !capped || (held_r < GRID_EYE_READS && grid_held < GRID_READS);
-  wire may_l = rd_req_valid[GRID_L] && (held_l < EYE_READS) && cap_l;
-  wire may_r = rd_req_valid[GRID_R] && (held_r < EYE_READS) && cap_r;
+  // Which clients may go, by their limits and the grid cap
+  wire cap_l = (held_l < GRID_EYE_READS) && (grid_held < GRID_READS);
+  wire cap_r = (held_r < GRID_EYE_READS) && (grid_held < GRID_READS);
+  wire may_l = rd_req_valid[GRID_L] && cap_l;
+  wire may_r = rd_req_valid[GRID_R] && cap_r;
   wire may_p = rd_req_valid[PREV] && (held_p < PREV_READS);
 
   // Properties
@@ -586,8 +581,9 @@ module gsn_formal_dma #(
       assert (mem_open_total <= MAX_READS);
       assert (client_open_total <= MAX_READS);
       assert (reads_held <= MAX_READS);
-      assert (held_l <= EYE_READS);
-      assert (held_r <= EYE_READS);
+      assert (held_l <= GRID_EYE_READS);
+      assert (held_r <= GRID_EYE_READS);
+      assert (grid_held <= GRID_READS);
       assert (held_p <= PREV_READS);
       assert (m_axi_rready);
 
@@ -609,8 +605,6 @@ module gsn_formal_dma #(
       // Arbitration
       assert ((rd_req_ready & ~rd_req_valid) == 3'd0);
       assert ((rd_req_ready & (rd_req_ready - 1'b1)) == 3'd0);
-      if (rd_req_ready[GRID_L]) assert (held_l < EYE_READS);
-      if (rd_req_ready[GRID_R]) assert (held_r < EYE_READS);
       if (rd_req_ready[PREV]) assert (held_p < PREV_READS);
       if (rd_req_ready[PREV]) assert (!may_l && !may_r);
       if (rd_req_ready[GRID_L]) assert (cap_l);
@@ -656,9 +650,10 @@ module gsn_formal_dma #(
       cover (rd_beat_valid[PREV] && rd_beat_index == 2'd3);
       cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && past_req_ready_reg[GRID_L]);
       cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && rd_req_valid[GRID_R]);
-      cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && held_l == EYE_READS && may_p);
-      cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && held_l == GRID_EYE_READS && rd_prev_busy);
-      cover (rd_req_ready[GRID_L] && held_r == EYE_READS - 1'b1 && !capped);
+      cover (rd_req_ready[GRID_R] && rd_req_valid[GRID_L] && held_l == GRID_EYE_READS && may_p);
+      cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && held_l == GRID_EYE_READS);
+      cover (rd_req_ready[GRID_L] && held_r == GRID_EYE_READS - 1'b1 && grid_held == GRID_READS - 1'b1);
+      cover (rd_req_ready[PREV] && rd_req_valid[GRID_L] && rd_req_valid[GRID_R] && grid_held == GRID_READS);
       cover (rd_req_ready[GRID_L] && rd_req_valid[PREV] && held_p == PREV_READS);
 `endif
     end

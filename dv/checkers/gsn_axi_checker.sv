@@ -41,7 +41,6 @@ module gsn_axi_checker (
     input logic         rlast,
     input logic         rvalid,
     input logic         rready,
-    input logic         rd_prev_busy,
     input logic [  2:0] rd_req_valid,
     input logic [  2:0] rd_req_ready,
     input logic [ 95:0] rd_req_addr,
@@ -103,15 +102,11 @@ module gsn_axi_checker (
       if (!rst_n) held[client] <= 6'd0;
       else held[client] <= held[client] + 6'(rd_req_ready[client]) - 6'(last_beat[client]);
 
-  // Which waiting clients may be issued, by their limits and by the grid cap
-  // that holds while the previous map is busy or has reads open
-  wire capped = rd_prev_busy || held[Prev] != 6'd0;
+  // Which waiting clients may be issued, by their limits and the grid cap
   wire grids_few = grid_held < 6'(`GSN_AXI_GRID_READS);
   wire [2:0] below;
-  assign below[GridL] = held[GridL] < 6'(`GSN_AXI_EYE_READS) &&
-      (!capped || held[GridL] < 6'(`GSN_AXI_GRID_EYE_READS) && grids_few);
-  assign below[GridR] = held[GridR] < 6'(`GSN_AXI_EYE_READS) &&
-      (!capped || held[GridR] < 6'(`GSN_AXI_GRID_EYE_READS) && grids_few);
+  assign below[GridL] = held[GridL] < 6'(`GSN_AXI_GRID_EYE_READS) && grids_few;
+  assign below[GridR] = held[GridR] < 6'(`GSN_AXI_GRID_EYE_READS) && grids_few;
   assign below[Prev] = held[Prev] < 6'(`GSN_AXI_PREV_READS);
   wire [2:0] may = rd_req_valid & below;
 
@@ -234,15 +229,16 @@ module gsn_axi_checker (
 
   a_client_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held[GridL] <= 6'(`GSN_AXI_EYE_READS) && held[GridR] <= 6'(`GSN_AXI_EYE_READS) &&
-      held[Prev] <= 6'(`GSN_AXI_PREV_READS))
+      held[GridL] <= 6'(`GSN_AXI_GRID_EYE_READS) && held[GridR] <= 6'(`GSN_AXI_GRID_EYE_READS) &&
+      grid_held <= 6'(`GSN_AXI_GRID_READS) && held[Prev] <= 6'(`GSN_AXI_PREV_READS))
   else $error("%m: reads held per client %0d %0d %0d", held[GridL], held[GridR], held[Prev]);
 
   // The same limits at the ports alone. A read counts from its first cycle on
   // AR, so one still waiting for arready counts too. The figures are the
   // specification's, not the DMA's defines.
-  localparam int PortEyeReads = 8;
-  localparam int PortPrevReads = 14;
+  localparam int PortGridEyeReads = 2;
+  localparam int PortGridReads = 3;
+  localparam int PortPrevReads = 13;
   localparam int PortReads = 16;
   wire [5:0] ar_waiting_left = 6'(arvalid && arid == `GSN_AXI_ID_GRID_L);
   wire [5:0] ar_waiting_right = 6'(arvalid && arid == `GSN_AXI_ID_GRID_R);
@@ -254,7 +250,9 @@ module gsn_axi_checker (
 
   a_port_client_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      id_open[1] + ar_waiting_left <= 6'(PortEyeReads) && id_open[2] + ar_waiting_right <= 6'(PortEyeReads) &&
+      id_open[1] + ar_waiting_left <= 6'(PortGridEyeReads) &&
+      id_open[2] + ar_waiting_right <= 6'(PortGridEyeReads) &&
+      id_open[1] + id_open[2] + ar_waiting_left + ar_waiting_right <= 6'(PortGridReads) &&
       id_open[3] + ar_waiting_prev <= 6'(PortPrevReads))
   else $error("%m: reads outstanding per ARID at the ports %0d %0d %0d", id_open[1] + ar_waiting_left,
               id_open[2] + ar_waiting_right, id_open[3] + ar_waiting_prev);
@@ -271,8 +269,7 @@ module gsn_axi_checker (
 
   a_grant_below :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_req_ready & ~below) == 3'd0)
-  else $error("%m: ready %b with reads held %0d %0d %0d, capped %b", rd_req_ready, held[GridL], held[GridR],
-              held[Prev], capped);
+  else $error("%m: ready %b with reads held %0d %0d %0d", rd_req_ready, held[GridL], held[GridR], held[Prev]);
 
   a_grid_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -284,15 +281,8 @@ module gsn_axi_checker (
       may[GridL] && may[GridR] |-> !rd_req_ready[last_grid])
   else $error("%m: grid %0d granted twice in a row while the other may go", last_grid);
 
-  a_prev_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_ready[Prev] |-> rd_prev_busy)
-  else $error("%m: previous-map read granted while the client is not busy");
-
-  // The grid cap at the ports alone. While a previous-map read is outstanding
-  // at the ports, a grid read new on AR leaves its own ARID at most 2
-  // outstanding and the two grid ARIDs at most 3.
-  localparam int PortGridEyeReads = 2;
-  localparam int PortGridReads = 3;
+  // The grid cap at the ports alone. A grid read new on AR leaves its own
+  // ARID at most 2 outstanding and the two grid ARIDs at most 3.
   logic ar_waited;
   always_ff @(posedge clk) ar_waited <= rst_n && arvalid && !arready;
   wire ar_new_grid = arvalid && !ar_waited && (arid == `GSN_AXI_ID_GRID_L || arid == `GSN_AXI_ID_GRID_R);
@@ -301,9 +291,9 @@ module gsn_axi_checker (
 
   a_port_grid_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_new_grid && id_open[3] != 6'd0 |->
+      ar_new_grid |->
       port_own_open <= 6'(PortGridEyeReads) && port_grid_open <= 6'(PortGridReads))
-  else $error("%m: grid read %0d on AR with %0d of its ID and %0d grid reads outstanding while the previous map reads",
+  else $error("%m: grid read %0d on AR with %0d of its ID and %0d grid reads outstanding",
               arid, port_own_open, port_grid_open);
 
   // The reset is also sampled here, because disable iff sees the new value in
@@ -387,7 +377,6 @@ bind gsn_top gsn_axi_checker u_axi_checker (
     .rlast  (m_axi_rlast),
     .rvalid (m_axi_rvalid),
     .rready (m_axi_rready),
-    .rd_prev_busy (rd_prev_busy && rd_req_live[`GSN_RD_PREV]),
     .rd_req_valid (rd_req_valid),
     .rd_req_ready (rd_req_ready),
     .rd_req_addr  (rd_req_addr),

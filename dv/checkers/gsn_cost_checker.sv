@@ -24,7 +24,6 @@ module gsn_cost_checker #(
     input logic [             7:0] s_luma8,
     input logic                    s_clamp,
     input logic [             3:0] s_edge,
-    input logic                    prev_busy,
     input logic                    prev_req_valid,
     input logic                    prev_req_ready,
     input logic [            31:0] prev_req_addr,
@@ -224,10 +223,6 @@ module gsn_cost_checker #(
       prev_req_valid && !prev_req_ready |=> prev_req_valid && $stable(prev_req_addr))
   else $error("gsn_cost %m: previous-map request dropped or changed before ready");
 
-  a_request_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) prev_req_valid |-> prev_busy)
-  else $error("gsn_cost %m: previous-map request without prev_busy");
-
   a_request_aligned :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       prev_req_valid |-> prev_req_addr[5:0] == 6'd0)
@@ -293,7 +288,6 @@ bind gsn_cost gsn_cost_checker #(
     .s_luma8       (s_luma8),
     .s_clamp       (s_clamp),
     .s_edge        (s_edge),
-    .prev_busy      (prev_busy),
     .prev_req_valid (prev_req_valid),
     .prev_req_ready (prev_req_ready),
     .prev_req_addr  (prev_req_addr),

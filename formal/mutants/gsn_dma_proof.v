@@ -19,7 +19,6 @@ module gsn_dma_proof #(
     input [`GSN_WORD_W-1:0] map_word,
 
     // Read clients, one bit each
-    input                                      rd_prev_busy,
     input      [         `GSN_RD_CLIENTS-1:0] rd_req_valid,
     output     [         `GSN_RD_CLIENTS-1:0] rd_req_ready,
     input      [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
@@ -128,7 +127,6 @@ module gsn_dma_proof #(
       .map_row           (row_reg),
       .map_col           (col_reg),
       .map_tag           (tag_reg),
-      .rd_prev_busy      (rd_prev_busy),
       .rd_req_valid      (rd_req_valid),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),

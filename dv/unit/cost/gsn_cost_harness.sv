@@ -92,7 +92,6 @@ module gsn_cost_harness #(
       .prev_beat_valid(prev_beat_valid),
       .prev_beat_data (prev_beat_data),
       .prev_beat_index(prev_beat_index),
-      .prev_busy      (),
       .prev_req_valid (prev_req_valid),
       .prev_req_addr  (prev_req_addr),
       .prev_underrun  (prev_underrun),

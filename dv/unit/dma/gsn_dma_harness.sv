@@ -7,7 +7,6 @@ module gsn_dma_harness #(
 ) (
     output logic                                     clk,
     input  logic                                     rst_n,
-    input  logic                                     rd_prev_busy,
     input  logic [              `GSN_RD_CLIENTS-1:0] rd_req_valid,
     output logic [              `GSN_RD_CLIENTS-1:0] rd_req_ready,
     input  logic [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr,
@@ -18,7 +17,7 @@ module gsn_dma_harness #(
 
   localparam int Pitch = ((IMG_WIDTH * 4 + 63) / 64) * 64;
   localparam int MaxReads = `GSN_AXI_MAX_READS;
-  localparam int EyeReads = `GSN_AXI_EYE_READS;
+  localparam int GridEyeReads = `GSN_AXI_GRID_EYE_READS;
   localparam int PrevReads = `GSN_AXI_PREV_READS;
 
   logic [`GSN_CFG_W-1:0] cfg_bank0 = '0;
@@ -75,7 +74,6 @@ module gsn_dma_harness #(
       .map_row           (map_row),
       .map_col           (map_col),
       .map_tag           (map_tag),
-      .rd_prev_busy      (rd_prev_busy),
       .rd_req_valid      (rd_req_valid),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),
@@ -168,7 +166,6 @@ module gsn_dma_harness #(
       .rlast        (rlast),
       .rvalid       (rvalid),
       .rready       (rready),
-      .rd_prev_busy (rd_prev_busy),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req_addr  (rd_req_addr),
@@ -374,7 +371,7 @@ module gsn_dma_harness #(
       if (reads_open > reads_open_max) reads_open_max = reads_open;
       for (int id = 1; id < 4; id++) begin
         id_open[id] += int'(arvalid && arready && arid == 4'(id)) - int'(rvalid && rready && rlast && rid == 4'(id));
-        if (id_open[id] > (4'(id) == `GSN_AXI_ID_PREV ? PrevReads : EyeReads))
+        if (id_open[id] > (4'(id) == `GSN_AXI_ID_PREV ? PrevReads : GridEyeReads))
           fail($sformatf("%0d reads of ID %0d outstanding", id_open[id], id));
         if (id_open[id] > id_open_max[id]) id_open_max[id] = id_open[id];
       end

@@ -18,7 +18,6 @@ module tb_gsn_dma;
   ) bench (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_prev_busy (1'b0),
       .rd_req_valid (3'b000),
       .rd_req_ready (),
       .rd_req_addr  (96'd0),

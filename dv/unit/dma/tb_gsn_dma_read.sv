@@ -12,7 +12,6 @@ module tb_gsn_dma_read #(
   localparam int MaxReads = `GSN_AXI_MAX_READS;
   localparam int GridReads = `GSN_AXI_GRID_READS;
   localparam int GridEyeReads = `GSN_AXI_GRID_EYE_READS;
-  localparam int EyeReads = `GSN_AXI_EYE_READS;
   localparam int PrevReads = `GSN_AXI_PREV_READS;
   localparam int GridL = `GSN_RD_GRID_L;
   localparam int GridR = `GSN_RD_GRID_R;
@@ -25,7 +24,6 @@ module tb_gsn_dma_read #(
   logic rst_n = 1'b0;
 
   logic [Clients-1:0] rd_req_valid;
-  logic prev_busy;
   logic [Clients-1:0] rd_req_ready;
   logic [Clients*32-1:0] rd_req_addr;
   logic [Clients-1:0] rd_beat_valid;
@@ -38,7 +36,6 @@ module tb_gsn_dma_read #(
   ) bench (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_prev_busy (prev_busy),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req_addr  (rd_req_addr),
@@ -71,9 +68,6 @@ module tb_gsn_dma_read #(
   logic [3:0] ar_order[$];
   int cap_waits = 0;
 
-  // The previous-map client counts as busy while it has bursts to ask for.
-  assign prev_busy = rd_req_valid[Prev] || quota[Prev] != 0;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       // A kicked client holds a request through reset, so that it is seen in
@@ -89,22 +83,18 @@ module tb_gsn_dma_read #(
       last_grid = GridR;
       foreach (held[client]) held[client] = 0;
     end else begin
-      // Arbitration seen at the clients. A client at its own limit waits.
-      // While the previous map is busy or has reads held, a grid also waits
-      // at GridEyeReads of its own or GridReads of both grids. A grid that
-      // may go goes before the previous map.
+      // Arbitration seen at the clients. A client at its own limit waits, and
+      // a grid also waits while both grids hold GridReads. A grid that may go
+      // goes before the previous map.
       begin
         int grid_held;
-        bit capped;
         bit below[Clients];
         bit under_cap[Clients];
         bit may[Clients];
         grid_held = held[GridL] + held[GridR];
-        capped = prev_busy || held[Prev] != 0;
         for (int client = 0; client < Clients; client++) begin
-          below[client] = held[client] < (client == Prev ? PrevReads : EyeReads);
-          under_cap[client] = client == Prev || !capped ||
-              (held[client] < GridEyeReads && grid_held < GridReads);
+          below[client] = held[client] < (client == Prev ? PrevReads : GridEyeReads);
+          under_cap[client] = client == Prev || grid_held < GridReads;
           may[client] = rd_req_valid[client] && below[client] && under_cap[client];
         end
         for (int client = 0; client < Clients; client++) begin
@@ -369,7 +359,7 @@ module tb_gsn_dma_read #(
       int limit;
       int done_before;
       int waits_before;
-      limit = slow == Prev ? PrevReads : EyeReads;
+      limit = slow == Prev ? PrevReads : GridEyeReads;
       done_before = completed[slow];
       waits_before = limit_waits[slow];
       capacity[slow] = 2 * MaxReads;

@@ -32,7 +32,6 @@ module tb_gsn_dma_seam #(
   logic [Clients-1:0] rd_beat_valid;
   logic [127:0] rd_beat_data;
   logic [1:0] rd_beat_index;
-  logic prev_busy;
 
   gsn_dma_harness #(
       .IMG_WIDTH (Width),
@@ -40,7 +39,6 @@ module tb_gsn_dma_seam #(
   ) bench (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_prev_busy (prev_busy),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req_addr  (rd_req_addr),
@@ -73,7 +71,6 @@ module tb_gsn_dma_seam #(
       .accept_tag     (accept_tag),
       .frame_cancel   (1'b0),
       .cancel_tag     (1'b0),
-      .prev_busy      (prev_busy),
       .prev_req_valid (rd_req_valid[Prev]),
       .prev_req_ready (rd_req_ready[Prev]),
       .prev_req_addr  (rd_req_addr[Prev*32+:32]),
