@@ -274,8 +274,10 @@ module tb_gsn_dma_read #(
     void'(bench.check_frame(MapBase, 1, 1'b1));
     $display("short latency: %0d bursts back, at most %0d open", total_completed(), bench.reads_open_max);
 
-    // Latency up to 400, enough room to reach the limit
+    // Latency up to 400, enough room to reach the limit. The grids stop at 3
+    // together, so the previous map needs room for its own 13.
     bench.memory.delete();
+    capacity[Prev] = PrevReads;
     bench.reads_open_max = 0;
     bench.ar_ready_pct = 80;
     bench.r_gap_pct = 10;
@@ -290,6 +292,7 @@ module tb_gsn_dma_read #(
     void'(bench.check_frame(MapBase, 2, 1'b1));
     $display("latency 400: %0d bursts back, at most %0d open", total_completed(), bench.reads_open_max);
     if (bench.reads_open_max != MaxReads) bench.fail($sformatf("the read limit was never reached (%0d)", bench.reads_open_max));
+    capacity[Prev] = 8;
 
     // Reads at the limit, then AR held off: a full-rate frame must still be written.
     // The previous map is busy throughout, so the grids stop at their cap and
