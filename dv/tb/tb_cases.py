@@ -1339,16 +1339,15 @@ def read_cap_row0_latency400(seed, outdir):
     return info
 
 
-# The cap must end after a cancelled frame with the temporal bonus. Frame 1 is cancelled with
-# previous-map bursts it will never read, and frame 2 runs without the bonus, so the previous map
-# is no longer busy from frame 2's acceptance. Both grids then have frame 2's six grid rows to
-# fetch at read latency 150 and take more than 2 reads each.
+# A cancelled frame with the temporal bonus leaves the grids their full cap. Frame 1 is cancelled
+# with previous-map bursts it will never read, and frame 2 runs without the bonus. Both grids then
+# have frame 2's six grid rows to fetch at read latency 150 and must reach 2 reads each.
 @case("read_cap_end_after_cancel")
 def read_cap_end_after_cancel(seed, outdir):
     c = Case("read_cap_end_after_cancel", "Identity grids on 160-row frames, frame 0 with the temporal "
              "bonus, frame 1 with it and cancelled for a missing right tuser, frame 2 without it, read "
-             "latency 150: the cap ends at frame 2's acceptance, so each grid has more than 2 reads "
-             "open while it fetches frame 2's grid rows. Row 0 of frames 0 and 2 is an underrun on both eyes. "
+             "latency 150: each grid reaches its 2 reads open while it fetches frame 2's grid rows, and "
+             "no read is ever over its limit. Row 0 of frames 0 and 2 is an underrun on both eyes. "
              "Words bit-exact.", future=True, axi_rd_latency=150, check_lag=0, check_tready=0, **TALL)
     grid = map_grid(c)
     set_grids(c, grid, grid, enable=SEAM_CAP_ENABLE, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
@@ -1360,7 +1359,7 @@ def read_cap_end_after_cancel(seed, outdir):
     for k, edits in enumerate(((None, None), (None, drop_tuser()), (None, None))):
         c.add_scene(random_scene(c, seed + k), edits=edits)
     info = c.build(outdir)
-    add_config(outdir, axi_read_log=1, min_grid_open=3, min_read_bursts=grid_bursts(c),
+    add_config(outdir, axi_read_log=1, check_read_cap=1, min_grid_open=2, min_read_bursts=grid_bursts(c),
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 

@@ -252,29 +252,29 @@ class Checker:
         return [(kind, int(cycle), int(ident)) for kind, cycle, ident in events]
 
     def check_read_cap(self):
-        """The grid cap for runs whose frames with the temporal bonus all come first: the previous
-        map is busy until its last read is on AR, so no grid read before that read may leave its
-        own ARID above 2 outstanding or ARIDs 1 and 2 above 3."""
+        """The read limits at the ports in every cycle: no grid read on AR may leave its own ARID above 2
+        outstanding or ARIDs 1 and 2 above 3, and no previous-map read may leave ARID 3 above 13."""
         events = self.read_events()
-        last_prev = max((k for k, (kind, _, ident) in enumerate(events) if kind == "A" and ident == 3),
-                        default=-1)
-        if last_prev < 0:
-            raise CaseError("reads.txt has no previous-map read")
+        if not any(kind == "A" for kind, _, _ in events):
+            raise CaseError("reads.txt has no read")
         open_reads = {1: 0, 2: 0, 3: 0}
         over = []
-        for k, (kind, cycle, ident) in enumerate(events):
+        for kind, cycle, ident in events:
             if kind == "R":
                 open_reads[ident] -= 1
                 continue
             open_reads[ident] += 1
-            if k < last_prev and ident in (1, 2) and (open_reads[ident] > 2 or open_reads[1] + open_reads[2] > 3):
+            if ident in (1, 2):
+                bad = open_reads[ident] > 2 or open_reads[1] + open_reads[2] > 3
+            else:
+                bad = open_reads[3] > 13
+            if bad:
                 over.append(f"cycle {cycle} ARID {ident} with {open_reads[1]}, {open_reads[2]}, "
                             f"{open_reads[3]} open")
         if over:
-            self.fail(f"{len(over)} grid reads over the cap before the last previous-map read at cycle "
-                      f"{events[last_prev][1]}, first " + "; ".join(over[:4]))
+            self.fail(f"{len(over)} reads over their limit, first " + "; ".join(over[:4]))
         else:
-            self.notes.append(f"grid cap kept up to the last previous-map read at cycle {events[last_prev][1]}")
+            self.notes.append(f"read limits kept on all {sum(kind == 'A' for kind, _, _ in events)} reads")
 
     def check_grid_open(self, least):
         """Each grid ARID must at some point have at least this many reads open at the ports."""
