@@ -4,13 +4,3 @@
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 2,566 cycles per eye (4,503 before the floor change of this release). Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
-# Left grid reads of a frame without the temporal bonus held into a frame with it (review R9): the
-# four held reads over the cap keep both grids at 3 or more, so the right grid issues no read of
-# frame 1 until the memory answers the left ones, and every right row of frame 1 is an underrun
-# (GRID_UNDERRUNS 480, expected 320). The previous map also gets 10 reads, not 13
-KNOWN_FAILING += tb_read_cap_left_held_into_temporal
-# Left grid and previous-map reads held on two frames with the temporal bonus (review R10): the right grid
-# fetches frame 0's grid rows, then the previous map takes its 14th read beside the left grid's 2, so all 16
-# are open and the right grid issues no read of frame 1 until the memory answers. Every right row of frame 1
-# is an underrun (GRID_UNDERRUNS 480, expected 320)
-KNOWN_FAILING += tb_read_cap_prev_left_held
