@@ -186,17 +186,12 @@ Read clients to DMA
   RRESP other than OKAY is reported by the DMA alone. A read in flight cannot be withdrawn, so a client
   that no longer wants the data of a cancelled frame drops it itself. At most
   ``GSN_AXI_MAX_READS`` (16) bursts are outstanding, and each client has its
-  own limit within them, ``GSN_AXI_EYE_READS`` (8) for each grid and
-  ``GSN_AXI_PREV_READS`` (14) for the previous map, so a client whose reads
-  the memory holds cannot take every slot. While ``rd_prev_busy`` is high
-  or a previous-map burst is open, each grid is held to
-  ``GSN_AXI_GRID_EYE_READS`` (2) and both grids to ``GSN_AXI_GRID_READS``
-  (3), which keeps 13 for the previous map even when the memory holds the
-  grid reads. The previous-map client raises ``rd_prev_busy`` from the
-  acceptance of a frame with ``TEMPORAL_EN`` until a frame without it starts,
-  and never asks without it. Below their
-  limits and the cap the grids win over the previous map, so the held reads
-  of one eye never keep the other eye's grid off the bus. The two grids take
+  own limit within them in every cycle: ``GSN_AXI_GRID_EYE_READS`` (2) for
+  each grid, ``GSN_AXI_GRID_READS`` (3) for both grids and
+  ``GSN_AXI_PREV_READS`` (13) for the previous map. The limits add up to 16,
+  so reads that the memory holds for one client never take a slot from
+  another. Below their limits the grids win over the previous map, so the
+  held reads of one eye never keep the other eye's grid off the bus. The two grids take
   turns, and map writes never wait for reads. None of this is frozen by ``pipe_en``.
 
   A request is taken in a cycle where ``rd_req_valid`` and ``rd_req_ready`` are
@@ -385,8 +380,8 @@ Previous map to cost
   for 12 grid rows per eye at full width) while the last pairs of the frame
   before still take words. With grids strictly first they took every free
   read for up to 2,836 cycles per seam in the seam test below, and 5,243 of
-  92,160 words were late. The grid cap keeps the grids to three reads while
-  the previous map is busy, which leaves it 13. ``make test
+  92,160 words were late. The grid cap keeps the grids to three reads in
+  every cycle, which leaves the previous map 13. ``make test
   ONLY='dma_seam dma_seam_backpressure'`` runs three such seams at 1920
   columns and latency 400 with no word late and at least 550 cycles between a
   word's beat and its pixel, and the grids' first two rows of both eyes come
@@ -394,6 +389,21 @@ Previous map to cost
   Note that 13 reads carry a read latency of at most 13 x 32 = 416 cycles at
   the fastest slot rate, and the same test at latency 450 loses words at the
   seams.
+
+  The cap must still bring a frame's first grid rows in before they are
+  needed. Rectified row 0 needs grid rows 0 and 1, which at 1920 columns are
+  8 bursts per eye, 16 in all. With 3 reads in flight at a latency of 400
+  cycles that is six rounds of about 410 cycles, so about 2,460 cycles after
+  the acceptance, against the 3,840 cycles in which source row 0 arrives at
+  the fastest pixel rate. The cap is the same in frames with and without
+  ``TEMPORAL_EN``, and previous-map reads never take a grid slot, so the same
+  budget holds in the first frame and at every seam. AR and R backpressure
+  add to each round, and we keep about 1,400 cycles for it. The worst case
+  is the memory holding both reads of one eye. The other eye then has one
+  read in flight, and its 8 bursts take 8 x 404 = 3,232 cycles, still inside
+  3,840 at latency 400 but with little room beyond it. After row 0 a grid
+  row of 4 bursts per eye is needed only every 32 rectified rows, which asks
+  far less of the cap.
 
 Registers
   ``gsn_regs`` gives ``go``, ``cfg_bank0``, ``cfg_bank1`` and the two

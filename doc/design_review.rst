@@ -727,19 +727,19 @@ worked on paper only and were not run.
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Fixed by a cap. While the previous map is busy     ``tb_read_left_held_prev`` (release test,
-     held until shortly before frame 1, right grid             each grid holds at most 2 reads and both grids 3,  words exact, ``PREV_UNDERRUNS`` must
-     the identity, temporal bonus at latency 400: the          which keeps 13 for the previous map. The cap lasts be 0), ``a_port_grid_cap`` and
-     left grid takes 8 reads in the pause after the            from the acceptance of a frame with                ``a_grant_below`` in every top-level
-     first beat, and the previous map then keeps 8 in          ``TEMPORAL_EN`` until a frame without it starts,   test, ``dma_read``, ``make formal``
-     flight, 0.32 words a cycle against 0.5 while              and while any previous-map read is open. The       (``dma:prove``)
-     pairs are costed. The in-order prefetch falls             suggested skip-ahead after a late word is not
-     behind at the first costed row and never catches          built (L5)
+L1   Left grid (v = y - 4) with its reads of frame 0  Medium   Fixed by a cap. Each grid holds at most 2 reads    ``tb_read_left_held_prev`` (release test,
+     held until shortly before frame 1, right grid             and both grids 3 in every cycle, and the previous  words exact, ``PREV_UNDERRUNS`` must be
+     the identity, temporal bonus at latency 400: the          map at most 13, so 13 + 3 = 16 and no client can   0), ``a_port_grid_cap`` and
+     left grid takes 8 reads in the pause after the            take another's reads. The suggested skip-ahead     ``a_grant_below`` in every top-level test,
+     first beat, and the previous map then keeps 8 in          after a late word is not built (L5)                ``dma_read``, ``make formal``
+     flight, 0.32 words a cycle against 0.5 while                                                                 (``dma:prove``)
+     pairs are costed. The in-order prefetch falls
+     behind at the first costed row and never catches
      up, so 136,134 of 138,240 words are late, not
      the third the read counts suggest
 L2   Both grids held as in L1: the grids take 8 each  Low      Fixed by the cap of L1. The held grids stop at 3   ``tb_read_grids_held_prev`` (release test,
-     in the pause after the first beat, no read is             together and the previous map keeps 13             words exact, ``PREV_UNDERRUNS`` must
-     issued while 16 are open, and the previous map                                                               be 0)
+     in the pause after the first beat, no read is             together and the previous map keeps 13             words exact, ``PREV_UNDERRUNS`` must be 0)
+     issued while 16 are open, and the previous map
      gets 32 of frame 0's 8,640 bursts, so 137,728
      words are late. The architecture's claim that a
      held client cannot take every slot holds for one
@@ -889,25 +889,24 @@ specification, so only the two texts are behind.
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-R9   Identity grids on 160-row frames (32 columns),   Medium   Open. The specification keeps grid reads that are  ``tb_read_cap_left_held_into_temporal``
-     frame 0 without ``TEMPORAL_EN`` and its six               open when the cap starts, and its claims that the  (known issue)
-     left grid reads held by the memory until frame            right grid keeps one read and the previous map
-     1 has left, frame 1 with it at latency 8. The             13 do not hold then. Suggested fix: hold the grids
-     cap starts at frame 1's acceptance with the               to the cap in every cycle. Both eyes' first two
-     grids at 6 reads, so the right grid issues no             grid rows at full width then take about 2,460
-     read of frame 1 until the memory answers the              cycles at latency 400 in every frame, still
-     left ones 66,600 cycles later. Every right row            inside the 3,840 to source row 0
-     of frame 1 is an underrun (``GRID_UNDERRUNS``
-     480, expected 320), and the previous map gets
-     10 reads, not 13
-R10  Identity grids and ``TEMPORAL_EN`` on two        Medium   Open. The previous map's limit of 14 leaves the    ``tb_read_cap_prev_left_held``
-     160-row frames, left grid and previous-map                grids 2 in all, so one eye's held pair keeps the   (known issue)
-     reads held until frame 1 has left, right grid             other eye off the bus. Suggested fix: a limit of
-     answered at latency 8. The right grid fetches             13 for the previous map, which leaves the grids
-     frame 0's rows, then the previous map takes its           their cap of 3 and still covers the 12.5 reads the
-     14th read beside the left grid's 2, and all 16            previous map needs
-     are open when frame 1 starts. The right grid
-     issues no read of frame 1 until the memory
-     answers, and every right row of frame 1 is an
-     underrun (``GRID_UNDERRUNS`` 480, expected 320)
+R9   Identity grids on 160-row frames (32 columns),   Medium   Fixed. The grid cap of 2 reads per grid and 3      ``tb_read_cap_left_held_into_temporal``
+     frame 0 without ``TEMPORAL_EN`` and its six left          together now holds in every cycle, so grid reads   (GRID_UNDERRUNS 320), ``a_port_grid_cap``
+     grid reads held by the memory until frame 1 has           open from a frame without TEMPORAL_EN never reach  and ``a_port_client_limit`` in every
+     left, frame 1 with it at latency 8. The cap               past it. Both eyes' first two grid rows at full    top-level test, ``dma_read``, ``make formal``
+     starts at frame 1's acceptance with the grids at          width take about 2,460 cycles at latency 400 in    (``dma:prove``)
+     6 reads, so the right grid issues no read of              every frame, inside the 3,840 to source row 0 (the
+     frame 1 until the memory answers the left ones            budget in the architecture)
+     66,600 cycles later. Every right row of frame 1
+     is an underrun (``GRID_UNDERRUNS`` 480, expected
+     320), and the previous map gets 10 reads, not 13
+R10  Identity grids and ``TEMPORAL_EN`` on two        Medium   Fixed. The previous map's limit is 13, which       ``tb_read_cap_prev_left_held``
+     160-row frames, left grid and previous-map reads          leaves the grids their 3 whatever the memory       (GRID_UNDERRUNS 320),
+     held until frame 1 has left, right grid answered          holds, and still covers the 12.5 reads the         ``a_port_client_limit`` in every top-level
+     at latency 8. The right grid fetches frame 0's            previous map needs                                 test, ``make formal`` (``dma:prove``)
+     rows, then the previous map takes its 14th read
+     beside the left grid's 2, and all 16 are open
+     when frame 1 starts. The right grid issues no
+     read of frame 1 until the memory answers, and
+     every right row of frame 1 is an underrun
+     (``GRID_UNDERRUNS`` 480, expected 320)
 ==== ================================================ ======== ================================================== ==========================================

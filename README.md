@@ -69,9 +69,8 @@ review with the test that covers each finding is in
   and lag measurement.
 - The AXI4 master with map writes in 64-byte bursts and three read clients
   (two grids and the previous map), at most 16 reads outstanding, of which
-  each grid may hold 8 and the previous map 14. While the previous map is
-  busy the grids hold at most 2 each and 3 together, and go first within
-  that cap.
+  each grid may hold 2, both grids 3 and the previous map 13. The grids go
+  first within their cap.
 - The APB4 register file with status, interrupts and counters.
 - Per-unit registered resets, with the register file, framers, acceptance,
   DMA and pacer on the reset input itself, so every port keeps the
@@ -248,8 +247,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
-| Previous map short of reads | Weakness | While the previous map is busy the grids hold at most 2 reads each and 3 together, so reads that the memory holds for the grids leave the previous map 13, and `tb_read_left_held_prev` and `tb_read_grids_held_prev` now have no late word (design review L1, L2). Grid reads that the memory holds from before the first frame with `TEMPORAL_EN` are not taken back, and 13 reads carry a read latency of at most 416 cycles at the fastest pixel rate. Beyond that the in-order prefetch falls behind and nearly every word after the first late one is late too (79,178 of 92,160 in the seam testbench at latency 450, run by hand). A skip-ahead after a late word helped there but lost the rest of a frame behind a memory stall, so it was taken out again (design review L5) |
-| Grid cap with held reads | Failing tests | Two cases of the grid cap review keep one eye's grid off the bus for a whole frame. Left grid reads held from a frame without `TEMPORAL_EN` into one with it leave both grids over their cap of 3 (design review R9, `tb_read_cap_left_held_into_temporal`), and held left grid and previous-map reads fill all 16 with the previous map at its limit of 14 (R10, `tb_read_cap_prev_left_held`). In both, every right row of frame 1 is an underrun and `GRID_UNDERRUNS` reads 480 where 320 is expected. Words stay exact with identity grids |
+| Previous map short of reads | Weakness | The grids hold at most 2 reads each and 3 together in every cycle, so reads that the memory holds for the grids leave the previous map 13, and `tb_read_left_held_prev` and `tb_read_grids_held_prev` now have no late word (design review L1, L2). Note that 13 reads carry a read latency of at most 416 cycles at the fastest pixel rate. Beyond that the in-order prefetch falls behind and nearly every word after the first late one is late too (79,178 of 92,160 in the seam testbench at latency 450, run by hand). A skip-ahead after a late word helped there but lost the rest of a frame behind a memory stall, so it was taken out again (design review L5) |
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Quality scenes of the RTL | Weakness | CI measures the quality targets at full size with `make quality-model` and runs the RTL on the occluding steps at 320 x 64 (`tb_quality_steps_future`). The other five scenes at 320 x 64 run only in `make quality-rtl` and `make test-long`, for their time on two cores |
