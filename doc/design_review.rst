@@ -910,3 +910,14 @@ R10  Identity grids and ``TEMPORAL_EN`` on two        Medium   Fixed. The previo
      every right row of frame 1 is an underrun
      (``GRID_UNDERRUNS`` 480, expected 320)
 ==== ================================================ ======== ================================================== ==========================================
+
+With the cap in every cycle and the previous map at 13, both cases give
+``GRID_UNDERRUNS`` 320 and no read over its limit at the ports. In
+``tb_read_cap_left_held_into_temporal`` the previous map now reaches 13 open
+reads. ``tb_read_order_start`` still gives 1, 2, 1 and then 3, and
+``tb_read_left_held_prev``, ``tb_read_grids_held_prev``,
+``tb_read_reset_at_limits`` and ``tb_read_cap_row0_latency400`` pass with at
+most 2, 2 and 13 reads open. ``make test ONLY='dma_seam dma_seam_backpressure'``
+brought both eyes' first two grid rows back within 2,457 cycles with no word
+late. ``tb_read_cap_end_after_cancel`` now checks that each grid reaches its 2
+reads after a cancelled frame, since the cap no longer ends.
