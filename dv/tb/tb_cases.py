@@ -1172,9 +1172,9 @@ def read_order_start(seed, outdir):
 
 # Grid cap at a seam out of the temporal bonus, at full width and the fastest pixel rate without
 # vertical blanking. Frame 0 reads its previous map and frame 1 does not. At frame 1's acceptance
-# frame 0 still reads the previous map for its last rows, so the previous map stays busy until the
-# last of those reads is on AR. At read latency 8 its read-ahead is full most of the time and no
-# ARID 3 read is outstanding, so only the busy rule keeps frame 1's grids to their cap.
+# frame 0 still reads the previous map for its last rows. At read latency 8 its read-ahead is full
+# most of the time and no ARID 3 read is outstanding, so nothing but the cap itself keeps frame 1's
+# grids to 2 reads each and 3 together.
 SEAM_CAP_ENABLE = enable_word(path_en=0xF, rect=True, temporal=True)
 
 
@@ -1207,7 +1207,7 @@ def read_seam_cap(seed, outdir):
 def read_seam_cap_grids_held(seed, outdir):
     # Frame 0 reads 16 bursts of each grid, and the memory holds every later grid read until
     # frame 1 has left. The previous map answers at latency 8, so it has no read outstanding
-    # for most of the seam, and the busy rule alone keeps 13 reads for it.
+    # for most of the seam, and the grid cap alone keeps 13 reads for it.
     c = seam_cap_case(seed, "read_seam_cap_grids_held", "As read_seam_cap, with frame 1's grid reads "
                       "held by the memory until frame 1 has left: the grids stop at 3 reads together, "
                       "frame 0's previous map keeps 13 and PREV_UNDERRUNS stays 0. Frame 1's rows take "
@@ -1222,9 +1222,9 @@ def read_seam_cap_grids_held(seed, outdir):
     return info
 
 
-# Grid reads still open when the previous map becomes busy. Frame 0 runs without the temporal
-# bonus, and the memory holds its 6 left grid reads until frame 1 has left. Frame 1 turns the
-# bonus on, so the cap starts at its acceptance with the left grid 4 reads over it.
+# Grid reads held from a frame without the temporal bonus into one with it. The memory holds frame
+# 0's left grid reads until frame 1 has left, and frame 1 turns the bonus on. The held reads must
+# never keep the right grid off the bus.
 @case("read_cap_left_held_into_temporal")
 def read_cap_left_held_into_temporal(seed, outdir):
     c = Case("read_cap_left_held_into_temporal", "Identity grids on 160-row frames, frame 0 without the "
