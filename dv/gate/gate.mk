@@ -21,6 +21,11 @@ GATE_LEVEL_WARNINGS := -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTI
 # in reasonable time. The class header is precompiled once for all files.
 GATE_LEVEL_SPLIT := --output-split 20000 --output-split-cfuncs 1000 --verilate-jobs 4
 
+# Nearly all of a cycle goes to the logic after the clock edge, some 25 MB of
+# machine code on one thread, so the run spreads it over threads whose code
+# fits their own caches.
+GATE_LEVEL_THREADS ?= 4
+
 # Wall-clock limits of the build and of the run, in seconds, and a progress
 # line every so many cycles. The run's output is line-buffered so that the
 # progress of a run stopped by its limit is in the log.
@@ -44,7 +49,7 @@ gate-level:
 	$(call expect_line,$(BUILD)/gate/level_reset/run.log,GATE RESET PASS)
 	@start=$$(date +%s); \
 	timeout $(GATE_LEVEL_BUILD_LIMIT) env $(call verilator_build,$(GATE_LEVEL_BUILD),tb_gsn_top,$(call tb_defines,layout) \
-	  -DGSN_NETLIST +incdir+rtl $(GATE_LEVEL_WARNINGS) $(GATE_LEVEL_SPLIT) $(TB_SOURCES) $(GATE_LEVEL_NETLIST) \
+	  -DGSN_NETLIST +incdir+rtl $(GATE_LEVEL_WARNINGS) $(GATE_LEVEL_SPLIT) --threads $(GATE_LEVEL_THREADS) $(TB_SOURCES) $(GATE_LEVEL_NETLIST) \
 	  -y $(MODELS)) || { status=$$?; echo "gate-level: build failed or passed $(GATE_LEVEL_BUILD_LIMIT) s (exit $$status)" >&2; exit 1; }; \
 	echo "gate-level: build took $$(( $$(date +%s) - start )) s"
 	python3 $(TB_OWN_CASES) $(GATE_LEVEL_CASE) $(GATE_LEVEL_DIR)/case
