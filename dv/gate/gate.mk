@@ -21,10 +21,13 @@ GATE_LEVEL_WARNINGS := -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTI
 # in reasonable time. The class header is precompiled once for all files.
 GATE_LEVEL_SPLIT := --output-split 20000 --output-split-cfuncs 1000 --verilate-jobs 4
 
-# Nearly all of a cycle goes to the logic after the clock edge, some 25 MB of
-# machine code on one thread, so the run spreads it over threads whose code
-# fits their own caches.
-GATE_LEVEL_THREADS ?= 4
+# Threads of the run
+# Four threads ran the case about six times as fast on a quiet machine, but
+# the testbench then samples the outputs in a race with the design's clock
+# edge and drops or doubles words (the RTL shows the same on four threads),
+# and on a loaded machine the threads mostly wait for each other. The run
+# therefore stays on one thread.
+GATE_LEVEL_THREADS ?= 1
 
 # Wall-clock limits of the build and of the run, in seconds, and a progress
 # line every so many cycles. The run's output is line-buffered so that the
@@ -35,10 +38,12 @@ GATE_LEVEL_PROGRESS ?= 10000
 
 .PHONY: gate-level
 
-# The row events are compared on nets inside the events unit, which the
-# netlist does not have, so the case's check of them is turned off here.
+# At -O2 the case runs about three times as fast as at -O0, and the small
+# functions compile in little more time.
 gate-level: VERILATOR_OPT := -O2
 
+# The row events are compared on nets inside the events unit, which the
+# netlist does not have, so the case's check of them is turned off here.
 gate-level:
 	$(gate_netlist_check)
 	rm -rf $(GATE_LEVEL_DIR) $(BUILD)/$(GATE_LEVEL_BUILD) $(BUILD)/gate/level_reset
@@ -49,7 +54,7 @@ gate-level:
 	$(call expect_line,$(BUILD)/gate/level_reset/run.log,GATE RESET PASS)
 	@start=$$(date +%s); \
 	timeout $(GATE_LEVEL_BUILD_LIMIT) env $(call verilator_build,$(GATE_LEVEL_BUILD),tb_gsn_top,$(call tb_defines,layout) \
-	  -DGSN_NETLIST +incdir+rtl $(GATE_LEVEL_WARNINGS) $(GATE_LEVEL_SPLIT) --threads $(GATE_LEVEL_THREADS) $(TB_SOURCES) $(GATE_LEVEL_NETLIST) \
+	  -DGSN_NETLIST +incdir+rtl $(GATE_LEVEL_WARNINGS) $(GATE_LEVEL_SPLIT) $(if $(filter-out 1,$(GATE_LEVEL_THREADS)),--threads $(GATE_LEVEL_THREADS)) $(TB_SOURCES) $(GATE_LEVEL_NETLIST) \
 	  -y $(MODELS)) || { status=$$?; echo "gate-level: build failed or passed $(GATE_LEVEL_BUILD_LIMIT) s (exit $$status)" >&2; exit 1; }; \
 	echo "gate-level: build took $$(( $$(date +%s) - start )) s"
 	python3 $(TB_OWN_CASES) $(GATE_LEVEL_CASE) $(GATE_LEVEL_DIR)/case
@@ -64,3 +69,29 @@ gate-level:
 	python3 dv/tests/cases/check_case.py $(GATE_LEVEL_DIR)/case
 	$(call expect_line,$(GATE_LEVEL_DIR)/run.log,TB PASS $(GATE_LEVEL_CASE))
 	test ! -e $(GATE_LEVEL_DIR)/sim_failed
+
+# The same case on the RTL with the macro models
+# It reads the RAMs through the same models as the netlist, so a failure of
+# the netlist alone points at synthesis or at the netlist's simulation.
+GATE_LEVEL_RTL_BUILD := gate/level_rtl_sim
+GATE_LEVEL_RTL_DIR := $(GATE_DIR)/level_rtl
+
+.PHONY: gate-level-rtl
+
+gate-level-rtl: VERILATOR_OPT := -O1
+
+gate-level-rtl:
+	rm -rf $(GATE_LEVEL_RTL_DIR) $(BUILD)/$(GATE_LEVEL_RTL_BUILD)
+	mkdir -p $(GATE_LEVEL_RTL_DIR)
+	$(call verilator_build,$(GATE_LEVEL_RTL_BUILD),tb_gsn_top,$(call tb_sources,layout) -DGSN_MACROS -y $(MODELS))
+	python3 $(TB_OWN_CASES) $(GATE_LEVEL_CASE) $(GATE_LEVEL_RTL_DIR)/case
+	@start=$$(date +%s); status=0; \
+	timeout $(GATE_LEVEL_RUN_LIMIT) $(BUILD)/$(GATE_LEVEL_RTL_BUILD)/sim $(VERILATOR_RUN_FLAGS) \
+	  +case=$(GATE_LEVEL_RTL_DIR)/case +name=$(GATE_LEVEL_CASE) +progress=$(GATE_LEVEL_PROGRESS) \
+	  > $(GATE_LEVEL_RTL_DIR)/run.log 2>&1 || status=$$?; \
+	echo "gate-level-rtl: $(GATE_LEVEL_CASE) ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	tail -n 3 $(GATE_LEVEL_RTL_DIR)/run.log; \
+	if [ $$status != 0 ]; then touch $(GATE_LEVEL_RTL_DIR)/sim_failed; fi
+	python3 dv/tests/cases/check_case.py $(GATE_LEVEL_RTL_DIR)/case
+	$(call expect_line,$(GATE_LEVEL_RTL_DIR)/run.log,TB PASS $(GATE_LEVEL_CASE))
+	test ! -e $(GATE_LEVEL_RTL_DIR)/sim_failed
