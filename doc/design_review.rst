@@ -697,6 +697,16 @@ C20  Each walk predicts the events past its own       Low      Open. Within a gr
      prediction. Where the reach advances and a later
      line is shorter than P, two rows can be closer
      than W (found by reading)
+C21  The top-level testbench built for four simulator Low      Open. Every testbench run is on one thread, where  ``make gate-level`` (one thread),
+     threads drops or doubles output words: on the             the same binaries pass the case word for word. The ``make gate-level-rtl``
+     layout-size netlist from cycle 639,208 of                 gate-level case stays on one thread and so misses
+     lag_layout_identity (7 slips in 533,425 words),           its hour (Known issues)
+     and on the RTL with the macro models from cycle
+     26,798. It reads the output stream through a
+     class and a virtual interface, and on several
+     threads nothing orders that read against the
+     design's clock edge (found by the gate-level
+     runs)
 ==== ================================================ ======== ================================================== ==========================================
 
 Review of the per-client read limits

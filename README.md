@@ -94,7 +94,7 @@ one runs.
 | `make mutants`, `make mutant-proofs` | The mutant table of `dv/mutants` for the enabled units, and the equivalence proofs of the mutants that no test can kill |
 | `make synth`, `make synth-layout` | Synthesis at the slow corner, 2083 ps, at full size and at the layout size |
 | `make pnr`, `make pnr-check`, `make eqcheck` | Layout of each unit at 640 x 1200 x 32 at both corners, the check of its reports, and the equivalence of each routed netlist with the RTL (`pnr/README.rst`) |
-| `make gate-reset`, `make gate-level`, `make eqcheck-synth` | The synthesized layout-size netlist leaving reset from unknown values, one top-level case on it, and its equivalence with the RTL, after `make synth-layout` |
+| `make gate-reset`, `make gate-level`, `make gate-level-rtl`, `make eqcheck-synth` | The synthesized layout-size netlist leaving reset from unknown values, one top-level case on it and the same case on the RTL with the macro models, and its equivalence with the RTL, after `make synth-layout` |
 | `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, one scene a core (`QUALITY_JOBS`), 316 s of processor time in its last run |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
 
