@@ -430,8 +430,10 @@ def rect_reset_mid_read_future(seed, outdir):
     frames = c.simulate().output_frames()
     hold = int(frames[0].deadline[-1]) + 280
     info = c.build(outdir)
-    # No lag promise for the frame with late grid rows, as in rect_late_grid_future
-    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=3 * grid_bursts(c),
+    # No lag promise for the frame with late grid rows, as in rect_late_grid_future. The grids
+    # hold at most 3 reads together, so frame 0 may have sent only 3 of its grid reads when the
+    # reset comes.
+    add_config(outdir, axi_rd_hold_ids=GRID_IDS, axi_rd_hold_until=hold, min_read_bursts=2 * grid_bursts(c) + 3,
                check_lag_limit=0, check_lag_step=0, check_lag_rule=0)
     return info
 
@@ -1034,15 +1036,16 @@ for _name, _build, _size in (("rect_late_grid_future", late_grid_case, {}),
 
 @case("rect_left_grid_row1")
 def rect_left_grid_row1(seed, outdir):
-    # At read latency 400 both grids of frame 0 come after source row 0, so row 0 is an
-    # underrun on both eyes. The right grid is in about 400 cycles after acceptance and the
-    # left one is held to 500, while source row 1 is complete only after 574. So the right
-    # eye answers the query for row 1 (reach -3) about 100 cycles before the left eye, and
-    # row 1 is an underrun on neither.
-    c = Case("rect_left_grid_row1", "Both eyes at v = y - 4 at read latency 400, with the left "
+    # At read latency 200 both grids of frame 0 come after source row 0, so row 0 is an
+    # underrun on both eyes. The grids hold at most 3 reads together, so after L, R, L the
+    # right grid's second read waits for its first and the right grid is in about 400 cycles
+    # after acceptance. The left one is held to 500, while source row 1 is complete only
+    # after 574. So the right eye answers the query for row 1 (reach -3) about 100 cycles
+    # before the left eye, and row 1 is an underrun on neither.
+    c = Case("rect_left_grid_row1", "Both eyes at v = y - 4 at read latency 200, with the left "
              "grid reads of frame 0 held 500 cycles past its acceptance: row 0 is an underrun on "
              "both eyes, the right eye answers for row 1 before the left one, every word is bit-exact "
-             "and GRID_UNDERRUNS counts 2.", axi_rd_latency=400)
+             "and GRID_UNDERRUNS counts 2.", axi_rd_latency=200)
     grid = shift_grid(c, -4.0)
     set_grids(c, grid, grid)
     c.options.grid_identity_rows = {0: (0,)}
