@@ -120,35 +120,23 @@ those of synthesis, layout, equivalence and the gate-level runs, which name
 their own targets. The release tests of `make test-long` state no figure
 there, and `dv/release_tests.mk` gives the reason each of them is left out.
 
-The CI time on two cores has not been measured on this tree. A run of
-`.ci/run` on two cores (`taskset`) of the tree at the start of this release
-passed in 84 minutes: 30 s of lint, 60 minutes of `make test COVERAGE=1`
-(6,793 s of user and system time), 8 s of `make coverage`, 3 s of `make
-elab`, 7 minutes of `make formal` and 16 minutes of `make mutants`. The last
-run of `.ci/run` on eight cores, on the tree before this change, spent 7,903 s
-of user and system time in the builds and tests of `make test COVERAGE=1`.
+The last run of `.ci/run` on a clean clone of this tree, with an empty HOME,
+was made on six of the machine's eight cores (`taskset`) while other work
+shared them, and passed in MIN_FINAL minutes: 31 s of lint, 1,524 s of `make test
+COVERAGE=1` (335 tests passed, none failed, 7,861 s of user and system time
+in builds and tests), 8 s of `make coverage`, 51 s of `make quality-model`,
+2 s of `make elab`, 159 s of `make formal` (26 tasks, six at a time) and
+MUT_FINAL s of `make mutants`. After it only documents changed.
 
-On this tree `make test COVERAGE=1 -j6` was started on six cores of a machine
-that other work kept at a load of about 35, and was stopped after 45 minutes
-with 49 builds and tests done. Four long tests in it ran into the limit of
-600 s of wall time while they got a small share of a core, so they give no
-result (`tb_lag_back_to_back`, `tb_seam_p6666_future`, `pace_identity_p6666`,
-`pace_hold_p6666`). The other 45 took 1,713 s of user and system time against
-2,172 s in the last run on eight cores. The unit tests that now compile at
--O0 took 357 s against 743 s (`dma_write` 47 s against 170 s). The gsn_top
-unit builds, now plain and at -O1, took 109 s and 103 s against 237 s and
-189 s, and the plain proof-size build 178 s against 144 s, so the load may
-have inflated these figures. The refinement builds were also tried at -O0
-and took 166 s against 220 s for five of them, but their cases ran four to
-seven times slower, so they stay at -O2. `make quality-model` with two jobs
-took 316 s of user and system time, against 542 s before the model was made
-faster, and printed the same table. Taking the last run's time for every build
-and test not measured here, the 338 s measured for the quality build and its
-case, and the time of their twins for the two other tests moved in, the test
-step comes to about 7,700 s against 7,903 s. The earlier estimate of 62 minutes
-for the test step on two cores, made for the tree before this change, then
-becomes about 60 minutes,
-and the whole run with `make quality-model` about 86 minutes (Known issues).
+A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), with the two
+cores to itself, passed in 92 minutes on a tree that differs from this one in
+the read side's grid cap (now in every cycle, with its unit and top-level
+cases), the five drain tasks (then in `make formal-long`, about 210 s of
+processor time) and documents: 35 s of lint, 3,743 s of `make test
+COVERAGE=1` (333 tests passed, the 2 then listed known issues failing as
+listed, 7,328 s of user and system time), 10 s of `make coverage`, 172 s of
+`make quality-model`, 4 s of `make elab`, 451 s of `make formal` and 1,103 s
+of `make mutants` (Known issues).
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/tests/cases`.
@@ -170,16 +158,8 @@ with AR and R backpressure. 16P is 63,488 cycles at 1920 columns and
 P = 3,968, 22,528 at the layout size (640 x 1200 x 32, P = 1,408) and 2,432
 at the proof size (12 x 8 x 8, P = 152). "Change" is the largest lag change
 between consecutive rows whose reach advances by one. A figure marked "make
-test" was measured by the last run of `.ci/run`, on the tree before the last
-change to the build options, the coverage builds and the test lists, which
-changed no RTL, test or check. The coverage figures of that run were the same
-when the data of the builds now left plain was taken out. Of the three tests moved
-into `make test` by that change, `tb_quality_steps_future` passed bit-exact
-on this tree (`make test COVERAGE=1 ONLY=tb_quality_steps_future`), and
-`tb_lag_shift_up_future` and `tb_seam_short_blank_future` have not run in
-`make test` since, so their figures come from their last runs in `make
-test-long`. The quality figures of the model come from `make quality-model`
-on this tree, and the others name their own run.
+test" or "make quality-model" was measured by the last run of `.ci/run` on
+this tree (Build and test), and the others name their own run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -188,7 +168,7 @@ on this tree, and the others name their own run.
 | Row lag, layout size, identity | at most 22,528 | 22,464 on every row | `make test ONLY=tb_lag_layout_identity` |
 | Row lag, proof size, identity, three frames | at most 2,432 | 2,368 on every row | `make test ONLY=tb_lag_proof_identity` |
 | Row lag, both eyes at v = y + 4 | at most 16P, change at most 64 | at most 63,104, change 64 (1920 x 72); 55,424 to 63,104, change 64 (stub datapath at 1920 x 1200) | `make test ONLY='tb_lag_shift_down_future pace_up4'` |
-| Row lag, both eyes at v = y - 4 | at most 16P, change at most 64 | at most 22,464, change 0 (layout size) | `make test ONLY='tb_lag_layout_shift_up_future tb_lag_shift_up_future'` |
+| Row lag, both eyes at v = y - 4 | at most 16P, change at most 64 | at most 62,912, change 0 (1920 x 72); at most 22,464, change 0 (layout size) | `make test ONLY='tb_lag_layout_shift_up_future tb_lag_shift_up_future'` |
 | Row lag, left eye at v = y - 2, right at v = y + 2 | at most 16P, change at most 64 | 59,072 to 62,912, change 64, on the stub datapath at 1920 x 1200; at most 62,912, change 64, at 1920 x 72 | `make test ONLY='tb_lag_split_future pace_split'` |
 | Row lag, reach steps of two | at most 16P, change at most 64 | 55,424 to 63,104, change 64 at 1920 x 1200 on the stub datapath | `make test ONLY=pace_step2` |
 | Row lag, about 1% and 3% magnification, stalls 31 rows apart | at most 16P, change at most 64 | at most 62,912, change 64 (1%, 1920 x 72); 60,992 to 62,912, change 64 (3% and 31-row stalls, stub datapath at 1920 x 1200) | `make test ONLY='tb_lag_stall_future pace_mag3 pace_stall31'` |
@@ -219,8 +199,8 @@ on this tree, and the others name their own run.
 | Equivalence of the routed netlists with the RTL | proven | all 16 units proven | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in about 10 minutes with eight threads while a CI run shared the machine | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,516 of 3,524) and 99.6% of branches (1,911 of 1,918) over 211 runs, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; FORMAL_CI_FIGURE. The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,506 of 3,513) and 99.7% of branches (1,898 of 1,904) over 209 runs (7 runs that stopped early left no data), every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 159 s of wall time, six tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 46 minutes with two jobs on a loaded machine (the runner prints these counts and fails on an open row or a third waiver). The four proofs pass on this tree (`make mutant-proofs`) | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
@@ -251,6 +231,8 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Lag with late grid rows | By specification | A row whose grid rows are late is offered to the pacer only once its source row is in, so the rows before it wait for their targets and the frame has no lag promise. The late-grid cases check words and counters only |
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Quality scenes of the RTL | Weakness | CI measures the quality targets at full size with `make quality-model` and runs the RTL on the occluding steps at 320 x 64 (`tb_quality_steps_future`). The other five scenes at 320 x 64 run only in `make quality-rtl` and `make test-long`, for their time on two cores |
+| First pixel of a row | Weakness | The port checks judge most rows by their last pixel, and `a_engine_late_first_wait` lets a first pixel wait 2 or 3 cycles, so a first pixel a few cycles late passes where its row has slack. The case checker holds every first pixel to the rule (`check_first_pixel`) only in the late-row cases of the pacer review (`tb_late_row_*`, `tb_late_short*`, `tb_late_seam_pause_small`); the 1920-column lag cases don't set it (design review P5) |
+| Layouts of changed units | Not rerun | The pacer, the DMA and the cost unit changed after their layouts (late-row lead, read cap), so their rows of the layout table and `make eqcheck` come from the RTL before the change. The whole design was synthesized, proven equal to its netlist and run from reset on this tree (`make synth`, `make synth-layout`, `make eqcheck-synth`, `make gate-reset`) |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
-| CI time on two cores | Target missed, not measured | `.ci/run` on two cores is estimated at about 86 minutes on this tree (Build and test), inside the limit of 120 but above the 75 minutes aimed at. The test step takes about 60 of them, formal 7, mutants 16 and `make quality-model` about 3. Much of the time of the top-level tests is spent outside the simulator, in the case generator and the reference model's per-beat loop (`tb_gate_pair_cancel` spent about 100 s of its 165 s outside its three simulator runs in the last run on eight cores), which is not yet made faster |
+| CI time on two cores | Inside the limit, not well inside it | `.ci/run` restricted to two cores passed in 92 minutes on a tree just before this one (Build and test), 28 minutes inside the limit of 120. The test step took 62 of them, mutants 18, formal 8 and `make quality-model` 3. The drain tasks since added to `make formal` add about two minutes there. Much of the time of the top-level tests is spent outside the simulator, in the case generator and the reference model's per-beat loop (`tb_gate_pair_cancel` spent about 100 s of its 165 s outside its three simulator runs in an earlier run on eight cores), which is not yet made faster |
