@@ -196,7 +196,7 @@ this tree (Build and test), and the others name their own run.
 | Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +11 ps estimated after repair, 456 ps of headroom; the latest path after repair runs from the right rectifier's writer row register to its coordinate step (`u_rect_right.u_writer.row_reg` to `u_coord.step_v_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode, 1,652 ps short (design review C18; 1,344 ps in the run on the tree before, whose rectifier RTL is the same) | `make synth` |
 | Cells and area, full size | | 664,007 cells (160,115 registers), 1,176,270 um2 of which 1,689 macros take 1,076,531 (same run) | `make synth` |
 | Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by all 16 units, with at least +43.3 ps of WC setup slack (events unit) and +10.7 ps of BC hold slack (census and register file), no timing exception. The layouts were made on the tree at the start of this release and on one whose RTL for them is the same. Since then the pacer (late-row lead), the DMA and the cost unit (read cap) changed, and their layouts were not run again (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
-| Equivalence of the routed netlists with the RTL | proven | all 16 units proven | `make eqcheck` |
+| Equivalence of the routed netlists with the RTL | proven | all 16 units proven against the RTL they were laid out from, which for the pacer, the DMA and the cost unit is the RTL before this release's changes (Known issues) | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in about 10 minutes with eight threads while a CI run shared the machine | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,506 of 3,513) and 99.7% of branches (1,898 of 1,904) over 209 runs (7 runs that stopped early left no data), every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
