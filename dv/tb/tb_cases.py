@@ -1277,9 +1277,10 @@ def read_prev_rresp_error(seed, outdir):
     return info
 
 
-# The previous map's limit of 14 and the left grid's cap of 2 fill all 16 reads. The memory holds
-# the left grid and previous-map reads until frame 1 has left, and the right grid, answered at
-# latency 8, has fetched frame 0's six grid rows before the previous map reaches 14.
+# Under the earlier previous-map limit of 14 the left grid's cap of 2 filled all 16 reads (review
+# R10). The memory holds the left grid and previous-map reads until frame 1 has left, and the right
+# grid, answered at latency 8, has fetched frame 0's six grid rows before the previous map reaches
+# its limit.
 @case("read_cap_prev_left_held")
 def read_cap_prev_left_held(seed, outdir):
     c = Case("read_cap_prev_left_held", "Identity grids and the temporal bonus on two 160-row frames, "
@@ -1309,7 +1310,7 @@ def read_cap_prev_left_held(seed, outdir):
 @case("read_cancel_temporal")
 def read_cancel_temporal(seed, outdir):
     c = Case("read_cancel_temporal", "Three frames with the temporal bonus at read latency 400, frame 1 "
-             "cancelled for a missing right tuser with 14 previous-map reads open: frame 2 gets its "
+             "cancelled for a missing right tuser with 13 previous-map reads open: frame 2 gets its "
              "bonus from its own previous map with no word late, and every word is bit-exact.",
              future=True, axi_rd_latency=400, check_lag=0, check_tready=0)
     today(c, ENABLE=enable_word(path_en=0xF, temporal=True), PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
