@@ -143,6 +143,16 @@ $(foreach size,$(TB_SIZES),$(foreach name,$(TB_OWN_$(size)), \
 # $(call tb_probe_run,TEST,CASE,SIZE,DIR,OPTIONS)
 # A run that only records the cycle in which every input beat was taken, in
 # $(BUILD)/TEST/DIR. Its own result does not matter.
+# $(call tb_checked_run,TEST,CASE,SIZE): the last run of a multi-run test and its checks
+define tb_checked_run
+	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
+	  || touch $(BUILD)/$(1)/sim_failed
+	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
+	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(2))
+	test ! -e $(BUILD)/$(1)/sim_failed
+	test ! -e $(BUILD)/$(1)/check_failed
+endef
+
 define tb_probe_run
 	python3 $(TB_OWN_CASES) --probe $(strip $(5) $(2)) $(BUILD)/$(1)/$(4)
 	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/$(4) +name=$(2) > $(BUILD)/$(1)/$(4)/run.log 2>&1 \
@@ -164,12 +174,7 @@ $(1): $(call tb_sim,$(3))
 $(call tb_probe_run,$(1),$(2),$(3),first,)
 $(if $(4),$(call tb_probe_run,$(1),$(2),$(3),second,--align $(BUILD)/$(1)/first))
 	python3 $(TB_OWN_CASES) $(if $(4),--align $(BUILD)/$(1)/first --port-times $(BUILD)/$(1)/second,--port-times $(BUILD)/$(1)/first) $(2) $(BUILD)/$(1)/case
-	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
-	  || touch $(BUILD)/$(1)/sim_failed
-	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
-	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(2))
-	test ! -e $(BUILD)/$(1)/sim_failed
-	test ! -e $(BUILD)/$(1)/check_failed
+$(call tb_checked_run,$(1),$(2),$(3))
 endef
 
 $(foreach size,$(TB_SIZES),$(foreach name,$(TB_TWO_RUN_$(size)), \
@@ -201,12 +206,7 @@ $(1): $(call tb_sim,$(3))
 	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/base +name=$(4) > $(BUILD)/$(1)/base/run.log 2>&1 \
 	  || true
 	python3 $(TB_OWN_CASES) --after $(BUILD)/$(1)/base $(2) $(BUILD)/$(1)/case
-	$(call tb_sim,$(3)) $(VERILATOR_RUN_FLAGS) +case=$(BUILD)/$(1)/case +name=$(2) 2>&1 | tee $(BUILD)/$(1)/run.log \
-	  || touch $(BUILD)/$(1)/sim_failed
-	python3 dv/tests/cases/check_case.py $(BUILD)/$(1)/case || touch $(BUILD)/$(1)/check_failed
-	$(call expect_line,$(BUILD)/$(1)/run.log,TB PASS $(2))
-	test ! -e $(BUILD)/$(1)/sim_failed
-	test ! -e $(BUILD)/$(1)/check_failed
+$(call tb_checked_run,$(1),$(2),$(3))
 endef
 
 $(eval $(call tb_test_after,tb_late_row_hold_last_beat,late_row_hold_last_beat,small,late_row_pause_small))
