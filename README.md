@@ -126,7 +126,7 @@ shared them, and passed in 36 minutes: 31 s of lint, 1,524 s of `make test
 COVERAGE=1` (335 tests passed, none failed, 7,861 s of user and system time
 in builds and tests), 8 s of `make coverage`, 51 s of `make quality-model`,
 2 s of `make elab`, 159 s of `make formal` (26 tasks, six at a time) and
-370 s of `make mutants`. After it only documents changed.
+370 s of `make mutants`. After it only documents, two test texts and the make rule of the multi-run tests changed, the last checked by `make -n` and one test run.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), with the two
 cores to itself, passed in 92 minutes on a tree that differs from this one in
