@@ -40,7 +40,7 @@ gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums      
                                                                                        state per row stream
 gsn_select     WTA, uniqueness, subpixel fit, right-view running minimum               Diagonal minima per row stream
 gsn_lrc        Left-right check, confidence                                            Delay line and right ring per row stream
-gsn_refine     Cross arms, horizontal vote, run-length lines, vertical vote, overflow  Record ring, 18 run-length lines of W/8
+gsn_refine     Cross arms, horizontal vote, run-length lines, vertical vote, overflow  Record ring, 18 run-length lines of W // 8
                rule, raster hand-off column by column                                  runs, 18 luma rows, votes of four jobs
 gsn_dma        AXI4 master, map write combining, read arbiter and R routing            Write buffer, open-read count
 ============== ======================================================================= ==========================================

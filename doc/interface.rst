@@ -205,6 +205,12 @@ The six counters from 0x074 saturate at all ones and are cleared by a write of
 any value (``pstrb`` is ignored for the clear). ``MAX_ROW_LAG`` holds the largest
 lag since it was last cleared.
 
+A status bit, counter or interrupt line shows an event no earlier than the
+port cycle that causes it and at most 24 cycles after it. A framing error is
+raised when the framer takes the beat from the input FIFO, not when the beat
+is accepted at the port. Underrun, overflow and drop counts of a frame come
+between its acceptance and its done.
+
 ============ ======================== =============================================
 Error bit    Name                     Event
 ============ ======================== =============================================
@@ -264,14 +270,23 @@ in the cycle of the first such beat, on whichever eye it comes:
 * otherwise the frame is accepted and given the next tag.
 
 The other eye's start-of-frame beat must follow within ``SOF_WINDOW`` (1024)
-cycles. If it does not, the frame is discarded on both eyes and
-``SOF_UNPAIRED`` is raised. Each eye then drops its input up to its next
-start of frame, and the engine realigns at the next pair. A discarded frame
-produces no output and no map writes, and its input is still accepted at full
-rate, so the sensors never stall. A frame is in flight from its acceptance
-until it is done. A frame is done when its last pixel has left on
-``m_axis_out`` and, with ``MAP_EN`` set, the B response of its last map burst
-has arrived. Then ``FRAME_COUNT`` counts and ``IRQ_STATUS.DONE`` is set.
+cycles: a partner up to 1024 cycles after the first start of frame is paired
+with it, and one 1025 or more cycles after it is not. A pending start of frame
+pairs with the next start of frame taken on the other eye. A second start of
+frame taken on its own eye first ends it as unpaired, and that beat is then
+decided as a new first start of frame. An unpaired frame is discarded on both
+eyes, and ``SOF_UNPAIRED`` is raised if the frame had been accepted (not for
+one that GO clear or two frames in flight already discard). Each eye then
+drops its input up to its next start of frame, and the engine realigns at the
+next pair. A discarded frame produces no output and no map writes, and its
+input is still accepted at full rate, so the sensors never stall.
+
+A frame is in flight from its acceptance until it is done. Frames are done in
+the order they were accepted. A frame is done when its last pixel has left on
+``m_axis_out`` and, with ``MAP_EN`` set, the B responses of every map burst
+taken before its last word have arrived, which also covers a frame whose map
+words were all dropped. Then ``FRAME_COUNT`` counts and ``IRQ_STATUS.DONE`` is
+set.
 
 Clearing GO lets frames in flight finish. After reset the engine waits for GO
 and the next start of frame.
@@ -288,8 +303,9 @@ Input                       Effect
 =========================== ================================================================
 Line shorter than W         Padded with its last pixel, ``SHORT_LINE`` of that eye
 Line longer than W          Pixels past W dropped up to ``tlast``, ``LONG_LINE``
-Start of frame before H     Missing lines padded with the last complete line, then the
-lines                       new frame starts with that beat, ``SHORT_FRAME``
+Start of frame before H     A line cut short is padded first and is then the last complete
+lines                       line. Missing lines are padded with it, then the new frame
+                            starts with that beat, ``SHORT_FRAME``
 More than H lines           Lines past H dropped up to the next start of frame, ``LONG_FRAME``
 =========================== ================================================================
 
@@ -308,6 +324,10 @@ FIFO of 512 beats per eye takes the beats that arrive meanwhile, and also holds
 a frame's first beats while its partner start of frame is awaited. A line
 whose first pixel is missing is not detected. A short line of the first line of
 a frame pads with its own last pixel.
+
+Framing errors are raised for the lines of accepted frames only. A frame
+discarded with GO clear or skipped raises none, and one cancelled as unpaired
+may raise those of the beats taken before the cancel.
 
 Other error events are listed in the error table above. Each raises its
 ``ERROR_STATUS`` bit and ``IRQ_STATUS.ERROR``. Events and the data they
@@ -539,8 +559,17 @@ p starts no later than S(p)::
 
 S(-1) is the S of the previous frame's last pair, and minus infinity after
 reset. Rows 0 to 4 come before the first pair, and the rectifier takes W for
-each, hence G(0). Refinement hands on the words of the second row of a pair
-2W after those of the first, so the words of row y are ready by::
+each, hence G(0).
+
+G(p), and the bound on leave(y) below with it, assume lines of at most one
+pixel every 2 cycles, which is what the sensors deliver. A row that streams
+begins once its newest source row holds the furthest column right of its own
+that the row reads, and then walks one pixel a cycle. With faster lines it
+therefore completes about as many cycles after its newest source row as that
+lead is in columns, and its pair and rows may come later than the bound says.
+
+Refinement hands on the words of the second row of a pair 2W after those of
+the first, so the words of row y are ready by::
 
     R(y) = S(p) + PACE_FLOOR                         for y = 2p - 8
     R(y) = S(p) + PACE_FLOOR + 2W                    for y = 2p - 7
@@ -873,6 +902,10 @@ on its own. A reference model that follows a run takes the list of underrun
 rows from it, and the model's ``grid_identity_rows`` covers the identity case
 when both eyes have the same list.
 
+Once grid rows are late, grid rows that only underrun rows would use may be
+left unread, and a read issued for a frame that has since ended is completed
+and its data dropped. Every grid row that is used is the one at its address.
+
 Census
 ~~~~~~
 
@@ -939,6 +972,12 @@ fastest pixel rate, no word is late (``make test ONLY=cost_temporal_rate``),
 also across frame seams where both grids fetch the next frame's first rows at
 the same time (``make test ONLY=dma_seam``).
 
+Once words are late, for example behind a read address channel held for
+thousands of cycles, the reads of previous-map words that can no longer be
+used may be skipped, and a burst may be read again. A read issued for a frame
+that has since ended is completed and its data dropped. Every word that is
+used is the one at its address.
+
 Aggregation
 ~~~~~~~~~~~
 
@@ -973,7 +1012,8 @@ The fraction is::
     q = (16n + m) // (2m)          0 to 8
     f = q if c0 > c2, -q if c2 > c0, 0 if c0 = c2
 
-which is the equiangular fit rounded half up to 1/16 pixel. Otherwise f = 0.
+which is the equiangular fit with its magnitude rounded half up to 1/16
+pixel, so a fit of -0.5/16 gives f = -1. Otherwise f = 0.
 
 Right view
 ~~~~~~~~~~
@@ -1021,16 +1061,16 @@ Refinement votes twice:
    lowest.
 
 The final vote is v, or h where the run budget has overflowed (below). The
-pixel keeps its own disparity when it is valid and lies within 16 sixteenths
-of ``(SEARCH_OFFSET + vote) * 16``. Otherwise it takes that value with a zero
+pixel keeps its own disparity when it is valid and lies at most 16 sixteenths
+from ``(SEARCH_OFFSET + vote) * 16``. Otherwise it takes that value with a zero
 fraction. A pixel without a vote keeps its own value. Confidence and luma8 are
 never changed.
 
 The vertical pass stores the horizontal votes of each row as runs of equal
 value (a pixel without a vote is a value of its own). A row has a budget of
-W/8 runs. When a row needs more, its remaining columns store no runs, every
-pixel whose vertical segment includes that row at such a column takes h as its
-final vote, and ``RUN_OVERFLOWS`` counts the row once.
+W // 8 runs (one at 12 columns). When a row needs more, its remaining columns
+store no runs, every pixel whose vertical segment includes that row at such a
+column takes h as its final vote, and ``RUN_OVERFLOWS`` counts the row once.
 
 The budget is the line buffer of one eighth of a row that "Hardware Components
 for Real-Time Stereo Matching" evaluates in Section 4.4. Its test disparity

@@ -161,6 +161,11 @@ between consecutive rows whose reach advances by one. A figure marked "make
 test" or "make quality-model" was measured by the last run of `.ci/run` on
 this tree (Build and test), and the others name their own run.
 
+Every slack figure below, of synthesis and of layout, is taken with no clock
+uncertainty: no margin is set aside for jitter or for skew between the clock
+trees of different units, so the slack is all the margin there is. Synthesis
+times with ideal clocks, and each unit layout times its own clock tree.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Row lag, 1920 columns, identity, P = 3,968 | at most 16P | 62,912 on every row, change 0 | `make test ONLY=tb_lag_identity` |
