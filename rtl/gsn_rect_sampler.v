@@ -135,14 +135,17 @@ module gsn_rect_sampler #(
   reg b_last_reg;
 
   // Pixels the sample needs from the newest source row
-  // The rightmost column read and the cache slots of both rows are found
-  // here, so that the wait below is a compare of registers. A word of the
-  // cache is written once its second pixel is in, so we wait for the column
-  // with bit 1 set.
+  // The column to wait for and the cache slots of both rows are found here,
+  // so that the wait below is a compare of registers. A word holds columns c
+  // and c + 2 and is written once the one with bit 1 set is in, so a sample
+  // reading u0 and u0 + 1 waits for the larger of u0 | 2 and (u0 + 1) | 2.
+  // That is u0 | 2 when u0 = 1 mod 4, so we step right only otherwise.
   wire a_fu_zero = (a_u_reg[FRAC_W-1:0] == {FRAC_W{1'b0}});
   wire a_fv_zero = span_below | (a_v_reg[FRAC_W-1:0] == {FRAC_W{1'b0}});
   wire [5:0] a_top_slot = a_slot_reg + (span_below ? span_slot : a_v_row[5:0]);
-  wire [U_INT_W-1:0] a_last_col = a_u_reg[U_POS_W-1:FRAC_W] + {{(U_INT_W - 1) {1'b0}}, !a_fu_zero};
+  wire a_step_right = !a_fu_zero & (a_u_reg[FRAC_W+1:FRAC_W] != 2'b01);
+  wire [U_INT_W-1:0] a_word_col = a_u_reg[U_POS_W-1:FRAC_W] + {{(U_INT_W - 1) {1'b0}}, a_step_right};
+  wire [U_INT_W-1:0] a_need_col = a_word_col | {{(U_INT_W - 2) {1'b0}}, 2'b10};
 
   reg [5:0] b_top_slot_reg;
   reg [5:0] b_bottom_slot_reg;
@@ -154,7 +157,7 @@ module gsn_rect_sampler #(
       b_top_slot_reg    <= a_top_slot;
       b_bottom_slot_reg <= a_top_slot + 6'd1;
       b_two_rows_reg    <= !a_fv_zero;
-      b_need_col_reg    <= {{(COL_W - U_INT_W) {1'b0}}, a_last_col | {{(U_INT_W - 2) {1'b0}}, 2'b10}};
+      b_need_col_reg    <= {{(COL_W - U_INT_W) {1'b0}}, a_need_col};
     end
   end
 

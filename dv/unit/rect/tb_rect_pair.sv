@@ -15,6 +15,9 @@ module tb_rect_pair;
   // +cancel_frame accepts and cancels a frame with another grid base before
   // that frame, +cancel_delay cycles apart. +freeze_pct is the share of
   // cycles with pipe_en low.
+  // Each line sends a pixel every +pixel_gap + 1 cycles and waits
+  // +pause_cycles more before column +pause_col. Eye +lag_eye begins every
+  // frame +lag_cycles after the other.
   int HOLD_EYE = 0;
   int HOLD_ROWS = 0;
   int LAT_MIN = 20;
@@ -24,6 +27,11 @@ module tb_rect_pair;
   int CANCEL_FRAME = -1;
   int FREEZE_PCT = 15;
   int CANCEL_DELAY = 300;
+  int PIXEL_GAP = 1;
+  int PAUSE_COL = -1;
+  int PAUSE_CYCLES = 0;
+  int LAG_EYE = 1;
+  int LAG_CYCLES = 0;
   localparam logic [31:0] GRID_BASE_CANCEL = 32'h0003_0000;
   localparam logic [31:0] GRID_BASE0 = 32'h0001_0000;
   localparam logic [31:0] GRID_BASE1 = 32'h0002_0000;
@@ -173,8 +181,7 @@ module tb_rect_pair;
         .beat_index   (grid_beat_index)
     );
 
-    // Source at sensor pace, a pixel every 2 cycles and 128 to 300 cycles
-    // of blanking, each eye on its own handshake
+    // Source with 128 to 300 cycles of blanking, each eye on its own handshake
     int rows_done = 0;
     int ready_low = 0;
     int source_frame = 0;
@@ -200,7 +207,7 @@ module tb_rect_pair;
             end
           end else begin
             source_col++;
-            source_wait = 1;
+            source_wait = PIXEL_GAP + ((source_col == PAUSE_COL) ? PAUSE_CYCLES : 0);
           end
         end
         if (source_frame < FRAMES && (!s_src_valid || s_src_ready)
@@ -290,8 +297,8 @@ module tb_rect_pair;
       for (int eye = 0; eye < 2; eye++) begin
         $fwrite(events[eye], "accept %0d %0d\n", cycle, accepted);
       end
-      g_eye[0].source_wait = g_eye[0].source_wait + ACCEPT_LEAD;
-      g_eye[1].source_wait = g_eye[1].source_wait + ACCEPT_LEAD;
+      g_eye[0].source_wait = g_eye[0].source_wait + ACCEPT_LEAD + ((LAG_EYE == 0) ? LAG_CYCLES : 0);
+      g_eye[1].source_wait = g_eye[1].source_wait + ACCEPT_LEAD + ((LAG_EYE == 1) ? LAG_CYCLES : 0);
       accepted <= accepted + 1;
     end
   end
@@ -383,6 +390,11 @@ module tb_rect_pair;
     void'($value$plusargs("cancel_frame=%d", CANCEL_FRAME));
     void'($value$plusargs("freeze_pct=%d", FREEZE_PCT));
     void'($value$plusargs("cancel_delay=%d", CANCEL_DELAY));
+    void'($value$plusargs("pixel_gap=%d", PIXEL_GAP));
+    void'($value$plusargs("pause_col=%d", PAUSE_COL));
+    void'($value$plusargs("pause_cycles=%d", PAUSE_CYCLES));
+    void'($value$plusargs("lag_eye=%d", LAG_EYE));
+    void'($value$plusargs("lag_cycles=%d", LAG_CYCLES));
     if (!$value$plusargs("source0=%s", name)) $fatal(1, "no +source0 file");
     $readmemh(name, source0);
     if (!$value$plusargs("source1=%s", name)) $fatal(1, "no +source1 file");
@@ -431,7 +443,8 @@ module tb_rect_pair;
 
   initial begin
     #2;
-    wait (cycle >= FRAMES * IMG_HEIGHT * (IMG_WIDTH * 8 + 800) + 20000);
+    wait (cycle >= FRAMES * IMG_HEIGHT * (IMG_WIDTH * (8 + 2 * PIXEL_GAP) + 800 + PAUSE_CYCLES)
+                   + FRAMES * LAG_CYCLES + 20000);
     $fatal(1, "time-out at frame %0d row %0d", seq_frame, seq_row);
   end
 

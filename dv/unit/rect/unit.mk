@@ -272,6 +272,16 @@ $(eval $(call rect_pair_run,rect_pair_left_late,51 up4 1,52 jitter 0,+hold_eye=0
 $(eval $(call rect_pair_run,rect_pair_right_late,53 roll 0,54 up4 1,+hold_eye=1 +hold_rows=12 \
   +rect_odd=0))
 
+# Samples on the newest source row with the line slower than the walk
+# A word holds columns c and c + 2 and is written with the second, so a
+# sample with a fraction at u0 = 1 mod 4 waits for column u0 + 2. One run
+# sends a pixel every 6 cycles with the right eye 40 cycles behind, the other
+# a pixel every 2 cycles with every line paused before column 35.
+$(eval $(call rect_pair_run,rect_pair_slow_pixels,55 roll 0,56 roll 0,+pixel_gap=5 +lag_eye=1 \
+  +lag_cycles=40))
+$(eval $(call rect_pair_run,rect_pair_paused_line,57 roll 0,58 identity 0,+pause_col=35 \
+  +pause_cycles=30))
+
 # Write gate windows
 # The pair reach falls and climbs back, so the rows after the fall read below
 # the span floor of rows before them, with the input at full rate and the
