@@ -387,10 +387,10 @@ module gsn_rect #(
   wire sample_last;
   wire coord_ready;
   // A row whose newest source row is still coming in begins its walk once
-  // that row has reached the furthest column right of their own that the
-  // row's samples read. From then on every pixel finds its source columns
-  // in at least as fast as the census takes the row, so the census never
-  // waits for the row in mid-row.
+  // the cache holds every column of that row up to the furthest right of
+  // their own that the row's samples read. From then on every pixel finds
+  // its source columns in at least as fast as the census takes the row, so
+  // the census never waits for the row in mid-row.
   wire walk_en;
   // Both eyes take the row in the same cycle.
   wire pend_early = (pend_newest_reg == write_row) & (write_count <= pend_need_reg);
@@ -399,6 +399,11 @@ module gsn_rect #(
   wire walk_done = sample_last & !tail_valid_reg;
   wire tail_done = sample_last & tail_valid_reg;
   wire reading = pend_valid_reg | walk_valid_reg;
+
+  // A word holds columns c and c + 2 and is written once the one with bit 1
+  // set is in. Columns up to a lead of 4k + 2 include 4k + 1, so we wait for
+  // 4k + 3 then.
+  wire [COL_W-1:0] need_col = {q4_lead_reg[COL_W-1:2], 1'b1, |q4_lead_reg[1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -412,7 +417,7 @@ module gsn_rect #(
         pend_valid_reg <= 1'b1;
         floor_hold_reg <= row_floor;
         pend_newest_reg <= q4_base_reg + {{(ROW_NUM_W - ROW_W) {1'b0}}, pair_newest};
-        pend_need_reg <= q4_lead_reg | {{(COL_W - 2) {1'b0}}, 2'b10};
+        pend_need_reg <= need_col;
       end else if (coord_go) begin
         pend_valid_reg <= 1'b0;
       end

@@ -15,7 +15,7 @@ from dv.model import gsn_rect as model  # noqa: E402
 
 BASES = (0x10000, 0x20000)
 CANCEL_BASE = 0x30000
-KINDS = ("identity", "up4", "down4", "roll", "span", "uout", "jitter", "fold", "far")
+KINDS = ("identity", "up4", "down4", "roll", "span", "uout", "jitter", "fold", "far", "right1")
 
 
 def make_grid(kind, width, height, rng):
@@ -52,6 +52,10 @@ def make_grid(kind, width, height, rng):
     elif kind == "far":
         # Every row reads 70 rows up
         u, v = x, y - 70
+    elif kind == "right1":
+        # One column right and one row down, so the first sample of a row
+        # reads column 1 of the newest source row and the lead is 2
+        u, v = x + 1, y + 1
     elif kind == "jitter":
         u = x + np.array([[rng.uniform(-3, 3) for _ in range(nx)] for _ in range(ny)])
         v = y + np.array([[rng.uniform(-3, 1) for _ in range(nx)] for _ in range(ny)])

@@ -10,10 +10,13 @@ module tb_rect;
   // Run options
   // +source_mode: 0 sensor pace (a pixel every 2 cycles, 128 or more cycles
   // of blanking), 1 full rate bursts, 2 random gaps. +start_delay: largest
-  // extra wait of the sequencer before a row. +freeze=0 keeps pipe_en high.
+  // extra wait of the sequencer before a row. +pixel_gap sets the idle cycles
+  // between the pixels of a line in place of the mode's. +freeze=0 keeps
+  // pipe_en high.
   // +force_map samples the coordinates of +coords. +reset_cycle resets the
   // unit once in mid-traffic. +expect_ready fails on any source stall.
   int SOURCE_MODE = 2;
+  int PIXEL_GAP = -1;
   int FRAME_GAP = 0;
   int START_DELAY = 0;
   int FREEZE = 1;
@@ -25,9 +28,11 @@ module tb_rect;
   // The sequencer starts a row once a pixel of its reach row is in, or with
   // +whole_rows=1 once that row is complete. +expect_stalls=1 fails if no
   // sample waited for the writer. +first_max and +last_max bound the cycles
-  // from E(Rc(y)) to the first and last pixel of every row.
+  // from E(Rc(y)) to the first and last pixel of every row. +first_no_wait=1
+  // fails if the first sample of a row waits for the writer.
   int WHOLE_ROWS = 0;
   int EXPECT_STALLS = 0;
+  int FIRST_NO_WAIT = 0;
   int FIRST_MAX = 1 << 30;
   int LAST_MAX = 1 << 30;
 
@@ -280,6 +285,7 @@ module tb_rect;
   endfunction
 
   function automatic int pixel_gap();
+    if (PIXEL_GAP >= 0) return PIXEL_GAP;
     case (SOURCE_MODE)
       0: return 1;
       1: return 0;
@@ -322,6 +328,7 @@ module tb_rect;
   endfunction
 
   int stall_cycles = 0;
+  int first_stalls = 0;
   int first_cycle = 0;
   int lead_event[$];
   int lead_first[$];
@@ -540,6 +547,7 @@ module tb_rect;
       end
 
       if (pipe_en && walk_stall) stall_cycles <= stall_cycles + 1;
+      if (pipe_en && walk_stall && u_dut.u_sampler.b_col_reg == '0) first_stalls <= first_stalls + 1;
 
       pipe_en <= next_enable();
       if (seq_frame < FRAMES && !row_start && !seq_started && reach_valid
@@ -563,6 +571,7 @@ module tb_rect;
   // models restart at the next frame.
   initial begin
     void'($value$plusargs("source_mode=%d", SOURCE_MODE));
+    void'($value$plusargs("pixel_gap=%d", PIXEL_GAP));
     void'($value$plusargs("frame_gap=%d", FRAME_GAP));
     void'($value$plusargs("start_delay=%d", START_DELAY));
     void'($value$plusargs("freeze=%d", FREEZE));
@@ -585,6 +594,7 @@ module tb_rect;
     void'($value$plusargs("accept_free=%d", ACCEPT_FREE));
     void'($value$plusargs("whole_rows=%d", WHOLE_ROWS));
     void'($value$plusargs("expect_stalls=%d", EXPECT_STALLS));
+    void'($value$plusargs("first_no_wait=%d", FIRST_NO_WAIT));
     void'($value$plusargs("first_max=%d", FIRST_MAX));
     void'($value$plusargs("last_max=%d", LAST_MAX));
     #1;
@@ -703,9 +713,14 @@ module tb_rect;
         if (last_lead > last_lead_max) last_lead_max = last_lead;
       end
     end
-    $display("rect: %0d cycles waited for the writer", stall_cycles);
+    $display("rect: %0d cycles waited for the writer, %0d of them by the first sample of a row",
+             stall_cycles, first_stalls);
     $display("rect: first pixel %0d..%0d and last pixel %0d..%0d cycles after E(Rc(y))",
              first_lead_min, first_lead_max, last_lead_min, last_lead_max);
+    if (FIRST_NO_WAIT != 0 && first_stalls != 0) begin
+      $error("the first sample of a row waited %0d cycles for the writer", first_stalls);
+      errors++;
+    end
     if (EXPECT_STALLS != 0 && stall_cycles == 0) begin
       $error("no sample waited for the writer");
       errors++;
@@ -742,7 +757,8 @@ module tb_rect;
   initial begin
     int limit;
     #2;
-    limit = FRAMES * IMG_HEIGHT * (IMG_WIDTH * 8 + 400 + START_DELAY) + FRAMES * FRAME_GAP + 10000;
+    limit = FRAMES * IMG_HEIGHT * (IMG_WIDTH * (8 + 2 * ((PIXEL_GAP > 0) ? PIXEL_GAP : 0)) + 400
+                                   + START_DELAY) + FRAMES * FRAME_GAP + 10000;
     wait (cycle >= limit);
     $fatal(1, "time-out at frame %0d row %0d, source frame %0d row %0d", seq_frame, seq_row,
            source_frame, source_row);

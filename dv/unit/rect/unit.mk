@@ -181,6 +181,12 @@ $(eval $(call rect_grid_run,rect_grid_up4,64,70,3,32,up4,0,$(RECT_GRID_PACE)))
 $(eval $(call rect_grid_run,rect_grid_down4,64,70,3,33,down4,0,$(RECT_GRID_PACE)))
 $(eval $(call rect_grid_run,rect_grid_roll,64,70,3,34,roll,0,$(RECT_GRID_PACE)))
 $(eval $(call rect_grid_run,rect_grid_span,64,200,2,35,span,0,$(RECT_GRID_PACE)))
+# Rows read one column right of their own from the newest source row, so the
+# lead is 2 and the first sample reads column 1, whose word comes with column
+# 3. With a pixel every 6 cycles the walk must begin only once that word is
+# in, or the first sample waits in the sampler.
+$(eval $(call rect_grid_run,rect_grid_first_word,64,70,3,66,right1,0,$(RECT_GRID_PACE) \
+  +pixel_gap=5 +expect_stalls=1 +first_no_wait=1))
 $(eval $(call rect_grid_run,rect_grid_uout,64,70,3,36,uout,0,+source_mode=2 +accept_lead=800))
 $(eval $(call rect_grid_run,rect_grid_jitter,64,70,3,37,jitter,0,+source_mode=1 +accept_lead=800 \
   +lat_min=300 +req_ready=30 +beat_rate=50))
