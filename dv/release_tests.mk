@@ -54,3 +54,6 @@ RELEASE_TESTS += tb_read_seam_cap_grids_held
 # time. make test keeps the first rows at the same size with the pause (tb_read_order_start) and the seam at
 # unit level (dma_seam)
 RELEASE_TESTS += tb_read_cap_row0_latency400
+# The pace stress at 12 x 8 takes about six seconds of processor time a seed, two and a half minutes for
+# all 24. make test keeps seeds 7, 10, 22 and 24
+RELEASE_TESTS += $(addprefix tb_pace_stress_proof_,1 2 3 4 5 6 8 9 11 12 13 14 15 16 17 18 19 20 21 23)

@@ -117,6 +117,12 @@ TB_OWN_lag += out_hold_p6666
 TB_OWN_small += $(addprefix line_,$(addsuffix _small,pause_identity pause_grid slow_identity slow_grid))
 TB_OWN_mid += $(addprefix line_,$(addsuffix _mid,pause_identity pause_grid slow_identity slow_grid))
 
+# Samples of the newest source row, pair starts past the frame, tail rows after a slow frame and
+# the pace stress of eight frames a run at 12 x 8
+TB_OWN_proof += rect_wait_slow_line rect_wait_line_pause pair_tail_seam_down4 pair_tail_seam_slow \
+  pair_flip_first_frame tail_rows_after_slow_frame tail_rows_after_slow_identity
+TB_OWN_proof += $(addprefix pace_stress_proof_,1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24)
+
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances, lag and input holds.
 # The case checker also runs after a failed run, so that a known failure still reports its holds.

@@ -2390,6 +2390,261 @@ def late_row_hold_after_beat(seed, outdir):
                          f"{LATE_HOLD_ROW + 1}'s first pixel may be offered.", offset=1)
 
 
+# Samples of the newest source row, pair starts past the frame and tail rows at 12 x 8
+# Reads answer in the cycle after their address, so every grid row is in before source row 0
+# ends and no row is an underrun.
+FAST_READS = dict(axi_rd_latency=1, axi_ar_ready_pct=100, axi_r_gap_pct=0)
+PAIR_GRID_L = 0x00204000
+PAIR_GRID_R = 0x00205000
+
+
+def rotated_grid(c, angle):
+    """Grid of a roll by angle (radians) about the image centre."""
+    nx, ny = gsn_rect.grid_shape(c.width, c.height)
+    i, j = np.meshgrid(np.arange(nx), np.arange(ny))
+    x, y = 32.0 * i - (c.width - 1) / 2, 32.0 * j - (c.height - 1) / 2
+    u = (c.width - 1) / 2 + np.cos(angle) * x - np.sin(angle) * y
+    v = (c.height - 1) / 2 + np.sin(angle) * x + np.cos(angle) * y
+    return np.stack([np.rint(16 * u), np.rint(16 * v)], axis=-1).astype(np.int64)
+
+
+def flipped_grid(c, offset=0):
+    """Rows upside down, node row j at v = H - 1 - 32j, moved down by offset sixteenths."""
+    grid = map_grid(c)
+    grid[..., 1] = 16 * (c.height - 1) - grid[..., 1] + offset
+    return grid
+
+
+def pause_at(row, column, cycles):
+    """A pause of cycles after the beat of column in row."""
+    def edit(items):
+        lines = lines_of(items)
+        lines[row] = lines[row][:column + 1] + [("gap", cycles)] + lines[row][column + 1:]
+        return join(lines)
+    return edit
+
+
+def longer_lines(extra, blank=0):
+    """Every line extra cycles longer, the last one too, and blank more cycles after the last line."""
+    def edit(items):
+        lines = lines_of(items)
+        return join(line + [("gap", extra + (blank if row == len(lines) - 1 else 0))]
+                    for row, line in enumerate(lines))
+    return edit
+
+
+def pair_checks(c, outdir, inside=1, reads=1, **cfg):
+    info = c.build(outdir)
+    values = dict(check_pace=1, check_lag_rule=0, check_first_pixel=1, pace_inside=inside,
+                  min_read_bursts=reads * grid_bursts(c))
+    values.update(cfg)
+    add_config(outdir, **values)
+    return info
+
+
+# The left grid rolls by 0.013 rad about the centre, so v grows by 0.35 rows from node column 0
+# to node column 1 and r(y) = y + 1. Sample (5, y) has U = 5.0625 and reads columns 5 and 6 of
+# source row y + 1 while that row arrives, and the cache word that holds column 5 also holds
+# column 7, so it is written only once column 7 is in.
+NEWEST_ROLL = 0.013
+
+
+def newest_column_case(seed, outdir, name, description, pixel_gap, edits=(None, None), **cfg):
+    c = Case(name, description, future=True, pixel_gap=pixel_gap, line_blank=128, **FAST_READS, **PROOF,
+             **cfg)
+    set_grids(c, rotated_grid(c, NEWEST_ROLL), map_grid(c))
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k), edits=edits)
+    return c.build(outdir)
+
+
+@case("rect_wait_slow_line")
+def rect_wait_slow_line(seed, outdir):
+    return newest_column_case(seed, outdir, "rect_wait_slow_line", "Left grid rolled by 0.013 rad (r(y) = y + 1), "
+                              "right grid the identity, both eyes at one pixel every 6 cycles in the same "
+                              "cycles: sample (5, y) waits for column 7 of source row y + 1, and every word "
+                              "and rectified luma matches the model.", 6)
+
+
+@case("rect_wait_line_pause")
+def rect_wait_line_pause(seed, outdir):
+    pause = pause_at(1, 6, 60)
+    return newest_column_case(seed, outdir, "rect_wait_line_pause", "As rect_wait_slow_line at one pixel every 2 "
+                              "cycles, both eyes pausing 60 cycles after column 6 of source row 1: sample (5, 0) "
+                              "waits out the pause for column 7.", 2, edits=(pause, pause))
+
+
+# Pairs past the frame. Frame A's last rows reach below the image, so its pairs 2 and 3 wait
+# for virtual events, while frame B's rows start in the rectifier with no vertical blanking.
+def pair_seam_case(seed, outdir, name, description, first_rows, second_rows, first_extra=0):
+    c = Case(name, description, future=True, pixel_gap=3, line_blank=128, frame_blank=0, **FAST_READS, **PROOF)
+    first = map_grid(c, offset=first_rows)
+    set_grids(c, first, first)
+    second = map_grid(c, offset=second_rows)
+    place_grid(c, second, PAIR_GRID_L)
+    place_grid(c, second, PAIR_GRID_R)
+    c.wait_until(c.frame_start(0) + 4 * (c.line_period + first_extra))
+    c.configure(GRID_BASE_L=PAIR_GRID_L, GRID_BASE_R=PAIR_GRID_R)
+    c.go()
+    slow = longer_lines(first_extra)
+    c.add_scene(random_scene(c, seed), edits=(slow, slow))
+    c.add_scene(random_scene(c, seed + 1))
+    # The seam without vertical blanking has no lag promise.
+    return pair_checks(c, outdir, reads=2, check_pace_limit=0, check_pace_step=0, check_lag_limit=0,
+                       check_lag_step=0, pace_deadline_frames=1)
+
+
+@case("pair_tail_seam_down4")
+def pair_tail_seam_down4(seed, outdir):
+    return pair_seam_case(seed, outdir, "pair_tail_seam_down4", "Frame A at v = y + 4 on both eyes, then frame B "
+                          "at v = y - 1 without vertical blanking, lines of 12 pixels at P = 164: pair 3 of A "
+                          "starts by S(2) + 4W past the frame, every row of A ends on its deadline, and every "
+                          "row of both frames by max(deadline(y), R(y) + 16).", 4.0, -1.0)
+
+
+@case("pair_tail_seam_slow")
+def pair_tail_seam_slow(seed, outdir):
+    return pair_seam_case(seed, outdir, "pair_tail_seam_slow", "Frame A at v = y + 2 on both eyes with P = 397, "
+                          "then frame B on the identity map at P = 164 right after it: every row of A ends on "
+                          "its deadline, and every row of both frames by max(deadline(y), R(y) + 16).",
+                          2.0, 0.0, first_extra=397 - 164)
+
+
+@case("pair_flip_first_frame")
+def pair_flip_first_frame(seed, outdir):
+    # Rc = 7, 7, 7, 7, 6, 5, 4, 3, so pair 2 waits for the virtual event of source row 10 and
+    # pair 3 only for E(H - 1), fewer line periods past the frame than the pair before it. At
+    # P = 424 the deadline of row 0 lies 5P - 76 cycles after R(0).
+    c = Case("pair_flip_first_frame", "First frame after reset with the left grid upside down and the right grid "
+             "the same 35 sixteenths lower, lines of 12 pixels at P = 424 with a pause of 40 cycles after the "
+             "first pixel: pair 3 starts by S(2) + 4W, and every row ends exactly on its deadline.", future=True,
+             pixel_gap=2, line_blank=400, **FAST_READS, **PROOF)
+    set_grids(c, flipped_grid(c), flipped_grid(c, 35))
+    pause = hold_first_line(40)
+    c.add_scene(random_scene(c, seed), edits=(pause, pause))
+    return pair_checks(c, outdir, pace_deadline_frames=1)
+
+
+# Tail rows after a slow frame. Frame 2's rows follow frame 1's last row, so each is due W after
+# the row before it, and their words are ready long before.
+def slow_frame_case(seed, outdir, name, description, first_rows, first_enable):
+    c = Case(name, description, future=True, pixel_gap=2, line_blank=128, frame_blank=0, **FAST_READS, **PROOF)
+    slow = longer_lines(1024 - c.line_period)
+    set_grids(c, map_grid(c, offset=first_rows), map_grid(c), enable=first_enable)
+    place_grid(c, map_grid(c, offset=3.0), PAIR_GRID_L)
+    c.wait_until(c.frame_start(0) + 4 * 1024)
+    c.configure(ENABLE=RECT_ENABLE, GRID_BASE_L=PAIR_GRID_L)
+    c.go()
+    c.add_scene(random_scene(c, seed), edits=(slow, slow))
+    c.add_scene(random_scene(c, seed + 1))
+    # The lag promise needs one line period in both frames.
+    reads = 2 if first_enable == RECT_ENABLE else 1
+    return pair_checks(c, outdir, reads=reads, check_pace_limit=0, check_pace_step=0, check_lag_limit=0,
+                       check_lag_step=0, pace_deadline_frames=3)
+
+
+@case("tail_rows_after_slow_frame")
+def tail_rows_after_slow_frame(seed, outdir):
+    return slow_frame_case(seed, outdir, "tail_rows_after_slow_frame", "Two frames with RECT_EN, the left grid at "
+                           "v = y + 3 (rows 4 to 7 share source row 7) and the right one the identity, frame 1 at "
+                           "P = 1,024 and frame 2 right after it at P = 152: every row of frame 2 leaves W after "
+                           "the row before, its first pixel in the cycle after that row ends, and ends exactly "
+                           "on its deadline.", 3.0, RECT_ENABLE)
+
+
+@case("tail_rows_after_slow_identity")
+def tail_rows_after_slow_identity(seed, outdir):
+    return slow_frame_case(seed, outdir, "tail_rows_after_slow_identity", "As tail_rows_after_slow_frame with "
+                           "frame 1 on the identity map and RECT_EN clear: every row of frame 2 ends exactly on "
+                           "its deadline.", 0.0, enable_word(path_en=0xF))
+
+
+# Pace stress at 12 x 8: eight frames a run, each with its own map, line period and seam drawn
+# from the seed. At 8 rows the lag is longer than a frame, so a frame that comes while the two
+# before it are in flight is skipped. A late row delays its frame's end, and with it the
+# acceptance of the frame two later, so every start of frame is kept either before the end of
+# that frame, where the frame is skipped whatever the rows do, or STRESS_END_MARGIN after it.
+PACE_STRESS_NAME = re.compile(r"pace_stress_proof_([0-9]+)$")
+PACE_STRESS_RUNS = 24
+PACE_STRESS_FRAMES = 8
+PACE_STRESS_BASE = 0x00400000
+STRESS_END_MARGIN = 2000
+
+
+def pace_stress_draw(c, rng):
+    """Map, line period and blanking after it of every frame."""
+    frames = []
+    for _ in range(PACE_STRESS_FRAMES):
+        period = int(rng.integers(152, 629))
+        blank = 0 if rng.random() < 0.5 else int(rng.integers(1, 3 * period + 1))
+        if rng.random() < 0.3:
+            offsets = rng.integers(-16, 49, 2)
+            left, right = flipped_grid(c, int(offsets[0])), flipped_grid(c, int(offsets[1]))
+            kind = f"upside down {offsets[0] / 16:g} and {offsets[1] / 16:g} rows low"
+        else:
+            rows = rng.uniform(-6, 6, 2)
+            if rng.random() < 0.5:
+                rows[1] = rows[0]
+            left, right = map_grid(c, offset=rows[0]), map_grid(c, offset=rows[1])
+            kind = f"v = y {rows[0]:+.2f} and y {rows[1]:+.2f}"
+        frames.append(dict(period=period, blank=blank, left=left, right=right, kind=kind))
+    return frames
+
+
+def pace_stress_case(number, outdir):
+    rng = np.random.default_rng([number, 12, 8])
+    for _ in range(100):
+        c = Case(f"pace_stress_proof_{number}", "", future=True, pixel_gap=2, line_blank=128, frame_blank=0,
+                 **FAST_READS, **PROOF)
+        frames = pace_stress_draw(c, rng)
+        starts = [LEAD]
+        for frame in frames[:-1]:
+            starts.append(starts[-1] + PACE_STRESS_FRAMES * frame["period"] + frame["blank"])
+        for index, frame in enumerate(frames):
+            base = PACE_STRESS_BASE + 0x2000 * index
+            c.memory.update(gsn_rect.grid_memory(frame["left"], base, c.width))
+            c.memory.update(gsn_rect.grid_memory(frame["right"], base + 0x1000, c.width))
+            frame["base"] = base
+
+        # registers of frame k are committed half way through frame k - 1
+        today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=frames[0]["base"], GRID_BASE_R=frames[0]["base"] + 0x1000)
+        for index in range(1, len(frames)):
+            c.wait_until(starts[index - 1] + 4 * frames[index - 1]["period"])
+            c.configure(GRID_BASE_L=frames[index]["base"], GRID_BASE_R=frames[index]["base"] + 0x1000)
+            c.go()
+        for index, frame in enumerate(frames):
+            lines = longer_lines(frame["period"] - c.line_period, frame["blank"])
+            c.add_scene(random_scene(c, number * 10 + index), edits=(lines, lines))
+
+        try:
+            ends = [frame.done[0] for frame in c.simulate(nominal=True).output_frames()]
+        except gsn_model.TimingMarginError:
+            continue
+        if all(not 0 <= start - end < STRESS_END_MARGIN for start in starts for end in ends):
+            break
+    else:
+        raise RuntimeError(f"pace_stress_proof_{number}: no draw keeps the starts of frame clear of the frame ends")
+
+    seams = ", ".join(f"frame {index} {frame['kind']} at P = {frame['period']}"
+                      + (f" and {frame['blank']} cycles of blanking after it" if frame["blank"] else "")
+                      for index, frame in enumerate(frames))
+    c.description = (f"Seed {number} of the pace stress at 12 x 8: {seams}. Every word against the model, tready "
+                     "high, and every row ends by max(deadline(y), R(y) + 16), exactly on its deadline where "
+                     "that bound is not later, with its first pixel on the pixel rule.")
+    info = c.build(outdir)
+    add_config(outdir, check_pace=1, check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0,
+               check_pace_step=0, check_first_pixel=1, pace_inside=-1)
+    return info
+
+
+def register_pace_stress():
+    for number in range(1, PACE_STRESS_RUNS + 1):
+        CASES[f"pace_stress_proof_{number}"] = (lambda seed, outdir, number=number: pace_stress_case(number, outdir))
+
+
+register_pace_stress()
+
+
 # Cases whose input may be held: the refused beats are logged and held to the specification's rule.
 HOLD_CASES = ("backpressure_odd", "out_hold_release", "gate_floor_drop", "gate_hold_lag",
               "gate_floor_drop_backpressure", "gate_mirror_release", "gate_seam_full_span",

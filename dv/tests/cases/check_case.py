@@ -532,7 +532,7 @@ class Checker:
                               f"two {len(report['steps_of_two'])}, floors above U16 "
                               f"{len(report['floors_above_cap'])}, data bounds above U "
                               f"{len(report['data_above_upper'])}")
-            if bool(expect_inside) != report["inside"]:
+            if expect_inside >= 0 and bool(expect_inside) != report["inside"]:
                 raise CaseError(f"frame {frame}: the case expects its map "
                                 f"{'inside' if expect_inside else 'outside'} the envelope, the model finds "
                                 f"it {where}")
@@ -599,6 +599,8 @@ class Checker:
         leave(y - 2) + 4W + 16), from the first row whose row y - 2 ended after
         the hold up to the first row back on its deadline, and the rows before
         those leave as the hold allows. A case with late grid rows has no bound.
+        A frame named by pace_deadline_frames must have every row's words ready
+        by its deadline, so that each of its rows is held to end exactly on it.
         """
         width = self.info["width"]
         num_disp = self.info["num_disp"]
@@ -608,6 +610,7 @@ class Checker:
         if self.config.get("out_ready_pct", 100) != 100:
             raise CaseError("the deadline check needs the output ready outside the hold of the case")
         late_grid = "GRID_UNDERRUN" in self.info["errors"]
+        on_deadline = self.config.get("pace_deadline_frames", 0)
         if late_grid:
             self.notes.append("late grid rows: no bound on late rows, deadlines checked as the earliest end only")
         previous, started = (None, None), None
@@ -650,6 +653,13 @@ class Checker:
                 bound[:] = np.iinfo(np.int64).max
             entry["deadline"], entry["bound"] = due, bound
             previous = (int(leave[-2]), int(leave[-1]))
+            if on_deadline >> frame & 1:
+                loose = np.flatnonzero(bound != due)
+                if loose.size:
+                    row = int(loose[0])
+                    raise CaseError(f"frame {frame}: the case expects every row on its deadline, but row {row} "
+                                    f"may end up to {int(bound[row] - due[row])} cycles later (words ready by "
+                                    f"{int(ready[row])}, deadline {int(due[row])})")
 
             late = leave - due
             early = np.flatnonzero(late < 0)
