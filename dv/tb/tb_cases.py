@@ -1558,12 +1558,15 @@ register_stress()
 
 
 def lookup(name):
-    """A registered case, or any seed of the random family by its name."""
+    """A registered case, or any seed of the random families by its name."""
     if name in CASES:
         return CASES[name]
     match = STRESS_NAME.match(name or "")
     if match:
         return lambda seed, outdir: stress_case(match.group(1), int(match.group(2)), outdir)
+    match = PACE_STRESS_NAME.match(name or "")
+    if match:
+        return lambda seed, outdir: pace_stress_case(int(match.group(1)), outdir)
     return None
 
 
@@ -2687,7 +2690,8 @@ def main():
         return 0
     build = lookup(args.name)
     if build is None or not args.outdir:
-        parser.error(f"NAME is one of {', '.join(CASES)} or rect_stress_SIZE_SEED, and OUTDIR is required")
+        parser.error(f"NAME is one of {', '.join(CASES)}, rect_stress_SIZE_SEED or pace_stress_proof_SEED, and "
+                     "OUTDIR is required")
     Case.probe = args.probe
     if args.port_times:
         Case.port_times = probe_times(args.port_times)
