@@ -2516,8 +2516,9 @@ def pair_tail_seam_slow(seed, outdir):
 @case("pair_flip_first_frame")
 def pair_flip_first_frame(seed, outdir):
     # Rc = 7, 7, 7, 7, 6, 5, 4, 3, so pair 2 waits for the virtual event of source row 10 and
-    # pair 3 only for E(H - 1), fewer line periods past the frame than the pair before it. At
-    # P = 424 the deadline of row 0 lies 5P - 76 cycles after R(0).
+    # pair 3 only for E(H - 1), fewer line periods past the frame than the pair before it.
+    # Row 0's deadline lies 5P - 76 cycles after R(0). The lines are slower than the sensors'
+    # fastest so that a pair 3 held several line periods past S(2) + 4W shows at the port.
     c = Case("pair_flip_first_frame", "First frame after reset with the left grid upside down and the right grid "
              "the same 35 sixteenths lower, lines of 12 pixels at P = 424 with a pause of 40 cycles after the "
              "first pixel: pair 3 starts by S(2) + 4W, and every row ends exactly on its deadline.", future=True,
@@ -2583,13 +2584,13 @@ def pace_stress_draw(c, rng):
         if rng.random() < 0.3:
             offsets = rng.integers(-16, 49, 2)
             left, right = flipped_grid(c, int(offsets[0])), flipped_grid(c, int(offsets[1]))
-            kind = f"upside down {offsets[0] / 16:g} and {offsets[1] / 16:g} rows low"
+            kind = f"upside down, the left grid {offsets[0] / 16:g} and the right {offsets[1] / 16:g} rows lower"
         else:
             rows = rng.uniform(-6, 6, 2)
             if rng.random() < 0.5:
                 rows[1] = rows[0]
             left, right = map_grid(c, offset=rows[0]), map_grid(c, offset=rows[1])
-            kind = f"v = y {rows[0]:+.2f} and y {rows[1]:+.2f}"
+            kind = f"left v = y {rows[0]:+.2f}, right v = y {rows[1]:+.2f}"
         frames.append(dict(period=period, blank=blank, left=left, right=right, kind=kind))
     return frames
 
@@ -2620,18 +2621,21 @@ def pace_stress_case(number, outdir):
             c.add_scene(random_scene(c, number * 10 + index), edits=(lines, lines))
 
         try:
-            ends = [frame.done[0] for frame in c.simulate(nominal=True).output_frames()]
+            accepted = c.simulate(nominal=True).output_frames()
         except gsn_model.TimingMarginError:
             continue
+        ends = [frame.done[0] for frame in accepted]
         if all(not 0 <= start - end < STRESS_END_MARGIN for start in starts for end in ends):
             break
     else:
         raise RuntimeError(f"pace_stress_proof_{number}: no draw keeps the starts of frame clear of the frame ends")
 
-    seams = ", ".join(f"frame {index} {frame['kind']} at P = {frame['period']}"
-                      + (f" and {frame['blank']} cycles of blanking after it" if frame["blank"] else "")
+    seams = "; ".join(f"input frame {index} {frame['kind']} at P = {frame['period']}"
+                      + (f" with {frame['blank']} cycles of blanking after it" if frame["blank"] else "")
                       for index, frame in enumerate(frames))
-    c.description = (f"Seed {number} of the pace stress at 12 x 8: {seams}. Every word against the model, tready "
+    taken = ", ".join(str(starts.index(frame.accept_time)) for frame in accepted)
+    c.description = (f"Seed {number} of the pace stress at 12 x 8: {seams}; input frames {taken} accepted and "
+                     "the others skipped. Every word against the model, tready "
                      "high, and every row ends by max(deadline(y), R(y) + 16), exactly on its deadline where "
                      "that bound is not later, with its first pixel on the pixel rule.")
     info = c.build(outdir)
