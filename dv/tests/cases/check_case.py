@@ -599,8 +599,9 @@ class Checker:
         leave(y - 2) + 4W + 16), from the first row whose row y - 2 ended after
         the hold up to the first row back on its deadline, and the rows before
         those leave as the hold allows. A case with late grid rows has no bound.
-        A frame named by pace_deadline_frames must have every row's words ready
-        by its deadline, so that each of its rows is held to end exactly on it.
+        A frame named by pace_deadline_frames must have R(y) + 16 at or before
+        the deadline of every row, so that each of its rows is held to end
+        exactly on it.
         """
         width = self.info["width"]
         num_disp = self.info["num_disp"]
