@@ -181,6 +181,12 @@ $(eval $(call rect_grid_run,rect_grid_up4,64,70,3,32,up4,0,$(RECT_GRID_PACE)))
 $(eval $(call rect_grid_run,rect_grid_down4,64,70,3,33,down4,0,$(RECT_GRID_PACE)))
 $(eval $(call rect_grid_run,rect_grid_roll,64,70,3,34,roll,0,$(RECT_GRID_PACE)))
 $(eval $(call rect_grid_run,rect_grid_span,64,200,2,35,span,0,$(RECT_GRID_PACE)))
+# Rows read one column right of their own from the newest source row, so the
+# lead is 2 and the first sample reads column 1, whose word comes with column
+# 3. With a pixel every 6 cycles the walk must begin only once that word is
+# in, or the first sample waits in the sampler.
+$(eval $(call rect_grid_run,rect_grid_first_word,64,70,3,66,right1,0,$(RECT_GRID_PACE) \
+  +pixel_gap=5 +expect_stalls=1 +first_no_wait=1))
 $(eval $(call rect_grid_run,rect_grid_uout,64,70,3,36,uout,0,+source_mode=2 +accept_lead=800))
 $(eval $(call rect_grid_run,rect_grid_jitter,64,70,3,37,jitter,0,+source_mode=1 +accept_lead=800 \
   +lat_min=300 +req_ready=30 +beat_rate=50))
@@ -271,6 +277,16 @@ endef
 $(eval $(call rect_pair_run,rect_pair_left_late,51 up4 1,52 jitter 0,+hold_eye=0 +hold_rows=40))
 $(eval $(call rect_pair_run,rect_pair_right_late,53 roll 0,54 up4 1,+hold_eye=1 +hold_rows=12 \
   +rect_odd=0))
+
+# Samples on the newest source row with the line slower than the walk
+# A word holds columns c and c + 2 and is written with the second, so a
+# sample with a fraction at u0 = 1 mod 4 waits for column u0 + 2. One run
+# sends a pixel every 6 cycles with the right eye 40 cycles behind, the other
+# a pixel every 2 cycles with every line paused before column 35.
+$(eval $(call rect_pair_run,rect_pair_slow_pixels,55 roll 0,56 roll 0,+pixel_gap=5 +lag_eye=1 \
+  +lag_cycles=40))
+$(eval $(call rect_pair_run,rect_pair_paused_line,57 roll 0,58 identity 0,+pause_col=35 \
+  +pause_cycles=30))
 
 # Write gate windows
 # The pair reach falls and climbs back, so the rows after the fall read below
