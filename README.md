@@ -126,7 +126,7 @@ shared them, and passed in 36 minutes: 31 s of lint, 1,524 s of `make test
 COVERAGE=1` (335 tests passed, none failed, 7,861 s of user and system time
 in builds and tests), 8 s of `make coverage`, 51 s of `make quality-model`,
 2 s of `make elab`, 159 s of `make formal` (26 tasks, six at a time) and
-370 s of `make mutants`. After it only documents, two test texts and the make rule of the multi-run tests changed, the last checked by `make -n` and one test run.
+370 s of `make mutants`. After it only documents, two test texts, the make rule of the multi-run tests and the coverage exclusions changed, the make rule checked by `make -n` and one test run. The coverage row below comes from `make test COVERAGE=1` (335 passed, none failed) and `make coverage` on this tree, run after the exclusions changed.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), with the two
 cores to itself, passed in 92 minutes on a tree that differs from this one in
@@ -199,7 +199,7 @@ this tree (Build and test), and the others name their own run.
 | Equivalence of the routed netlists with the RTL | proven | all 16 units proven against the RTL they were laid out from, which for the pacer, the DMA and the cost unit is the RTL before this release's changes (Known issues) | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in about 10 minutes with eight threads while a CI run shared the machine | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,506 of 3,513) and 99.7% of branches (1,898 of 1,904) over 209 runs (7 runs that stopped early left no data), every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,512 of 3,519) and 99.7% of branches (1,900 of 1,906) over 209 runs (7 runs that stopped early left no data), every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 159 s of wall time, six tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 370 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
 
