@@ -251,6 +251,11 @@ module gsn_formal_engine #(
     end
   end
 
+  // Refinement words as the pacer takes them. Refinement leaves reset a cycle
+  // after rst_n and may show a word from before it in that cycle, which
+  // gsn_top masks, so its own valid is free then.
+  wire fill_valid = u_top.u_pacer.s_out_valid;
+
   // Start in reset
   reg started_reg = 1'b0;
   reg past_rst_n_reg = 1'b0;
@@ -268,7 +273,7 @@ module gsn_formal_engine #(
     past_right_stall_reg <= right_tvalid && !right_tready;
     past_left_tdata_reg <= left_tdata;
     past_right_tdata_reg <= right_tdata;
-    past_fill_stall_reg <= u_top.out_valid && !u_top.out_ready;
+    past_fill_stall_reg <= fill_valid && !u_top.out_ready;
     past_fill_word_reg <= u_top.out_word;
   end
 
@@ -311,7 +316,7 @@ module gsn_formal_engine #(
   reg fill_written_reg;
   reg [COL_W-1:0] fill_col_reg;
   reg [COUNT_W-1:0] fill_rows_reg;
-  wire fill = u_top.out_valid && u_top.out_ready;
+  wire fill = fill_valid && u_top.out_ready;
   wire [COUNT_W-1:0] fill_ahead = rows_started_reg - fill_rows_reg;
   wire [COUNT_W-1:0] left_fill_lead = left_rows_reg - fill_rows_reg;
   wire [COUNT_W-1:0] right_fill_lead = right_rows_reg - fill_rows_reg;
@@ -346,12 +351,12 @@ module gsn_formal_engine #(
     assume (!u_top.dma_frame_done && !u_top.dma_drop);
     assume (!u_top.dma_write_error && !u_top.dma_read_error);
 
-    if (u_top.out_valid) assume (fill_ahead != {COUNT_W{1'b0}} && !fill_ahead[COUNT_W-1]);
+    if (fill_valid) assume (fill_ahead != {COUNT_W{1'b0}} && !fill_ahead[COUNT_W-1]);
 `ifdef GSN_FORMAL_SOURCE
-    if (u_top.out_valid) assume (left_fill_lead != {COUNT_W{1'b0}} && !left_fill_lead[COUNT_W-1]);
-    if (u_top.out_valid) assume (right_fill_lead != {COUNT_W{1'b0}} && !right_fill_lead[COUNT_W-1]);
+    if (fill_valid) assume (left_fill_lead != {COUNT_W{1'b0}} && !left_fill_lead[COUNT_W-1]);
+    if (fill_valid) assume (right_fill_lead != {COUNT_W{1'b0}} && !right_fill_lead[COUNT_W-1]);
 `endif
-    if (running && past_fill_stall_reg) assume (u_top.out_valid && u_top.out_word == past_fill_word_reg);
+    if (running && past_fill_stall_reg) assume (fill_valid && u_top.out_word == past_fill_word_reg);
   end
 
   // Look-ahead offers

@@ -777,6 +777,8 @@ module gsn_formal_engine_checker #(
       $display("Engine checker %m: drain assumptions asserted at %0d floors", floors_checked);
 endmodule
 
+// Refinement words as the pacer takes them, masked in the cycle after rst_n
+// in which refinement is still in reset
 bind gsn_top gsn_formal_engine_checker #(
     .IMG_WIDTH (IMG_WIDTH),
     .IMG_HEIGHT(IMG_HEIGHT),
@@ -805,7 +807,7 @@ bind gsn_top gsn_formal_engine_checker #(
     .queue_push_tag   (queue_push_tag),
     .queue_push_row   (queue_push_row),
     .queue_push_reach (queue_push_reach),
-    .out_valid        (out_valid),
+    .out_valid        (u_pacer.s_out_valid),
     .out_ready        (out_ready),
     .out_word         (out_word),
     .fill_row         (out_row),

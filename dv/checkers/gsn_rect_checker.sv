@@ -364,8 +364,10 @@ module gsn_rect_checker #(
       pipe_en && pixels > 0 && pixels < IMG_WIDTH |-> m_rect_valid || bubbles > 0)
   else $error("gsn_rect %m: pixel %0d late by %0d enabled cycles", pixels, gap + 1);
 
+  // The reset clears row_busy, so a fall across it is not judged.
   a_busy_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(row_busy) |-> flight_count > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(rst_n) && $fell(row_busy) |-> flight_count > 0)
   else $error("gsn_rect %m: row_busy fell with no row in flight");
 
   // Grid reads
@@ -398,7 +400,8 @@ module gsn_rect_checker #(
 
   // Look-ahead
   // An offer stays until it is taken, cancelled, or its row is taken by the
-  // walk. The reach a row starts with must be the one offered for it.
+  // walk. A cancel withdraws every offer in its own cycle. The reach a row
+  // starts with must be the one offered for it.
   int offered_reach[int];
   int offer_key;
   int start_key;
@@ -426,7 +429,8 @@ module gsn_rect_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ahead_valid && !ahead_ready && !frame_cancel
       && !(take_valid && take_row == ahead_row && take_tag == ahead_tag)
-      |=> ahead_valid && $stable(ahead_row) && $stable(ahead_tag) && $stable(ahead_reach))
+      |=> frame_cancel && !ahead_valid
+          || ahead_valid && $stable(ahead_row) && $stable(ahead_tag) && $stable(ahead_reach))
   else $error("gsn_rect %m: look-ahead row %0d changed before it was taken", $past(ahead_row));
 
   always @(posedge clk) begin

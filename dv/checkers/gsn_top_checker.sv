@@ -465,6 +465,9 @@ module gsn_top_target_checker #(
 
 endmodule
 
+// The late units leave reset a cycle after rst_n and show their state from
+// before it in that cycle. Their words are taken as the pacer sees them, and
+// a hold in that cycle is not judged, as it only freezes an empty pipeline.
 bind gsn_top gsn_top_checker #(
     .IMG_WIDTH (IMG_WIDTH),
     .IMG_HEIGHT(IMG_HEIGHT)
@@ -514,14 +517,14 @@ bind gsn_top gsn_top_checker #(
     .rect_right_col     (rect_right_col),
     .rect_tag           (rect_tag),
     .rect_right_tag     (rect_right_tag),
-    .out_valid          (out_valid),
+    .out_valid          (u_pacer.s_out_valid),
     .out_ready          (out_ready),
     .out_row            (out_row),
     .out_col            (out_col),
     .out_tag            (out_tag),
     .frame_paired       (frame_paired),
     .frame_done         (frame_done),
-    .refine_hold        (refine_hold)
+    .refine_hold        (refine_hold & unit_rst_n_reg[RESET_REFINE])
 );
 
 bind gsn_top_pacer gsn_top_pacer_checker #(
