@@ -113,6 +113,11 @@ TB_OWN_small += read_prev_rresp_error read_cancel_temporal
 # Output held for 20 line periods at P = 6,666, where the output buffer fills during the recovery
 TB_OWN_lag += out_hold_p6666
 
+# Bound checkers at short resets of the late units, while the reads of a frame are asked for and
+# while its rows come in, and at a cancel that takes back a look-ahead offer
+TB_OWN_proof += reset_after_start reset_in_rows
+TB_OWN_full := lone_eye_cancel_full
+
 # Input lines that pause part way or arrive slower than the census reads them
 TB_OWN_small += $(addprefix line_,$(addsuffix _small,pause_identity pause_grid slow_identity slow_grid))
 TB_OWN_mid += $(addprefix line_,$(addsuffix _mid,pause_identity pause_grid slow_identity slow_grid))
@@ -226,6 +231,8 @@ TB_LATE_CASES := late_row_pause_small late_row_hold_last_beat late_row_hold_afte
 
 # The frame cut by the reset leaves fewer words than the model's, which check_case.py refuses.
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
+$(eval $(call tb_test,tb_reset_near_first_slot,$(TB_OWN_CASES),reset_near_first_slot,proof,))
+$(eval $(call tb_test,tb_reset_in_output_hold,$(TB_OWN_CASES),reset_in_output_hold,tall,))
 
 # Four-state runs in the simulator, from unknown register contents
 # $(call tb_test_4state,TEST,GENERATOR,CASE)
@@ -252,7 +259,7 @@ tb_case_list:
 	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt
 	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size)) \
 	  $(TB_THREE_RUN_$(size))) \
-	  $(TB_LATE_CASES) reset_mid_frame) | tr ' ' '\n' \
+	  $(TB_LATE_CASES) reset_mid_frame reset_near_first_slot reset_in_output_hold) | tr ' ' '\n' \
 	  | sort > $(BUILD)/$@/targets.txt
 	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \
 	  { echo "cases without a test (<) or tests without a case (>)" >&2; exit 1; }

@@ -14,7 +14,7 @@ import numpy as np  # noqa: E402
 from caselib import LEAD, Case, drop_lines, drop_tuser, join, lines_of  # noqa: E402
 from check_case import beat_times, read_config, read_times  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
-from model import gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
+from model import gsn_input, gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
 from scenes.gsn_scene import quantize  # noqa: E402
 
@@ -2388,6 +2388,209 @@ def late_row_hold_after_beat(seed, outdir):
     return late_row_case(seed, outdir, "late_row_hold_after_beat", "As late_row_pause_small, with tready low "
                          f"for one cycle just after row {LATE_HOLD_ROW}'s last beat, as row "
                          f"{LATE_HOLD_ROW + 1}'s first pixel may be offered.", offset=1)
+
+
+# Bound checkers at short resets and cancels
+
+
+# The model refuses a reset with a frame in flight, so each reset is written after its frame and
+# then moved to the cycle it must cut. The wait before it is shortened and the wait after its
+# block lengthened by as much, so every later access keeps its cycle.
+def move_resets(outdir, cycles, cuts_frames=True):
+    """Place the k-th RESET of apb.txt at cycles[k], each earlier than the model has it.
+
+    With cuts_frames, each reset cuts a frame of the model, which then never completes.
+    """
+    path = os.path.join(outdir, "apb.txt")
+    with open(path) as source:
+        lines = source.read().split("\n")
+    now, k = 0, 0
+    for index, line in enumerate(lines):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "RESET":
+            earlier = now - cycles[k]
+            wait = lines[index - 1].split()
+            after = next(later for later in range(index + 1, len(lines)) if lines[later].startswith("WAIT "))
+            if wait[0] != "WAIT" or int(wait[1]) < earlier or earlier < 0:
+                raise RuntimeError(f"RESET {k} at {now} can't move to {cycles[k]}")
+            lines[index - 1] = f"WAIT {int(wait[1]) - earlier}"
+            lines[after] = f"WAIT {int(lines[after].split()[1]) + earlier}"
+            now = cycles[k] + int(fields[1])
+            k += 1
+        elif fields[0] == "WAIT":
+            now += int(fields[1])
+        elif fields[0] == "WAITFRAME" and cuts_frames:
+            lines[index] = f"WAITFRAME {int(fields[1]) - k}"
+        elif fields[0] in ("W", "R"):
+            now += 3
+    if k != len(cycles):
+        raise RuntimeError(f"{k} RESET lines for {len(cycles)} cycles")
+    with open(path, "w") as out:
+        out.write("\n".join(lines))
+
+
+def drop_frames(outdir, frames, words):
+    """Output frames that a reset cuts before their first word leave none."""
+    path = os.path.join(outdir, "expected_out.txt")
+    with open(path) as source:
+        lines = source.readlines()
+    with open(path, "w") as out:
+        out.write("".join(line for number, line in enumerate(lines) if number // words not in frames))
+
+
+# Offset from row 0's first output slot and length of each reset, one cut frame each. Every
+# fifth cycle is cut, each length in turn.
+SLOT_RESETS = tuple((offset, 1 + (offset + 40) // 5 % 3) for offset in range(-40, 61, 5))
+
+
+@case("reset_near_first_slot")
+def reset_near_first_slot(seed, outdir, resets=SLOT_RESETS):
+    c = Case("reset_near_first_slot", f"{len(resets)} identity frames with MAP_EN at 12 x 8 x 8, each cut by a "
+             "reset of 1 to 3 cycles from 40 cycles before row 0's first output slot to 60 after it, then a "
+             "whole frame: every word that left before a reset and every word of the last frame bit-exact.",
+             map_base=MAP_A, line_blank=128, frame_blank=3800, check_lag=0, **PROOF)
+    today(c, ENABLE=MAP_ENABLE, MAP_BASE=MAP_A)
+    for k, (_, length) in enumerate(resets):
+        c.add_scene(random_scene(c, seed + k))
+        c.wait_until(c.frame_start(k + 1) - 1000)
+        c.reset(length)
+        c.configure(ENABLE=MAP_ENABLE, MAP_BASE=MAP_A)
+        c.go()
+        c.wait_until(c.frame_start(k + 1) - 900)
+    c.add_scene(random_scene(c, seed + len(resets)))
+    frames = c.simulate().output_frames()
+    slots = [int(frame.deadline[0]) - 2 * (c.width - 1) for frame in frames]
+    info = c.build(outdir)
+    move_resets(outdir, [slots[k] + offset for k, (offset, _) in enumerate(resets)])
+    # A row on its deadline leaves a pixel every 2 cycles from its first slot on.
+    drop_frames(outdir, {k for k, (offset, _) in enumerate(resets) if offset <= 0}, c.width * c.height)
+    return info
+
+
+# Frames cut while they come in. The model never sees them: each goes into a pause of both
+# streams, and its reset into the quiet time after it, where the model has it.
+CUT_PAUSE = 1000
+CUT_START = 300
+CUT_RESET = 700
+CUT_ENABLE = enable_word(path_en=0xF, rect=True, temporal=True, map_en=True)
+
+
+def insert_cut_frames(outdir, c, places, cuts, beats):
+    """Write the first beats of a frame into the pause at each place, up to the cycle of its reset."""
+    gap, blank = c.cfg["pixel_gap"], c.cfg["line_blank"]
+    for eye, name in enumerate(("left.txt", "right.txt")):
+        path = os.path.join(outdir, name)
+        with open(path) as source:
+            lines = source.read().split("\n")
+        for (lines_before, stream_time), (start, reset) in reversed(list(zip(places, cuts))):
+            if lines[lines_before[eye]] != f"GAP {CUT_PAUSE}":
+                raise RuntimeError(f"{name}:{lines_before[eye] + 1} is not the pause of a cut frame")
+            written, now = [f"GAP {start - stream_time}"], start
+            for item in beats[eye]:
+                if now >= reset:
+                    break
+                written.append(f"{item[1]:04x} {item[2]:x} {item[3]:x}")
+                now += gap + (blank if item[3] else 0)
+            written.append(f"GAP {stream_time + CUT_PAUSE - now}")
+            lines[lines_before[eye]:lines_before[eye] + 1] = written
+        with open(path, "w") as out:
+            out.write("\n".join(lines))
+
+
+def cut_input_case(seed, outdir, name, description, resets, rectified):
+    c = Case(name, description, future=rectified, map_base=MAP_A, line_blank=128, frame_blank=0, **PROOF)
+    if rectified:
+        grid = map_grid(c)
+        set_grids(c, grid, grid, enable=CUT_ENABLE, MAP_BASE=MAP_A, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+        fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+        registers = dict(ENABLE=CUT_ENABLE, MAP_BASE=MAP_A, PREV_MAP_BASE=PREV_VALID, GRID_BASE_L=GRID_BASE_L,
+                         GRID_BASE_R=right_grid_base(c), **TEMPORAL)
+    else:
+        registers = dict(ENABLE=MAP_ENABLE, MAP_BASE=MAP_A)
+        today(c, **registers)
+    places, cuts = [], []
+    for after, length in resets:
+        start = c.stream_time[0] + CUT_START
+        places.append(((len(c.items[0]), len(c.items[1])), c.stream_time[0]))
+        cuts.append((start, start + after))
+        c.wait_until(c.stream_time[0] + CUT_RESET)
+        c.reset(length)
+        c.configure(**registers)
+        c.go()
+        c.idle(CUT_PAUSE)
+    c.idle(CUT_PAUSE)
+    scene = random_scene(c, seed)
+    c.add_scene(scene, edits=(hold_first_line(400), hold_first_line(400)))
+    info = c.build(outdir)
+    move_resets(outdir, [reset for _, reset in cuts], cuts_frames=False)
+    beats = [gsn_input.frame_beats(quantize(image, 8)) for image in (scene.left, scene.right)]
+    insert_cut_frames(outdir, c, places, cuts, beats)
+    return info
+
+
+# Cycle of each reset after its start of frame, and its length
+START_RESETS = tuple((after, 1 + (40 - after) // 2 % 3) for after in range(6, 41, 2))
+ROW_RESETS = tuple((after, 1) for after in range(152, 166)) + ((156, 2), (156, 3), (160, 2), (160, 3))
+
+
+@case("reset_after_start")
+def reset_after_start(seed, outdir, resets=START_RESETS):
+    return cut_input_case(seed, outdir, "reset_after_start", f"{len(resets)} frames with RECT_EN, TEMPORAL_EN and "
+                          "MAP_EN at 12 x 8 x 8, each cut by a reset of 1 to 3 cycles 6 to 40 cycles after its "
+                          "start of frame, while its grid and previous-map reads are asked for, then a whole "
+                          "frame bit-exact.", resets, rectified=True)
+
+
+@case("reset_in_rows")
+def reset_in_rows(seed, outdir, resets=ROW_RESETS):
+    return cut_input_case(seed, outdir, "reset_in_rows", f"{len(resets)} identity frames with MAP_EN at "
+                          "12 x 8 x 8, each cut by a reset of 1 to 3 cycles 152 to 165 cycles after its start "
+                          "of frame, while source row 1 comes in and the rectifiers read row 0, then a whole "
+                          "frame bit-exact.", resets, rectified=False)
+
+
+# A reset while refinement holds the pipeline behind an output held back
+@case("reset_in_output_hold")
+def reset_in_output_hold(seed, outdir):
+    c = Case("reset_in_output_hold", "m_axis_out_tready low for 30 line periods from the middle of row 10 of "
+             "frame 0, which a reset of one cycle cuts 4,000 cycles into the hold while refinement holds the "
+             "pipeline; frame 1 is bit-exact.", map_base=MAP_A, check_lag=0, frame_blank=40000, **TALL)
+    c.done_slack = 30 * c.line_period + 20000
+    today(c, ENABLE=MAP_ENABLE, MAP_BASE=MAP_A)
+    c.add_scene(random_scene(c, seed))
+    c.wait_until(c.frame_start(1) - 2000)
+    c.reset(1)
+    c.configure(ENABLE=MAP_ENABLE, MAP_BASE=MAP_A)
+    c.go()
+    c.wait_until(c.frame_start(1) - 1500)
+    c.add_scene(random_scene(c, seed + 1))
+    start = int(c.simulate().output_frames()[0].deadline[10]) - c.width
+    info = c.build(outdir)
+    add_config(outdir, out_hold_start=start, out_hold_cycles=30 * c.line_period)
+    move_resets(outdir, [start + 4000])
+    return info
+
+
+# A look-ahead offer taken back by a cancel: the left eye alone sends three rows of a frame, so its
+# pairing window closes in source row 0 while the left grid unit shows an offer not taken.
+FULL = dict(width=1920, height=32, num_disp=128)
+
+
+@case("lone_eye_cancel_full")
+def lone_eye_cancel_full(seed, outdir, latency=100):
+    c = Case("lone_eye_cancel_full", f"Identity grids and the temporal bonus at 1920 x 32, read latency {latency}: "
+             "the left eye alone sends three rows of frame 0, which is cancelled when its pairing window closes "
+             "in source row 0, and frame 1 is bit-exact.", future=True, axi_rd_latency=latency, **FULL)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, enable=SEAM_CAP_ENABLE, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    lone = gsn_input.frame_beats(quantize(random_scene(c, seed).left, 8))[:3 * c.width]
+    c._append(0, [("gap", c.frame_start(0) - c.stream_time[0])] + lone)
+    c.frame_origin = c.stream_time[0] + c.line_period
+    c.add_scene(random_scene(c, seed + 1))
+    return c.build(outdir)
 
 
 # Cases whose input may be held: the refused beats are logged and held to the specification's rule.
