@@ -6,8 +6,8 @@
 // decided from their own grid rows or fallen back as underruns. Pairs
 // start once their look-ahead row has started and the census is idle. Pairs
 // whose look-ahead row lies past the frame also wait for the event of source
-// row Rc(2p) + 4, which is virtual past the frame and then counted from the
-// last row event in steps of the line period.
+// row Rc(2p) + 4, which past the frame is virtual, the frame's last row event
+// plus whole line periods.
 module gsn_top_seq #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
@@ -142,14 +142,18 @@ module gsn_top_seq #(
     end
   end
 
-  // Clamped reach of the last four rows, for the pairs past the frame
-  reg [ROW_W-1:0] tail_reach_reg[0:3];
+  // Clamped reach of the last four rows by frame tag, for the pairs past the frame
+  // The next frame's last rows may start before this frame's last pairs, so each
+  // tag keeps its own. A tag's next frame is accepted only after this one has left.
+  reg [ROW_W-1:0] tail_reach_reg[0:7];
   wire [1:0] tail_slot = rect_row_reg[1:0] - TAIL_FIRST[1:0];
   wire [ROW_W-1:0] start_row = (start_reach_reg < 0) ? {ROW_W{1'b0}} :
       (start_reach_reg > LAST_REACH) ? LAST_ROW : start_reach_reg[ROW_W-1:0];
 
   always @(posedge clk) begin
-    if (rect_go && rect_row_reg >= TAIL_FIRST) tail_reach_reg[tail_slot] <= start_row;
+    if (rect_go && rect_row_reg >= TAIL_FIRST) begin
+      tail_reach_reg[{rect_tag_reg, tail_slot}] <= start_row;
+    end
   end
 
   // Starts go out in the decision cycle, so a unit sees its start together
@@ -171,14 +175,18 @@ module gsn_top_seq #(
   reg [ROW_W-1:0] pair_need_reg;
   reg pair_virtual_reg;
   reg [ROW_W:0] tail_source_reg;
+  reg tail_known_reg;
   reg source_real_reg;
   reg source_in_reg;
-  reg [2:0] pair_steps_reg;
   reg rows_ok_reg;
 
-  reg virtual_init_reg;
-  reg [2:0] virtual_steps_reg;
+  reg [2:0] virtual_need_reg;
+  reg need_known_reg;
+  reg [TIME_W-1:0] frame_event_reg;
+  reg [TIME_W-1:0] frame_period_reg;
+  reg frame_done_reg;
   reg [TIME_W-1:0] virtual_time_reg;
+  reg time_known_reg;
   reg virtual_reached_reg;
 
   wire [ROW_W-1:0] pair_rows_done = pair_tag_reg ? rows_done1 : rows_done0;
@@ -186,47 +194,56 @@ module gsn_top_seq #(
   wire [TIME_W-1:0] pair_period = pair_tag_reg ? period1 : period0;
   wire frame_complete = (pair_rows_done == LAST_ROW + 1'b1);
 
-  wire [1:0] pair_slot = {pair_reg[0], 1'b0} - TAIL_FIRST[1:0];
+  wire [ROW_W:0] pair_row = {pair_reg, 1'b0};
+  wire [1:0] pair_slot = pair_row[1:0] - TAIL_FIRST[1:0];
   wire source_ok = source_real_reg ? source_in_reg : virtual_reached_reg;
   wire pair_go = (pair_quiet_reg == QUIET) & rows_ok_reg & census_idle_reg & pipe_en &
       (~pair_virtual_reg | source_ok);
   wire pair_frame_end = pair_go & (pair_reg == LAST_PAIR);
 
   // Look-ahead row 2p + 4 of the pair and, past the frame, the source row
-  // Rc(2p) + 4 it waits for and how far that lies past the frame. A map that
-  // shrinks the image reaches the last source row late, so its bottom pairs
-  // must not wait for virtual rows counted from the output row.
+  // Rc(2p) + 4 it waits for and how many line periods that lies past the
+  // frame. A map that shrinks the image reaches the last source row late, so
+  // its bottom pairs must not wait for virtual rows counted from the output
+  // row. With an odd H, row 2p of the last pair is the frame's last row, whose
+  // reach is written only as that row starts. Its slot is taken as unknown
+  // until then, so the pair never starts on an older frame's reach.
   always @(posedge clk) begin
-    ahead_row_reg <= {pair_reg, 1'b0} + LOOK_AHEAD;
-    tail_source_reg <= {1'b0, tail_reach_reg[pair_slot]} + LOOK_AHEAD;
+    ahead_row_reg <= pair_row + LOOK_AHEAD;
+    tail_source_reg <= {1'b0, tail_reach_reg[{pair_tag_reg, pair_slot}]} + LOOK_AHEAD;
+    tail_known_reg <= (rect_frame_reg != pair_frame_reg) | ({1'b0, rect_row_reg} > pair_row);
+
     pair_virtual_reg <= (ahead_row_reg > {1'b0, LAST_ROW});
     pair_need_reg <= (ahead_row_reg > {1'b0, LAST_ROW}) ? LAST_ROW : ahead_row_reg[ROW_W-1:0];
     source_real_reg <= (tail_source_reg <= {1'b0, LAST_ROW});
-    source_in_reg <= ({1'b0, pair_rows_done} > tail_source_reg);
-    pair_steps_reg <= tail_source_reg[2:0] - LAST_ROW[2:0];
+    source_in_reg <= tail_known_reg & ({1'b0, pair_rows_done} > tail_source_reg);
+    virtual_need_reg <= tail_source_reg[2:0] - LAST_ROW[2:0];
+    need_known_reg <= tail_known_reg;
+
     rows_ok_reg <= (rect_frame_reg != pair_frame_reg) | (rect_row_reg > pair_need_reg);
   end
 
-  // Virtual row event of the look-ahead row, E(H-1) plus whole line periods
+  // Virtual event, E(H-1) plus the 1 to 4 line periods of the need
+  // Every pair takes its own need from E(H-1), because a pair may need fewer
+  // periods than the pair before it. The frame's event, period and row count
+  // are registered first, to keep the neighbours' ports out of the adder.
+  wire [TIME_W-1:0] period_even = virtual_need_reg[2] ? frame_period_reg << 2 :
+      virtual_need_reg[1] ? frame_period_reg << 1 : {TIME_W{1'b0}};
+  wire [TIME_W-1:0] period_odd = virtual_need_reg[0] ? frame_period_reg : {TIME_W{1'b0}};
+
   always @(posedge clk) begin
-    if (!rst_n || pair_frame_end) begin
-      virtual_init_reg <= 1'b0;
-      virtual_steps_reg <= 3'd0;
-      virtual_reached_reg <= 1'b0;
-    end else begin
-      if (!virtual_init_reg) begin
-        if (pair_virtual_reg && frame_complete) begin
-          virtual_init_reg  <= 1'b1;
-          virtual_time_reg  <= pair_last_event;
-          virtual_steps_reg <= 3'd0;
-        end
-      end else if (virtual_steps_reg != pair_steps_reg) begin
-        virtual_time_reg  <= virtual_time_reg + pair_period;
-        virtual_steps_reg <= virtual_steps_reg + 1'b1;
-      end
-      virtual_reached_reg <= virtual_init_reg & (virtual_steps_reg == pair_steps_reg) &
-          ~pair_go & ~`GSN_WRAP_BEFORE(cycle, virtual_time_reg, TIME_W);
-    end
+    frame_event_reg <= pair_last_event;
+    frame_period_reg <= pair_period;
+    frame_done_reg <= frame_complete;
+
+    virtual_time_reg <= frame_event_reg + period_even + period_odd;
+    time_known_reg <= need_known_reg & frame_done_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) virtual_reached_reg <= 1'b0;
+    else virtual_reached_reg <= time_known_reg & ~pair_go &
+        ~`GSN_WRAP_BEFORE(cycle, virtual_time_reg, TIME_W);
   end
 
   always @(posedge clk) begin
