@@ -161,8 +161,9 @@ Refinement to output buffer
   one column per slot pair, and each column of row y leaves as soon as its
   vote is written. Row y + 1 follows at up to one word a cycle once row y is
   out. A frame's bottom rows are voted by tail jobs at one column a cycle
-  after its last pair, each started once ``out_row_room`` is high or the
-  next frame's first pair has come.
+  after its last pair, each started once the read-out has reached the job
+  before it, and a row that is already reserved follows the row before it
+  without an idle cycle.
   ``gsn_refine`` asserts ``refine_hold`` when its record ring or its vote
   slots are full, or when the next frame's pair would reach the lines of a
   tail job that has not finished.
@@ -521,13 +522,17 @@ The pacer sends a row on its line, one pixel every 2 cycles ending on the
 deadline, and a row that is behind its line at one pixel a cycle until it is
 back on it. So the rows of a group can leave W apart although the pairs make
 them 2W apart. The output buffer holds four rows (7,680 words at full size)
-and tells refinement through ``out_row_room`` when it can take the rest of the
-row being written and one more whole row. A tail job of refinement, which
-votes one column a cycle after the frame's last pair, starts only then, so
-the tail keeps the output's pace and only rows that are behind run fast. Once
-the next frame's first pair has come, the remaining tail jobs start without
-room, because that frame's pairs wait for the tail's lines, and their words
-wait in the vote RAM until the output buffer takes them.
+and takes a word whenever it has room for one. A tail job of refinement votes
+one column a cycle after the frame's last pair and starts once the read-out
+has emitted every job but the newest. Its votes are then done while the
+read-out hands on that newest job, about 14 cycles after the start, so the
+tail rows reach the buffer at one word a cycle without gaps and each word
+enters as a word of the row it replaces leaves. The tail keeps the output's
+pace through the buffer's ready, and at most two jobs hold vote slots, so it
+never holds the pipeline. For example, at 12 columns, with a frame at v = y + 3
+and P = 1,024 followed at once by one at P = 152, the later frame's rows leave
+W apart after the earlier frame's last row, and the buffer stays at 47 or 48
+words until the last of them (``make test ONLY=tb_tail_rows_after_slow_frame``).
 ``make test ONLY='pace_identity_p3968 pace_identity_p6666'`` runs the pacer on
 a stub datapath that follows this schedule and sees no frozen cycle. The
 ``pace_hold_*`` runs hold the output for 10 line periods. While K then brings

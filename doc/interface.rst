@@ -547,8 +547,10 @@ each, hence G(0). Refinement hands on the words of the second row of a pair
     R(y) = S(q) + PACE_FLOOR + 2W(i + 1)             for y = 2q - 6 + i, the tail rows
 
 For a map whose rows read their newest source row right to left, and so
-can't stream, R takes PACE_FLOOR + W. A row that waits for its words leaves
-as they come, so every row ends by::
+can't stream, R takes PACE_FLOOR + W. Refinement hands the tail rows on at one
+word a cycle, each word as soon as the four-row output buffer has room for it,
+so tail rows that leave W apart find their words in the buffer. A row that
+waits for its words leaves as they come, so every row ends by::
 
     leave(y) <= max(deadline(y), R(y) + 16)
 

@@ -44,7 +44,6 @@ module gsn_formal_pacer #(
   localparam [COUNT_W-1:0] HELD_MAX = BUFFER_WORDS;
 
   wire s_out_ready;
-  wire out_row_room;
   wire queue_pop;
   wire target_pop;
   wire [WORD_W-1:0] m_axis_out_tdata;
@@ -95,7 +94,6 @@ module gsn_formal_pacer #(
       .s_out_valid      (s_out_valid),
       .s_out_ready      (s_out_ready),
       .s_out_word       (s_out_word),
-      .out_row_room     (out_row_room),
       .queue_empty      (queue_empty),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_tag_reg),

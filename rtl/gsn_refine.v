@@ -6,10 +6,9 @@
 // Every pixel's record waits in a ring of 16 rows and leaves in raster order
 // as soon as its final vote is written, on a ready/valid stream that is not
 // frozen with the pipeline. The tail rows of a frame are voted after its last
-// pair, a job at a time as the output makes room for them (out_row_room).
-// When the ring or the vote slots would overflow, or the next frame would
-// reach the lines of a tail job not yet done, we ask gsn_top to freeze the
-// pipeline.
+// pair, each job once the read-out has reached the job before it. When the
+// ring or the vote slots would overflow, or the next frame would reach the
+// lines of a tail job not yet done, we ask gsn_top to freeze the pipeline.
 module gsn_refine #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -51,7 +50,6 @@ module gsn_refine #(
     output wire                        run_overflow,
     output wire                        m_out_valid,
     input  wire                        m_out_ready,
-    input  wire                        out_row_room,
     output wire [     `GSN_WORD_W-1:0] m_out_word,
     output wire [      `GSN_ROW_W-1:0] m_out_row,
     output wire [      `GSN_COL_W-1:0] m_out_col,
@@ -90,7 +88,6 @@ module gsn_refine #(
   wire                    vote_hold;
   wire [             2:0] jobs_done;
   wire [             2:0] jobs_emitted;
-  wire                    emit_job_end;
   wire [       COL_W-1:0] cols_done;
   wire                    vote_write;
   wire [     VADDR_W-1:0] vote_write_addr;
@@ -202,8 +199,6 @@ module gsn_refine #(
       .in_vote_valid  (vertical_vote_valid_reg),
       .in_vote        (vertical_vote_reg),
       .jobs_emitted   (jobs_emitted),
-      .emit_job_end   (emit_job_end),
-      .out_row_room   (out_row_room),
       .hold           (vote_hold),
       .run_overflow   (run_overflow),
       .vote_wr_en     (vote_write),
@@ -232,7 +227,6 @@ module gsn_refine #(
       .jobs_done      (jobs_done),
       .cols_done      (cols_done),
       .jobs_emitted   (jobs_emitted),
-      .emit_job_end   (emit_job_end),
       .vote_read_addr (vote_read_addr),
       .vote_read_data (vote_read_data),
       .refine_en_bank0(cfg_bank0[`GSN_CFG_REFINE_EN]),

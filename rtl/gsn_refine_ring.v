@@ -4,7 +4,8 @@
 // the ring's rows when its first pixel arrives. Rows are read in ring order at
 // up to one word per cycle, in the cycles the pipeline does not write, and
 // each column leaves as soon as the vertical pass has written its final vote,
-// which is applied on the way out.
+// which is applied on the way out. A row that is already reserved follows the
+// one before it without an idle cycle.
 module gsn_refine_ring #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -24,7 +25,6 @@ module gsn_refine_ring #(
     input  wire [                             2:0] jobs_done,
     input  wire [           $clog2(IMG_WIDTH)-1:0] cols_done,
     output wire [                             2:0] jobs_emitted,
-    output wire                                    emit_job_end,
     output wire [         $clog2(4*IMG_WIDTH)-1:0] vote_read_addr,
     input  wire [          2*$clog2(NUM_DISP)+3:0] vote_read_data,
     input  wire                                    refine_en_bank0,
@@ -124,9 +124,10 @@ module gsn_refine_ring #(
   reg                 credit_ok_reg;
   reg                 vote_ready_reg;
   reg  [   JOB_W-1:0] job_reg;
+  reg                 row_queued_reg;
 
   wire [  SLOT_W-1:0] emit_slot = emitted_reg[SLOT_W-1:0];
-  wire                emit_tag = tag_table[emit_slot];
+  wire [  SLOT_W-1:0] queued_slot = emit_slot + 1'b1;
   wire                pop = m_out_valid & m_out_ready;
   wire                job_end = row_reg[0] || (row_reg == LAST_ROW);
   wire                last_col = (next_col_reg == ROW_END);
@@ -142,7 +143,20 @@ module gsn_refine_ring #(
   assign read_addr = read_addr_reg;
   assign vote_read_addr = vote_addr_reg;
   assign jobs_emitted = job_reg;
-  assign emit_job_end = (state_reg == ST_READ) && job_end;
+
+  // Row after the one being read
+  // A row reserved a cycle ago or more has its table entry written, so the
+  // last read of a row can take it at once. One reserved later waits for the
+  // fetch cycle.
+  wire next_row = last_col & row_queued_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_queued_reg <= 1'b0;
+    end else begin
+      row_queued_reg <= occupancy > {{(COUNT_W - 2) {1'b0}}, 2'd1};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,7 +172,7 @@ module gsn_refine_ring #(
       read_addr_reg <= (read_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : read_addr_reg + 1'b1;
       if (last_col) begin
         emitted_reg <= emitted_reg + 1'b1;
-        state_reg   <= ST_FETCH;
+        state_reg   <= row_queued_reg ? ST_READ : ST_FETCH;
         if (job_end) begin
           job_reg <= job_reg + 1'b1;
         end
@@ -172,11 +186,16 @@ module gsn_refine_ring #(
   // cycle late but never early. The compares run on the column of both
   // outcomes, and the read picks one. They use the column after the one
   // being read, since the vote address register, which the column would
-  // otherwise share, drives every tile of the vote RAM.
+  // otherwise share, drives every tile of the vote RAM. The last read of a
+  // row judges column 0 of the row that follows, which belongs to the next
+  // job where this row ends one.
+  wire [JOB_W-1:0] next_job = job_reg + 1'b1;
   wire job_open = (job_reg != jobs_done);
+  wire next_job_open = (next_job != jobs_done);
   wire stay_ready = job_open || (next_col_reg <= {1'b0, cols_done});
   wire step_ready = job_open || (next_col_reg < {1'b0, cols_done});
   wire fetch_ready = job_open || (cols_done != {COL_W{1'b0}});
+  wire next_ready = (job_end ? next_job_open : job_open) || (cols_done != {COL_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -184,21 +203,26 @@ module gsn_refine_ring #(
     end else if (state_reg == ST_FETCH) begin
       vote_ready_reg <= fetch_ready;
     end else if (ram_read) begin
-      vote_ready_reg <= step_ready && !last_col;
+      vote_ready_reg <= last_col ? next_row && next_ready : step_ready;
     end else begin
       vote_ready_reg <= stay_ready;
     end
   end
 
   // The oldest row's table entry is taken in the cycle after the last read of
-  // the row before it. A new row can reuse that entry one cycle later at the
-  // earliest, because pipe_en follows hold through a register.
+  // the row before it, or with that read. A new row can reuse that entry one
+  // cycle later at the earliest, because pipe_en follows hold through a
+  // register.
+  wire [SLOT_W-1:0] load_slot = (state_reg == ST_FETCH) ? emit_slot : queued_slot;
+  wire load_tag = tag_table[load_slot];
+  wire load_row = (state_reg == ST_FETCH) || (ram_read && next_row);
+
   always @(posedge clk) begin
-    if (state_reg == ST_FETCH) begin
-      row_reg <= row_table[emit_slot];
-      tag_reg <= emit_tag;
-      refine_reg <= emit_tag ? refine_en_bank1 : refine_en_bank0;
-      offset_reg <= emit_tag ? offset_bank1 : offset_bank0;
+    if (load_row) begin
+      row_reg <= row_table[load_slot];
+      tag_reg <= load_tag;
+      refine_reg <= load_tag ? refine_en_bank1 : refine_en_bank0;
+      offset_reg <= load_tag ? offset_bank1 : offset_bank0;
       next_col_reg <= {{COL_W{1'b0}}, 1'b1};
     end else if (ram_read) begin
       next_col_reg <= next_col_reg + 1'b1;
@@ -207,13 +231,19 @@ module gsn_refine_ring #(
 
   // Vote address
   // The address register drives every tile of the vote RAM, so it is loaded
-  // from a second counter one word ahead and never reads itself.
+  // from a second counter one word ahead and never reads itself. A row that
+  // follows at once takes the next job's slot where its row ends a job.
   wire [VADDR_W-1:0] slot_base = SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, job_reg[1:0]};
+  wire [VADDR_W-1:0] next_base = SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, next_job[1:0]};
+  wire [VADDR_W-1:0] row_base = job_end ? next_base : slot_base;
 
   always @(posedge clk) begin
     if (state_reg == ST_FETCH) begin
       vote_addr_reg <= slot_base;
       vote_next_addr_reg <= slot_base + 1'b1;
+    end else if (ram_read && next_row) begin
+      vote_addr_reg <= row_base;
+      vote_next_addr_reg <= row_base + 1'b1;
     end else if (ram_read) begin
       vote_addr_reg <= vote_next_addr_reg;
       vote_next_addr_reg <= vote_next_addr_reg + 1'b1;

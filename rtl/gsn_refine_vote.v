@@ -6,9 +6,9 @@
 // and luma rows, and a job votes output rows y and y + 1 (y = A - 8) from the
 // 16 closed lines above the pair, decoded in parallel, and from the pair
 // itself, which reaches the vote uncompressed. After a frame's last pair, tail
-// jobs vote its bottom rows at one column a cycle, each starting only once the
-// output has room for its rows. The vote stages never freeze, so a tail keeps
-// going while the pipeline waits for it.
+// jobs vote its bottom rows at one column a cycle, each starting once the
+// read-out has reached the job before it. The vote stages never freeze, so a
+// tail keeps going while the pipeline waits for it.
 module gsn_refine_vote #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -31,8 +31,6 @@ module gsn_refine_vote #(
     input  wire                           in_vote_valid,
     input  wire [   $clog2(NUM_DISP)-1:0] in_vote,
     input  wire [                    2:0] jobs_emitted,
-    input  wire                           emit_job_end,
-    input  wire                           out_row_room,
     output wire                           hold,
     output wire                           run_overflow,
     output wire                           vote_wr_en,
@@ -176,34 +174,22 @@ module gsn_refine_vote #(
   end
 
   // Tail jobs
-  // A job takes one column a cycle, and starts once the output has room for
-  // the row being written and one more, and the rows refine already holds are
-  // down to the last row of the newest job. The output then takes each tail
-  // row in turn, so the tail keeps the output's pace and holds no more rows
-  // than a job in the middle of a frame.
+  // A job takes one column a cycle and starts once the read-out has emitted
+  // every job but the newest. Its votes are then done while the read-out
+  // hands on the newest job, so rows reach the output buffer back to back
+  // and each enters as the row it replaces leaves. At most two jobs hold vote
+  // slots, so the tail never holds the pipeline on them, and the output
+  // buffer's ready paces the read-out.
   reg tail_active_reg;
   reg [COL_W-1:0] tail_col_reg;
   reg [ROW_W-1:0] tail_top_reg;
   reg [PAIR_W-1:0] tail_pair_reg;
   reg tail_tag_reg;
-  reg room_reg;
   reg tail_start_ok_reg;
   reg [JOB_W-1:0] jobs_started_reg;
-  reg next_frame_reg;
-
-  // Once the next frame's first pair has come, its pairs wait for the tail's
-  // lines, so the remaining tail jobs start without output room and their
-  // words wait in the vote RAM until the output takes them. Waiting for room
-  // there would hold the pipeline with the output ready.
-  always @(posedge clk) begin
-    if (!rst_n) next_frame_reg <= 1'b0;
-    else if (frame_end) next_frame_reg <= 1'b0;
-    else if (event_valid && event_first && event_tag != tail_tag_reg && tail_active_reg) next_frame_reg <= 1'b1;
-  end
 
   wire [JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
-  wire              jobs_clear = (jobs_waiting == {JOB_W{1'b0}}) ||
-      (jobs_waiting == {{(JOB_W - 1) {1'b0}}, 1'b1} && emit_job_end);
+  wire newest_job_reached = jobs_waiting <= {{(JOB_W - 1) {1'b0}}, 1'b1};
   wire tail_begin = tail_col_reg == {COL_W{1'b0}};
   wire tail_step = tail_active_reg & (~tail_begin | tail_start_ok_reg);
   wire tail_row_end = tail_step & (tail_col_reg == LAST_COL);
@@ -211,11 +197,9 @@ module gsn_refine_vote #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      room_reg          <= 1'b0;
       tail_start_ok_reg <= 1'b0;
     end else begin
-      room_reg          <= out_row_room;
-      tail_start_ok_reg <= (room_reg | next_frame_reg) & jobs_clear & ~tail_step;
+      tail_start_ok_reg <= newest_job_reached & ~tail_step;
     end
   end
 

@@ -964,7 +964,6 @@ module gsn_top #(
   wire out_valid;
   wire out_ready;
   wire [WORD_W-1:0] out_word;
-  wire out_row_room;
   // The buffer fills in raster order, so the position of a word is counted in
   // the pacer and the checker compares it with these.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1002,7 +1001,6 @@ module gsn_top #(
       .run_overflow(run_overflow),
       .m_out_valid (out_valid),
       .m_out_ready (out_ready),
-      .out_row_room(out_row_room),
       .m_out_word  (out_word),
       .m_out_row   (out_row),
       .m_out_col   (out_col),
@@ -1073,7 +1071,6 @@ module gsn_top #(
       .s_out_valid      (out_valid & unit_rst_n_reg[RESET_REFINE]),
       .s_out_ready      (out_ready),
       .s_out_word       (out_word),
-      .out_row_room     (out_row_room),
       .queue_empty      (queue_empty | ~unit_rst_n_reg[RESET_QUEUE]),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_data[QUEUE_W-1]),

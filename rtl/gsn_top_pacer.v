@@ -18,7 +18,6 @@ module gsn_top_pacer #(
     input                    s_out_valid,
     output                   s_out_ready,
     input  [`GSN_WORD_W-1:0] s_out_word,
-    output                   out_row_room,
 
     input                          queue_empty,
     output                         queue_pop,
@@ -58,8 +57,6 @@ module gsn_top_pacer #(
   localparam COUNT_W = $clog2(BUFFER_WORDS + 1);
   localparam [ADDR_W-1:0] LAST_ADDR = BUFFER_WORDS - 1;
   localparam [COUNT_W-1:0] FULL_COUNT = BUFFER_WORDS;
-  localparam [COUNT_W-1:0] ROOM_LIMIT = BUFFER_WORDS - IMG_WIDTH;
-  localparam [COUNT_W-1:0] ROW_WORDS = IMG_WIDTH;
   localparam [COL_W-1:0] LAST_COL = IMG_WIDTH - 1;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
 
@@ -90,9 +87,6 @@ module gsn_top_pacer #(
   reg [COUNT_W-1:0] stored_reg;
   reg write_reg;
   reg [WORD_W-1:0] write_word_reg;
-  reg [COL_W-1:0] fill_col_reg;
-  reg [COUNT_W-1:0] to_come_reg;
-  reg room_reg;
 
   // Words read or in the skid buffer
   reg [SKID_W:0] skid_used_reg;
@@ -110,8 +104,7 @@ module gsn_top_pacer #(
   wire read_word = rst_n & (skid_used_reg != SKID_FULL) & (stored_reg != {COUNT_W{1'b0}});
   wire [WORD_W-1:0] buffer_word;
 
-  assign s_out_ready  = rst_n & (count_reg != FULL_COUNT);
-  assign out_row_room = room_reg;
+  assign s_out_ready = rst_n & (count_reg != FULL_COUNT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,9 +115,6 @@ module gsn_top_pacer #(
       count_reg    <= {COUNT_W{1'b0}};
       stored_reg   <= {COUNT_W{1'b0}};
       write_reg    <= 1'b0;
-      fill_col_reg <= {COL_W{1'b0}};
-      to_come_reg  <= {COUNT_W{1'b0}};
-      room_reg     <= 1'b0;
     end else begin
       write_reg <= fill;
       if (write_reg) begin
@@ -138,15 +128,6 @@ module gsn_top_pacer #(
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, fill} - {{(COUNT_W - 1) {1'b0}}, handshake};
       stored_reg <= stored_reg + {{(COUNT_W - 1) {1'b0}}, write_reg} -
           {{(COUNT_W - 1) {1'b0}}, read_word};
-
-      // Words still to come of the row being filled
-      if (fill) begin
-        fill_col_reg <= (fill_col_reg == LAST_COL) ? {COL_W{1'b0}} : fill_col_reg + 1'b1;
-        to_come_reg  <= (fill_col_reg == {COL_W{1'b0}}) ? ROW_WORDS - 1'b1 : to_come_reg - 1'b1;
-      end
-
-      // Room for the rest of that row and one whole row more, a cycle late
-      room_reg <= ({1'b0, count_reg} + {1'b0, to_come_reg} <= {1'b0, ROOM_LIMIT});
     end
     if (fill) write_word_reg <= s_out_word;
   end

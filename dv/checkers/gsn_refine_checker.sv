@@ -290,8 +290,6 @@ module gsn_refine_vote_checker #(
     input logic                         frame_end,
     input logic                         job_tail,
     input logic [$clog2(IMG_WIDTH)-1:0] job_col,
-    input logic                         out_row_room,
-    input logic                         next_frame_reg,
     input logic [            LINES-1:0] enc_tick,
     input logic [            LINES-1:0] dec_tick,
     input logic [                  2:0] jobs_waiting
@@ -330,13 +328,12 @@ module gsn_refine_vote_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pipe_en |-> (enc_tick & dec_tick) == '0)
   else $error("gsn_refine %m: lines %b written and decoded at once", enc_tick & dec_tick);
 
-  // A tail job starts only when the output has had room for it, or once the
-  // next frame's first pair has come. Both are taken through a register and
-  // judged a cycle later.
-  a_tail_room :
+  // A tail job starts only once the read-out has reached the newest job, so
+  // the tail holds at most two vote slots
+  a_tail_start :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      job_tail && job_col == '0 |-> $past(out_row_room, 2) || $past(next_frame_reg, 1))
-  else $error("gsn_refine %m: tail job started without output room");
+      job_tail && job_col == '0 |-> jobs_waiting <= 3'd1)
+  else $error("gsn_refine %m: tail job started with %0d jobs waiting", jobs_waiting);
 
   // The next frame's pair k writes the lines of tail jobs 1 to k, so its first
   // event must follow their last decoded column
@@ -400,8 +397,6 @@ bind gsn_refine_vote gsn_refine_vote_checker #(
     .frame_end   (frame_end),
     .job_tail    (job_tail),
     .job_col     (job_col),
-    .out_row_room(out_row_room),
-    .next_frame_reg(next_frame_reg),
     .enc_tick    (enc_tick),
     .dec_tick    (dec_tick),
     .jobs_waiting(jobs_waiting)

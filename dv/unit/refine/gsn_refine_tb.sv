@@ -26,7 +26,7 @@ module gsn_refine_tb #(
   int    hold_delay;
   int    min_hold;
   int    max_cycles;
-  int    room_mode;
+  int    withhold_mode;
   int    max_hold;
   int    tail_max;
 
@@ -74,7 +74,8 @@ module gsn_refine_tb #(
   logic                  run_overflow;
   logic                  m_out_valid;
   logic                  m_out_ready;
-  logic                  out_row_room;
+  logic                  ready_pick;
+  logic                  out_open;
   logic [          31:0] m_out_word;
   logic [          11:0] m_out_row;
   logic [          11:0] m_out_col;
@@ -114,7 +115,6 @@ module gsn_refine_tb #(
       .run_overflow(run_overflow),
       .m_out_valid (m_out_valid),
       .m_out_ready (m_out_ready),
-      .out_row_room(out_row_room),
       .m_out_word  (m_out_word),
       .m_out_row   (m_out_row),
       .m_out_col   (m_out_col),
@@ -300,20 +300,20 @@ module gsn_refine_tb #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_out_ready <= 1'b0;
+      ready_pick <= 1'b0;
       stall_left <= 0;
       run_left <= 0;
     end else begin
       case (ready_mode)
-        0: m_out_ready <= 1'b1;
-        1: m_out_ready <= pick(100) < 60;
+        0: ready_pick <= 1'b1;
+        1: ready_pick <= pick(100) < 60;
         default: begin
           // Long stalls fill the ring and force a hold
           if (stall_left > 0) begin
-            m_out_ready <= 1'b0;
-            stall_left  <= stall_left - 1;
+            ready_pick <= 1'b0;
+            stall_left <= stall_left - 1;
           end else if (run_left > 0) begin
-            m_out_ready <= pick(100) < 80;
+            ready_pick <= pick(100) < 80;
             run_left <= run_left - 1;
           end else begin
             stall_left <= 500 + pick(3000);
@@ -324,38 +324,41 @@ module gsn_refine_tb #(
     end
   end
 
-  // Output room for tail rows, as the pacer gives it: always, in random
-  // stretches, or withheld for a long while from each frame's last row on
-  int room_left;
+  // Output withheld on top of the ready pattern: never, in random stretches,
+  // or for a long while from each frame's last row on, so the tail waits on
+  // the read-out
+  int withhold_left;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_row_room <= 1'b0;
-      room_left <= 0;
+      out_open <= 1'b0;
+      withhold_left <= 0;
     end else begin
-      case (room_mode)
-        0: out_row_room <= 1'b1;
+      case (withhold_mode)
+        0: out_open <= 1'b1;
         1: begin
-          if (room_left > 0) begin
-            room_left <= room_left - 1;
+          if (withhold_left > 0) begin
+            withhold_left <= withhold_left - 1;
           end else begin
-            out_row_room <= !out_row_room;
-            room_left <= 1 + pick(out_row_room ? 400 : 100);
+            out_open <= !out_open;
+            withhold_left <= 1 + pick(out_open ? 400 : 100);
           end
         end
         default: begin
           if (pipe_en && s_strobe && s_valid && s_first && int'(s_row) == IMG_HEIGHT - 1) begin
-            out_row_room <= 1'b0;
-            room_left <= 1000 + pick(4000);
-          end else if (room_left > 0) begin
-            room_left <= room_left - 1;
+            out_open <= 1'b0;
+            withhold_left <= 1000 + pick(4000);
+          end else if (withhold_left > 0) begin
+            withhold_left <= withhold_left - 1;
           end else begin
-            out_row_room <= 1'b1;
+            out_open <= 1'b1;
           end
         end
       endcase
     end
   end
+
+  assign m_out_ready = ready_pick & out_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -400,7 +403,7 @@ module gsn_refine_tb #(
         // Tail: the frame's last word against its last input pixel. Only the
         // last frame has no next frame writing the ring meanwhile, which
         // leaves the ring's port every other cycle for the output.
-        if (out_index == PIXELS - 1 && ready_mode == 0 && room_mode == 0) begin
+        if (out_index == PIXELS - 1 && ready_mode == 0 && withhold_mode == 0) begin
           automatic int tail = cycle - in_time[frames_out][IMG_HEIGHT-1];
           tail_min <= (tail < tail_min) ? tail : tail_min;
           tail_worst <= (tail > tail_worst) ? tail : tail_worst;
@@ -435,7 +438,7 @@ module gsn_refine_tb #(
     if (!$value$plusargs("hold_delay=%d", hold_delay)) hold_delay = 1;
     if (!$value$plusargs("min_hold=%d", min_hold)) min_hold = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
-    if (!$value$plusargs("room=%d", room_mode)) room_mode = 0;
+    if (!$value$plusargs("withhold=%d", withhold_mode)) withhold_mode = 0;
     if (!$value$plusargs("max_hold=%d", max_hold)) max_hold = -1;
     if (!$value$plusargs("tail_max=%d", tail_max)) tail_max = 0;
     rand_state = 32'h9E37_79B9 ^ seed;
@@ -498,7 +501,7 @@ module gsn_refine_tb #(
     $display("PASS %0d frames of %0dx%0d, %0d cycles, hold %0d cycles, %0d run overflows%s%s",
              frames, IMG_WIDTH, IMG_HEIGHT, cycle, hold_cycles, overflows, ready_mode == 0 ?
              $sformatf(", row end after row y + 8 ends %0d to %0d cycles", lag_min, lag_max) : "",
-             ready_mode == 0 && room_mode == 0 ? $sformatf(
+             ready_mode == 0 && withhold_mode == 0 ? $sformatf(
              ", last word after last pixel %0d to %0d cycles, %0d in the last frame", tail_min,
              tail_worst, tail_last) : "");
     $finish;

@@ -33,16 +33,16 @@ REFINE_w640_h12 := 640 12 32 3 16 0 1
 # Runs: output ready (always, random, long stalls), bubble slot pairs between
 # pairs, random freezes in percent, cycles from hold to the freeze, rows sent
 # back to back in each stream (so the next frame arrives during the tail), and
-# output room for tail rows (always, random stretches, withheld for a while
+# the output withheld on top of that (never, random stretches, for a while
 # from each frame's last row on)
-REFINE_RUNS := smooth random stall stall1 packed tail_room tail_busy tail_packed
+REFINE_RUNS := smooth random stall stall1 packed tail_withheld tail_busy tail_packed
 REFINE_smooth := +ready=0 +gap=0
 REFINE_random := +ready=1 +gap=3 +freeze=10
 REFINE_stall := +ready=2 +gap=1 +hold_delay=2
 REFINE_stall1 := +ready=2 +gap=0 +hold_delay=1 +freeze=5
 REFINE_packed := +ready=2 +gap=0 +pack=1 +hold_delay=2
-REFINE_tail_room := +ready=0 +gap=0 +pack=1 +room=2 +hold_delay=2
-REFINE_tail_busy := +ready=1 +gap=0 +pack=1 +room=1 +freeze=5
+REFINE_tail_withheld := +ready=0 +gap=0 +pack=1 +withhold=2 +hold_delay=2
+REFINE_tail_busy := +ready=1 +gap=0 +pack=1 +withhold=1 +freeze=5
 REFINE_tail_packed := +ready=0 +gap=0 +pack=1
 
 # With the output always ready, a frame's last word must leave within the

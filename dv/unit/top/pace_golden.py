@@ -72,8 +72,8 @@ class Datapath:
     once the event of source row Rc(2p) + 4 has passed) and issue 4W apart. A
     word of row y is voted once row y + 8 has passed its column, and the last
     eight rows are voted by tail jobs of two rows after the last pair, at
-    TAIL_CYCLES a column, each started only when the output buffer has room
-    (the testbench holds the job back until then)."""
+    TAIL_CYCLES a column, each started only once the output buffer has begun
+    taking the job before it (the testbench holds the job back until then)."""
 
     def __init__(self, width, height, rect_cycles):
         self.width = width

@@ -138,7 +138,6 @@ module tb_gsn_top_pace;
   // Pacer
   logic out_valid = 1'b0;
   logic out_ready;
-  logic out_row_room;
   logic [31:0] out_word = '0;
   logic [31:0] tdata;
   logic tvalid, tuser, tlast;
@@ -158,7 +157,6 @@ module tb_gsn_top_pace;
       .s_out_valid      (out_valid),
       .s_out_ready      (out_ready),
       .s_out_word       (out_word),
-      .out_row_room     (out_row_room),
       .queue_empty      (queue_empty),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_data[QUEUE_W-1]),
@@ -195,7 +193,7 @@ module tb_gsn_top_pace;
   int sched_when[$], sched_kind[$], sched_tag[$], sched_row[$], sched_reach[$];
   int ahead_when[$], ahead_tag_list[$], ahead_row_list[$], ahead_reach_list[$];
   int word_tag[$], word_row[$], word_first[$], word_step[$], word_reserve[$];
-  int word_job[$], word_gate[$];
+  int word_job[$], word_gate[$], word_shift[$], job_rows[$];
 
   task automatic load_stimulus();
     int file, when, kind, tag, row, reach, first, step, reserve, job, gate;
@@ -230,8 +228,10 @@ module tb_gsn_top_pace;
       if ($fscanf(file, "%d %d %d %d %d %d %d", tag, row, first, step, reserve, job, gate) != 7)
         $fatal(1, "bad word line");
       if (tag < 0) break;
+      if (gate == 1) job_rows.push_back(word_job.size());
       word_job.push_back(job);
       word_gate.push_back(gate);
+      word_shift.push_back(0);
       word_tag.push_back(tag);
       word_row.push_back(row);
       word_first.push_back(first);
@@ -316,9 +316,10 @@ module tb_gsn_top_pace;
   // its last word is in the buffer, and gsn_refine freezes the pipeline when
   // more than RING_ROWS rows are held. Cycles in which a word waits on the
   // buffer are counted as well, but only the freeze fails the test. A tail
-  // job of two rows starts no earlier than its cycle and only while
-  // out_row_room is high, as gsn_refine starts it, and every later tail job
-  // of the frame is held back as long.
+  // job of two rows starts no earlier than its cycle and only once the
+  // buffer has begun taking the job before it, as gsn_refine starts it once
+  // its read-out has reached that job, and every later tail job of the frame
+  // is held back as long.
   localparam int RING_ROWS = 16;
 
   int waits = 0;
@@ -331,18 +332,19 @@ module tb_gsn_top_pace;
   int reserved = 0;
   int tail_shift = 0;
   int tail_frame = -1;
+  int job_next = 0;
   int job_started = -1;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      int index, col, held, shift;
+      int index, col, held;
       index = word_index;
       col = word_col;
       if (out_valid && !out_ready && out_tready) waits++;
       if (out_valid && out_ready) begin
         if (col == W - 1) begin
           if (word_gate[index] != 0)
-            $fdisplay(log_file, "shift %0d %0d %0d", index / H, word_row[index], tail_shift);
+            $fdisplay(log_file, "shift %0d %0d %0d", index / H, word_row[index], word_shift[index]);
           col = 0;
           index++;
         end else begin
@@ -351,23 +353,33 @@ module tb_gsn_top_pace;
       end
       word_index <= index;
       word_col <= col;
-      if (index < word_tag.size()) begin
-        shift = 0;
-        if (word_gate[index] != 0) begin
-          if (tail_frame != index / H) begin
-            tail_frame = index / H;
-            tail_shift = 0;
-          end
-          if (word_gate[index] == 1 && job_started != index && col == 0) begin
-            if (word_job[index] + tail_shift <= int'(cycle) + 1) begin
-              if (out_row_room) job_started = index;
-              else tail_shift++;
-            end
-          end
-          shift = tail_shift;
+
+      // Next tail job
+      if (job_next < job_rows.size()) begin
+        int first;
+        first = job_rows[job_next];
+        if (tail_frame != first / H) begin
+          tail_frame = first / H;
+          tail_shift = 0;
         end
-        out_valid <= (word_gate[index] != 1 || job_started == index || col != 0) &&
-            word_first[index] + shift + word_step[index] * col <= int'(cycle) + 1;
+        if (word_job[first] + tail_shift <= int'(cycle) + 1) begin
+          if (index >= first - 2) begin
+            word_shift[first] = tail_shift;
+            if (first + 1 < word_shift.size()) word_shift[first+1] = tail_shift;
+            job_started = first;
+            job_next++;
+          end else begin
+            tail_shift++;
+          end
+        end
+      end
+
+      if (index < word_tag.size()) begin
+        logic started;
+        started = word_gate[index] == 0 ||
+            (word_gate[index] == 1 ? index : index - 1) <= job_started;
+        out_valid <= started &&
+            word_first[index] + word_shift[index] + word_step[index] * col <= int'(cycle) + 1;
         out_word <= word_of(word_tag[index], word_row[index], col);
       end else begin
         out_valid <= 1'b0;
