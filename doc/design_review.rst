@@ -398,10 +398,10 @@ K6   At the 60 fps seam (P = 6,666, 800 cycles of     Medium   After a late row 
      blanking) row 4 of a v = y - 4 frame left at L +          cycles a row (term K of the deadline)              2,134, back at L by row 38) and
      2,134 and row 5, capped at L, dropped by 2,134                                                               ``tb_seam_p6666_future`` (1920 x 72, every
                                                                                                                   row on the model's deadline)
-K7   With the identity map the fast tail voted rows H Medium   A tail job starts only when the output buffer has  ``refine_*_tail_room``, ``_tail_busy``,
-     - 8 to H - 1 long before the output took them,            room for its row (``out_row_room``)                ``_tail_packed``, ``pace_identity_p3968``,
-     so the pipeline froze with the output ready                                                                  ``pace_identity_p6666`` (no frozen cycle),
-                                                                                                                  ``tb_lag_back_to_back``,
+K7   With the identity map the fast tail voted rows H Medium   A tail job starts only once the read-out has       ``refine_*_tail_withheld``, ``_tail_busy``,
+     - 8 to H - 1 long before the output took them,            reached the job before it, so the tail holds at    ``_tail_packed``, ``pace_identity_p3968``,
+     so the pipeline froze with the output ready               most two vote slots, and its words enter the       ``pace_identity_p6666`` (no frozen cycle),
+                                                               output buffer through the buffer's ready           ``tb_lag_back_to_back``,
                                                                                                                   ``tb_lag_back_to_back_slow``, the
                                                                                                                   checker's ``a_no_freeze_output_ready``
 K8   Steps of two at rows 604, 608 and 612 put the    Medium   The envelope bounds the cone, (Rc(y + 12) -        ``pace_crowd`` (row 600 on its floor),
