@@ -931,3 +931,42 @@ most 2, 2 and 13 reads open. ``make test ONLY='dma_seam dma_seam_backpressure'``
 brought both eyes' first two grid rows back within 2,457 cycles with no word
 late. ``tb_read_cap_end_after_cancel`` now checks that each grid reaches its 2
 reads after a cancelled frame, since the cap no longer ends.
+
+Findings at 12 x 8 and in the bound checkers
+--------------------------------------------
+
+These faults were found by running cases at the proof size and by resets of
+one cycle in mid-traffic. The cases were written from the specification and
+run on the design before and after each fix.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+B1   Left grid rolled 0.013 rad, lines at one pixel   High     The sampler waits for the larger of u0 | 2 and     ``tb_rect_wait_slow_line``,
+     every 6 cycles or paused after column 6: sample           (u0 + 1) | 2, and a streaming row begins its walk  ``tb_rect_wait_line_pause``,
+     (5, 0) read the word of columns 5 and 7 of row 1          once every column up to its lead is held           ``rect_pair_slow_pixels``,
+     before column 7 arrived (``a_read_written``,                                                                 ``rect_pair_paused_line``,
+     luma8 one step off)                                                                                          ``rect_grid_first_word``
+B2   Frames back to back at 8 rows: the last pairs    High     Tail reaches are kept per frame tag, and each      ``tb_pair_tail_seam_down4``,
+     read the next frame's tail reaches, and a pair            pair compares E(H - 1) plus its own need of 1 to   ``tb_pair_tail_seam_slow``,
+     needing fewer line periods than the one before            4 line periods with the cycle, so no counter       ``tb_pair_flip_first_frame``,
+     ran the step counter through its wrap. Row 0              remains                                            ``tb_pace_stress_proof_10``, ``_24``
+     ended up to 1,324 cycles after its deadline
+B3   A frame at v = y + 3 and P = 1,024, then one at  Medium   Partly fixed. Tail jobs start once the read-out    ``tb_tail_rows_after_slow_frame``;
+     P = 152: rows that follow the row before by W             has reached the job before, and tail rows enter    ``tb_pace_stress_proof_7`` and ``_22``
+     found their tail words late, row 6 ended 2                the output buffer at one word a cycle through its  fail (Known issues)
+     cycles after its deadline                                 ready. Rows W apart in two stress seeds still end
+                                                               1 to 5 cycles late
+B4   A reset of one cycle near row 0's first output   Low      The checkers take refinement's words and the read  ``tb_reset_near_first_slot``,
+     slot, while reads are asked for, or during the            requests as the pacer and the DMA see them,        ``tb_reset_after_start``,
+     input rows: the fill, arbiter and busy checkers           ``a_busy_pending`` judges only a fall out of       ``tb_reset_in_rows``,
+     fired on the late units' words of the cycle               reset, and the freeze check masks the hold with    ``tb_reset_in_output_hold``
+     before their own reset                                    refinement's reset. The RTL was right
+B5   One eye sends three rows and the other none: a   Low      ``a_ahead_held`` allows the offer to be withdrawn  ``tb_lone_eye_cancel_full``
+     look-ahead offer withdrawn in the cancel cycle            in the cancel cycle. The RTL was right
+     fired ``a_ahead_held``
+B6   Unit borders gave each neighbour 30% of the      Medium   Open. Budgets split at each pin from the flat      ``make pnr`` (not rerun on this tree)
+     period, so two units could take 140% on one               synthesis and a unit for the glue of ``gsn_top``
+     path, and the glue of ``gsn_top`` was laid                were built but have not landed (Known issues)
+     out in no unit
+==== ================================================ ======== ================================================== ==========================================

@@ -120,13 +120,15 @@ those of synthesis, layout, equivalence and the gate-level runs, which name
 their own targets. The release tests of `make test-long` state no figure
 there, and `dv/release_tests.mk` gives the reason each of them is left out.
 
-The last run of `.ci/run` on a clean clone of this tree, with an empty HOME,
-was made on six of the machine's eight cores (`taskset`) while other work
-shared them, and passed in 36 minutes: 31 s of lint, 1,524 s of `make test
-COVERAGE=1` (335 tests passed, none failed, 7,861 s of user and system time
-in builds and tests), 8 s of `make coverage`, 51 s of `make quality-model`,
-2 s of `make elab`, 159 s of `make formal` (26 tasks, six at a time) and
-370 s of `make mutants`. After it only documents, two test texts, the make rule of the multi-run tests and the coverage exclusions changed, the make rule checked by `make -n` and one test run. The coverage row below comes from `make test COVERAGE=1` (335 passed, none failed) and `make coverage` on this tree, run after the exclusions changed.
+The last run of `.ci/run` on a clean clone of this tree, with an empty HOME
+and all eight cores, ran for 33 minutes: 14 s of lint, 1,224 s of `make test
+COVERAGE=1` (352 tests passed and 2 failed, 8,636 s of user and system time in
+builds and tests), 13 s of `make coverage`, 96 s of `make quality-model`, 3 s
+of `make elab`, 233 s of `make formal` and 390 s of `make mutants`. The two
+failures were `tb_pace_stress_proof_7` and `tb_pace_stress_proof_22`, which
+were then listed in `dv/known_issues.mk` (Known issues). With that list the
+two ran again and failed as listed, and the rest of the test step was not run
+again.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), with the two
 cores to itself, passed in 92 minutes on a tree that differs from this one in
@@ -204,7 +206,7 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | Equivalence of the routed netlists with the RTL | proven | all 16 units proven against the RTL they were laid out from, which for the pacer, the DMA and the cost unit is the RTL before this release's changes (Known issues) | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in about 10 minutes with eight threads while a CI run shared the machine | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,512 of 3,519) and 99.7% of branches (1,900 of 1,906) over 209 runs (7 runs that stopped early left no data), every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,508 of 3,515) and 99.7% of branches (1,902 of 1,908) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 159 s of wall time, six tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 370 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
 
@@ -224,6 +226,8 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
+| Rows W apart at 12 x 8 | Late-row bound missed | In the pace stress at 12 x 8 (eight frames a run, shifted or flipped maps, line periods 152 to 628), rows that follow the row before by W end 1 to 5 cycles after their deadlines in frame 1 of seed 7 and frame 4 of seed 22, although their words were ready about 4,000 cycles before (`tb_pace_stress_proof_7`, `tb_pace_stress_proof_22`). Tail rows now enter the output buffer at one word a cycle, which took `tb_tail_rows_after_slow_frame` onto its deadlines, but not these rows. Every word is exact. The other 20 seeds are release tests and were not run on this tree |
+| Unit borders and layouts | Not done | The unit synthesis and layouts give each neighbour 30% of the period on every port, so two neighbours can take more than the period on one path across their border, and the glue written in `gsn_top` itself is laid out in no unit. Budgets split at each pin from the flat synthesis and a unit for the glue were built but have not landed. No unit was laid out again on this tree, so the layout rows describe the earlier RTL, before the rectifier, sequencer, refinement and pacer changes of this tree, and `make synth` and `make gate-reset` were not rerun either |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
