@@ -55,7 +55,8 @@ review with the test that covers each finding is in
   row buffers with a budget of W/8 runs a row and its overflow rule, and each
   column handed to the output as soon as its vote is done. After a frame's
   last pair the tail rows are voted at one column a cycle, each tail job
-  starting once the output buffer has room for its row.
+  starting once the read-out has reached the job before it, and are handed to
+  the output buffer at one word a cycle.
 - The output pacer. Each row's deadline is the latest schedule with lag at
   most `L = 12P + PACE_CONST`, rows at least W apart, at most 64 cycles of lag
   change where the reach advances by one (with ramps ahead of a group of rows
