@@ -610,7 +610,7 @@ C2   With the identity map every row after row 0 of a Medium   Fixed in the pace
      padded row 23 of a short frame (its E shared              row's last pixel leaves, the first lead is chosen  a_engine_late_first_wait in every
      with row 22) waiting four cycles for the pacer's          from the cycle count against those points, or from top-level test, ``engine:deadline`` (make
      K                                                         the stored end where that row ended before the     formal), ``pacer:drain`` and its four
-                                                               entry was derived, and the same test can offer the layers (make formal)    
+                                                               entry was derived, and the same test can offer the layers (make formal)
                                                                first pixel in that cycle. The twin
                                                                a_engine_late_first_wait is on in every top-level
                                                                test and allows two cycles, or three where the
@@ -618,9 +618,10 @@ C2   With the identity map every row after row 0 of a Medium   Fixed in the pace
                                                                23 now leaves W after row 22
 C3   The drain-time proof of the pacer, restated for  Medium   Its invariants were restated to close in one step  ``pacer:drain_entry``, ``drain_words``,
      the five-rule deadline, ends undecided after 900          (words counted without the write register, the     ``drain_lead``, ``drain_wait`` and
-     s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal``, all     
-                                                               against its bound) and split into five layered     proven, 218 s of processor time
-                                                               tasks, each assuming only the layers below it (C19)
+     s of k-induction with either solver                       skid buffer from the floor on, the row's lead      ``drain`` in ``make formal``, all proven,
+                                                               against its bound) and split into five layered     218 s of processor time
+                                                               tasks, each assuming only the layers below it
+                                                               (C19)
 C4   The target entry and the reach-queue entry are   Low      None needed in RTL, now proven                     ``engine:ports`` and
      popped together and never compared in the RTL                                                                ``a_engine_target_row``
 C5   ``m_axis_out_tuser`` came from an unreset        Low      ``tuser`` is gated by ``tvalid`` in the pacer      ``make gate-reset`` (failed on the RTL
