@@ -35,6 +35,7 @@ gsn_top.v
 gsn_top_accept.v
 gsn_top_events.v
 gsn_top_framer.v
+gsn_top_glue.v
 gsn_top_pacer.v
 gsn_top_queue.v
 gsn_top_seq.v

@@ -4,7 +4,9 @@
 // frames for the rectifiers, and the sequencer starts rectified rows and
 // census pairs as the source rows arrive. The chain from the rectifiers' read
 // side to gsn_refine runs under pipe_en, and the pacer sends each output row
-// on its deadline from a buffer of a few rows behind gsn_refine.
+// on its deadline from a buffer of a few rows behind gsn_refine. Every gate
+// and register between the units sits in gsn_top_glue, so that this level
+// holds only instances and the nets between them.
 module gsn_top #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -104,44 +106,29 @@ module gsn_top #(
   localparam TARGET_W = 1 + ROW_W + 2 * TIME_W;
   localparam LATE_W = 1 + 2 * TIME_W;
 
-  // Reset distribution
-  // The register file, the acceptance unit and the framers take rst_n as it
-  // comes, because the APB and stream ports must work in the first cycle
-  // after reset, and so does the DMA, whose rready must be high then. The
-  // pacer takes it as it comes too, so that the output port and the frame
-  // ends keep their timing. Every other unit takes it through a register of
-  // its own, so it enters and leaves reset one cycle later and its reset tree
-  // starts at a clock edge. The registers are kept, because synthesis would
-  // join equal registers into one.
-  localparam RESET_EVENTS = 0;
-  localparam RESET_SEQ = 1;
-  localparam RESET_QUEUE = 2;
-  localparam RESET_TARGET = 3;
-  localparam RESET_RECT_L = 4;
-  localparam RESET_RECT_R = 5;
-  localparam RESET_CENSUS = 6;
-  localparam RESET_COST = 7;
-  localparam RESET_AGG = 8;
-  localparam RESET_SELECT = 9;
-  localparam RESET_LRC = 10;
-  localparam RESET_REFINE = 11;
-  localparam RESET_COPIES = 12;
-
-  (* keep *) reg [RESET_COPIES-1:0] unit_rst_n_reg;
-
-  always @(posedge clk) begin
-    unit_rst_n_reg <= {RESET_COPIES{rst_n}};
-  end
-
-  // A reset of one cycle leaves the late units, in the first cycle after it,
-  // with the state of the cycle before, so what they hand to the units on
-  // rst_n is held off until their own reset has ended: read requests to the
-  // DMA, words and rows to the pacer, and error events.
-  wire [`GSN_RD_CLIENTS-1:0] rd_req_live;
-
-  assign rd_req_live[`GSN_RD_GRID_L] = unit_rst_n_reg[RESET_RECT_L];
-  assign rd_req_live[`GSN_RD_GRID_R] = unit_rst_n_reg[RESET_RECT_R];
-  assign rd_req_live[`GSN_RD_PREV] = unit_rst_n_reg[RESET_COST];
+  // Unit resets and pipeline enables, from the glue
+  wire events_rst_n;
+  wire seq_rst_n;
+  wire queue_rst_n;
+  wire target_rst_n;
+  wire rect_left_rst_n;
+  wire rect_right_rst_n;
+  wire census_rst_n;
+  wire cost_rst_n;
+  wire agg_rst_n;
+  wire select_rst_n;
+  wire lrc_rst_n;
+  wire refine_rst_n;
+  wire rect_left_pipe_en;
+  wire rect_right_pipe_en;
+  wire census_pipe_en;
+  wire cost_pipe_en;
+  wire agg_pipe_en;
+  wire select_pipe_en;
+  wire lrc_pipe_en;
+  wire refine_pipe_en;
+  wire seq_pipe_en;
+  wire refine_hold;
 
   // Registers
   wire go;
@@ -151,7 +138,7 @@ module gsn_top #(
   wire accept_tag;
   wire frame_done;
   wire [1:0] frames_in_flight;
-  reg [`GSN_ERR_W-1:0] err_event_reg;
+  wire [`GSN_ERR_W-1:0] err_event;
   wire cnt_grid_underrun;
   wire cnt_prev_underrun;
   wire cnt_run_overflow;
@@ -183,7 +170,7 @@ module gsn_top #(
       .accept_tag       (accept_tag),
       .frame_done       (frame_done),
       .frames_in_flight (frames_in_flight),
-      .err_event        (err_event_reg),
+      .err_event        (err_event),
       .cnt_grid_underrun(cnt_grid_underrun),
       .cnt_prev_underrun(cnt_prev_underrun),
       .cnt_run_overflow (cnt_run_overflow),
@@ -193,30 +180,6 @@ module gsn_top #(
       .irq_done         (irq_done),
       .irq_error        (irq_error)
   );
-
-  // Pipeline freeze
-  // One copy of pipe_en per frozen unit, all loaded alike, to split the fanout.
-  localparam PIPE_RECT_L = 0;
-  localparam PIPE_RECT_R = 1;
-  localparam PIPE_CENSUS = 2;
-  localparam PIPE_COST = 3;
-  localparam PIPE_AGG = 4;
-  localparam PIPE_SELECT = 5;
-  localparam PIPE_LRC = 6;
-  localparam PIPE_REFINE = 7;
-  localparam PIPE_SEQ = 8;
-  localparam PIPE_COPIES = 9;
-
-  // The copies are kept, as the reset registers are.
-  wire refine_hold;
-  (* keep *) reg [PIPE_COPIES-1:0] pipe_en_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) pipe_en_reg <= {PIPE_COPIES{1'b0}};
-    else pipe_en_reg <= {PIPE_COPIES{~refine_hold}};
-  end
-
-  wire [PIPE_COPIES-1:0] pipe_en = pipe_en_reg;
 
   // Acceptance and framing
   wire sof_left;
@@ -230,7 +193,9 @@ module gsn_top #(
   wire pending_left;
   wire pending_right;
   wire frame_paired;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire paired_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire frame_cancel;
   wire cancel_tag;
   wire out_frame_done;
@@ -386,12 +351,14 @@ module gsn_top #(
   wire ring_rd_tag;
   wire [ROW_W-1:0] ring_rd_row;
   wire [TIME_W-1:0] ring_rd_data;
+  wire events_clear;
+  wire events_clear_tag;
 
   gsn_top_events #(
       .IMG_HEIGHT(IMG_HEIGHT)
   ) u_events (
       .clk                 (clk),
-      .rst_n               (unit_rst_n_reg[RESET_EVENTS]),
+      .rst_n               (events_rst_n),
       .cycle               (cycle),
       .row_done_left       (row_done_left),
       .row_done_left_tag   (row_done_left_tag),
@@ -399,8 +366,8 @@ module gsn_top #(
       .row_done_right      (row_done_right),
       .row_done_right_tag  (row_done_right_tag),
       .row_done_right_stamp(row_done_right_stamp),
-      .clear               (frame_accept | frame_cancel),
-      .clear_tag           (frame_cancel ? cancel_tag : accept_tag),
+      .clear               (events_clear),
+      .clear_tag           (events_clear_tag),
       .rows_done0          (rows_done0),
       .rows_done1          (rows_done1),
       .last_event0         (last_event0),
@@ -448,8 +415,8 @@ module gsn_top #(
       .IMG_HEIGHT(IMG_HEIGHT)
   ) u_seq (
       .clk              (clk),
-      .rst_n            (unit_rst_n_reg[RESET_SEQ]),
-      .pipe_en          (pipe_en[PIPE_SEQ]),
+      .rst_n            (seq_rst_n),
+      .pipe_en          (seq_pipe_en),
       .cycle            (cycle),
       .frame_paired     (frame_paired),
       .rows_done0       (rows_done0),
@@ -493,7 +460,7 @@ module gsn_top #(
       .WIDTH(QUEUE_W)
   ) u_queue (
       .clk      (clk),
-      .rst_n    (unit_rst_n_reg[RESET_QUEUE]),
+      .rst_n    (queue_rst_n),
       .push     (queue_push),
       .push_data({queue_push_tag, queue_push_row, queue_push_reach}),
       .full     (queue_full),
@@ -504,6 +471,7 @@ module gsn_top #(
 
   // Read clients of the DMA
   wire [`GSN_RD_CLIENTS-1:0] rd_req_valid;
+  wire [`GSN_RD_CLIENTS-1:0] dma_rd_req_valid;
   wire [`GSN_RD_CLIENTS-1:0] rd_req_ready;
   wire [`GSN_RD_CLIENTS*`GSN_AXI_ADDR_W-1:0] rd_req_addr;
   wire [`GSN_RD_CLIENTS-1:0] rd_beat_valid;
@@ -518,9 +486,15 @@ module gsn_top #(
   wire signed [REACH_W-1:0] ahead_reach_left;
   wire ahead_valid_right;
   wire ahead_ready_right;
+  // The right eye offers the same rows as the left one.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ROW_W-1:0] ahead_row_right;
   wire ahead_tag_right;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [REACH_W-1:0] ahead_reach_right;
+  wire pace_ahead_valid;
+  wire pace_ahead_ready;
+  wire signed [REACH_W-1:0] pace_ahead_reach;
 
   // Rectifiers
   wire rect_valid;
@@ -538,8 +512,8 @@ module gsn_top #(
       .EYE       (0)
   ) u_rect_left (
       .clk          (clk),
-      .rst_n        (unit_rst_n_reg[RESET_RECT_L]),
-      .pipe_en      (pipe_en[PIPE_RECT_L]),
+      .rst_n        (rect_left_rst_n),
+      .pipe_en      (rect_left_pipe_en),
       .cfg_bank0    (cfg_bank0),
       .cfg_bank1    (cfg_bank1),
       .s_src_valid  (src_left_valid),
@@ -606,8 +580,8 @@ module gsn_top #(
       .EYE       (1)
   ) u_rect_right (
       .clk          (clk),
-      .rst_n        (unit_rst_n_reg[RESET_RECT_R]),
-      .pipe_en      (pipe_en[PIPE_RECT_R]),
+      .rst_n        (rect_right_rst_n),
+      .pipe_en      (rect_right_pipe_en),
       .cfg_bank0    (cfg_bank0),
       .cfg_bank1    (cfg_bank1),
       .s_src_valid  (src_right_valid),
@@ -678,8 +652,8 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_census (
       .clk           (clk),
-      .rst_n         (unit_rst_n_reg[RESET_CENSUS]),
-      .pipe_en       (pipe_en[PIPE_CENSUS]),
+      .rst_n         (census_rst_n),
+      .pipe_en       (census_pipe_en),
       .cfg_bank0     (cfg_bank0),
       .cfg_bank1     (cfg_bank1),
       .s_rect_valid  (rect_valid),
@@ -734,8 +708,8 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_cost (
       .clk           (clk),
-      .rst_n         (unit_rst_n_reg[RESET_COST]),
-      .pipe_en       (pipe_en[PIPE_COST]),
+      .rst_n         (cost_rst_n),
+      .pipe_en       (cost_pipe_en),
       .cfg_bank0     (cfg_bank0),
       .cfg_bank1     (cfg_bank1),
       .s_strobe      (census_strobe),
@@ -801,8 +775,8 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_agg (
       .clk           (clk),
-      .rst_n         (unit_rst_n_reg[RESET_AGG]),
-      .pipe_en       (pipe_en[PIPE_AGG]),
+      .rst_n         (agg_rst_n),
+      .pipe_en       (agg_pipe_en),
       .cfg_bank0     (cfg_bank0),
       .cfg_bank1     (cfg_bank1),
       .s_strobe      (cost_strobe),
@@ -860,8 +834,8 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_select (
       .clk       (clk),
-      .rst_n     (unit_rst_n_reg[RESET_SELECT]),
-      .pipe_en   (pipe_en[PIPE_SELECT]),
+      .rst_n     (select_rst_n),
+      .pipe_en   (select_pipe_en),
       .cfg_bank0 (cfg_bank0),
       .cfg_bank1 (cfg_bank1),
       .s_strobe  (agg_strobe),
@@ -920,8 +894,8 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_lrc (
       .clk       (clk),
-      .rst_n     (unit_rst_n_reg[RESET_LRC]),
-      .pipe_en   (pipe_en[PIPE_LRC]),
+      .rst_n     (lrc_rst_n),
+      .pipe_en   (lrc_pipe_en),
       .cfg_bank0 (cfg_bank0),
       .cfg_bank1 (cfg_bank1),
       .s_strobe  (select_strobe),
@@ -978,8 +952,8 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_refine (
       .clk         (clk),
-      .rst_n       (unit_rst_n_reg[RESET_REFINE]),
-      .pipe_en     (pipe_en[PIPE_REFINE]),
+      .rst_n       (refine_rst_n),
+      .pipe_en     (refine_pipe_en),
       .cfg_bank0   (cfg_bank0),
       .cfg_bank1   (cfg_bank1),
       .s_strobe    (lrc_strobe),
@@ -1007,19 +981,6 @@ module gsn_top #(
       .m_out_tag   (out_tag)
   );
 
-  // Reach look-ahead for the pacer
-  // Both eyes offer every row of a frame in order, and the pacer takes the
-  // larger reach once both have it.
-  wire pace_ahead_ready;
-  wire pace_ahead_valid = ahead_valid_left & ahead_valid_right;
-  wire [ROW_W-1:0] pace_ahead_row = ahead_row_left;
-  wire pace_ahead_tag = ahead_tag_left;
-  wire signed [REACH_W-1:0] pace_ahead_reach = (ahead_reach_left > ahead_reach_right) ?
-      ahead_reach_left : ahead_reach_right;
-
-  assign ahead_ready_left = pace_ahead_ready & pace_ahead_valid;
-  assign ahead_ready_right = pace_ahead_ready & pace_ahead_valid;
-
   // Lag targets
   wire target_pop;
   wire target_empty;
@@ -1032,11 +993,11 @@ module gsn_top #(
       .NUM_DISP  (NUM_DISP)
   ) u_target (
       .clk          (clk),
-      .rst_n        (unit_rst_n_reg[RESET_TARGET]),
+      .rst_n        (target_rst_n),
       .s_ahead_valid(pace_ahead_valid),
       .s_ahead_ready(pace_ahead_ready),
-      .s_ahead_row  (pace_ahead_row),
-      .s_ahead_tag  (pace_ahead_tag),
+      .s_ahead_row  (ahead_row_left),
+      .s_ahead_tag  (ahead_tag_left),
       .s_ahead_reach(pace_ahead_reach),
       .frame_cancel (frame_cancel),
       .cancel_tag   (cancel_tag),
@@ -1055,6 +1016,11 @@ module gsn_top #(
   );
 
   // Output pacer
+  // The refinement words, the reach queue and the target entries reach it
+  // through the glue's masks.
+  wire pace_out_valid;
+  wire pace_queue_empty;
+  wire pace_target_empty;
   wire map_valid;
   wire [WORD_W-1:0] map_word;
   wire [ROW_W-1:0] map_row;
@@ -1068,15 +1034,15 @@ module gsn_top #(
       .clk              (clk),
       .rst_n            (rst_n),
       .cycle            (cycle),
-      .s_out_valid      (out_valid & unit_rst_n_reg[RESET_REFINE]),
+      .s_out_valid      (pace_out_valid),
       .s_out_ready      (out_ready),
       .s_out_word       (out_word),
-      .queue_empty      (queue_empty | ~unit_rst_n_reg[RESET_QUEUE]),
+      .queue_empty      (pace_queue_empty),
       .queue_pop        (queue_pop),
       .queue_tag        (queue_data[QUEUE_W-1]),
       .queue_row        (queue_data[QUEUE_W-2-:ROW_W]),
       .queue_reach      ($signed(queue_data[REACH_W-1:0])),
-      .target_empty     (target_empty | ~unit_rst_n_reg[RESET_TARGET]),
+      .target_empty     (pace_target_empty),
       .target_pop       (target_pop),
       .target_data      (target_data),
       .target_late      (target_late),
@@ -1114,7 +1080,7 @@ module gsn_top #(
       .map_row           (map_row),
       .map_col           (map_col),
       .map_tag           (map_tag),
-      .rd_req_valid      (rd_req_valid & rd_req_live),
+      .rd_req_valid      (dma_rd_req_valid),
       .rd_req_ready      (rd_req_ready),
       .rd_req_addr       (rd_req_addr),
       .rd_beat_valid     (rd_beat_valid),
@@ -1164,51 +1130,76 @@ module gsn_top #(
       .m_axi_rready      (m_axi_rready)
   );
 
-  // Error events and counts
-  // Both rectifiers can count a grid underrun in one cycle, and the register
-  // file takes one count a cycle, so a second one waits in a small counter.
-  reg [1:0] grid_pending_reg;
-  wire left_underrun = grid_underrun_left & unit_rst_n_reg[RESET_RECT_L];
-  wire right_underrun = grid_underrun_right & unit_rst_n_reg[RESET_RECT_R];
-  wire prev_underrun_live = prev_underrun & unit_rst_n_reg[RESET_COST];
-  wire run_overflow_live = run_overflow & unit_rst_n_reg[RESET_REFINE];
-  wire [2:0] grid_total = {1'b0, grid_pending_reg} + {2'b00, left_underrun} +
-      {2'b00, right_underrun};
-  assign cnt_grid_underrun = (grid_total != 3'd0);
-  assign cnt_prev_underrun = prev_underrun_live;
-  assign cnt_run_overflow = run_overflow_live;
-  assign cnt_map_drop = dma_drop;
-
-  always @(posedge clk) begin
-    if (!rst_n) grid_pending_reg <= 2'd0;
-    else if (grid_total > 3'd4) grid_pending_reg <= 2'd3;
-    else if (grid_total != 3'd0) grid_pending_reg <= grid_total[1:0] - 2'd1;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_event_reg <= {`GSN_ERR_W{1'b0}};
-    end else begin
-      err_event_reg <= {`GSN_ERR_W{1'b0}};
-      err_event_reg[`GSN_ERR_L_SHORT_LINE] <= err_left_short_line;
-      err_event_reg[`GSN_ERR_L_LONG_LINE] <= err_left_long_line;
-      err_event_reg[`GSN_ERR_L_SHORT_FRAME] <= err_left_short_frame;
-      err_event_reg[`GSN_ERR_L_LONG_FRAME] <= err_left_long_frame;
-      err_event_reg[`GSN_ERR_R_SHORT_LINE] <= err_right_short_line;
-      err_event_reg[`GSN_ERR_R_LONG_LINE] <= err_right_long_line;
-      err_event_reg[`GSN_ERR_R_SHORT_FRAME] <= err_right_short_frame;
-      err_event_reg[`GSN_ERR_R_LONG_FRAME] <= err_right_long_frame;
-      err_event_reg[`GSN_ERR_SOF_UNPAIRED] <= err_sof_unpaired;
-      err_event_reg[`GSN_ERR_FRAME_SKIPPED] <= err_frame_skipped;
-      err_event_reg[`GSN_ERR_AXI_READ] <= dma_read_error;
-      err_event_reg[`GSN_ERR_AXI_WRITE] <= dma_write_error;
-      err_event_reg[`GSN_ERR_MAP_DROP] <= dma_drop;
-      err_event_reg[`GSN_ERR_GRID_UNDERRUN] <= left_underrun | right_underrun;
-      err_event_reg[`GSN_ERR_PREV_UNDERRUN] <= prev_underrun_live;
-      err_event_reg[`GSN_ERR_RUN_OVERFLOW] <= run_overflow_live;
-    end
-  end
-
-  wire unused_ok = &{1'b0, paired_tag, ahead_row_right, ahead_tag_right};
-
+  // Glue between the units
+  gsn_top_glue u_glue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .events_rst_n         (events_rst_n),
+      .seq_rst_n            (seq_rst_n),
+      .queue_rst_n          (queue_rst_n),
+      .target_rst_n         (target_rst_n),
+      .rect_left_rst_n      (rect_left_rst_n),
+      .rect_right_rst_n     (rect_right_rst_n),
+      .census_rst_n         (census_rst_n),
+      .cost_rst_n           (cost_rst_n),
+      .agg_rst_n            (agg_rst_n),
+      .select_rst_n         (select_rst_n),
+      .lrc_rst_n            (lrc_rst_n),
+      .refine_rst_n         (refine_rst_n),
+      .refine_hold          (refine_hold),
+      .rect_left_pipe_en    (rect_left_pipe_en),
+      .rect_right_pipe_en   (rect_right_pipe_en),
+      .census_pipe_en       (census_pipe_en),
+      .cost_pipe_en         (cost_pipe_en),
+      .agg_pipe_en          (agg_pipe_en),
+      .select_pipe_en       (select_pipe_en),
+      .lrc_pipe_en          (lrc_pipe_en),
+      .refine_pipe_en       (refine_pipe_en),
+      .seq_pipe_en          (seq_pipe_en),
+      .frame_accept         (frame_accept),
+      .accept_tag           (accept_tag),
+      .frame_cancel         (frame_cancel),
+      .cancel_tag           (cancel_tag),
+      .events_clear         (events_clear),
+      .events_clear_tag     (events_clear_tag),
+      .rd_req_valid         (rd_req_valid),
+      .dma_rd_req_valid     (dma_rd_req_valid),
+      .ahead_valid_left     (ahead_valid_left),
+      .ahead_reach_left     (ahead_reach_left),
+      .ahead_ready_left     (ahead_ready_left),
+      .ahead_valid_right    (ahead_valid_right),
+      .ahead_reach_right    (ahead_reach_right),
+      .ahead_ready_right    (ahead_ready_right),
+      .pace_ahead_valid     (pace_ahead_valid),
+      .pace_ahead_ready     (pace_ahead_ready),
+      .pace_ahead_reach     (pace_ahead_reach),
+      .out_valid            (out_valid),
+      .queue_empty          (queue_empty),
+      .target_empty         (target_empty),
+      .pace_out_valid       (pace_out_valid),
+      .pace_queue_empty     (pace_queue_empty),
+      .pace_target_empty    (pace_target_empty),
+      .err_left_short_line  (err_left_short_line),
+      .err_left_long_line   (err_left_long_line),
+      .err_left_short_frame (err_left_short_frame),
+      .err_left_long_frame  (err_left_long_frame),
+      .err_right_short_line (err_right_short_line),
+      .err_right_long_line  (err_right_long_line),
+      .err_right_short_frame(err_right_short_frame),
+      .err_right_long_frame (err_right_long_frame),
+      .err_sof_unpaired     (err_sof_unpaired),
+      .err_frame_skipped    (err_frame_skipped),
+      .dma_read_error       (dma_read_error),
+      .dma_write_error      (dma_write_error),
+      .dma_drop             (dma_drop),
+      .grid_underrun_left   (grid_underrun_left),
+      .grid_underrun_right  (grid_underrun_right),
+      .prev_underrun        (prev_underrun),
+      .run_overflow         (run_overflow),
+      .err_event            (err_event),
+      .cnt_grid_underrun    (cnt_grid_underrun),
+      .cnt_prev_underrun    (cnt_prev_underrun),
+      .cnt_run_overflow     (cnt_run_overflow),
+      .cnt_map_drop         (cnt_map_drop)
+  );
 endmodule
