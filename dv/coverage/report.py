@@ -28,6 +28,18 @@ def shipped_files():
     return names
 
 
+def counted_code(name):
+    """Whether a file holds code that line and branch coverage count. Verilator
+    writes no line point for instances, nets or continuous assignments, so a
+    file of those alone (gsn_top.v) leaves no data even when a build ran it. A
+    ?: may count as a branch, so a file with one is still expected to have data."""
+    with open(os.path.join(ROOT, name)) as handle:
+        text = handle.read()
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", "", text)
+    return re.search(r"\balways\w*\b|\binitial\b|\?", text) is not None
+
+
 def read_table(path, columns):
     """Rows of a file of fields split by ' | ', comments and blank lines left out."""
     rows = []
@@ -169,6 +181,9 @@ def main():
                                                          "Br %", "Excluded lines and arms"))
     total = [0, 0, 0, 0]
     for name in shipped_files():
+        if name not in code and not counted_code(name):
+            report.append("%-28s no code to count" % name)
+            continue
         if name not in code:
             problems.append("%s has no coverage data, so no build that ran compiled it" % name)
             report.append("%-28s no data" % name)
