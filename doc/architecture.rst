@@ -25,7 +25,7 @@ Unit           Job                                                              
 ============== ======================================================================= ==========================================
 gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 1,024-row reach
                lag targets, output pacer, output stream, lag measurement, pipeline     look-ahead, four-row output buffer,
-               freeze                                                                  per eye a 512-beat input FIFO and one
+               freeze, unit resets and error events                                    per eye a 512-beat input FIFO and one
                                                                                        line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
 gsn_rect       Source line cache, grid fetch, grid interpolation, sampler at one pixel 64-row cache in two copies of four
@@ -59,12 +59,50 @@ Pipeline freeze
 Everything between the read side of the rectifiers and the input side of
 ``gsn_refine`` advances only in cycles where ``pipe_en`` is high. Every register
 of that part updates under ``pipe_en``, and every RAM of it is enabled only
-under it, so a freeze is exact and loses nothing. ``gsn_top`` drives
-``pipe_en`` from a register, and a unit that needs a freeze asserts its hold
-request early enough to absorb two more enabled cycles. Only ``gsn_refine``
+under it, so a freeze is exact and loses nothing. ``gsn_top_glue`` drives
+``pipe_en`` from a register, one copy per frozen unit to split the fanout, and
+a unit that needs a freeze asserts its hold request early enough to absorb two
+more enabled cycles. Only ``gsn_refine``
 requests a freeze, when its record ring cannot take another row or its vote
 slots hold three jobs not yet sent, both because the output buffer is full. The input framers, the cache write side, the output
 buffer, the output stream and the DMA never freeze.
+
+Reset distribution
+------------------
+
+Not every unit leaves reset in the same cycle. The units at the ports take
+``rst_n`` as it comes, and the others take it through a register of their own
+in ``gsn_top_glue``, so they enter and leave reset one cycle later and each of
+their reset trees starts at a clock edge:
+
+=================================================== =================================================
+Unit                                                Reset
+=================================================== =================================================
+``gsn_regs``, ``gsn_top_accept``, both framers      ``rst_n``, because the APB and stream ports must
+                                                    work in the first cycle after reset
+``gsn_dma``                                         ``rst_n``, because ``m_axi_rready`` must be high
+                                                    in that cycle
+``gsn_top_pacer``                                   ``rst_n``, so that the output port and the frame
+                                                    ends keep their timing
+Events, sequencer, reach queue, target engine,      Own register, one cycle after ``rst_n``
+both rectifiers, census, cost, aggregation,
+selection, left-right check, refinement
+=================================================== =================================================
+
+After a reset of one cycle the late units still show, in the first cycle,
+the state they had before it. The glue therefore holds back what they hand to
+the units on ``rst_n`` until their own reset has ended: the read requests of
+both grids and the previous map, refinement's words, the reach queue's rows
+and the target engine's entries to the pacer, and the error events of the
+grids, the previous map and the run-length overflow. The reset and ``pipe_en``
+registers are kept, because synthesis would join equal registers into one.
+
+``gsn_top`` holds only unit instances and the nets between them. Every gate
+and register between the units sits in ``gsn_top_glue``: the registers and
+masks above, the look-ahead join of both eyes for the pacer, the event clear
+of the row-event unit, and the error-event register and grid-underrun count of
+``gsn_regs``. The flow synthesizes and lays out the glue as it does every
+other unit.
 
 Slot streams
 ------------

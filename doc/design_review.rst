@@ -965,8 +965,8 @@ B4   A reset of one cycle near row 0's first output   Low      The checkers take
 B5   One eye sends three rows and the other none: a   Low      ``a_ahead_held`` allows the offer to be withdrawn  ``tb_lone_eye_cancel_full``
      look-ahead offer withdrawn in the cancel cycle            in the cancel cycle. The RTL was right
      fired ``a_ahead_held``
-B6   Unit borders gave each neighbour 30% of the      Medium   Open. Budgets split at each pin from the flat      ``make pnr`` (not rerun on this tree)
-     period, so two units could take 140% on one               synthesis and a unit for the glue of ``gsn_top``
-     path, and the glue of ``gsn_top`` was laid                were built but have not landed (Known issues)
-     out in no unit
+B6   Unit borders gave each neighbour 30% of the      Medium   Partly fixed. The glue of ``gsn_top`` is now the   ``make pnr`` (not rerun on this tree)
+     period, so two units could take 140% on one               unit ``gsn_top_glue``, not yet laid out. Budgets
+     path, and the glue of ``gsn_top`` was laid                split at each pin from the flat synthesis were
+     out in no unit                                            built but have not landed (Known issues)
 ==== ================================================ ======== ================================================== ==========================================
