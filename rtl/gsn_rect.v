@@ -16,15 +16,16 @@ module gsn_rect #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
     /* verilator lint_off UNUSEDPARAM */
     // The disparity count is passed to every unit
-    parameter NUM_DISP   = `GSN_NUM_DISP,
+    parameter NUM_DISP   = `GSN_NUM_DISP
     /* verilator lint_on UNUSEDPARAM */
-    parameter EYE        = 0
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
     input  wire                          pipe_en,
-    input  wire        [ `GSN_CFG_W-1:0] cfg_bank0,
-    input  wire        [ `GSN_CFG_W-1:0] cfg_bank1,
+    input  wire                          rect_en_bank0,
+    input  wire                          rect_en_bank1,
+    input  wire        [`GSN_AXI_ADDR_W-1:0] grid_base_bank0,
+    input  wire        [`GSN_AXI_ADDR_W-1:0] grid_base_bank1,
     input  wire                          s_src_valid,
     output wire                          s_src_ready,
     input  wire        [`GSN_LUMA_W-1:0] s_src_luma,
@@ -668,13 +669,14 @@ module gsn_rect #(
   gsn_rect_grid #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
-      .EYE       (EYE),
       .SLOT_W    (SLOT_W)
   ) u_grid (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_bank0       (cfg_bank0),
-      .cfg_bank1       (cfg_bank1),
+      .rect_en_bank0   (rect_en_bank0),
+      .rect_en_bank1   (rect_en_bank1),
+      .grid_base_bank0 (grid_base_bank0),
+      .grid_base_bank1 (grid_base_bank1),
       .frame_accept    (frame_accept),
       .accept_tag      (accept_tag),
       .frame_cancel    (frame_cancel),

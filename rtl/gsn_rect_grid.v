@@ -9,16 +9,17 @@
 module gsn_rect_grid #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
-    parameter EYE        = 0,
     parameter SLOT_W     = 3,
     parameter G_W        = 9
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
+    input  wire                                         rect_en_bank0,
+    input  wire                                         rect_en_bank1,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only RECT_EN and the eye's grid base are read.
-    input  wire        [                `GSN_CFG_W-1:0] cfg_bank0,
-    input  wire        [                `GSN_CFG_W-1:0] cfg_bank1,
+    // The grid rows start on a 64-byte boundary, so the six low bits are not read.
+    input  wire        [           `GSN_AXI_ADDR_W-1:0] grid_base_bank0,
+    input  wire        [           `GSN_AXI_ADDR_W-1:0] grid_base_bank1,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                         frame_accept,
     input  wire                                         accept_tag,
@@ -87,7 +88,6 @@ module gsn_rect_grid #(
   localparam [SOURCE_W-1:0] FRAME_ROWS = IMG_HEIGHT[SOURCE_W-1:0];
   localparam [G_W-1:0] FRAME_GRID_ROWS = GRID_ROWS[G_W-1:0];
   localparam [G_W-1:0] SLOT_COUNT = SLOTS;
-  localparam BASE_LSB = (EYE == 0) ? 89 : 121;
 
   integer entry;
 
@@ -668,7 +668,8 @@ module gsn_rect_grid #(
   // The bank is loaded in the cycle of the acceptance, so its fields are read
   // one cycle later.
   reg accept_tag_reg;
-  wire [`GSN_CFG_W-1:0] accepted_cfg = accept_tag_reg ? cfg_bank1 : cfg_bank0;
+  wire accepted_rect_en = accept_tag_reg ? rect_en_bank1 : rect_en_bank0;
+  wire [ADDR_W-7:0] accepted_base = accept_tag_reg ? grid_base_bank1[ADDR_W-1:6] : grid_base_bank0[ADDR_W-1:6];
 
   always @(posedge clk) begin
     accept_tag_reg <= accept_tag;
@@ -679,8 +680,8 @@ module gsn_rect_grid #(
       frame_tag_reg[push_index] <= accept_tag;
     end
     if (accept_pending_reg) begin
-      frame_rect_reg[accept_index_reg] <= accepted_cfg[`GSN_CFG_RECT_EN];
-      frame_base_reg[accept_index_reg] <= {accepted_cfg[BASE_LSB+6+:ADDR_W-6], 6'd0};
+      frame_rect_reg[accept_index_reg] <= accepted_rect_en;
+      frame_base_reg[accept_index_reg] <= {accepted_base, 6'd0};
     end
     if (fetch_start) begin
       frame_grid_reg[fetch_index] <= fetch_grid_reg;

@@ -508,14 +508,15 @@ module gsn_top #(
   gsn_rect #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
-      .NUM_DISP  (NUM_DISP),
-      .EYE       (0)
+      .NUM_DISP  (NUM_DISP)
   ) u_rect_left (
       .clk          (clk),
       .rst_n        (rect_left_rst_n),
       .pipe_en      (rect_left_pipe_en),
-      .cfg_bank0    (cfg_bank0),
-      .cfg_bank1    (cfg_bank1),
+      .rect_en_bank0   (cfg_bank0[`GSN_CFG_RECT_EN]),
+      .rect_en_bank1   (cfg_bank1[`GSN_CFG_RECT_EN]),
+      .grid_base_bank0 (cfg_bank0[`GSN_CFG_GRID_BASE_L]),
+      .grid_base_bank1 (cfg_bank1[`GSN_CFG_GRID_BASE_L]),
       .s_src_valid  (src_left_valid),
       .s_src_ready  (src_left_ready),
       .s_src_luma   (src_left_luma),
@@ -576,14 +577,15 @@ module gsn_top #(
   gsn_rect #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
-      .NUM_DISP  (NUM_DISP),
-      .EYE       (1)
+      .NUM_DISP  (NUM_DISP)
   ) u_rect_right (
       .clk          (clk),
       .rst_n        (rect_right_rst_n),
       .pipe_en      (rect_right_pipe_en),
-      .cfg_bank0    (cfg_bank0),
-      .cfg_bank1    (cfg_bank1),
+      .rect_en_bank0   (cfg_bank0[`GSN_CFG_RECT_EN]),
+      .rect_en_bank1   (cfg_bank1[`GSN_CFG_RECT_EN]),
+      .grid_base_bank0 (cfg_bank0[`GSN_CFG_GRID_BASE_R]),
+      .grid_base_bank1 (cfg_bank1[`GSN_CFG_GRID_BASE_R]),
       .s_src_valid  (src_right_valid),
       .s_src_ready  (src_right_ready),
       .s_src_luma   (src_right_luma),

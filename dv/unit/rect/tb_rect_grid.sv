@@ -63,13 +63,14 @@ module tb_rect_grid;
   gsn_rect_grid #(
       .IMG_WIDTH (IMG_WIDTH),
       .IMG_HEIGHT(IMG_HEIGHT),
-      .EYE       (0),
       .SLOT_W    (SLOT_W)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_bank0       (cfg_bank),
-      .cfg_bank1       (cfg_bank),
+      .rect_en_bank0   (cfg_bank[`GSN_CFG_RECT_EN]),
+      .rect_en_bank1   (cfg_bank[`GSN_CFG_RECT_EN]),
+      .grid_base_bank0 (cfg_bank[`GSN_CFG_GRID_BASE_L]),
+      .grid_base_bank1 (cfg_bank[`GSN_CFG_GRID_BASE_L]),
       .frame_accept    (frame_accept),
       .accept_tag      (accept_tag),
       .frame_cancel    (1'b0),

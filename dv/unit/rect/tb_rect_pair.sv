@@ -108,14 +108,15 @@ module tb_rect_pair;
     gsn_rect #(
         .IMG_WIDTH (IMG_WIDTH),
         .IMG_HEIGHT(IMG_HEIGHT),
-        .NUM_DISP  (8),
-        .EYE       (eye)
+        .NUM_DISP  (8)
     ) u_rect (
         .clk             (clk),
         .rst_n           (rst_n),
         .pipe_en         (pipe_en),
-        .cfg_bank0       (cfg_bank0),
-        .cfg_bank1       (cfg_bank1),
+        .rect_en_bank0   (cfg_bank0[`GSN_CFG_RECT_EN]),
+        .rect_en_bank1   (cfg_bank1[`GSN_CFG_RECT_EN]),
+        .grid_base_bank0 ((eye == 1) ? cfg_bank0[`GSN_CFG_GRID_BASE_R] : cfg_bank0[`GSN_CFG_GRID_BASE_L]),
+        .grid_base_bank1 ((eye == 1) ? cfg_bank1[`GSN_CFG_GRID_BASE_R] : cfg_bank1[`GSN_CFG_GRID_BASE_L]),
         .s_src_valid     (s_src_valid),
         .s_src_ready     (s_src_ready),
         .s_src_luma      (s_src_luma),

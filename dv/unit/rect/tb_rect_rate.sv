@@ -57,14 +57,15 @@ module tb_rect_rate;
     gsn_rect #(
         .IMG_WIDTH (IMG_WIDTH),
         .IMG_HEIGHT(IMG_HEIGHT),
-        .NUM_DISP  (8),
-        .EYE       (eye)
+        .NUM_DISP  (8)
     ) u_rect (
         .clk             (clk),
         .rst_n           (rst_n),
         .pipe_en         (1'b1),
-        .cfg_bank0       ('0),
-        .cfg_bank1       ('0),
+        .rect_en_bank0   (1'b0),
+        .rect_en_bank1   (1'b0),
+        .grid_base_bank0 ('0),
+        .grid_base_bank1 ('0),
         .s_src_valid     (s_src_valid),
         .s_src_ready     (s_src_ready[eye]),
         .s_src_luma      (s_src_luma[eye]),
