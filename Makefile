@@ -553,6 +553,28 @@ pnr-report-%:
 pnr-check:
 	$(call pnr_check,$(PNR_DIR)/table.txt,$(PNR_UNITS:%=$(PNR_DIR)/%))
 
+# Timing of gsn_top whole
+# The top is synthesized with its units as black boxes, and its timing reads
+# every unit's routed netlist and parasitics under that netlist, with the
+# clock propagated through each unit's own tree and gsn.sdc at the chip's
+# ports. A unit without a layout fails pnr-top-timing. pnr-top-timing-dev
+# takes the unit's synthesized netlist instead (make pnr-synth-UNIT), for
+# work on the script, and so never passes. The commands are in
+# tools/pnr_top.mk.
+include tools/pnr_top.mk
+
+.PHONY: pnr-top-timing pnr-top-timing-dev
+
+pnr-top-timing: synth-unit-list
+	$(call pnr_top_netlist,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_UNITS),$(PNR_DIR)/top)
+	$(call pnr_top_timing,$(TOP),syn/gsn.sdc,$(PNR_DIR)/top)
+	$(call pnr_top_check,$(PNR_DIR)/top)
+
+pnr-top-timing-dev: synth-unit-list
+	$(call pnr_top_netlist,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_UNITS),$(PNR_DIR)/top_dev)
+	$(call pnr_top_timing,$(TOP),syn/gsn.sdc,$(PNR_DIR)/top_dev,standins)
+	$(call pnr_top_check,$(PNR_DIR)/top_dev)
+
 # Equivalence of each unit's routed netlist with its RTL
 eqcheck: $(PNR_UNITS:%=eqcheck-unit-%)
 
