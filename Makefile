@@ -135,6 +135,8 @@ help:
 	@echo "make all       lint, test and elab"
 	@echo "make pnr       layout of every unit at the layout size (PNR_UNITS=names picks units)"
 	@echo "make pnr-check the table of the unit layouts; fails on a miss or a report it cannot read"
+	@echo "make pnr-top-timing   gsn_top timed whole from the unit layouts; pnr-top-timing-dev lets"
+	@echo "               synthesized netlists stand in for missing layouts and never passes"
 	@echo "make eqcheck   equivalence of each routed unit netlist with the RTL"
 	@echo "make formal, formal-long, formal-sva, mutants, clean"
 
