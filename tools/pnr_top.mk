@@ -30,9 +30,11 @@ define pnr_top_timing
 endef
 
 # $(call pnr_top_check,DIR)
-# Worst setup and hold slack at both corners, over all paths and over those
-# that cross a unit border, in DIR/timing.txt. A negative slack, a missing
-# report or a line that it cannot read fails.
+# The latency that balances the units' clocks, the worst setup and hold slack
+# at both corners over all paths, over those that cross a unit border and over
+# those at the chip's pins, and the borders that the worst paths cross, in
+# DIR/timing.txt. A negative slack, a missing report or a line that it cannot
+# read fails.
 define pnr_top_check
 @python3 tools/pnr_top_check.py $(1)
 endef
