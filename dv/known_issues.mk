@@ -11,3 +11,11 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 # (tb_tail_rows_after_slow_frame) onto its deadlines, but not these rows. Every word is exact
 KNOWN_FAILING += tb_pace_stress_proof_7
 KNOWN_FAILING += tb_pace_stress_proof_22
+
+# Seams without vertical blanking at 64 and 32 columns, frame A at v = y + 4 or y + 8 and frame B at v = y - 4
+# or y - 6, P = 256 and 192: B's first rows share source row 0 and are due W apart behind A's last row. From
+# B's row 1, 2 or 4 on the rows leave at about one pixel every 2 cycles although they are behind their
+# deadlines, and end up to 59 cycles (64 x 24, row 4 at 11,425 against 11,366) and 32 cycles (32 x 160, rows
+# 2 to 6) past max(deadline(y), R(y) + 16), their words due by R(y) 300 to 900 cycles before. Every word is
+# exact. At 12 x 8 the same maps pass
+KNOWN_FAILING += tb_seam_group_down4_up4_small tb_seam_group_down4_up6_tall tb_seam_group_down8_up6_tall

@@ -128,6 +128,11 @@ TB_OWN_proof += rect_wait_slow_line rect_wait_line_pause pair_tail_seam_down4 pa
   pair_flip_first_frame tail_rows_after_slow_frame tail_rows_after_slow_identity
 TB_OWN_proof += $(addprefix pace_stress_proof_,1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24)
 
+# Seams without vertical blanking at 32 and 64 columns, where the later frame's first rows share
+# source row 0 and its own pairs vote them behind the earlier frame's last pairs
+TB_OWN_small += seam_group_down4_up4_small
+TB_OWN_tall += seam_group_down4_up6_tall seam_group_down8_up6_tall
+
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances, lag and input holds.
 # The case checker also runs after a failed run, so that a known failure still reports its holds.

@@ -1567,6 +1567,15 @@ def lookup(name):
     match = PACE_STRESS_NAME.match(name or "")
     if match:
         return lambda seed, outdir: pace_stress_case(int(match.group(1)), outdir)
+    match = RESET_SWEEP_NAME.match(name or "")
+    if match:
+        return lambda seed, outdir: reset_sweep_case(int(match.group(1)), outdir)
+    match = PACE_SWEEP_NAME.match(name or "")
+    if match:
+        return lambda seed, outdir: pace_sweep_case(int(match.group(1)), outdir)
+    match = WAIT_SWEEP_NAME.match(name or "")
+    if match:
+        return lambda seed, outdir: wait_sweep_case(match.group(1), int(match.group(2)), outdir)
     return None
 
 
@@ -2477,6 +2486,108 @@ def rect_wait_line_pause(seed, outdir):
                               "waits out the pause for column 7.", 2, edits=(pause, pause))
 
 
+# Random waits on the newest source row: rolled, magnified and mirrored maps with a fractional u,
+# lines at 2 to 8 cycles a pixel, one eye a few pixels behind the other and lines paused at the
+# columns that samples of the newest row read.
+WAIT_SWEEP_NAME = re.compile(r"rect_wait_sweep_(proof|tall)_([0-9]+)$")
+WAIT_SWEEP_SIZES = dict(proof=PROOF, tall=TALL)
+WAIT_SWEEP_SEEDS = dict(proof=(), tall=())
+WAIT_SWEEP_GRID_PAUSE = 100
+
+
+def wait_sweep_grid(c, rng):
+    nx, ny = gsn_rect.grid_shape(c.width, c.height)
+    i, j = np.meshgrid(np.arange(nx), np.arange(ny))
+    x, y = 32.0 * i - (c.width - 1) / 2, 32.0 * j - (c.height - 1) / 2
+    angle = rng.uniform(-1, 1) * min(0.04, 1.2 / c.width)
+    scale = rng.uniform(0.85, 1.15)
+    mirror = rng.random() < 0.25
+    shift_u, shift_v = rng.uniform(-3, 3), rng.uniform(-1.5, 2.5)
+    u = scale * (np.cos(angle) * x - np.sin(angle) * y) * (-1.0 if mirror else 1.0)
+    v = scale * (np.sin(angle) * x + np.cos(angle) * y)
+    u = (c.width - 1) / 2 + u + shift_u
+    v = (c.height - 1) / 2 + v + shift_v
+    grid = np.stack([np.rint(16 * u), np.rint(16 * v)], axis=-1).astype(np.int64)
+    text = (f"roll {angle:+.4f} rad, scale {scale:.3f}, u {shift_u:+.2f}, v {shift_v:+.2f}"
+            + (", mirrored" if mirror else ""))
+    return grid, text
+
+
+def newest_reads(c, grids):
+    """Samples of either eye with a nonzero horizontal fraction, u0 odd and a weight on the newest row."""
+    reach = np.clip(model_reach(c, *grids), 0, c.height - 1)
+    count = 0
+    for grid in grids:
+        u, v = gsn_rect.source_coordinates(grid, c.width, c.height)
+        u, v, _ = gsn_rect.limit_coordinates(u, v, reach, c.width, c.height)
+        u0, fu, v0, fv = u // gsn_rect.ONE, u % gsn_rect.ONE, v // gsn_rect.ONE, v % gsn_rect.ONE
+        newest = ((v0 == reach[:, None]) | ((v0 + 1 == reach[:, None]) & (fv > 0)))
+        count += int(((u0 % 2 == 1) & (fu > 0) & newest).sum())
+    return count
+
+
+def wait_sweep_case(size, number, outdir):
+    rng = np.random.default_rng([number, 41, list(WAIT_SWEEP_SIZES).index(size)])
+    gap = int(rng.choice([1, 2, 3, 3, 4, 5, 6, 7, 8]))
+    blank = int(rng.choice([0, 0, 2000]))
+    c = Case(f"rect_wait_sweep_{size}_{number}", "", future=True, pixel_gap=gap, line_blank=128,
+             frame_blank=blank, check_lag=0, check_tready=0, **FAST_READS, **WAIT_SWEEP_SIZES[size])
+    left, left_text = wait_sweep_grid(c, rng)
+    kind = rng.choice(["same", "identity", "own"])
+    if kind == "same":
+        right, right_text = left, "the left grid"
+    elif kind == "identity":
+        right, right_text = map_grid(c), "the identity"
+    else:
+        right, right_text = wait_sweep_grid(c, rng)
+    set_grids(c, left, right)
+
+    # One eye behind the other by a few pixels, and pauses at the columns samples read
+    behind = int(rng.integers(0, 2))
+    lead = int(rng.integers(0, 7)) * gap + int(rng.integers(0, gap))
+    pauses = []
+    for _ in range(int(rng.integers(0, 4))):
+        pauses.append((int(rng.integers(0, c.height)), int(rng.integers(0, c.width - 1)),
+                       int(rng.integers(1, 200)), int(rng.integers(0, 3))))
+
+    def eye_edit(eye):
+        def edit(items):
+            items = list(items)
+            for row, column, cycles, eyes in sorted(pauses, reverse=True):
+                if eyes == 2 or eyes == eye:
+                    place = row * c.width + column + 1
+                    items[place:place] = [("gap", cycles)]
+            # Grid rows arrive in the pause after the first beat, so no row is an underrun.
+            return hold_first_line(WAIT_SWEEP_GRID_PAUSE + (lead if eye == behind else 0))(items)
+        return edit
+
+    frames = int(rng.integers(2, 4))
+    for k in range(frames):
+        c.add_scene(random_scene(c, number * 10 + k), edits=(eye_edit(0), eye_edit(1)))
+    reads = newest_reads(c, (left, right))
+    paused = "; ".join(f"{('left', 'right', 'both')[eyes]} paused {cycles} cycles after column {column} of row {row}"
+                       for row, column, cycles, eyes in pauses) or "no pauses"
+    c.description = (f"Seed {number} of the newest-row waits at {c.width} x {c.height}: left grid {left_text}, "
+                     f"right grid {right_text}, {frames} frames at one pixel every {gap} cycles"
+                     + (f" with {blank} cycles of vertical blanking" if blank else " back to back")
+                     + f", the {('left', 'right')[behind]} eye {lead} cycles behind, {paused}; {reads} samples a "
+                     "frame read an odd column with a fractional u on their newest source row. Words, "
+                     "rectified luma and the input hold against the model.")
+    info = c.build(outdir)
+    add_config(outdir, check_hold=1)
+    return info
+
+
+def register_wait_sweep():
+    for size, seeds in WAIT_SWEEP_SEEDS.items():
+        for number in seeds:
+            CASES[f"rect_wait_sweep_{size}_{number}"] = (
+                lambda seed, outdir, size=size, number=number: wait_sweep_case(size, number, outdir))
+
+
+register_wait_sweep()
+
+
 # Pairs past the frame. Frame A's last rows reach below the image, so its pairs 2 and 3 wait
 # for virtual events, while frame B's rows start in the rectifier with no vertical blanking.
 def pair_seam_case(seed, outdir, name, description, first_rows, second_rows, first_extra=0):
@@ -2527,6 +2638,55 @@ def pair_flip_first_frame(seed, outdir):
     pause = hold_first_line(40)
     c.add_scene(random_scene(c, seed), edits=(pause, pause))
     return pair_checks(c, outdir, pace_deadline_frames=1)
+
+
+# Seams without vertical blanking at 32 and 64 columns. The earlier frame's last rows reach below
+# the image, so its last pairs wait for virtual events, and the later frame's first rows share
+# source row 0 and are due W apart behind the earlier frame's last row. Unlike at 12 x 8, where
+# tail jobs vote every row, the later frame's first rows are voted by its own pairs.
+SEAM_GROUP_SIZES = dict(small=STRESS_SIZES["small"], tall=TALL)
+
+
+def seam_group_case(seed, outdir, name, description, size, first_rows, second_rows, inside):
+    c = Case(name, description, future=True, pixel_gap=2, line_blank=128, frame_blank=0, **FAST_READS,
+             **SEAM_GROUP_SIZES[size])
+    first = map_grid(c, offset=first_rows)
+    set_grids(c, first, first)
+    second = map_grid(c, offset=second_rows)
+    place_grid(c, second, PAIR_GRID_L)
+    place_grid(c, second, PAIR_GRID_R)
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.configure(GRID_BASE_L=PAIR_GRID_L, GRID_BASE_R=PAIR_GRID_R)
+    c.go()
+    c.add_scene(random_scene(c, seed))
+    c.add_scene(random_scene(c, seed + 1))
+    # The seam without vertical blanking has no lag promise, but the bound on late rows holds.
+    return pair_checks(c, outdir, inside=inside, reads=2, check_pace_limit=0, check_pace_step=0, check_lag_limit=0,
+                       check_lag_step=0)
+
+
+@case("seam_group_down4_up4_small")
+def seam_group_down4_up4_small(seed, outdir):
+    return seam_group_case(seed, outdir, "seam_group_down4_up4_small", "64 x 24 x 16, frame A at v = y + 4 on both "
+                           "eyes, then frame B at v = y - 4 without vertical blanking, lines at P = 256: both maps "
+                           "inside the envelope, and every row of both frames ends by max(deadline(y), R(y) + 16).",
+                           "small", 4.0, -4.0, 1)
+
+
+@case("seam_group_down4_up6_tall")
+def seam_group_down4_up6_tall(seed, outdir):
+    return seam_group_case(seed, outdir, "seam_group_down4_up6_tall", "32 x 160 x 8, frame A at v = y + 4 on both "
+                           "eyes, then frame B at v = y - 6 without vertical blanking, lines at P = 192: rows 0 to "
+                           "6 of B share source row 0, and every row of both frames ends by max(deadline(y), "
+                           "R(y) + 16).", "tall", 4.0, -6.0, -1)
+
+
+@case("seam_group_down8_up6_tall")
+def seam_group_down8_up6_tall(seed, outdir):
+    return seam_group_case(seed, outdir, "seam_group_down8_up6_tall", "32 x 160 x 8, frame A at v = y + 8 on both "
+                           "eyes, then frame B at v = y - 6 without vertical blanking, lines at P = 192: both maps "
+                           "outside the envelope, and every row of both frames ends by max(deadline(y), "
+                           "R(y) + 16).", "tall", 8.0, -6.0, 0)
 
 
 # Tail rows after a slow frame. Frame 2's rows follow frame 1's last row, so each is due W after
@@ -2650,6 +2810,128 @@ def register_pace_stress():
 
 
 register_pace_stress()
+
+
+# Pace sweep at 12 x 8: the pace stress with slower pixels, one eye behind the other, linear maps
+# whose reach may fall at the bottom, and four to eight frames a run
+PACE_SWEEP_NAME = re.compile(r"pace_sweep_proof_([0-9]+)$")
+PACE_SWEEP_SEEDS = ()
+
+
+def linear_grid(c, top, slope):
+    """Grid of v = top + slope * y at u = x."""
+    grid = map_grid(c)
+    grid[..., 1] = np.rint(16 * (top + slope * node_rows(c)))[:, None]
+    return grid
+
+
+def pace_sweep_map(c, rng):
+    kind = rng.choice(["shift", "shift", "flip", "slope"])
+    if kind == "shift":
+        top, slope = rng.uniform(-6, 6), 1.0
+    elif kind == "flip":
+        top, slope = c.height - 1 + rng.uniform(-1, 3), -1.0
+    else:
+        slope = float(rng.choice([-0.5, 0.5, 0.75, 1.25]))
+        top = rng.uniform(-2, 2) + (c.height - 1 if slope < 0 else 0)
+    return top, slope
+
+
+def frame_timing(pixel_extra, line_extra, last_blank, hold, end_gap):
+    """Beats pixel_extra cycles further apart, lines line_extra longer, a hold after the first beat
+    and end_gap plus last_blank more cycles after the last line."""
+    def edit(items):
+        lines = lines_of(items)
+        timed = []
+        for row, line in enumerate(lines):
+            for item in line:
+                timed.append(item)
+                extra = pixel_extra + (line_extra if item[3] else 0)
+                if item[3] and row == len(lines) - 1:
+                    extra += last_blank + end_gap
+                if extra:
+                    timed.append(("gap", extra))
+        if hold:
+            timed.insert(1, ("gap", hold))
+        return timed
+    return edit
+
+
+def pace_sweep_case(number, outdir):
+    rng = np.random.default_rng([number, 12, 8, 3])
+    count = int(rng.integers(4, 9))
+    for _ in range(100):
+        c = Case(f"pace_sweep_proof_{number}", "", future=True, pixel_gap=2, line_blank=128, frame_blank=0,
+                 **FAST_READS, **PROOF)
+        frames = []
+        for _ in range(count):
+            pixel_extra = int(rng.choice([0, 0, 1, 2]))
+            least = c.width * (2 + pixel_extra) + 128
+            period = int(rng.integers(least, max(least, 628) + 1))
+            blank = 0 if rng.random() < 0.5 else int(rng.integers(1, 3 * period + 1))
+            skew = int(rng.integers(0, 4)) * (2 + pixel_extra) if rng.random() < 0.5 else 0
+            behind = int(rng.integers(0, 2))
+            maps = [pace_sweep_map(c, rng)]
+            maps.append(maps[0] if rng.random() < 0.5 else pace_sweep_map(c, rng))
+            frames.append(dict(pixel_extra=pixel_extra, period=period, blank=blank, skew=skew, behind=behind,
+                               maps=maps))
+        starts = [LEAD]
+        for frame in frames[:-1]:
+            starts.append(starts[-1] + c.height * frame["period"] + frame["blank"] + frame["skew"])
+        for index, frame in enumerate(frames):
+            base = PACE_STRESS_BASE + 0x2000 * index
+            for eye, (top, slope) in enumerate(frame["maps"]):
+                c.memory.update(gsn_rect.grid_memory(linear_grid(c, top, slope), base + 0x1000 * eye, c.width))
+            frame["base"] = base
+
+        today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=frames[0]["base"], GRID_BASE_R=frames[0]["base"] + 0x1000)
+        for index in range(1, len(frames)):
+            c.wait_until(starts[index - 1] + 4 * frames[index - 1]["period"])
+            c.configure(GRID_BASE_L=frames[index]["base"], GRID_BASE_R=frames[index]["base"] + 0x1000)
+            c.go()
+        for index, frame in enumerate(frames):
+            line_extra = frame["period"] - c.width * (2 + frame["pixel_extra"]) - 128
+            edits = [frame_timing(frame["pixel_extra"], line_extra, frame["blank"],
+                                  frame["skew"] if eye == frame["behind"] else 0,
+                                  0 if eye == frame["behind"] else frame["skew"]) for eye in range(2)]
+            c.add_scene(random_scene(c, number * 10 + index), edits=edits)
+
+        try:
+            accepted = c.simulate(nominal=True).output_frames()
+        except gsn_model.TimingMarginError:
+            continue
+        ends = [frame.done[0] for frame in accepted]
+        if all(not 0 <= start - end < STRESS_END_MARGIN for start in starts for end in ends):
+            break
+    else:
+        raise RuntimeError(f"pace_sweep_proof_{number}: no draw keeps the starts of frame clear of the frame ends")
+
+    def map_text(top, slope):
+        return f"v = {top:+.2f} {slope:+g}y"
+
+    seams = "; ".join(f"input frame {index} left {map_text(*frame['maps'][0])}, right {map_text(*frame['maps'][1])} "
+                      f"at P = {frame['period']}, one pixel every {2 + frame['pixel_extra']} cycles"
+                      + (f", the {('left', 'right')[frame['behind']]} eye {frame['skew']} cycles behind"
+                         if frame["skew"] else "")
+                      + (f", {frame['blank']} cycles of blanking after it" if frame["blank"] else "")
+                      for index, frame in enumerate(frames))
+    taken = ", ".join(str(starts.index(frame.accept_time)) for frame in accepted)
+    c.description = (f"Seed {number} of the pace sweep at 12 x 8: {seams}; input frames {taken} accepted and the "
+                     "others skipped. Every word against the model, tready high, and every row ends by "
+                     "max(deadline(y), R(y) + 16), exactly on its deadline where that bound is not later, with "
+                     "its first pixel on the pixel rule.")
+    info = c.build(outdir)
+    add_config(outdir, check_pace=1, check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0,
+               check_pace_step=0, check_first_pixel=1, pace_inside=-1)
+    return info
+
+
+def register_pace_sweep():
+    for number in PACE_SWEEP_SEEDS:
+        CASES[f"pace_sweep_proof_{number}"] = (lambda seed, outdir, number=number: pace_sweep_case(number, outdir))
+
+
+register_pace_sweep()
 
 
 # Bound checkers at short resets and cancels
@@ -2811,6 +3093,133 @@ def reset_in_rows(seed, outdir, resets=ROW_RESETS):
                           "12 x 8 x 8, each cut by a reset of 1 to 3 cycles 152 to 165 cycles after its start "
                           "of frame, while source row 1 comes in and the rectifiers read row 0, then a whole "
                           "frame bit-exact.", resets, rectified=False)
+
+
+# Reset sweep at 12 x 8: six frames, each cut by a reset of 1 to 3 cycles a few cycles around an
+# event of its own, then a whole frame. The events are the acceptance, a source row's last beat,
+# a pair's latest start S(p), a row's first output slot, the last word, the map writes after it and any
+# cycle in between, all from the model. A reset before the first word leaves none of the frame.
+RESET_SWEEP_NAME = re.compile(r"reset_sweep_proof_([0-9]+)$")
+RESET_SWEEP_SEEDS = ()
+RESET_SWEEP_FRAMES = 6
+RESET_EVENTS = ("acceptance", "source row", "pair start", "first slot", "row slot", "last word", "map end", "any")
+
+
+def pair_starts(c, events, reach):
+    """S(p) of the first frame after reset, from the row events and the reach."""
+    rc = gsn_pace.clamped_reach(reach, c.height)
+    period = gsn_pace.line_period(events)
+
+    def event(row):
+        return int(events[min(row, c.height - 1)]) + max(row - c.height + 1, 0) * period
+
+    starts = []
+    for pair in range(-(-c.height // 2)):
+        if pair == 0:
+            ready = max(event(int(rc[k])) + (4 - k) * c.width for k in range(5))
+        elif 2 * pair + 4 <= c.height - 1:
+            ready = event(int(rc[2 * pair + 4]))
+        else:
+            ready = event(max(int(rc[2 * pair]) + 4, c.height - 1))
+        starts.append(ready if not starts else max(ready, starts[-1] + 4 * c.width))
+    return starts
+
+
+def set_waitframe(outdir, count):
+    path = os.path.join(outdir, "apb.txt")
+    with open(path) as source:
+        lines = source.read().split("\n")
+    waits = [k for k, line in enumerate(lines) if line.startswith("WAITFRAME")]
+    if len(waits) != 1:
+        raise RuntimeError("the script has no single WAITFRAME")
+    lines[waits[0]] = f"WAITFRAME {count}"
+    with open(path, "w") as out:
+        out.write("\n".join(lines))
+
+
+def reset_sweep_case(number, outdir):
+    rng = np.random.default_rng([number, 4, 12])
+    rectified = bool(rng.random() < 0.6)
+    c = Case(f"reset_sweep_proof_{number}", "", future=rectified, map_base=MAP_A, line_blank=128, frame_blank=5000,
+             check_lag=0, **PROOF)
+    if rectified:
+        rows = float(rng.choice([0.0, 0.0, 2.0, 3.5, -1.5]))
+        grid = map_grid(c, offset=rows)
+        set_grids(c, grid, grid, enable=CUT_ENABLE, MAP_BASE=MAP_A, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+        fill_map(c, PREV_VALID, previous_words(c, number + 1))
+        registers = dict(ENABLE=CUT_ENABLE, MAP_BASE=MAP_A, PREV_MAP_BASE=PREV_VALID, GRID_BASE_L=GRID_BASE_L,
+                         GRID_BASE_R=right_grid_base(c), **TEMPORAL)
+        # Grid and previous-map reads are in before row 0 completes.
+        hold = 400
+        kind = f"RECT_EN, TEMPORAL_EN and MAP_EN at v = y {rows:+g}"
+    else:
+        registers = dict(ENABLE=MAP_ENABLE, MAP_BASE=MAP_A)
+        today(c, **registers)
+        hold = 0
+        kind = "identity frames with MAP_EN"
+    edits = (hold_first_line(hold), hold_first_line(hold)) if hold else (None, None)
+    lengths = [int(length) for length in rng.integers(1, 4, RESET_SWEEP_FRAMES)]
+    for k, length in enumerate(lengths):
+        c.add_scene(random_scene(c, number * 10 + k), edits=edits)
+        c.frame_origin += hold
+        c.wait_until(c.frame_start(k + 1) - 1000)
+        c.reset(length)
+        c.configure(**registers)
+        c.go()
+        c.wait_until(c.frame_start(k + 1) - 900)
+    c.add_scene(random_scene(c, number * 10 + RESET_SWEEP_FRAMES), edits=edits)
+
+    engine = c.simulate()
+    frames = engine.output_frames()
+    cuts, dropped, complete, text = [], set(), 1, []
+    for k, frame in enumerate(frames[:RESET_SWEEP_FRAMES]):
+        events = frame.row_complete_times
+        slot = int(frame.deadline[0]) - 2 * (c.width - 1)
+        kind_of = str(rng.choice(RESET_EVENTS))
+        if kind_of == "acceptance":
+            anchor = int(frame.accept_time)
+        elif kind_of == "source row":
+            row = int(rng.integers(0, c.height))
+            anchor, kind_of = int(events[row]), f"source row {row}"
+        elif kind_of == "pair start":
+            pair = int(rng.integers(0, -(-c.height // 2)))
+            anchor, kind_of = pair_starts(c, events, engine.result(frame).reach)[pair], f"S({pair})"
+        elif kind_of == "first slot":
+            anchor = slot
+        elif kind_of == "row slot":
+            row = int(rng.integers(1, c.height))
+            anchor, kind_of = int(frame.deadline[row]) - 2 * (c.width - 1), f"row {row} slot"
+        elif kind_of == "last word":
+            anchor = int(frame.deadline[-1])
+        elif kind_of == "map end":
+            # The map's last bursts and their B responses follow the last word.
+            anchor = int(frame.deadline[-1]) + 40
+        else:
+            anchor = int(rng.integers(int(frame.accept_time), int(frame.done[0]) + 1))
+        offset = int(rng.integers(-12, 13))
+        cut = anchor + offset
+        cuts.append(cut)
+        if cut <= slot:
+            dropped.add(k)
+        elif cut > int(frame.deadline[-1]):
+            complete += 1
+        text.append(f"{kind_of} {offset:+d} ({lengths[k]} cycles)")
+    c.description = (f"Seed {number} of the reset sweep at 12 x 8: {RESET_SWEEP_FRAMES} {kind}, each cut by a reset "
+                     f"at {'; '.join(text)}, then a whole frame: every word that left before a reset and every "
+                     "word of the last frame bit-exact, and no checker fires.")
+    info = c.build(outdir)
+    move_resets(outdir, cuts, cuts_frames=False)
+    set_waitframe(outdir, complete)
+    drop_frames(outdir, dropped, c.width * c.height)
+    return info
+
+
+def register_reset_sweep():
+    for number in RESET_SWEEP_SEEDS:
+        CASES[f"reset_sweep_proof_{number}"] = (lambda seed, outdir, number=number: reset_sweep_case(number, outdir))
+
+
+register_reset_sweep()
 
 
 # A reset while refinement holds the pipeline behind an output held back
