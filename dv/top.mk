@@ -133,6 +133,12 @@ TB_OWN_proof += $(addprefix pace_stress_proof_,1 2 3 4 5 6 7 8 9 10 11 12 13 14 
 TB_OWN_small += seam_group_down4_up4_small
 TB_OWN_tall += seam_group_down4_up6_tall seam_group_down8_up6_tall
 
+# Random newest-row waits (rolled, magnified and mirrored maps, 1 to 8 cycles a pixel, one eye behind,
+# lines paused where samples read), the pace sweep (slower pixels, one eye behind, maps whose reach
+# falls at the bottom) and resets around the events of a frame, each on a few fixed seeds
+TB_OWN_proof += $(addprefix rect_wait_sweep_proof_,2 8 16 45) $(addprefix pace_sweep_proof_,1 2 3 4 70)
+TB_OWN_tall += $(addprefix rect_wait_sweep_tall_,1 2 9)
+
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances, lag and input holds.
 # The case checker also runs after a failed run, so that a known failure still reports its holds.
@@ -244,6 +250,7 @@ TB_LATE_CASES := late_row_pause_small late_row_hold_last_beat late_row_hold_afte
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
 $(eval $(call tb_test,tb_reset_near_first_slot,$(TB_OWN_CASES),reset_near_first_slot,proof,))
 $(eval $(call tb_test,tb_reset_in_output_hold,$(TB_OWN_CASES),reset_in_output_hold,tall,))
+$(foreach seed,1 2 3 8,$(eval $(call tb_test,tb_reset_sweep_proof_$(seed),$(TB_OWN_CASES),reset_sweep_proof_$(seed),proof,)))
 
 # Four-state runs in the simulator, from unknown register contents
 # $(call tb_test_4state,TEST,GENERATOR,CASE)
@@ -270,7 +277,8 @@ tb_case_list:
 	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt
 	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size)) \
 	  $(TB_THREE_RUN_$(size))) \
-	  $(TB_LATE_CASES) reset_mid_frame reset_near_first_slot reset_in_output_hold) | tr ' ' '\n' \
+	  $(TB_LATE_CASES) reset_mid_frame reset_near_first_slot reset_in_output_hold \
+	  $(addprefix reset_sweep_proof_,1 2 3 8)) | tr ' ' '\n' \
 	  | sort > $(BUILD)/$@/targets.txt
 	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \
 	  { echo "cases without a test (<) or tests without a case (>)" >&2; exit 1; }

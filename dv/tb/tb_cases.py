@@ -2491,7 +2491,7 @@ def rect_wait_line_pause(seed, outdir):
 # columns that samples of the newest row read.
 WAIT_SWEEP_NAME = re.compile(r"rect_wait_sweep_(proof|tall)_([0-9]+)$")
 WAIT_SWEEP_SIZES = dict(proof=PROOF, tall=TALL)
-WAIT_SWEEP_SEEDS = dict(proof=(), tall=())
+WAIT_SWEEP_SEEDS = dict(proof=(2, 8, 16, 45), tall=(1, 2, 9))
 WAIT_SWEEP_GRID_PAUSE = 100
 
 
@@ -2815,7 +2815,7 @@ register_pace_stress()
 # Pace sweep at 12 x 8: the pace stress with slower pixels, one eye behind the other, linear maps
 # whose reach may fall at the bottom, and four to eight frames a run
 PACE_SWEEP_NAME = re.compile(r"pace_sweep_proof_([0-9]+)$")
-PACE_SWEEP_SEEDS = ()
+PACE_SWEEP_SEEDS = (1, 2, 3, 4, 70)
 
 
 def linear_grid(c, top, slope):
@@ -3100,7 +3100,7 @@ def reset_in_rows(seed, outdir, resets=ROW_RESETS):
 # a pair's latest start S(p), a row's first output slot, the last word, the map writes after it and any
 # cycle in between, all from the model. A reset before the first word leaves none of the frame.
 RESET_SWEEP_NAME = re.compile(r"reset_sweep_proof_([0-9]+)$")
-RESET_SWEEP_SEEDS = ()
+RESET_SWEEP_SEEDS = (1, 2, 3, 8)
 RESET_SWEEP_FRAMES = 6
 RESET_EVENTS = ("acceptance", "source row", "pair start", "first slot", "row slot", "last word", "map end", "any")
 
@@ -3174,34 +3174,49 @@ def reset_sweep_case(number, outdir):
     cuts, dropped, complete, text = [], set(), 1, []
     for k, frame in enumerate(frames[:RESET_SWEEP_FRAMES]):
         events = frame.row_complete_times
-        slot = int(frame.deadline[0]) - 2 * (c.width - 1)
-        kind_of = str(rng.choice(RESET_EVENTS))
-        if kind_of == "acceptance":
-            anchor = int(frame.accept_time)
-        elif kind_of == "source row":
-            row = int(rng.integers(0, c.height))
-            anchor, kind_of = int(events[row]), f"source row {row}"
-        elif kind_of == "pair start":
-            pair = int(rng.integers(0, -(-c.height // 2)))
-            anchor, kind_of = pair_starts(c, events, engine.result(frame).reach)[pair], f"S({pair})"
-        elif kind_of == "first slot":
-            anchor = slot
-        elif kind_of == "row slot":
-            row = int(rng.integers(1, c.height))
-            anchor, kind_of = int(frame.deadline[row]) - 2 * (c.width - 1), f"row {row} slot"
-        elif kind_of == "last word":
-            anchor = int(frame.deadline[-1])
-        elif kind_of == "map end":
-            # The map's last bursts and their B responses follow the last word.
-            anchor = int(frame.deadline[-1]) + 40
+        reach = engine.result(frame).reach
+        # A row leaves from its slot, or as its words come, by max(deadline, R + 16) at the latest.
+        ready, _ = gsn_pace.words_ready(events, reach, c.width, c.num_disp)
+        latest = np.maximum(frame.deadline, ready + gsn_pace.PIPE_CYCLES)
+        first = (int(frame.deadline[0]) - 2 * (c.width - 1), int(latest[0]) - (c.width - 1))
+        last = (int(frame.deadline[-1]), int(latest[-1]))
+        for _ in range(100):
+            kind_of = str(rng.choice(RESET_EVENTS))
+            offset = int(rng.integers(-12, 13))
+            if kind_of == "acceptance":
+                # A reset before the first beat leaves GO set again by the start of frame.
+                anchor, offset = int(frame.accept_time), abs(offset)
+            elif kind_of == "source row":
+                row = int(rng.integers(0, c.height))
+                anchor, kind_of = int(events[row]), f"source row {row}"
+            elif kind_of == "pair start":
+                pair = int(rng.integers(0, -(-c.height // 2)))
+                anchor, kind_of = pair_starts(c, events, reach)[pair], f"S({pair})"
+            elif kind_of == "first slot":
+                anchor = first[0]
+            elif kind_of == "row slot":
+                row = int(rng.integers(1, c.height))
+                anchor, kind_of = int(frame.deadline[row]) - 2 * (c.width - 1), f"row {row} slot"
+            elif kind_of == "last word":
+                anchor = last[0]
+            elif kind_of == "map end":
+                # The map's last bursts and their B responses follow the last word.
+                anchor = last[1] + 40
+            else:
+                anchor = int(rng.integers(int(frame.accept_time), last[1] + 60))
+            cut = anchor + offset
+            # Only cycles where the model tells whether the frame's first and last words left. A
+            # reset that lands on an input beat delays that eye's later beats by up to 4 cycles,
+            # which the model, whose resets come between frames, does not see.
+            shift = 4 * k + 8
+            if not (first[0] - shift < cut <= first[1] + shift or last[0] - shift < cut <= last[1] + shift):
+                break
         else:
-            anchor = int(rng.integers(int(frame.accept_time), int(frame.done[0]) + 1))
-        offset = int(rng.integers(-12, 13))
-        cut = anchor + offset
+            raise RuntimeError(f"reset_sweep_proof_{number}: no reset cycle clear of the first and last words")
         cuts.append(cut)
-        if cut <= slot:
+        if cut <= first[0]:
             dropped.add(k)
-        elif cut > int(frame.deadline[-1]):
+        elif cut > last[1]:
             complete += 1
         text.append(f"{kind_of} {offset:+d} ({lengths[k]} cycles)")
     c.description = (f"Seed {number} of the reset sweep at 12 x 8: {RESET_SWEEP_FRAMES} {kind}, each cut by a reset "
@@ -3211,6 +3226,9 @@ def reset_sweep_case(number, outdir):
     move_resets(outdir, cuts, cuts_frames=False)
     set_waitframe(outdir, complete)
     drop_frames(outdir, dropped, c.width * c.height)
+    # Frames cut before or while they are rectified have no rectified rows to compare.
+    if os.path.exists(os.path.join(outdir, "rect_float.txt")):
+        os.remove(os.path.join(outdir, "rect_float.txt"))
     return info
 
 
