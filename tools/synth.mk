@@ -16,9 +16,10 @@ SYNTH_MACRO_LIBS = $(MACRO_CELLS:%=$(SYNTH_LIB_DIR)/%.lib)
 # clock gates.
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call synth_run,TOP,FILE_LIST,SDC,DIR[,STAGES])
+# $(call synth_run,TOP,FILE_LIST,SDC,DIR[,STAGES[,INSTANCES]])
 # STAGES, when given, is the folder of the inner stages for the equivalence
-# checker.
+# checker. INSTANCES of the top keep their hierarchy and the ports of their
+# text, and the netlist is then written with them.
 define synth_run
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 @echo "synthesis of $(1) from $(2), log in $(4)/synth.log"
@@ -27,7 +28,7 @@ define synth_run
   top=$(1) list=$(2) sdc=$(3) out=$(4) threads=$(NPROC) \
   defines=GSN_MACROS reset=rst_n \
   'libs=$(SYNTH_CELL_LIBS)' 'macro_libs=$(SYNTH_MACRO_LIBS)' \
-  'dont_use=$(SYNTH_DONT_USE)' $(if $(5),stages=$(5)) > $(4)/synth.log 2>&1 || \
+  'dont_use=$(SYNTH_DONT_USE)' $(if $(5),stages=$(5)) $(if $(6),'keep=$(6)') > $(4)/synth.log 2>&1 || \
   { tail -n 30 $(4)/synth.log >&2; echo "$(1): synthesis failed, log in $(4)/synth.log" >&2; exit 1; }
 endef
 

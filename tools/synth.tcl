@@ -3,7 +3,7 @@
 # Settings
 array set setting {
   top {} list {} sdc {} out {} threads 1 libs {} macro_libs {} dont_use {}
-  defines {} reset {} stages {}
+  defines {} reset {} stages {} keep {}
 }
 foreach word $argv {
   set at [string first = $word]
@@ -96,6 +96,18 @@ foreach item $defines {
   lappend options -define $item
 }
 read_rtl {*}$options $sources
+
+# Instances of the top named by keep are built in place, with the times of
+# the whole design and the ports of their text, so that the netlist has a pin
+# for every port bit. They are named by instance, because a module kept by
+# name would also stay whole inside the other units that hold it.
+if {$setting(keep) ne {}} {
+  set named {}
+  foreach instance $setting(keep) {
+    lappend named $instance/*
+  }
+  set_keep_hierarchy -in_place -as_named $named
+}
 if {$setting(reset) ne {}} {
   set_reset_inputs $setting(reset)
 }
@@ -120,5 +132,8 @@ report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 > $out/paths.txt
 report_checks -path_count 1000 -format end > $out/endpoints.txt
 report_cell_usage > $out/cells.txt
+if {$setting(keep) ne {}} {
+  report_borders > $out/borders.txt
+}
 
 write_netlist $out/netlist.v
