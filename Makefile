@@ -24,6 +24,7 @@ WAIVERS := rtl/lint.vlt
 include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/border.mk
 
 # Verilator
 VERILATOR := verilator
@@ -552,6 +553,32 @@ pnr-report-%:
 
 pnr-check:
 	$(call pnr_check,$(PNR_DIR)/table.txt,$(PNR_UNITS:%=$(PNR_DIR)/%))
+
+# Unit border budgets
+# The top is synthesized at the layout size with every unit instance whole,
+# and the router times the nets between them. syn/border_budgets.py turns the
+# times into the max delay of every unit port bit, which the unit SDCs of
+# synthesis and layout apply. make border-budgets writes the committed table,
+# and make border-check compares it with a fresh run (both need the full
+# synthesis, so neither runs in CI).
+BORDER_DIR := $(BUILD)/border
+BORDER_TABLE := syn/border_budgets.tsv
+BORDER_INSTANCES = $(shell grep -oP '^\s*(?:\x29|gsn_\w+)\s+\Ku_\w+(?=\s*\x28)' rtl/gsn_top.v)
+BORDER_GENERATE = python3 syn/border_budgets.py --times $(BORDER_DIR)/times.tsv --top rtl/gsn_top.v
+
+.PHONY: border-times border-budgets border-check
+
+border-times:
+	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(BORDER_DIR)/synth,,$(BORDER_INSTANCES))
+	$(call border_times,$(BORDER_DIR)/synth/netlist.v,$(TOP),syn/gsn.sdc,$(BORDER_DIR)/times.tsv)
+
+border-budgets: border-times
+	$(BORDER_GENERATE) --out $(BORDER_TABLE)
+
+border-check: border-times
+	$(BORDER_GENERATE) --out $(BORDER_DIR)/budgets.tsv
+	diff $(BORDER_TABLE) $(BORDER_DIR)/budgets.tsv || \
+	  { echo "$(BORDER_TABLE) differs from a fresh run (> fresh): make border-budgets" >&2; exit 1; }
 
 # Equivalence of each unit's routed netlist with its RTL
 eqcheck: $(PNR_UNITS:%=eqcheck-unit-%)

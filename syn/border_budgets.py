@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+"""Max delays of the unit port bits of gsn_top, from the border times of a flat run."""
+
+import argparse
+import hashlib
+import math
+import re
+import sys
+from pathlib import Path
+
+# The top's own wires between units are laid out in no unit. Each border
+# gives them this much of the period, half on either side of the split.
+WIRE_ALLOWANCE_PS = 40.0
+
+# A net with no timed path in the flat run is split in the middle of the period.
+DEFAULT_SPLIT_SHARE = 0.5
+
+HEADER = ("unit", "port", "direction", "max_delay", "basis")
+
+
+class TableError(Exception):
+    pass
+
+
+def instances_of_top(path):
+    """Instance name to module name, as gsn_top.v writes them."""
+    text = re.sub(r"//[^\n]*", "", Path(path).read_text())
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    pattern = re.compile(r"\b(gsn_\w+)\s+(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?(u_\w+)\s*\(")
+    found = {}
+    for module, instance in pattern.findall(text):
+        if instance in found:
+            raise TableError(f"{path}: instance {instance} is declared twice")
+        found[instance] = module
+    if not found:
+        raise TableError(f"{path}: no unit instance found")
+    return found
+
+
+def read_times(path):
+    records = {"clock": [], "instance": [], "pin": [], "port": [], "cell": [], "net": []}
+    widths = {"clock": (3,), "instance": (3,), "pin": (4,), "port": (4,), "cell": (5,), "net": (7, 8)}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        kind = fields[0]
+        if kind not in records or len(fields) not in widths[kind]:
+            raise TableError(f"{path}:{number}: cannot read '{line[:80]}'")
+        records[kind].append(fields)
+    if len(records["clock"]) != 1:
+        raise TableError(f"{path}: {len(records['clock'])} clock lines, one expected")
+    return records
+
+
+def time_value(text, where):
+    if text == "-":
+        return None
+    try:
+        return float(text)
+    except ValueError:
+        raise TableError(f"{where}: '{text}' is not a time") from None
+
+
+def split_label(label):
+    """kind, name and required time of a driver or load label."""
+    name, _, required = label.partition("@")
+    kind, _, name = name.partition(":")
+    if kind not in ("unit", "port", "cell") or not name:
+        raise TableError(f"cannot read the pin '{label}'")
+    return kind, name, required
+
+
+def round_up(value):
+    return math.ceil(value * 10 - 1e-6) / 10
+
+
+def port_key(port):
+    match = re.fullmatch(r"(.*)\[(\d+)\]", port)
+    return (match.group(1), int(match.group(2))) if match else (port, -1)
+
+
+def budgets(times_path, top_path):
+    records = read_times(times_path)
+    period = time_value(records["clock"][0][2], "clock")
+    half_wire = WIRE_ALLOWANCE_PS / 2
+    default_split = DEFAULT_SPLIT_SHARE * period
+    errors = []
+
+    # Units
+    modules = instances_of_top(top_path)
+    placed = {fields[1] for fields in records["instance"]}
+    if placed != set(modules):
+        raise TableError(f"the units of the netlist ({' '.join(sorted(placed))}) are not those of"
+                         f" {top_path} ({' '.join(sorted(modules))})")
+
+    # Cells of the top itself
+    logic = [fields[1] for fields in records["cell"] if fields[4] != "buffer"]
+    buffers = [fields[1] for fields in records["cell"] if fields[4] == "buffer"]
+    if logic:
+        errors.append(f"gsn_top holds {len(logic)} cells outside its units, such as"
+                      f" {', '.join(logic[:5])}: their logic belongs in a unit")
+
+    port_delays = {}
+    for _, name, direction, delay in records["port"]:
+        port_delays[name] = None if delay in ("-", "clock") else time_value(delay, f"port {name}")
+
+    # Border nets by their unit pins
+    driving = {}
+    loading = {}
+    for fields in records["net"]:
+        net = {"name": fields[1], "arrival": time_value(fields[3], fields[1]),
+               "required": time_value(fields[4], fields[1]), "status": fields[5]}
+        net["driver"] = split_label(fields[2])
+        net["loads"] = [split_label(label) for label in fields[6].split()] if fields[6] else []
+        kind, name, _ = net["driver"]
+        if kind == "unit":
+            driving[name] = net
+        for load_kind, load_name, _ in net["loads"]:
+            if load_kind == "unit":
+                loading.setdefault(load_name, []).append(net)
+
+    def split_of(net):
+        """Split time over the net's unit loads, or None with the reason."""
+        if net["arrival"] is None:
+            return None, "the driver has no timed arrival"
+        unit_required = [time_value(required, net["name"]) for kind, _, required in net["loads"]
+                         if kind == "unit"]
+        unit_required = [value for value in unit_required if value is not None]
+        if not unit_required:
+            return None, "no unit load has a timed path"
+        return (net["arrival"] + min(unit_required)) / 2, None
+
+    # A row for each pin of each instance
+    candidates = {}
+    for _, full_name, direction, net_name in records["pin"]:
+        instance, _, port = full_name.partition("/")
+        module = modules[instance]
+        row = None
+        if net_name == "-":
+            row = (default_split + half_wire, f"default {default_split:.1f}: unconnected")
+        elif direction == "input":
+            nets = loading.get(full_name, [])
+            if len(nets) != 1:
+                errors.append(f"{full_name} loads {len(nets)} border nets")
+                continue
+            net = nets[0]
+            kind, name, _ = net["driver"]
+            if net["status"] == "clock":
+                continue
+            if kind == "port":
+                if port_delays.get(name) is None:
+                    errors.append(f"{full_name}: chip input {name} has no input delay")
+                    continue
+                row = (port_delays[name], f"chip input {name}")
+            elif kind == "cell":
+                errors.append(f"{full_name} is driven by {name}, a cell of gsn_top")
+                continue
+            else:
+                split, reason = split_of(net)
+                if split is None:
+                    row = (default_split + half_wire, f"default {default_split:.1f}: {reason}")
+                else:
+                    row = (split + half_wire, f"split {split:.1f} of {name}")
+        else:
+            net = driving.get(full_name)
+            if net is None:
+                errors.append(f"{full_name} drives no border net")
+                continue
+            options = []
+            unit_loads = [load for load in net["loads"] if load[0] == "unit"]
+            for kind, name, _ in net["loads"]:
+                if kind == "cell":
+                    errors.append(f"{full_name} drives {name}, a cell of gsn_top")
+                elif kind == "port" and port_delays.get(name) is not None:
+                    options.append((port_delays[name], f"chip output {name}"))
+            if unit_loads:
+                split, reason = split_of(net)
+                if split is None:
+                    options.append((period - default_split + half_wire,
+                                    f"default {default_split:.1f}: {reason}"))
+                else:
+                    options.append((period - split + half_wire, f"split {split:.1f} to"
+                                    f" {len(unit_loads)} unit pins"))
+            if not options:
+                reason = "no load" if not net["loads"] else "no load with a timed path"
+                options.append((period - default_split + half_wire, f"default {default_split:.1f}: {reason}"))
+            row = max(options)
+        delay, basis = row
+        candidates.setdefault((module, port), []).append((round_up(delay), direction, basis, instance))
+
+    # A unit placed twice is laid out once, so the larger delay counts
+    rows = {}
+    for (module, port), entries in candidates.items():
+        if len({entry[1] for entry in entries}) != 1:
+            errors.append(f"{module} {port} is an input and an output")
+            continue
+        delay, direction, basis, instance = max(entries)
+        count = sum(1 for name in modules.values() if name == module)
+        if len(entries) != count:
+            errors.append(f"{module} {port}: a row for {len(entries)} of its {count} instances")
+        if count > 1:
+            basis = f"{basis} ({instance})"
+        rows[(module, port)] = (direction, delay, basis)
+
+    # Both sides and the wire fit in the period
+    def side(module, port):
+        return period - rows[(module, port)][1] if (module, port) in rows else None
+
+    for fields in records["net"]:
+        kind, name, _ = split_label(fields[2])
+        if kind != "unit":
+            continue
+        instance, _, port = name.partition("/")
+        driver_side = side(modules[instance], port)
+        for load_kind, load_name, _ in (split_label(label) for label in fields[6].split()):
+            if load_kind != "unit":
+                continue
+            load_instance, _, load_port = load_name.partition("/")
+            load_side = side(modules[load_instance], load_port)
+            if driver_side is None or load_side is None:
+                continue
+            total = driver_side + WIRE_ALLOWANCE_PS + load_side
+            if total > period + 1e-6:
+                errors.append(f"{name} to {load_name}: {driver_side:.1f} + {WIRE_ALLOWANCE_PS:.1f}"
+                              f" + {load_side:.1f} ps is more than the period")
+
+    if errors:
+        shown = errors[:20]
+        if len(errors) > len(shown):
+            shown.append(f"and {len(errors) - len(shown)} more")
+        raise TableError("\n".join(shown))
+    statuses = {}
+    for fields in records["net"]:
+        statuses[fields[5]] = statuses.get(fields[5], 0) + 1
+    return period, rows, buffers, statuses
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--times", required=True, help="border times of the router")
+    parser.add_argument("--top", required=True, help="gsn_top.v, for the modules of its instances")
+    parser.add_argument("--out", required=True, help="table of budgets to write")
+    arguments = parser.parse_args()
+
+    try:
+        period, rows, buffers, statuses = budgets(arguments.times, arguments.top)
+    except (TableError, OSError) as error:
+        print(f"border_budgets.py: {error}", file=sys.stderr)
+        return 1
+
+    digest = hashlib.sha256(Path(arguments.times).read_bytes()).hexdigest()[:12]
+    lines = [
+        "# Generated by syn/border_budgets.py (make border-budgets) from the router's border times of",
+        "# the layout-size synthesis of gsn_top with its units kept whole (build/border/times.tsv,",
+        f"# sha256 {digest}). Do not edit. Max delays in ps outside each unit port bit, for a period",
+        f"# of {period:.1f} ps with {WIRE_ALLOWANCE_PS:.1f} ps for the top's wires between units.",
+        "\t".join(HEADER),
+    ]
+    for (module, port) in sorted(rows, key=lambda key: (key[0], port_key(key[1]))):
+        direction, delay, basis = rows[(module, port)]
+        lines.append("\t".join((module, port, direction, f"{delay:.1f}", basis)))
+    Path(arguments.out).write_text("\n".join(lines) + "\n")
+
+    delays = sorted((delay, module, port) for (module, port), (_, delay, _) in rows.items())
+    defaults = sum(1 for _, _, basis in rows.values() if basis.startswith("default"))
+    print(f"border_budgets.py: {len(rows)} port bits of {len({key[0] for key in rows})} units in"
+          f" {arguments.out}, {defaults} of them by default")
+    print(f"  smallest {delays[0][0]:.1f} ps ({delays[0][1]} {delays[0][2]}),"
+          f" largest {delays[-1][0]:.1f} ps ({delays[-1][1]} {delays[-1][2]})")
+    print("  border nets: " + ", ".join(f"{count} {status}" for status, count in sorted(statuses.items())))
+    print(f"  {len(buffers)} buffers in gsn_top, taken as part of its wires")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
