@@ -404,7 +404,7 @@ coverage:
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_UNITS := gsn_regs gsn_top_accept gsn_top_framer gsn_top_events gsn_top_seq \
   gsn_top_queue gsn_rect gsn_census gsn_cost gsn_agg gsn_select gsn_lrc gsn_refine \
-  gsn_top_pacer gsn_top_target gsn_dma
+  gsn_top_pacer gsn_top_target gsn_dma gsn_top_glue
 
 synth:
 	$(call synth_run,$(TOP),rtl/gsn_full.f,syn/gsn.sdc,$(SYNTH_DIR)/full)
@@ -534,7 +534,7 @@ mutants:
 # pnr/gsn_unit_layout.sdc. PNR_UNITS picks units, smallest first by default.
 # The commands are in tools/pnr.mk.
 PNR_DIR := $(BUILD)/pnr
-PNR_UNITS ?= gsn_top_accept gsn_top_seq gsn_top_target gsn_top_framer gsn_top_pacer \
+PNR_UNITS ?= gsn_top_glue gsn_top_accept gsn_top_seq gsn_top_target gsn_top_framer gsn_top_pacer \
   gsn_regs gsn_top_queue gsn_rect gsn_dma gsn_lrc gsn_census gsn_refine gsn_top_events \
   gsn_select gsn_agg gsn_cost
 

@@ -363,15 +363,15 @@ module gsn_formal_engine #(
   // With RECT_EN clear both rectifiers offer every row in raster order with
   // its own row as its reach. Frames take tags 0, 1, 0 from reset, as the
   // sequencer gives them. An offer may come at any time. The target engine
-  // leaves reset a cycle after the pacer (bit 3 of the unit resets), so its
-  // counts here follow that reset.
+  // leaves reset a cycle after the pacer (its own reset from the glue), so
+  // its counts here follow that reset.
   reg [COUNT_W-1:0] offers_reg;
   wire offer = u_top.pace_ahead_valid && u_top.pace_ahead_ready;
   wire [ROW_W-1:0] offer_row = {{(ROW_W - $clog2(IMG_HEIGHT)) {1'b0}}, offers_reg[$clog2(IMG_HEIGHT)-1:0]};
   wire offer_tag = offers_reg[$clog2(IMG_HEIGHT)];
 
   always @(posedge clk) begin
-    if (!rst_n || !u_top.unit_rst_n_reg[3]) offers_reg <= {COUNT_W{1'b0}};
+    if (!rst_n || !u_top.target_rst_n) offers_reg <= {COUNT_W{1'b0}};
     else if (offer) offers_reg <= offers_reg + 1'b1;
   end
 
@@ -712,7 +712,7 @@ module gsn_formal_engine #(
   reg [COUNT_W-1:0] results_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || !u_top.unit_rst_n_reg[3]) results_reg <= {COUNT_W{1'b0}};
+    if (!rst_n || !u_top.target_rst_n) results_reg <= {COUNT_W{1'b0}};
     else if (u_top.u_target.free_head) results_reg <= results_reg + 1'b1;
   end
 

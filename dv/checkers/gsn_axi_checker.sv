@@ -379,7 +379,7 @@ bind gsn_top gsn_axi_checker u_axi_checker (
     .rlast  (m_axi_rlast),
     .rvalid (m_axi_rvalid),
     .rready (m_axi_rready),
-    .rd_req_valid (rd_req_valid & rd_req_live),
+    .rd_req_valid (dma_rd_req_valid),
     .rd_req_ready (rd_req_ready),
     .rd_req_addr  (rd_req_addr),
     .rd_beat_valid(rd_beat_valid),

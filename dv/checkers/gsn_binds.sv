@@ -25,7 +25,7 @@ bind gsn_top gsn_cover_top #(
 ) u_cover_top (
     .clk                (clk),
     .rst_n              (rst_n),
-    .err_event          (err_event_reg),
+    .err_event          (err_event),
     .frame_cancel       (frame_cancel),
     .grid_underrun_left (grid_underrun_left),
     .grid_underrun_right(grid_underrun_right),

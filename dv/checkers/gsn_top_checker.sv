@@ -468,6 +468,8 @@ endmodule
 // The late units leave reset a cycle after rst_n and show their state from
 // before it in that cycle. Their words are taken as the pacer sees them, and
 // a hold in that cycle is not judged, as it only freezes an empty pipeline.
+// The pipe_en copies are in the order of the glue's register, the
+// sequencer's at the top.
 bind gsn_top gsn_top_checker #(
     .IMG_WIDTH (IMG_WIDTH),
     .IMG_HEIGHT(IMG_HEIGHT)
@@ -501,7 +503,8 @@ bind gsn_top gsn_top_checker #(
     .src_right_row      (src_right_row),
     .src_right_col      (src_right_col),
     .src_right_tag      (src_right_tag),
-    .pipe_en            (pipe_en),
+    .pipe_en            ({seq_pipe_en, refine_pipe_en, lrc_pipe_en, select_pipe_en, agg_pipe_en,
+                          cost_pipe_en, census_pipe_en, rect_right_pipe_en, rect_left_pipe_en}),
     .row_start          (row_start),
     .row_busy_left      (row_busy_left),
     .row_busy_right     (row_busy_right),
@@ -524,7 +527,7 @@ bind gsn_top gsn_top_checker #(
     .out_tag            (out_tag),
     .frame_paired       (frame_paired),
     .frame_done         (frame_done),
-    .refine_hold        (refine_hold & unit_rst_n_reg[RESET_REFINE])
+    .refine_hold        (refine_hold & refine_rst_n)
 );
 
 bind gsn_top_pacer gsn_top_pacer_checker #(
