@@ -58,9 +58,24 @@ proc pins_of {object kind} {
   return $list
 }
 
-proc is_buffer {instance} {
+# Buffers and inverters of the top, which synthesis and the repair put on
+# nets of large fan-out between units
+proc repeater_kind {instance} {
   set cell [$instance liberty_cell]
-  return [expr {$cell ne "NULL" && [$cell is_buffer]}]
+  if {$cell eq "NULL"} {
+    return {}
+  }
+  if {[$cell is_buffer]} {
+    return buffer
+  }
+  if {[$cell is_inverter]} {
+    return inverter
+  }
+  return {}
+}
+
+proc is_repeater {pin} {
+  return [expr {[$pin is_leaf] && ![$pin is_top_level_port] && [repeater_kind [$pin instance]] ne {}}]
 }
 
 # Leaf pins below a pin of a unit, through any hierarchy inside it
@@ -111,7 +126,10 @@ foreach child [children] {
   set name [get_full_name $child]
   if {[$child is_leaf]} {
     set origin [expr {$name in $synthesis_cells ? "synthesis" : "repair"}]
-    set role [expr {[is_buffer $child] ? "buffer" : "logic"}]
+    set role [repeater_kind $child]
+    if {$role eq {}} {
+      set role logic
+    }
     puts $out [join [list cell $name [get_property $child ref_name] $origin $role] \t]
     continue
   }
@@ -136,28 +154,52 @@ set clock_ports {}
 foreach source [get_property [all_clocks] sources] {
   lappend clock_ports [get_full_name $source]
 }
+
+# Max delays of the chip ports, as the constraints give them. They are read
+# from the router's own copy of the constraints, one line a port bit, since a
+# port that a constant drives has no timed path to tell its delay.
+set written [file rootname $::env(GSN_BORDER_OUT)]_constraints.sdc
+write_sdc $written
+set handle [open $written]
+set port_delays [dict create]
+foreach line [split [read $handle] \n] {
+  if {![string match {set_*_delay *} $line]} {
+    continue
+  }
+  if {[regexp {^set_(input|output)_delay (\S+) -clock \[get_clocks \{\S+\}\] -(max|min) -add_delay \[get_ports \{(\S+)\}\]$} \
+      $line -> direction delay limit name]} {
+    if {$limit eq "max"} {
+      dict set port_delays $name [list $direction $delay]
+    }
+  } else {
+    error "border_times.tcl: cannot read '$line' in $written"
+  }
+}
+close $handle
+
 foreach port [get_ports *] {
   set name [get_full_name $port]
   set direction [get_property $port direction]
   if {$name in $clock_ports} {
     puts $out [join [list port $name $direction clock] \t]
-  } elseif {$direction eq "input"} {
-    puts $out [join [list port $name $direction [ps [time_of [sta::get_port_pin $port] arrival]]] \t]
-  } elseif {$direction eq "output"} {
-    set required [time_of [sta::get_port_pin $port] required]
-    set delay [expr {$required eq {} ? {} : $period - $required}]
-    puts $out [join [list port $name $direction [ps $delay]] \t]
-  } else {
+    continue
+  }
+  if {$direction ni {input output}} {
     error "border_times.tcl: port $name is $direction"
   }
+  if {![dict exists $port_delays $name] || [lindex [dict get $port_delays $name] 0] ne $direction} {
+    error "border_times.tcl: port $name has no max $direction delay"
+  }
+  puts $out [join [list port $name $direction [ps [lindex [dict get $port_delays $name] 1]]] \t]
 }
 
 # Border nets
-# A net of the top and the nets behind its buffers in the top make one border
-# net. Its driver is a unit output, a chip input or a cell of the top; its
-# loads are unit inputs, chip outputs and cells of the top. The arrival is
-# that at the leaf pin that drives it, and the required time the earliest of
-# the leaf pins that it loads beyond its driver's own unit.
+# A net of the top and the nets behind its repeaters in the top make one
+# border net. Its driver is a unit output, a chip input or a cell of the top;
+# its loads are unit inputs, chip outputs and cells of the top, and a load
+# behind an odd number of inverters is marked as such. The arrival is that at
+# the leaf pin that drives it, and the required time the earliest of the leaf
+# pins that it loads beyond its driver's own unit.
 proc top_pins {net} {
   set list {}
   set names {}
@@ -202,7 +244,7 @@ foreach net [get_nets *] {
     continue
   }
 
-  # Walk back through buffers of the top to the net's root
+  # Walk back through the repeaters to the net's root
   set root $net
   while 1 {
     set drivers {}
@@ -215,7 +257,7 @@ foreach net [get_nets *] {
       error "border_times.tcl: net [get_full_name $root] has [llength $drivers] drivers"
     }
     set driver [lindex $drivers 0]
-    if {[$driver is_leaf] && ![$driver is_top_level_port] && [is_buffer [$driver instance]]} {
+    if {[is_repeater $driver]} {
       set input {}
       foreach pin [pins_of [$driver instance] pin_iterator] {
         if {[get_property $pin direction] eq "input"} {
@@ -233,28 +275,32 @@ foreach net [get_nets *] {
     continue
   }
 
-  # Forward through the buffers, gathering loads
+  # Forward through the repeaters, gathering loads and their inversion
   set loads {}
-  set buffers {}
-  set queue [list $root]
+  set inverted {}
+  set repeaters {}
+  set queue [list [list $root 0]]
   while {[llength $queue] > 0} {
-    set current [lindex $queue 0]
+    lassign [lindex $queue 0] current parity
     set queue [lrange $queue 1 end]
     dict set seen [get_full_name $current] 1
     foreach pin [top_pins $current] {
       if {[is_driver $pin]} {
         continue
       }
-      if {[$pin is_leaf] && ![$pin is_top_level_port] && [is_buffer [$pin instance]]} {
-        lappend buffers [get_full_name [$pin instance]]
-        foreach next [pins_of [$pin instance] pin_iterator] {
+      if {[is_repeater $pin]} {
+        set instance [$pin instance]
+        lappend repeaters [get_full_name $instance]
+        set next_parity [expr {[repeater_kind $instance] eq "inverter" ? 1 - $parity : $parity}]
+        foreach next [pins_of $instance pin_iterator] {
           if {[get_property $next direction] eq "output"} {
-            lappend queue [$next net]
+            lappend queue [list [$next net] $next_parity]
           }
         }
         continue
       }
       lappend loads $pin
+      lappend inverted $parity
     }
   }
 
@@ -294,7 +340,7 @@ foreach net [get_nets *] {
   # Required time of each load over its leaf pins, and of the net
   set required {}
   set load_labels {}
-  foreach pin $loads {
+  foreach pin $loads parity $inverted {
     set leaves [expr {[$pin is_leaf] || [$pin is_top_level_port] ? [list $pin] : [leaf_pins $pin]}]
     set load_required {}
     foreach leaf $leaves {
@@ -309,7 +355,11 @@ foreach net [get_nets *] {
     if {$load_required ne {} && ($required eq {} || $load_required < $required)} {
       set required $load_required
     }
-    lappend load_labels [label $pin]@[ps $load_required]
+    set load_label [label $pin]@[ps $load_required]
+    if {$parity} {
+      append load_label @inverted
+    }
+    lappend load_labels $load_label
   }
 
   if {$arrival eq {} && $required eq {}} {
@@ -322,8 +372,8 @@ foreach net [get_nets *] {
     set status timed
   }
   set fields [list net $root_name [label $driver] [ps $arrival] [ps $required] $status [join $load_labels " "]]
-  if {[llength $buffers] > 0} {
-    lappend fields [join $buffers " "]
+  if {[llength $repeaters] > 0} {
+    lappend fields [join $repeaters " "]
   }
   puts $out [join $fields \t]
 }
