@@ -131,6 +131,8 @@ help:
 	@echo "make elab      synthesis elaboration check at full size with macros"
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
+	@echo "make border-budgets, border-check   the unit border budgets from a flat run at the layout"
+	@echo "               size into syn/border_budgets.tsv; the committed table against a fresh run"
 	@echo "make gate-reset, gate-level, gate-level-rtl, eqcheck-synth   the layout-size netlist from unknown values,"
 	@echo "               one top-level case on it and on the RTL with the macro models, and its equivalence with the RTL"
 	@echo "make all       lint, test and elab"

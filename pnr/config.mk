@@ -10,6 +10,7 @@ GSN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export SYNTH_NETLIST_FILES = $(GSN_UNIT_DIR)/synth/netlist.v
 export SDC_FILE = $(GSN_ROOT)/pnr/gsn_unit_layout.sdc
+export GSN_BORDER_BUDGETS = $(GSN_ROOT)/syn/border_budgets.tsv
 
 # Corners
 export CORNER = WC

@@ -11,17 +11,16 @@ create_clock -name clk -period $clock_period [get_ports clk]
 create_clock -name clk_border -period $clock_period
 
 # Borders
-# The budgets of the unit synthesis: 30% of the period for the neighbour on
-# its side of every port, one flop's clock-to-Q at the fast corner in, and one
-# hold time out.
-set border [expr {0.3 * $clock_period}]
+# The max delays of the unit synthesis, from the same table. The flow reads a
+# copy of this file in its own folder, so config.mk names the table by
+# GSN_BORDER_BUDGETS. The minimum delays are one flop's clock-to-Q at the
+# fast corner in, and one hold time out.
+set border_table $::env(GSN_BORDER_BUDGETS)
+source [file join [file dirname $border_table] gsn_unit_borders.tcl]
+gsn_border_budgets $border_table clk_border [current_design]
+
 set fastest_launch 35
 set longest_hold 10
 
-set inputs [all_inputs -no_clocks]
-set outputs [all_outputs]
-
-set_input_delay -max $border -clock clk_border $inputs
-set_input_delay -min $fastest_launch -clock clk_border $inputs
-set_output_delay -max $border -clock clk_border $outputs
-set_output_delay -min -$longest_hold -clock clk_border $outputs
+set_input_delay -min $fastest_launch -clock clk_border [all_inputs -no_clocks]
+set_output_delay -min -$longest_hold -clock clk_border [all_outputs]

@@ -63,12 +63,13 @@ def time_value(text, where):
 
 
 def split_label(label):
-    """kind, name and required time of a driver or load label."""
-    name, _, required = label.partition("@")
-    kind, _, name = name.partition(":")
-    if kind not in ("unit", "port", "cell") or not name:
+    """kind, name, required time and inversion of a driver or load label."""
+    parts = label.split("@")
+    kind, _, name = parts[0].partition(":")
+    flags = parts[2:]
+    if kind not in ("unit", "port", "cell") or not name or flags not in ([], ["inverted"]):
         raise TableError(f"cannot read the pin '{label}'")
-    return kind, name, required
+    return kind, name, parts[1] if len(parts) > 1 else "-", bool(flags)
 
 
 def round_up(value):
@@ -95,8 +96,10 @@ def budgets(times_path, top_path):
                          f" {top_path} ({' '.join(sorted(modules))})")
 
     # Cells of the top itself
-    logic = [fields[1] for fields in records["cell"] if fields[4] != "buffer"]
-    buffers = [fields[1] for fields in records["cell"] if fields[4] == "buffer"]
+    # Buffers and inverters on the nets between units count as part of the
+    # top's wires, as long as no load sees its signal inverted.
+    logic = [fields[1] for fields in records["cell"] if fields[4] not in ("buffer", "inverter")]
+    repeaters = [fields[1] for fields in records["cell"] if fields[4] in ("buffer", "inverter")]
     if logic:
         errors.append(f"gsn_top holds {len(logic)} cells outside its units, such as"
                       f" {', '.join(logic[:5])}: their logic belongs in a unit")
@@ -113,10 +116,12 @@ def budgets(times_path, top_path):
                "required": time_value(fields[4], fields[1]), "status": fields[5]}
         net["driver"] = split_label(fields[2])
         net["loads"] = [split_label(label) for label in fields[6].split()] if fields[6] else []
-        kind, name, _ = net["driver"]
+        kind, name, _, _ = net["driver"]
         if kind == "unit":
             driving[name] = net
-        for load_kind, load_name, _ in net["loads"]:
+        for load_kind, load_name, _, inverted in net["loads"]:
+            if inverted:
+                errors.append(f"{load_name} takes {net['name']} inverted by cells of gsn_top")
             if load_kind == "unit":
                 loading.setdefault(load_name, []).append(net)
 
@@ -124,7 +129,7 @@ def budgets(times_path, top_path):
         """Split time over the net's unit loads, or None with the reason."""
         if net["arrival"] is None:
             return None, "the driver has no timed arrival"
-        unit_required = [time_value(required, net["name"]) for kind, _, required in net["loads"]
+        unit_required = [time_value(required, net["name"]) for kind, _, required, _ in net["loads"]
                          if kind == "unit"]
         unit_required = [value for value in unit_required if value is not None]
         if not unit_required:
@@ -145,7 +150,7 @@ def budgets(times_path, top_path):
                 errors.append(f"{full_name} loads {len(nets)} border nets")
                 continue
             net = nets[0]
-            kind, name, _ = net["driver"]
+            kind, name, _, _ = net["driver"]
             if net["status"] == "clock":
                 continue
             if kind == "port":
@@ -169,7 +174,7 @@ def budgets(times_path, top_path):
                 continue
             options = []
             unit_loads = [load for load in net["loads"] if load[0] == "unit"]
-            for kind, name, _ in net["loads"]:
+            for kind, name, _, _ in net["loads"]:
                 if kind == "cell":
                     errors.append(f"{full_name} drives {name}, a cell of gsn_top")
                 elif kind == "port" and port_delays.get(name) is not None:
@@ -180,8 +185,9 @@ def budgets(times_path, top_path):
                     options.append((period - default_split + half_wire,
                                     f"default {default_split:.1f}: {reason}"))
                 else:
-                    options.append((period - split + half_wire, f"split {split:.1f} to"
-                                    f" {len(unit_loads)} unit pins"))
+                    more = f" and {len(unit_loads) - 1} more" if len(unit_loads) > 1 else ""
+                    options.append((period - split + half_wire,
+                                    f"split {split:.1f} to {unit_loads[0][1]}{more}"))
             if not options:
                 reason = "no load" if not net["loads"] else "no load with a timed path"
                 options.append((period - default_split + half_wire, f"default {default_split:.1f}: {reason}"))
@@ -208,12 +214,12 @@ def budgets(times_path, top_path):
         return period - rows[(module, port)][1] if (module, port) in rows else None
 
     for fields in records["net"]:
-        kind, name, _ = split_label(fields[2])
+        kind, name, _, _ = split_label(fields[2])
         if kind != "unit":
             continue
         instance, _, port = name.partition("/")
         driver_side = side(modules[instance], port)
-        for load_kind, load_name, _ in (split_label(label) for label in fields[6].split()):
+        for load_kind, load_name, _, _ in (split_label(label) for label in fields[6].split()):
             if load_kind != "unit":
                 continue
             load_instance, _, load_port = load_name.partition("/")
@@ -233,7 +239,7 @@ def budgets(times_path, top_path):
     statuses = {}
     for fields in records["net"]:
         statuses[fields[5]] = statuses.get(fields[5], 0) + 1
-    return period, rows, buffers, statuses
+    return period, rows, repeaters, statuses
 
 
 def main():
@@ -244,7 +250,7 @@ def main():
     arguments = parser.parse_args()
 
     try:
-        period, rows, buffers, statuses = budgets(arguments.times, arguments.top)
+        period, rows, repeaters, statuses = budgets(arguments.times, arguments.top)
     except (TableError, OSError) as error:
         print(f"border_budgets.py: {error}", file=sys.stderr)
         return 1
@@ -269,7 +275,7 @@ def main():
     print(f"  smallest {delays[0][0]:.1f} ps ({delays[0][1]} {delays[0][2]}),"
           f" largest {delays[-1][0]:.1f} ps ({delays[-1][1]} {delays[-1][2]})")
     print("  border nets: " + ", ".join(f"{count} {status}" for status, count in sorted(statuses.items())))
-    print(f"  {len(buffers)} buffers in gsn_top, taken as part of its wires")
+    print(f"  {len(repeaters)} buffers and inverters in gsn_top, taken as part of its wires")
     return 0
 
 

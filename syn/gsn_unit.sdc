@@ -4,12 +4,14 @@
 create_clock -name clk -period 2083 [get_ports clk]
 
 # Borders
-# A unit port meets logic of a neighbouring unit, not a pin of the chip. We
-# give the neighbour 30% of the period on its side of every border, which
-# leaves 70% for a path from a register to an output or from an input to a
-# register, and 40% for a path through the unit. The minimum delays are those
+# A unit port meets a neighbouring unit or a pin of the chip. Every port bit
+# takes the max delay of its row in border_budgets.tsv, which splits each
+# border of the flat run between its two sides and the top's wires, so that
+# the two units of a border add up to the period. The minimum delays are those
 # of gsn.sdc, one flop's clock-to-Q in and one hold time out.
-set_input_delay -max 625 -clock clk [all_inputs -no_clocks]
-set_output_delay -max 625 -clock clk [all_outputs]
+set border_dir [file dirname [info script]]
+source [file join $border_dir gsn_unit_borders.tcl]
+gsn_border_budgets [file join $border_dir border_budgets.tsv] clk [get_name [current_design]]
+
 set_input_delay -min 35 -clock clk [all_inputs -no_clocks]
 set_output_delay -min -10 -clock clk [all_outputs]
