@@ -8,9 +8,14 @@ import re
 import sys
 from pathlib import Path
 
-# The top's own wires between units are laid out in no unit. Each border
-# gives them this much of the period, half on either side of the split.
-WIRE_ALLOWANCE_PS = 40.0
+# The top's own wires between units, with their buffers and inverters, are
+# laid out in no unit. Each border keeps this much of the period for them,
+# half on either side of the split. A path pays it at every border it
+# crosses, and at 40 ps the units that a path only passes through missed
+# their budgets, so it is held to 20 ps. That is less than one BUFx2 at the
+# slow corner (24 ps or more), so a border net that needs a repeater in the
+# top can go over it.
+WIRE_ALLOWANCE_PS = 20.0
 
 # A net with no timed path in the flat run is split in the middle of the period.
 DEFAULT_SPLIT_SHARE = 0.5
@@ -134,7 +139,24 @@ def budgets(times_path, top_path):
         unit_required = [value for value in unit_required if value is not None]
         if not unit_required:
             return None, "no unit load has a timed path"
-        return (net["arrival"] + min(unit_required)) / 2, None
+
+        # The period is shared in proportion to the delay on either side
+        upstream = net["arrival"]
+        downstream = period - min(unit_required)
+        if upstream < 0 or downstream < 0 or upstream + downstream <= 0:
+            raise TableError(f"{net['name']}: arrival {upstream:.1f} and downstream delay"
+                             f" {downstream:.1f} ps cannot be split")
+        return upstream * period / (upstream + downstream), None
+
+    def flat_delay(net, pin):
+        """Time that the flat run spent on the pin's side of its net, or None."""
+        if net["driver"][1] == pin:
+            return net["arrival"]
+        for kind, name, required, _ in net["loads"]:
+            if name == pin:
+                value = time_value(required, net["name"])
+                return None if value is None else period - value
+        return None
 
     # A row for each pin of each instance
     candidates = {}
@@ -142,6 +164,7 @@ def budgets(times_path, top_path):
         instance, _, port = full_name.partition("/")
         module = modules[instance]
         row = None
+        flat = None
         if net_name == "-":
             row = (default_split + half_wire, f"default {default_split:.1f}: unconnected")
         elif direction == "input":
@@ -153,6 +176,7 @@ def budgets(times_path, top_path):
             kind, name, _, _ = net["driver"]
             if net["status"] == "clock":
                 continue
+            flat = flat_delay(net, full_name)
             if kind == "port":
                 if port_delays.get(name) is None:
                     errors.append(f"{full_name}: chip input {name} has no input delay")
@@ -172,6 +196,7 @@ def budgets(times_path, top_path):
             if net is None:
                 errors.append(f"{full_name} drives no border net")
                 continue
+            flat = net["arrival"]
             options = []
             unit_loads = [load for load in net["loads"] if load[0] == "unit"]
             for kind, name, _, _ in net["loads"]:
@@ -193,21 +218,32 @@ def budgets(times_path, top_path):
                 options.append((period - default_split + half_wire, f"default {default_split:.1f}: {reason}"))
             row = max(options)
         delay, basis = row
-        candidates.setdefault((module, port), []).append((round_up(delay), direction, basis, instance))
+        candidates.setdefault((module, port), []).append((round_up(delay), direction, basis, instance, flat))
 
     # A unit placed twice is laid out once, so the larger delay counts
     rows = {}
+    short = []
+    merge_losses = {}
     for (module, port), entries in candidates.items():
         if len({entry[1] for entry in entries}) != 1:
             errors.append(f"{module} {port} is an input and an output")
             continue
-        delay, direction, basis, instance = max(entries)
+        delay, direction, basis, instance, _ = max(entries, key=lambda entry: (entry[0], entry[3]))
         count = sum(1 for name in modules.values() if name == module)
         if len(entries) != count:
             errors.append(f"{module} {port}: a row for {len(entries)} of its {count} instances")
         if count > 1:
             basis = f"{basis} ({instance})"
         rows[(module, port)] = (direction, delay, basis)
+
+        # Sides left less than the flat run spent on them, and the time that
+        # the second instance of a unit takes from the first one's split
+        for own_delay, _, own_basis, own_instance, flat in entries:
+            loss = delay - own_delay
+            if own_basis.startswith("split") and loss > merge_losses.get((module, direction), (0.0,))[0]:
+                merge_losses[(module, direction)] = (loss, port, own_instance)
+            if flat is not None and period - delay < flat - 1e-6:
+                short.append((flat - (period - delay), own_instance, port, period - delay, flat))
 
     # Both sides and the wire fit in the period
     def side(module, port):
@@ -239,7 +275,7 @@ def budgets(times_path, top_path):
     statuses = {}
     for fields in records["net"]:
         statuses[fields[5]] = statuses.get(fields[5], 0) + 1
-    return period, rows, repeaters, statuses
+    return period, rows, repeaters, statuses, sorted(short, reverse=True), merge_losses
 
 
 def main():
@@ -250,7 +286,7 @@ def main():
     arguments = parser.parse_args()
 
     try:
-        period, rows, repeaters, statuses = budgets(arguments.times, arguments.top)
+        period, rows, repeaters, statuses, short, merge_losses = budgets(arguments.times, arguments.top)
     except (TableError, OSError) as error:
         print(f"border_budgets.py: {error}", file=sys.stderr)
         return 1
@@ -276,6 +312,14 @@ def main():
           f" largest {delays[-1][0]:.1f} ps ({delays[-1][1]} {delays[-1][2]})")
     print("  border nets: " + ", ".join(f"{count} {status}" for status, count in sorted(statuses.items())))
     print(f"  {len(repeaters)} buffers and inverters in gsn_top, taken as part of its wires")
+
+    # Every side left less than its flat delay, none of them clamped
+    print(f"  {len(short)} port bits get less than their flat delay")
+    for shortfall, instance, port, side, flat in short:
+        print(f"    {instance}/{port}: {side:.1f} ps against {flat:.1f} ps, {shortfall:.1f} ps short")
+    for (module, direction), (loss, port, instance) in sorted(merge_losses.items()):
+        print(f"  {module} {direction}s: up to {loss:.1f} ps less than the split of {instance}"
+              f" ({port})")
     return 0
 
 
