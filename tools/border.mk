@@ -24,3 +24,20 @@ define border_times
   { rm -f $(4).part; tail -n 20 $(basename $(4)).log >&2; echo "$(2): border times failed, log in $(basename $(4)).log" >&2; exit 1; }
 @mv $(4).part $(4)
 endef
+
+# $(call unit_ports,NETLIST,UNIT,SDC,TABLE,OUT)
+# The router reads one unit's netlist with its layout constraints and the
+# budgets of TABLE, buffers it before placement and writes the worst setup
+# slack through every port bit (tools/unit_ports.tcl).
+define unit_ports
+@test -n "$(PNR_EXE)" || { echo "laypnr is not on PATH" >&2; exit 1; }
+@test -f $(1) || { echo "$(1) is missing" >&2; exit 1; }
+@rm -f $(5)
+@GSN_PORTS_LEFS='$(BORDER_LEFS)' GSN_PORTS_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
+  GSN_PORTS_NETLIST=$(1) GSN_PORTS_TOP=$(2) GSN_PORTS_SDC=$(3) GSN_BORDER_BUDGETS=$(4) \
+  GSN_PORTS_DONT_USE='$(SYNTH_DONT_USE)' GSN_PORTS_OUT=$(5).part \
+  $(PNR_EXE) -no_init -no_splash -threads 1 -exit tools/unit_ports.tcl \
+  > $(basename $(5)).log 2>&1 || \
+  { rm -f $(5).part; tail -n 20 $(basename $(5)).log >&2; echo "$(2): port slacks failed, log in $(basename $(5)).log" >&2; exit 1; }
+@mv $(5).part $(5)
+endef

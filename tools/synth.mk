@@ -28,7 +28,8 @@ define synth_run
   top=$(1) list=$(2) sdc=$(3) out=$(4) threads=$(NPROC) \
   defines=GSN_MACROS reset=rst_n \
   'libs=$(SYNTH_CELL_LIBS)' 'macro_libs=$(SYNTH_MACRO_LIBS)' \
-  'dont_use=$(SYNTH_DONT_USE)' $(if $(5),stages=$(5)) $(if $(6),'keep=$(6)') > $(4)/synth.log 2>&1 || \
+  'dont_use=$(SYNTH_DONT_USE)' $(if $(5),stages=$(5)) $(if $(6),'keep=$(6)') \
+  $(if $(GSN_UNIT_BUDGETS),sdc_dir=$(dir $(GSN_UNIT_BUDGETS))) > $(4)/synth.log 2>&1 || \
   { tail -n 30 $(4)/synth.log >&2; echo "$(1): synthesis failed, log in $(4)/synth.log" >&2; exit 1; }
 endef
 
@@ -38,3 +39,6 @@ endef
 define synth_report
 @python3 tools/synth_report.py --out $(1) --macros '$(MACRO_CELLS)' $(2)
 endef
+
+# Worst slack and port slacks of unit runs, for the border rounds
+SYNTH_UNIT_SLACKS = python3 tools/unit_slacks.py

@@ -3,7 +3,7 @@
 # Settings
 array set setting {
   top {} list {} sdc {} out {} threads 1 libs {} macro_libs {} dont_use {}
-  defines {} reset {} stages {} keep {}
+  defines {} reset {} stages {} keep {} sdc_dir {}
 }
 foreach word $argv {
   set at [string first = $word]
@@ -116,7 +116,12 @@ if {$setting(reset) ne {}} {
 # equivalence check can pair them with the RTL by name.
 set_design_rules -same_polarity
 
-read_sdc $setting(sdc)
+# A table that the constraints read from another folder must be let in
+if {$setting(sdc_dir) ne {}} {
+  read_sdc -read_dir $setting(sdc_dir) $setting(sdc)
+} else {
+  read_sdc $setting(sdc)
+}
 
 # Inner stages guide the equivalence checker and leave the netlist as it is
 set stage_options {}
