@@ -566,7 +566,11 @@ pnr-check:
 BORDER_DIR := $(BUILD)/border
 BORDER_TABLE := syn/border_budgets.tsv
 BORDER_INSTANCES = $(shell grep -oP '^\s*(?:\x29|gsn_\w+)\s+\Ku_\w+(?=\s*\x28)' rtl/gsn_top.v)
-BORDER_GENERATE = python3 syn/border_budgets.py --times $(BORDER_DIR)/times.tsv --top rtl/gsn_top.v
+BORDER_ROUNDS ?= 3
+BORDER_JOBS ?= 2
+BORDER_GENERATE = python3 syn/border_rounds.py --times $(BORDER_DIR)/times.tsv --top rtl/gsn_top.v \
+  --units '$(SYNTH_UNITS)' --work $(BORDER_DIR)/rounds --rounds $(BORDER_ROUNDS) --jobs $(BORDER_JOBS) \
+  --make '$(MAKE)' --read '$(SYNTH_UNIT_SLACKS)'
 
 .PHONY: border-times border-budgets border-check
 
@@ -574,10 +578,15 @@ border-times:
 	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(BORDER_DIR)/synth,,$(BORDER_INSTANCES))
 	$(call border_times,$(BORDER_DIR)/synth/netlist.v,$(TOP),syn/gsn.sdc,$(BORDER_DIR)/times.tsv)
 
-border-budgets: border-times
+# One unit of a round, with the table that GSN_UNIT_BUDGETS names
+border-unit-%: pnr-synth-%
+	@test -n "$(GSN_UNIT_BUDGETS)" || { echo "GSN_UNIT_BUDGETS is not set" >&2; exit 1; }
+	$(call unit_ports,$(PNR_DIR)/$*/synth/netlist.v,$*,pnr/gsn_unit_layout.sdc,$(GSN_UNIT_BUDGETS),$(PNR_DIR)/$*/ports.tsv)
+
+border-budgets: border-times synth-unit-list
 	$(BORDER_GENERATE) --out $(BORDER_TABLE)
 
-border-check: border-times
+border-check: border-times synth-unit-list
 	$(BORDER_GENERATE) --out $(BORDER_DIR)/budgets.tsv
 	diff $(BORDER_TABLE) $(BORDER_DIR)/budgets.tsv || \
 	  { echo "$(BORDER_TABLE) differs from a fresh run (> fresh): make border-budgets" >&2; exit 1; }
