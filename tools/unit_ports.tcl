@@ -22,7 +22,7 @@ set_dont_use $::env(GSN_PORTS_DONT_USE)
 
 # Buffering
 # Buffers at the ports and on nets of large fan-out, as the layout puts
-# them, before placement and so with no wire. Clocks are ideal.
+# them, before placement. Clocks are ideal.
 buffer_ports
 repair_design -pre_placement
 report_worst_slack -max
