@@ -24,6 +24,7 @@ WAIVERS := rtl/lint.vlt
 include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/border.mk
 
 # Verilator
 VERILATOR := verilator
@@ -130,6 +131,8 @@ help:
 	@echo "make elab      synthesis elaboration check at full size with macros"
 	@echo "make synth     synthesis at full size with macros, slow corner"
 	@echo "make synth-units, synth-layout   each unit alone at full size; the layout size"
+	@echo "make border-budgets, border-check   the unit border budgets from a flat run at the layout"
+	@echo "               size into syn/border_budgets.tsv; the committed table against a fresh run"
 	@echo "make gate-reset, gate-level, gate-level-rtl, eqcheck-synth   the layout-size netlist from unknown values,"
 	@echo "               one top-level case on it and on the RTL with the macro models, and its equivalence with the RTL"
 	@echo "make all       lint, test and elab"
@@ -576,6 +579,41 @@ pnr-top-timing-dev: synth-unit-list
 	$(call pnr_top_netlist,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_UNITS),$(PNR_DIR)/top_dev)
 	$(call pnr_top_timing,$(TOP),syn/gsn.sdc,$(PNR_DIR)/top_dev,standins)
 	$(call pnr_top_check,$(PNR_DIR)/top_dev)
+
+# Unit border budgets
+# The top is synthesized at the layout size with every unit instance whole,
+# and the router times the nets between them. syn/border_budgets.py turns the
+# times into the max delay of every unit port bit, which the unit SDCs of
+# synthesis and layout apply. make border-budgets writes the committed table,
+# and make border-check compares it with a fresh run (both need the full
+# synthesis, so neither runs in CI).
+BORDER_DIR := $(BUILD)/border
+BORDER_TABLE := syn/border_budgets.tsv
+BORDER_INSTANCES = $(shell grep -oP '^\s*(?:\x29|gsn_\w+)\s+\Ku_\w+(?=\s*\x28)' rtl/gsn_top.v)
+BORDER_ROUNDS ?= 3
+BORDER_JOBS ?= 2
+BORDER_GENERATE = python3 syn/border_rounds.py --times $(BORDER_DIR)/times.tsv --top rtl/gsn_top.v \
+  --units '$(SYNTH_UNITS)' --work $(BORDER_DIR)/rounds --rounds $(BORDER_ROUNDS) --jobs $(BORDER_JOBS) \
+  --make '$(MAKE)' --read '$(SYNTH_UNIT_SLACKS)'
+
+.PHONY: border-times border-budgets border-check
+
+border-times:
+	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(BORDER_DIR)/synth,,$(BORDER_INSTANCES))
+	$(call border_times,$(BORDER_DIR)/synth/netlist.v,$(TOP),syn/gsn.sdc,$(BORDER_DIR)/times.tsv)
+
+# One unit of a round, with the table that GSN_UNIT_BUDGETS names
+border-unit-%: pnr-synth-%
+	@test -n "$(GSN_UNIT_BUDGETS)" || { echo "GSN_UNIT_BUDGETS is not set" >&2; exit 1; }
+	$(call unit_ports,$(PNR_DIR)/$*/synth/netlist.v,$*,pnr/gsn_unit_layout.sdc,$(GSN_UNIT_BUDGETS),$(PNR_DIR)/$*/ports.tsv)
+
+border-budgets: border-times synth-unit-list
+	$(BORDER_GENERATE) --out $(BORDER_TABLE)
+
+border-check: border-times synth-unit-list
+	$(BORDER_GENERATE) --out $(BORDER_DIR)/budgets.tsv
+	diff $(BORDER_TABLE) $(BORDER_DIR)/budgets.tsv || \
+	  { echo "$(BORDER_TABLE) differs from a fresh run (> fresh): make border-budgets" >&2; exit 1; }
 
 # Equivalence of each unit's routed netlist with its RTL
 eqcheck: $(PNR_UNITS:%=eqcheck-unit-%)

@@ -3,7 +3,7 @@
 # Settings
 array set setting {
   top {} list {} sdc {} out {} threads 1 libs {} macro_libs {} dont_use {}
-  defines {} reset {} stages {}
+  defines {} reset {} stages {} keep {} sdc_dir {}
 }
 foreach word $argv {
   set at [string first = $word]
@@ -96,6 +96,18 @@ foreach item $defines {
   lappend options -define $item
 }
 read_rtl {*}$options $sources
+
+# Instances of the top named by keep are built in place, with the times of
+# the whole design and the ports of their text, so that the netlist has a pin
+# for every port bit. They are named by instance, because a module kept by
+# name would also stay whole inside the other units that hold it.
+if {$setting(keep) ne {}} {
+  set named {}
+  foreach instance $setting(keep) {
+    lappend named $instance/*
+  }
+  set_keep_hierarchy -in_place -as_named $named
+}
 if {$setting(reset) ne {}} {
   set_reset_inputs $setting(reset)
 }
@@ -104,7 +116,12 @@ if {$setting(reset) ne {}} {
 # equivalence check can pair them with the RTL by name.
 set_design_rules -same_polarity
 
-read_sdc $setting(sdc)
+# A table that the constraints read from another folder must be let in
+if {$setting(sdc_dir) ne {}} {
+  read_sdc -read_dir $setting(sdc_dir) $setting(sdc)
+} else {
+  read_sdc $setting(sdc)
+}
 
 # Inner stages guide the equivalence checker and leave the netlist as it is
 set stage_options {}
@@ -120,5 +137,8 @@ report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 > $out/paths.txt
 report_checks -path_count 1000 -format end > $out/endpoints.txt
 report_cell_usage > $out/cells.txt
+if {$setting(keep) ne {}} {
+  report_borders > $out/borders.txt
+}
 
 write_netlist $out/netlist.v
