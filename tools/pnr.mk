@@ -4,10 +4,10 @@
 PNR_EXE = $(shell command -v laypnr)
 PNR_CORES ?= 2
 
-# The virtual clock of the unit borders follows the clock tree from the
-# floorplan on. The flow's own variable for this is not read when the router
-# runs as the flow's OPENROAD_EXE, so a hook sets it.
-PNR_TOOL_VARS = OPENROAD_EXE=$(PNR_EXE) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl
+# The port delays of a unit count from a clock pin of the unit. A hook after
+# the clock tree moves that pin to the one the tree reaches last and repairs
+# timing again.
+PNR_TOOL_VARS = OPENROAD_EXE=$(PNR_EXE) POST_CTS_TCL=$(CURDIR)/tools/pnr_cts.tcl
 
 PNR_FLOW = cd $(2)/flow && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
