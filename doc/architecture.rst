@@ -483,10 +483,18 @@ For example, a row whose reach advances by one over a line period of 3968
 has a gap of 3968, a step term of ``min(3968 - 2W, 64) = 64``, and takes the
 offset of the row below plus 64, or zero. E of a source row that has arrived
 is read from the event ring, and E of a later one is the newest event plus a
-multiple of P, formed as two partial products. A walk takes at most A + 13
-cycles (333 at full size), against at least 2W + 128 cycles per row, and
-finished targets wait in a four-entry queue. A frame cancel restarts the walk
-and drops the cancelled frame's rows, which sit at the tail of the buffer.
+multiple of P, formed as two partial products. A walk steps through the
+window and the cone below it, up to A + 12 rows, and takes 14 cycles more, at
+most A + 26 cycles (346 at full size), against at least 2W + 128 cycles per
+source row. Finished targets wait in a queue, and the pacer takes one as each
+row starts, so rows that leave W apart take a target every W cycles. Wherever
+a walk is shorter than W, as at full and layout size, the walks keep up and
+the queue holds four targets. Where it can be longer, as at 12 and 32
+columns, a run of such rows draws on the targets walked ahead of it, and the
+queue holds 16. The pace stress at 12 x 8 has runs of up to 14 rows W apart
+(``make test ONLY='tb_pace_stress_proof_7 tb_pace_stress_proof_22'``). A frame
+cancel restarts the walk and drops the cancelled frame's rows, which sit at
+the tail of the buffer.
 
 The walk carries two schedules at once. U is the latest schedule with lag at
 most L, rows at least W apart and at most 64 cycles of lag change where the

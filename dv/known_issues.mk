@@ -4,10 +4,3 @@
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 2,566 cycles per eye (4,503 before the floor change of this release). Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
-
-# Pace stress at 12 x 8, frame 1 of seed 7 and frame 4 of seed 22: rows that follow the row before by W
-# leave 1 to 5 cycles after their deadlines, their first pixels 1 to 5 cycles late, while their words
-# were ready about 4,000 cycles before. The tail hand-over at one word a cycle took the section-3 case
-# (tb_tail_rows_after_slow_frame) onto its deadlines, but not these rows. Every word is exact
-KNOWN_FAILING += tb_pace_stress_proof_7
-KNOWN_FAILING += tb_pace_stress_proof_22

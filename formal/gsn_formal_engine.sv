@@ -705,7 +705,10 @@ module gsn_formal_engine #(
   // from its address alone.
   localparam TARGET_DEPTH = 1 << $clog2(2 * (IMG_WIDTH + `GSN_LOOK_ROWS) + 16);
   localparam TARGET_ADDR_W = $clog2(TARGET_DEPTH);
-  localparam RESULT_DEPTH = 4;
+  // A walk is longer than a row at one pixel a cycle at this size, so the
+  // result queue holds 16 targets
+  localparam RESULT_DEPTH = 16;
+  localparam RESULT_ADDR_W = $clog2(RESULT_DEPTH);
   localparam ENTRY_W = 1 + 2 * ROW_W;
   localparam RESULT_W = 1 + ROW_W + 2 * TIME_W + 1 + 2 * TIME_W;
 
@@ -719,7 +722,7 @@ module gsn_formal_engine #(
   wire [COUNT_W-1:0] offers_held = offers_reg - results_reg;
   wire [COUNT_W-1:0] results_held = results_reg - pops_reg;
   wire [TARGET_ADDR_W:0] target_count = u_top.u_target.count_reg;
-  wire [2:0] result_count = u_top.u_target.u_results.count_reg;
+  wire [RESULT_ADDR_W:0] result_count = u_top.u_target.u_results.count_reg;
   wire [ENTRY_W-1:0] head_entry = u_top.u_target.u_buffer.g_array.rd_data_reg;
   wire [RESULT_W-1:0] result_head = u_top.u_target.u_results.u_ram.g_array.rd_data_reg;
   wire [3:0] walk_state = u_top.u_target.walk_state_reg;
@@ -738,9 +741,10 @@ module gsn_formal_engine #(
       assert (target_count <= TARGET_DEPTH);
       assert (u_top.u_target.wr_addr_reg == offers_reg[TARGET_ADDR_W-1:0]);
       assert (u_top.u_target.head_addr_reg == results_reg[TARGET_ADDR_W-1:0]);
-      assert ({{(COUNT_W - 3) {1'b0}}, result_count} == results_held);
+      assert ({{(COUNT_W - RESULT_ADDR_W - 1) {1'b0}}, result_count} == results_held);
       assert (result_count <= RESULT_DEPTH);
-      assert (u_top.u_target.u_results.wr_addr_reg - u_top.u_target.u_results.rd_addr_reg == result_count[1:0]);
+      assert (u_top.u_target.u_results.wr_addr_reg - u_top.u_target.u_results.rd_addr_reg ==
+          result_count[RESULT_ADDR_W-1:0]);
       assert (walk_state <= 4'd8);
       if (walk_state != 4'd0) assert (target_count != 0 && result_count < RESULT_DEPTH);
       if (walk_state == 4'd1)
@@ -770,7 +774,7 @@ module gsn_formal_engine #(
   genvar result_entry;
   generate
     for (result_entry = 0; result_entry < RESULT_DEPTH; result_entry = result_entry + 1) begin : g_result_entry
-      wire [1:0] place = result_entry - u_top.u_target.u_results.rd_addr_reg;
+      wire [RESULT_ADDR_W-1:0] place = result_entry - u_top.u_target.u_results.rd_addr_reg;
       wire [RESULT_W-1:0] word = u_top.u_target.u_results.u_ram.g_array.mem[result_entry];
       wire [COUNT_W-1:0] count = pops_reg + place;
 

@@ -40,6 +40,10 @@ module gsn_formal_lag #(
   localparam TIME_W = `GSN_TIME_W;
   localparam RESULT_W = 1 + ROW_W + 2 * TIME_W;
   localparam LATE_W = 1 + 2 * TIME_W;
+  // A walk is longer than a row at one pixel a cycle at this size, so the
+  // result queue holds 16 targets
+  localparam RESULT_DEPTH = 16;
+  localparam RESULT_ADDR_W = 4;
   localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [ROW_W:0] ROWS = IMG_HEIGHT;
@@ -274,9 +278,9 @@ module gsn_formal_lag #(
   // beside the result queue. U(y) is the base plus the lag plus the upper
   // offset, which is zero or negative, and Lo(y) the base plus the lag plus
   // the lower offset.
-  reg [TIME_W-1:0] offset_ghost_reg[0:3];
-  reg [TIME_W-1:0] lower_ghost_reg[0:3];
-  reg [TIME_W-1:0] lag_ghost_reg[0:3];
+  reg [TIME_W-1:0] offset_ghost_reg[0:RESULT_DEPTH-1];
+  reg [TIME_W-1:0] lower_ghost_reg[0:RESULT_DEPTH-1];
+  reg [TIME_W-1:0] lag_ghost_reg[0:RESULT_DEPTH-1];
   reg [TIME_W-1:0] taken_offset_reg;
   reg [TIME_W-1:0] taken_lower_reg;
   reg [TIME_W-1:0] taken_lag_reg;
@@ -341,8 +345,6 @@ module gsn_formal_lag #(
   localparam AHEAD = (IMG_WIDTH < `GSN_PACE_AHEAD_MAX) ? IMG_WIDTH : `GSN_PACE_AHEAD_MAX;
   localparam AHEAD_DEPTH = 1 << $clog2(2 * (AHEAD + `GSN_LOOK_ROWS) + 16);
   localparam AHEAD_ADDR_W = $clog2(AHEAD_DEPTH);
-  localparam RESULT_DEPTH = 4;
-  localparam RESULT_ADDR_W = 2;
   localparam ENTRY_W = 1 + 2 * ROW_W;
 
   localparam WALK_IDLE = 4'd0;
@@ -383,7 +385,7 @@ module gsn_formal_lag #(
       index_of(u_target.prev_tag_reg, u_target.prev_row_reg) == before_index;
   wire [TIME_W-1:0] g_result_base[0:RESULT_DEPTH-1];
   wire [TIME_W-1:0] popped_base = taken_reg ? entry_base : taken_base_reg;
-  wire [TIME_W-1:0] newest_base = (result_count == 3'd0) ? popped_base :
+  wire [TIME_W-1:0] newest_base = (result_count == {(RESULT_ADDR_W + 1) {1'b0}}) ? popped_base :
       g_result_base[result_count[RESULT_ADDR_W-1:0] - 1'b1];
   wire [TIME_W-1:0] walk_lag = {u_target.period_reg[TIME_W-4:0], 3'b000} +
       {u_target.period_reg[TIME_W-3:0], 2'b00} + PACE_CONST;
@@ -482,7 +484,8 @@ module gsn_formal_lag #(
         assert (u_target.prev_base_reg == newest_base);
         if (before_watched) assert (u_target.prev_reach_reg == before_reach_reg);
       end else begin
-        assert (head_index == {INDEX_W{1'b0}} && result_count == 3'd0 && !taken_reg && !taken_any_reg);
+        assert (head_index == {INDEX_W{1'b0}} && result_count == {(RESULT_ADDR_W + 1) {1'b0}} && !taken_reg &&
+            !taken_any_reg);
       end
       if (offer_tag_reg == watch_tag_reg && offer_row_reg != {ROW_W{1'b0}})
         assert (watch_offered_reg == (offer_row_reg > watch_row_reg));

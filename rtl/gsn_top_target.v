@@ -54,8 +54,16 @@ module gsn_top_target #(
   localparam TARGET_W = 1 + ROW_W + 2 * TIME_W;
   localparam LATE_W = 1 + 2 * TIME_W;
   localparam RESULT_W = TARGET_W + LATE_W;
-  localparam RESULT_DEPTH = 4;
   localparam HALF_W = ROW_W / 2;
+
+  // Result queue
+  // A walk takes its extent plus 15 cycles, and rows that leave W apart take
+  // a target every W cycles. Where a walk can take longer than that, a run of
+  // such rows spends the queue's lead, so the queue then holds 16 targets
+  // instead of 4.
+  localparam EXTENT_MAX = (AHEAD - 1 + CONE < IMG_HEIGHT - 1) ? AHEAD - 1 + CONE : IMG_HEIGHT - 1;
+  localparam WALK_CYCLES = EXTENT_MAX + 15;
+  localparam RESULT_DEPTH = (WALK_CYCLES > IMG_WIDTH) ? 16 : 4;
 
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam signed [REACH_W-1:0] LAST_REACH = IMG_HEIGHT - 1;
