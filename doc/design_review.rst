@@ -952,11 +952,12 @@ B2   Frames back to back at 8 rows: the last pairs    High     Tail reaches are 
      needing fewer line periods than the one before            4 line periods with the cycle, so no counter       ``tb_pair_flip_first_frame``,
      ran the step counter through its wrap. Row 0              remains                                            ``tb_pace_stress_proof_10``, ``_24``
      ended up to 1,324 cycles after its deadline
-B3   A frame at v = y + 3 and P = 1,024, then one at  Medium   Partly fixed. Tail jobs start once the read-out    ``tb_tail_rows_after_slow_frame``;
-     P = 152: rows that follow the row before by W             has reached the job before, and tail rows enter    ``tb_pace_stress_proof_7`` and ``_22``
-     found their tail words late, row 6 ended 2                the output buffer at one word a cycle through its  fail (Known issues)
-     cycles after its deadline                                 ready. Rows W apart in two stress seeds still end
-                                                               1 to 5 cycles late
+B3   A frame at v = y + 3 and P = 1,024, then one at  Medium   Tail jobs start once the read-out has reached      ``tb_tail_rows_after_slow_frame``,
+     P = 152: rows that follow the row before by W             the job before, and tail rows enter the output     ``tb_pace_stress_proof_7``, ``_9``,
+     found their tail words late, row 6 ended 2                buffer at one word a cycle through its ready. The  ``_13`` and ``_22``
+     cycles after its deadline. In the pace stress,            stress rows waited for their targets. Where a walk
+     rows W apart ended 1 to 5 cycles late with their          of the target engine is longer than W, its result
+     words in the output buffer                                queue holds 16 targets instead of 4
 B4   A reset of one cycle near row 0's first output   Low      The checkers take refinement's words and the read  ``tb_reset_near_first_slot``,
      slot, while reads are asked for, or during the            requests as the pacer and the DMA see them,        ``tb_reset_after_start``,
      input rows: the fill, arbiter and busy checkers           ``a_busy_pending`` judges only a fall out of       ``tb_reset_in_rows``,

@@ -227,7 +227,6 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
-| Rows W apart at 12 x 8 | Late-row bound missed | In the pace stress at 12 x 8 (eight frames a run, shifted or flipped maps, line periods 152 to 628), rows that follow the row before by W end 1 to 5 cycles after their deadlines in frame 1 of seed 7 and frame 4 of seed 22, although their words were ready about 4,000 cycles before (`tb_pace_stress_proof_7`, `tb_pace_stress_proof_22`). Tail rows now enter the output buffer at one word a cycle, which took `tb_tail_rows_after_slow_frame` onto its deadlines, but not these rows. Every word is exact. The other 20 seeds are release tests and were not run on this tree |
 | Unit borders and layouts | Not done | The unit synthesis and layouts give each neighbour 30% of the period on every port, so two neighbours can take more than the period on one path across their border, and the glue written in `gsn_top` itself is laid out in no unit. Budgets split at each pin from the flat synthesis and a unit for the glue were built but have not landed. No unit was laid out again on this tree, so the layout rows describe the earlier RTL, before the rectifier, sequencer, refinement and pacer changes of this tree, and `make synth` and `make gate-reset` were not rerun either |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
