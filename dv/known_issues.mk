@@ -12,10 +12,6 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 # 2 to 6) past max(deadline(y), R(y) + 16), their words due by R(y) 300 to 900 cycles before. Every word is
 # exact. At 12 x 8 the same maps pass
 KNOWN_FAILING += tb_seam_group_down4_up4_small tb_seam_group_down4_up6_tall tb_seam_group_down8_up6_tall
-# Pace sweep seed 70 at 12 x 8: frames 0 and 1 upside down at P = 575 and 390 back to back, frame 1's rows 4 to 7
-# leave W after the row before and 3 to 6 cycles after their deadlines, their words ready about 2,300 cycles
-# before, as in pace stress seeds 7 and 22. 26 of 148 seeds of the sweep fail alike
-KNOWN_FAILING += tb_pace_sweep_proof_70
 # Newest-row waits at 32 x 160, seed 9: three frames back to back at 3 cycles a pixel with the left grid magnified
 # by 1.118 (row 0 reaches 8 rows above the image, row 159 reaches 171): a_no_freeze_output_ready fires at cycle
 # 80,229, refinement holding the pipeline with the output ready and the buffer not full. Words, rectified luma
