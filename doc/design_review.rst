@@ -967,8 +967,92 @@ B4   A reset of one cycle near row 0's first output   Low      The checkers take
 B5   One eye sends three rows and the other none: a   Low      ``a_ahead_held`` allows the offer to be withdrawn  ``tb_lone_eye_cancel_full``
      look-ahead offer withdrawn in the cancel cycle            in the cancel cycle. The RTL was right
      fired ``a_ahead_held``
-B6   Unit borders gave each neighbour 30% of the      Medium   Partly fixed. The glue of ``gsn_top`` is now the   ``make pnr`` (not rerun on this tree)
-     period, so two units could take 140% on one               unit ``gsn_top_glue``, not yet laid out. Budgets
-     path, and the glue of ``gsn_top`` was laid                split at each pin from the flat synthesis were
-     out in no unit                                            built but have not landed (Known issues)
+B6   Unit borders gave each neighbour 30% of the      Medium   The glue is the unit ``gsn_top_glue``, laid out    ``make border-check``, ``make pnr``,
+     period, so two units could take 140% on one               like the others, and every border net is split     ``make pnr-top-timing``
+     path, and the glue of ``gsn_top`` was laid out            between its two units and 20 ps for the top's
+     in no unit                                                wires (table U below)
+==== ================================================ ======== ================================================== ==========================================
+
+Findings on the unit borders
+----------------------------
+
+These faults were found by timing the whole top from the unit layouts, and by
+a review of the changed plan (the glue unit, one rectifier module, the border
+budgets and the timing of the whole top) that worked cases through it on
+paper. The review's finding that a single split time per net can be infeasible
+is answered in U10.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+U1   The first timing of the whole top from the unit  High     Border budgets from the kept-hierarchy synthesis   ``make border-check``, ``make
+     layouts, made with 30% of the period for each             of the whole top, split in proportion to the delay pnr-top-timing``
+     neighbour: a path from the left framer's FIFO             on either side and balanced over three rounds of
+     count through the acceptance unit, the                    unit synthesis; the two sides and 20 ps for the
+     rectifier's ``ahead_valid`` and the glue back             wire add up to the period on every border net. The
+     into the rectifier's look-ahead ring crosses              path now meets the clock by 296.8 ps
+     four borders in one cycle and failed setup at WC
+     by 539.7 ps with the top's tree modelled as
+     balanced
+U2   The unit layouts timed their ports on a virtual  High     The port delays count from the clock's arrival at  ``make pnr-check``
+     clock that follows the unit's tree, which the             a clock pin of the unit, timed at each corner from
+     router gives one latency range over both corners          its own tree; a hook after the clock tree moves
+     (272 to 622 ps on ``gsn_refine``). Setup took             that pin to the one the tree reaches last and
+     the early end and hold the late one, so every             repairs timing again. One unit still misses (U11)
+     port lost about 350 ps, and with the border
+     budgets 16 of 17 units failed 18 port checks
+U3   A path from one unit through the top into        Medium   ``make pnr-top-timing`` links every unit layout    ``make pnr-top-timing``
+     another was never timed whole after layout, and           with its parasitics under the top and models a
+     the top's clock tree is not built, so timing the          balanced top tree, aligning each unit's last
+     units together with the clock at every unit pin           register arrival at each corner
+     at once charged each border with the difference
+     of two trees (WC hold -69.5 ps at ``rst_n`` into
+     the pacer)
+U4   The two rectifiers differed only by a parameter  Medium   Each rectifier takes RECT_EN of both banks and its ``make eqcheck`` (``gsn_rect``),
+     that chose the field of their grid base, so the           own grid-base field as ports, wired by the top, so ``tb_rect_wait_slow_line`` and every case
+     one unit layout and its proof stood for the left          both instances are one module. ``gsn_top`` before  whose eyes have different grids
+     instance alone, and the right one was never laid          and after was proven equal at the proof size by
+     out or proven                                             Yosys's equivalence passes, and the same run with
+                                                               the right base of bank 1 swapped for the left
+                                                               failed
+U5   The top's wires between units are not laid out,  High     Open. The whole-top timing joins the units'        ``make pnr-top-timing`` (without the
+     the 20 ps kept for each is less than one buffer           parasitics at their ports with no wire between     wires)
+     at the slow corner, and the glue holds the reset          them (Known issues)
+     and ``pipe_en`` registers of every late unit, so
+     those nets run from one place to all of them
+U6   Neither the unit layouts nor the whole-top       High     Open. The whole-top timing lines up each unit's    ``make pnr-top-timing``
+     timing reserve skew or on-chip variation of the           last register arrival at each corner, so the
+     top's clock tree                                          spread of each unit's own tree is counted on every
+                                                               border for setup and hold, but the top tree itself
+                                                               is ideal (Known issues)
+U7   The minimum delays of the two sides of a border  Medium   The whole-top timing checks hold on every border   ``make pnr-top-timing``
+     do not meet: an input assumes 35 ps of                    with both units' trees and parasitics; the worst
+     clock-to-Q, an output only keeps 10 ps                    border path holds by 48.5 ps at BC
+U8   The whole-top timing could pass with nets that   Medium   It fails on a register that no unit's clock        ``make pnr-top-timing``
+     lack parasitics, or with endpoints that no clock          reaches, on a missing layout or parasitics file
+     reaches                                                   and on a corner without its report. Drivers
+                                                               without parasitics are counted (24,006, mostly
+                                                               unused outputs of macros and adders) but do not
+                                                               fail it
+U9   A reset of one cycle while both rectifiers count Medium   The glue masks the grid, previous-map and          ``tb_reset_*`` cases of the counters
+     grid underruns: the late units leave reset a              run-overflow pulses with the unit's own reset, and
+     cycle after ``rst_n``, so their last count                its pending count is reset by ``rst_n``. Top-level
+     pulses could reach the freshly reset register             cases that read the counters after such resets are
+     file                                                      in the suite
+U10  A split time per net could be infeasible if the  Low      Not a fault. Every source that reaches the driver  ``make border-check``
+     latest arrival and the longest downstream delay           reaches every load through the net, so their sum
+     came from different paths                                 is the delay of a real path, which the flat run
+                                                               meets; the generator fails if the two sides and
+                                                               the wire add up to more than the period
+U11  A short side of a border, such as a register     Medium   Rounds of unit synthesis move each split towards   ``make pnr-check``, ``make
+     driving an output, or a unit that a path only             the side short of slack. ``gsn_top_accept`` still  pnr-top-timing``
+     passes through, gets little of the period for             misses its budget by 22.5 ps in layout, while the
+     port buffers and layout                                   whole path meets the clock by 296.8 ps (Known
+                                                               issues)
+U12  A unit held twice takes the larger delay of its  Low      Open; it can only fail a path that would pass,     ``make pnr-top-timing``
+     two instances on each port, which on the nets             never pass one that fails
+     between the two rectifiers costs a path the
+     difference of the two split times
+U13  Chip pins such as ``rst_n`` fan out to many      Low      Open, with U5                                      ``make pnr-top-timing`` (without the
+     units with no allowance for the top's wire                                                                   wires)
 ==== ================================================ ======== ================================================== ==========================================

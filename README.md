@@ -94,7 +94,9 @@ one runs.
 | `make formal`, `make formal-long`, `make formal-sva` | The proofs of `formal/` at 12 columns and 8 disparities, the long covers, and the properties' concurrent twins in the four-state simulator |
 | `make mutants`, `make mutant-proofs` | The mutant table of `dv/mutants` for the enabled units, and the equivalence proofs of the mutants that no test can kill |
 | `make synth`, `make synth-layout` | Synthesis at the slow corner, 2083 ps, at full size and at the layout size |
-| `make pnr`, `make pnr-check`, `make eqcheck` | Layout of each unit at 640 x 1200 x 32 at both corners, the check of its reports, and the equivalence of each routed netlist with the RTL (`pnr/README.rst`) |
+| `make pnr`, `make pnr-check`, `make eqcheck` | Layout of each unit of `gsn_top` alone at 640 x 1200 x 32 at both corners, the check of its reports, and the equivalence of each routed netlist with the RTL (`pnr/README.rst`). A unit layout covers the unit's own cells and its side of every border, timed against its share of the border budgets; the top's wires between the units and its clock tree are laid out in no unit |
+| `make pnr-top-timing` | Every path of `gsn_top` timed whole from the routed units and their parasitics at both corners, with the top's clock tree modelled as balanced and its wires left out |
+| `make border-budgets`, `make border-check` | The border budgets of the unit layouts, from a synthesis of the whole top that keeps its units and three rounds of unit synthesis (`syn/README.rst`), and the check that the committed table matches a fresh run |
 | `make gate-reset`, `make gate-level`, `make gate-level-rtl`, `make eqcheck-synth` | The synthesized layout-size netlist leaving reset from unknown values, one top-level case on it and the same case on the RTL with the macro models, and its equivalence with the RTL, after `make synth-layout` |
 | `make quality-model` | The reference model on the quality scenes at 1920 x 1200 and 128 disparities, one scene a core (`QUALITY_JOBS`), 316 s of processor time in its last run |
 | `make quality-rtl` | The RTL on the same scenes at 320 x 64 and 64 disparities, scored |
@@ -201,12 +203,13 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (model, same run) | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel (same run) | `make quality-model` |
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` |
-| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +11 ps estimated after repair, 456 ps of headroom; the latest path after repair runs from the right rectifier's writer row register to its coordinate step (`u_rect_right.u_writer.row_reg` to `u_coord.step_v_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode, 1,652 ps short (design review C18; 1,344 ps in the run on the tree before, whose rectifier RTL is the same) | `make synth` |
-| Cells and area, full size | | 664,007 cells (160,115 registers), 1,176,270 um2 of which 1,689 macros take 1,076,531 (same run) | `make synth` |
-| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | met by all 16 units, with at least +43.3 ps of WC setup slack (events unit) and +10.7 ps of BC hold slack (census and register file), no timing exception. The layouts were made on the tree at the start of this release and on one whose RTL for them is the same. Since then the pacer (late-row lead), the DMA and the cost unit (read cap) changed, and their layouts were not run again (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
-| Equivalence of the routed netlists with the RTL | proven | all 16 units proven against the RTL they were laid out from, which for the pacer, the DMA and the cost unit is the RTL before this release's changes (Known issues) | `make eqcheck` |
-| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree, in about 10 minutes with eight threads while a CI run shared the machine | `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
+| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +10 ps estimated after repair, 456 ps of headroom; the latest path after repair runs from the target engine's period register to its floor (`u_target.period_reg` to `u_target.floor_low_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode, 1,723 ps short (design review C18) | `make synth` |
+| Cells and area, full size | | 665,344 cells (160,183 registers), 1,176,377 um2 of which 1,689 macros take 1,076,531 (same run) | `make synth` |
+| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation; 16 meet setup and hold at both corners with at least +2.9 ps of WC setup slack (glue) and +17.1 ps of BC hold slack (pacer); `gsn_top_accept` misses WC setup on its own border budget by 22.5 ps (Known issues). Each port is timed against its share of the border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. 8 minutes for the 17 units, two at a time (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
+| Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +154.5 ps at WC and +538.3 ps at BC, worst hold slack +42.2 ps at WC and +17.1 ps at BC over all paths; across unit borders +296.8 ps setup (WC) and +48.5 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
+| Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, about one minute in all | `make eqcheck` |
+| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 83 s with eight threads (`make synth-layout` meets the clock there with 49 ps, 335,718 cells) | `make eqcheck-synth` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 9 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,508 of 3,515) and 99.7% of branches (1,902 of 1,908) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 159 s of wall time, six tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 370 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
@@ -227,11 +230,12 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
-| Unit borders and layouts | Not done | The unit synthesis and layouts give each neighbour 30% of the period on every port, so two neighbours can take more than the period on one path across their border. Budgets split at each pin from the flat synthesis were built but have not landed. The glue between the units is now the unit `gsn_top_glue`, which has been synthesized alone but not laid out. No unit was laid out again on this tree, so the layout rows describe the earlier RTL, before the rectifier, sequencer, refinement and pacer changes of this tree, and `make synth` and `make gate-reset` were not rerun either |
+| Border budget of the acceptance unit | Target missed after two attempts | `gsn_top_accept` misses setup at WC on its own border budget by 22.5 ps (`make pnr-check`), on the path from `sof_left` to `frame_cancel`. That path starts at the left framer's FIFO count and crosses four unit borders in one cycle, through the acceptance unit, the rectifier's `ahead_valid` and the glue back into the rectifier's look-ahead ring. Timed whole from the unit layouts it meets the clock with 296.8 ps (`make pnr-top-timing`), so the budget that the table gives this unit is tighter than the path needs. The first layout with the border budgets, with the ports on a virtual clock, missed by 36.7 ps, and the rounds of unit synthesis that balance the budgets leave this unit 50.4 ps short by the synthesis estimate. Rebalancing the table from the layouts' own port slacks was not tried |
+| Top wires and clock tree | Weakness | The top is laid out unit by unit, and its own wires between the units are laid out in no unit: the timing of the whole top joins the units' parasitics at their ports with no wire between them, and the border budgets keep 20 ps per border for such a wire, less than one buffer at the slow corner (24 ps). Synthesis puts repeaters on 27 border nets of the flat run (`frame_cancel` and `rst_n` among them). The top's clock tree is not built either: the timing of the whole top models it as balanced, the last registers of every unit seeing the clock together at each corner, with no skew or on-chip variation of its own. The glue unit holds the reset and `pipe_en` registers of every late unit, so those nets run from one place to all of them (design review U5, U6) |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
-| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 11 ps of estimated slack on this tree, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,652 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs from the right rectifier's writer row register to its coordinate step. `make synth-layout` meets the clock at the layout size with 53 ps. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
+| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 10 ps of estimated slack on this tree, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,723 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs from the target engine's period register to its floor. `make synth-layout` meets the clock at the layout size with 49 ps. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
@@ -241,7 +245,6 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Run budget of W/8 | Weakness | A plane at a half-integer disparity needs 347 to 478 runs a row at 1920 columns against 240, so such rows fall back to the horizontal vote. The targets are met all the same |
 | Quality scenes of the RTL | Weakness | CI measures the quality targets at full size with `make quality-model` and runs the RTL on the occluding steps at 320 x 64 (`tb_quality_steps_future`). The other five scenes at 320 x 64 run only in `make quality-rtl` and `make test-long`, for their time on two cores |
 | First pixel of a row | Weakness | The port checks judge most rows by their last pixel, and `a_engine_late_first_wait` lets a first pixel wait 2 or 3 cycles, so a first pixel a few cycles late passes where its row has slack. The case checker holds every first pixel to the rule (`check_first_pixel`) only in the late-row cases of the pacer review (`tb_late_row_*`, `tb_late_short*`, `tb_late_seam_pause_small`); the 1920-column lag cases don't set it (design review P5) |
-| Layouts of changed units | Not rerun | The pacer, the DMA and the cost unit changed after their layouts (late-row lead, read cap), so their rows of the layout table and `make eqcheck` come from the RTL before the change. The whole design was synthesized, proven equal to its netlist and run from reset on this tree (`make synth`, `make synth-layout`, `make eqcheck-synth`, `make gate-reset`) |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
 | CI time on two cores | Inside the limit, not well inside it | `.ci/run` restricted to two cores passed in 92 minutes on a tree just before this one (Build and test), 28 minutes inside the limit of 120. The test step took 62 of them, mutants 18, formal 8 and `make quality-model` 3. The drain tasks since added to `make formal` add about two minutes there. Much of the time of the top-level tests is spent outside the simulator, in the case generator and the reference model's per-beat loop (`tb_gate_pair_cancel` spent about 100 s of its 165 s outside its three simulator runs in an earlier run on eight cores), which is not yet made faster |
