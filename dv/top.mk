@@ -251,6 +251,8 @@ $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,)
 $(eval $(call tb_test,tb_reset_near_first_slot,$(TB_OWN_CASES),reset_near_first_slot,proof,))
 $(eval $(call tb_test,tb_reset_in_output_hold,$(TB_OWN_CASES),reset_in_output_hold,tall,))
 $(foreach seed,1 2 3 8,$(eval $(call tb_test,tb_reset_sweep_proof_$(seed),$(TB_OWN_CASES),reset_sweep_proof_$(seed),proof,)))
+# Counters across resets of 1 to 3 cycles that cut frames while they count underruns and overflows
+$(foreach name,grid prev run,$(eval $(call tb_test,tb_reset_count_$(name),$(TB_OWN_CASES),reset_count_$(name),proof,)))
 
 # Four-state runs in the simulator, from unknown register contents
 # $(call tb_test_4state,TEST,GENERATOR,CASE)
@@ -278,7 +280,7 @@ tb_case_list:
 	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size)) \
 	  $(TB_THREE_RUN_$(size))) \
 	  $(TB_LATE_CASES) reset_mid_frame reset_near_first_slot reset_in_output_hold \
-	  $(addprefix reset_sweep_proof_,1 2 3 8)) | tr ' ' '\n' \
+	  $(addprefix reset_sweep_proof_,1 2 3 8) $(addprefix reset_count_,grid prev run)) | tr ' ' '\n' \
 	  | sort > $(BUILD)/$@/targets.txt
 	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \
 	  { echo "cases without a test (<) or tests without a case (>)" >&2; exit 1; }

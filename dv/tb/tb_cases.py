@@ -14,7 +14,7 @@ import numpy as np  # noqa: E402
 from caselib import LEAD, Case, drop_lines, drop_tuser, join, lines_of  # noqa: E402
 from check_case import beat_times, read_config, read_times  # noqa: E402
 from cases import GRID_BASE_L, GRID_BASE_R, builder, grids, random_scene, steps_scene, today  # noqa: E402
-from model import gsn_input, gsn_model, gsn_out, gsn_pace, gsn_rect  # noqa: E402
+from model import gsn_input, gsn_model, gsn_out, gsn_pace, gsn_rect, gsn_refine  # noqa: E402
 from model.gsn_regs import ADDRESS, enable_word, load_bank, reset_values  # noqa: E402
 from scenes.gsn_scene import quantize  # noqa: E402
 
@@ -3238,6 +3238,160 @@ def register_reset_sweep():
 
 
 register_reset_sweep()
+
+
+
+# Counters across short resets at 12 x 8
+# The memory holds every grid and previous-map read until the last frame has left, so every row of
+# both eyes is a grid underrun, every pixel a previous-map underrun, and with a budget of one run at
+# 12 columns most rows overflow. Each frame but the last is cut by a reset of 1 to 3 cycles while
+# it counts. The model has each reset after its frame, and move_resets places it, with the reads
+# that follow it, from the first cycle after the reset on.
+COUNT_ENABLE = enable_word(path_en=0xF, rect=True, temporal=True)
+COUNT_REGISTERS = ("GRID_UNDERRUNS", "PREV_UNDERRUNS", "RUN_OVERFLOWS", "ERROR_STATUS", "IRQ_STATUS",
+                   "FRAME_COUNT", "MAP_DROPS", "MAX_ROW_LAG")
+COUNT_EVENTS = COUNT_REGISTERS[:4]
+
+
+def read_before_resets(outdir, minimums):
+    """Read the event counters just before each RESET, at least minimums[k][name] before reset k."""
+    path = os.path.join(outdir, "apb.txt")
+    with open(path) as source:
+        lines = source.read().split("\n")
+    written, k = [], 0
+    for line in lines:
+        fields = line.split()
+        if fields and fields[0] == "RESET":
+            reads = [f"RMIN {ADDRESS[name]:03x} {minimums[k].get(name, 0)}" for name in COUNT_EVENTS[:3]]
+            wait = written.pop().split()
+            if wait[0] != "WAIT" or int(wait[1]) < 3 * len(reads) + 1:
+                raise RuntimeError(f"no room for the reads before RESET {k}")
+            written.append(f"WAIT {int(wait[1]) - 3 * len(reads)}")
+            written.extend(reads)
+            k += 1
+        written.append(line)
+    if k != len(minimums):
+        raise RuntimeError(f"{k} RESET lines for {len(minimums)} reads")
+    with open(path, "w") as out:
+        out.write("\n".join(written))
+
+
+def count_reset_case(seed, outdir, name, description, cuts, overflow_rows=()):
+    """cuts: (anchor, offset, length) per cut frame, the anchor taking the model's engine and frame.
+
+    Every cut frame has the same scene, so each counts at the same cycles, and overflow_rows must
+    overflow their runs in it.
+    """
+    # The model takes 2 to 4 cycles for an access where the testbench takes 3. Over 36 cuts of
+    # 27 accesses each, this frame blanking keeps every reset after its frame's end in the model
+    # and every CTRL write clear of the next start of frame.
+    if len(cuts) > 36:
+        raise ValueError(f"{name}: {len(cuts)} cuts, at most 36")
+    c = Case(name, description, future=True, line_blank=128, frame_blank=5000, check_lag=0, **PROOF)
+    grid = map_grid(c)
+    set_grids(c, grid, grid, enable=COUNT_ENABLE, PREV_MAP_BASE=PREV_VALID, **TEMPORAL)
+    fill_map(c, PREV_VALID, previous_words(c, seed + 1))
+    registers = dict(ENABLE=COUNT_ENABLE, PREV_MAP_BASE=PREV_VALID, GRID_BASE_L=GRID_BASE_L,
+                     GRID_BASE_R=right_grid_base(c), **TEMPORAL)
+    frames = len(cuts) + 1
+    c.options.grid_identity_rows = {tag: tuple(range(c.height)) for tag in range(frames)}
+    c.options.prev_late_frames = tuple(range(frames))
+    scene = random_scene(c, seed)
+    for k, (_, _, length) in enumerate(cuts):
+        c.add_scene(scene)
+        c.wait_until(c.frame_start(k + 1) - 1400)
+        c.reset(length)
+
+        # First cycle after the reset, each event counter in turn
+        first = COUNT_EVENTS[k % 4:] + COUNT_EVENTS[:k % 4]
+        for register in first + COUNT_REGISTERS[4:] + COUNT_EVENTS:
+            c.read(register)
+        c.wait(100)
+        for register in COUNT_REGISTERS:
+            c.read(register)
+        c.configure(**registers)
+        c.go()
+        c.wait_until(c.frame_start(k + 1) - 1000)
+    c.add_scene(random_scene(c, seed + 1))
+
+    engine = c.simulate()
+    frames_out = engine.output_frames()
+    overflows = gsn_refine.run_overflow_columns(engine.result(frames_out[0]).detail["h"]).any(axis=1)
+    if not all(overflows[row] for row in overflow_rows):
+        raise RuntimeError(f"{name}: rows {list(overflow_rows)} do not all overflow their runs")
+    beats = np.concatenate([np.asarray(times) for times in engine.stream_times])
+    resets, minimums = [], []
+    for frame, (anchor, offset, length) in zip(frames_out, cuts):
+        cut = anchor(c, engine, frame) + offset
+        # A beat offered in a reset waits, and the eye keeps its spacing from then on, so every
+        # reset lies in the line blanking, where both streams keep the model's cycles.
+        if np.any((beats >= cut - 2) & (beats <= cut + length + 2)):
+            raise RuntimeError(f"{name}: the reset at {cut} meets an input beat")
+        resets.append(cut)
+        # Each row counts on both eyes within 24 cycles of its source row, and the reads take
+        # the 9 cycles before the reset.
+        rows = int(np.sum(frame.row_complete_times + 24 <= cut - 9))
+        minimums.append(dict(GRID_UNDERRUNS=2 * rows))
+    hold = int(frames_out[-1].deadline[-1]) + 200
+    info = c.build(outdir)
+    move_resets(outdir, resets)
+    read_before_resets(outdir, minimums)
+    drop_frames(outdir, set(range(len(cuts))), c.width * c.height)
+    # Frames cut while they are rectified have no rectified rows to compare.
+    os.remove(os.path.join(outdir, "rect_float.txt"))
+    add_config(outdir, axi_rd_hold_ids=GRID_IDS | PREV_ID, axi_rd_hold_until=hold)
+    return info
+
+
+def source_row(row):
+    return lambda c, engine, frame: int(frame.row_complete_times[row])
+
+
+def pair_start(pair):
+    def anchor(c, engine, frame):
+        return pair_starts(c, frame.row_complete_times, engine.result(frame).reach)[pair]
+    return anchor
+
+
+# Each window covers, with every reset length, the cycles in which the counters of a probe run
+# stepped and the cycles before them: both eyes' grid underruns 17 and 18 cycles after the row's
+# source row, previous-map underruns from 89 cycles after a pair's start S(p) every 2 to 4 cycles,
+# and the run overflows of rows 0 and 1 257 and 260 cycles after S(0).
+COUNT_LENGTHS = (1, 2, 3)
+GRID_COUNT_CUTS = tuple((source_row(1 + k % 6), offset, length)
+                        for k, (offset, length) in enumerate((offset, length) for offset in range(10, 21)
+                                                             for length in COUNT_LENGTHS))
+PREV_COUNT_CUTS = tuple((pair_start(k % 2), offset, length)
+                        for k, (offset, length) in enumerate((offset, length) for offset in range(95, 101)
+                                                             for length in COUNT_LENGTHS))
+RUN_COUNT_CUTS = tuple((pair_start(0), offset, length) for offset in range(250, 262) for length in COUNT_LENGTHS)
+COUNT_TEXT = ("at 12 x 8 with RECT_EN and TEMPORAL_EN and every grid and previous-map read held, so every row "
+              "of both eyes is a grid underrun, every pixel a previous-map underrun and most rows overflow "
+              "their runs: each of {count} frames is cut by a reset of 1, 2 or 3 cycles {where}, every counter, "
+              "ERROR_STATUS and IRQ_STATUS read 0 from the first cycle after it and again 100 cycles later, and a "
+              "last whole frame counts exactly its own 16 grid underruns, 96 previous-map underruns and the "
+              "model's run overflows.")
+
+
+@case("reset_count_grid")
+def reset_count_grid(seed, outdir):
+    return count_reset_case(seed, outdir, "reset_count_grid", "Grid underruns across short resets " + COUNT_TEXT.format(
+        count=len(GRID_COUNT_CUTS), where="10 to 20 cycles after the source row of rows 1 to 6, where both "
+        "rectifiers count"), GRID_COUNT_CUTS)
+
+
+@case("reset_count_prev")
+def reset_count_prev(seed, outdir):
+    return count_reset_case(seed, outdir, "reset_count_prev", "Previous-map underruns across short resets " +
+                            COUNT_TEXT.format(count=len(PREV_COUNT_CUTS), where="95 to 100 cycles after the start "
+                                              "of pair 0 or 1, while their costs are formed"), PREV_COUNT_CUTS)
+
+
+@case("reset_count_run")
+def reset_count_run(seed, outdir):
+    return count_reset_case(seed, outdir, "reset_count_run", "Run overflows across short resets " + COUNT_TEXT.format(
+        count=len(RUN_COUNT_CUTS), where="250 to 261 cycles after the start of pair 0, while refinement counts "
+        "the first overflows"), RUN_COUNT_CUTS, overflow_rows=(0, 1))
 
 
 # A reset while refinement holds the pipeline behind an output held back
