@@ -1034,11 +1034,12 @@ U8   The whole-top timing could pass with nets that   Medium   It fails on a reg
                                                                without parasitics are counted (24,006, mostly
                                                                unused outputs of macros and adders) but do not
                                                                fail it
-U9   A reset of one cycle while both rectifiers count Medium   The glue masks the grid, previous-map and          ``tb_reset_*`` cases of the counters
-     grid underruns: the late units leave reset a              run-overflow pulses with the unit's own reset, and
-     cycle after ``rst_n``, so their last count                its pending count is reset by ``rst_n``. Top-level
-     pulses could reach the freshly reset register             cases that read the counters after such resets are
-     file                                                      in the suite
+U9   A reset of one cycle while both rectifiers count Medium   Not a fault. The glue masks the grid, previous-map ``tb_reset_count_grid``,
+     grid underruns: the late units leave reset a              and run-overflow pulses with the unit's own reset, ``tb_reset_count_prev``,
+     cycle after ``rst_n``, so their last count                and its pending count is reset by ``rst_n``.       ``tb_reset_count_run``
+     pulses could reach the freshly reset register             Resets of 1 to 3 cycles while each counter steps
+     file                                                      read every counter 0 from the first access after
+                                                               them
 U10  A split time per net could be infeasible if the  Low      Not a fault. Every source that reaches the driver  ``make border-check``
      latest arrival and the longest downstream delay           reaches every load through the net, so their sum
      came from different paths                                 is the delay of a real path, which the flat run
