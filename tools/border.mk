@@ -41,3 +41,18 @@ define unit_ports
   { rm -f $(5).part; tail -n 20 $(basename $(5)).log >&2; echo "$(2): port slacks failed, log in $(basename $(5)).log" >&2; exit 1; }
 @mv $(5).part $(5)
 endef
+
+# $(call layout_ports,UNIT,DIR)
+# The router loads the unit's finished layout with the SDC that the flow wrote
+# and the extracted parasitics, and writes the worst setup slack at WC through
+# every port bit to DIR/layout_ports.tsv (tools/layout_ports.tcl).
+define layout_ports
+@test -n "$(PNR_EXE)" || { echo "laypnr is not on PATH" >&2; exit 1; }
+@test -f $(2)/flow/results/asap7/$(1)/base/6_final.odb || { echo "$(1): no finished layout in $(2)/flow" >&2; exit 1; }
+@rm -f $(2)/layout_ports.tsv
+@$(PNR_FLOW) GSN_PORTS_OUT=$(abspath $(2))/layout_ports.tsv.part \
+  run RUN_SCRIPT=$(CURDIR)/tools/layout_ports.tcl > $(abspath $(2))/layout_ports.log 2>&1 || \
+  { rm -f $(2)/layout_ports.tsv.part; tail -n 20 $(abspath $(2))/layout_ports.log >&2; \
+    echo "$(1): layout port slacks failed, log in $(2)/layout_ports.log" >&2; exit 1; }
+@mv $(2)/layout_ports.tsv.part $(2)/layout_ports.tsv
+endef
