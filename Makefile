@@ -596,7 +596,14 @@ BORDER_GENERATE = python3 syn/border_rounds.py --times $(BORDER_DIR)/times.tsv -
   --units '$(SYNTH_UNITS)' --work $(BORDER_DIR)/rounds --rounds $(BORDER_ROUNDS) --jobs $(BORDER_JOBS) \
   --make '$(MAKE)' --read '$(SYNTH_UNIT_SLACKS)'
 
-.PHONY: border-times border-budgets border-check
+# A layout round moves the committed table once more by the port slacks of
+# the unit layouts in $(PNR_DIR), which must have been made with it, and keeps
+# those slacks in BORDER_LAYOUT_SLACKS once the table is committed.
+BORDER_LAYOUT_DIR := $(BORDER_DIR)/layout
+BORDER_LAYOUT_SLACKS := syn/border_layout_slacks.tsv
+BORDER_LAYOUT_STEP := $(shell grep -l '^\# Balanced by the port slacks of the routed unit layouts' $(BORDER_TABLE))
+
+.PHONY: border-times border-budgets border-check border-layout-round
 
 border-times:
 	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(BORDER_DIR)/synth,,$(BORDER_INSTANCES))
@@ -610,10 +617,26 @@ border-unit-%: pnr-synth-%
 border-budgets: border-times synth-unit-list
 	$(BORDER_GENERATE) --out $(BORDER_TABLE)
 
+# A table with a layout round is checked by running the synthesis rounds
+# again and moving their table by the kept layout slacks, which must name that
+# table as the one the layouts were made with.
 border-check: border-times synth-unit-list
-	$(BORDER_GENERATE) --out $(BORDER_DIR)/budgets.tsv
+	$(BORDER_GENERATE) --out $(BORDER_DIR)/budgets.tsv $(if $(BORDER_LAYOUT_STEP),--layout-slacks $(BORDER_LAYOUT_SLACKS))
 	diff $(BORDER_TABLE) $(BORDER_DIR)/budgets.tsv || \
 	  { echo "$(BORDER_TABLE) differs from a fresh run (> fresh): make border-budgets" >&2; exit 1; }
+
+# Port slacks of one unit layout at WC
+border-layout-ports-%:
+	$(call layout_ports,$*,$(PNR_DIR)/$*)
+
+border-layout-round: synth-unit-list $(SYNTH_UNITS:%=border-layout-ports-%)
+	@mkdir -p $(BORDER_LAYOUT_DIR)
+	$(SYNTH_UNIT_SLACKS) --ports $(BORDER_LAYOUT_DIR)/ports.tsv --layout-delays $(BORDER_LAYOUT_DIR)/delays.tsv \
+	  $(SYNTH_UNITS:%=$(PNR_DIR)/%)
+	python3 syn/border_rounds.py --times $(BORDER_DIR)/times.tsv --top rtl/gsn_top.v --units '$(SYNTH_UNITS)' \
+	  --work $(BORDER_DIR)/rounds --base $(BORDER_TABLE) --layout-ports $(BORDER_LAYOUT_DIR)/ports.tsv \
+	  --layout-delays $(BORDER_LAYOUT_DIR)/delays.tsv --record $(BORDER_LAYOUT_DIR)/layout_slacks.tsv \
+	  --out $(BORDER_LAYOUT_DIR)/budgets.tsv
 
 # Equivalence of each unit's routed netlist with its RTL
 eqcheck: $(PNR_UNITS:%=eqcheck-unit-%)

@@ -91,7 +91,7 @@ def port_key(port):
 def read_slacks(path):
     """Setup slack of every unit port bit, None where no path is timed."""
     slacks = {}
-    lines = Path(path).read_text().splitlines()
+    lines = [line for line in Path(path).read_text().splitlines() if not line.startswith("#")]
     if not lines or lines[0].split("\t") != list(SLACK_HEADER):
         raise TableError(f"{path}: no header line {' '.join(SLACK_HEADER)}")
     for number, line in enumerate(lines[1:], 2):
@@ -103,7 +103,7 @@ def read_slacks(path):
     return slacks
 
 
-def budgets(times_path, top_path, slack_paths=()):
+def budgets(times_path, top_path, slack_paths=(), labels=()):
     records = read_times(times_path)
     period = time_value(records["clock"][0][2], "clock")
     half_wire = WIRE_ALLOWANCE_PS / 2
@@ -302,6 +302,7 @@ def budgets(times_path, top_path, slack_paths=()):
             return slack + rows[key][1] - own[pin]
 
         moved = 0
+        moves = []
         unbalanced = []
         adjusted = {}
         for net_name, (split, reason, how) in sorted(splits.items()):
@@ -323,8 +324,12 @@ def budgets(times_path, top_path, slack_paths=()):
                 raise TableError(f"{net_name}: the split moves to {moved_split:.1f} ps, outside the period")
             adjusted[net_name] = (moved_split, None, "balanced")
             moved += 1
+            moves.append((moved_split - start, net_name, driver, driver_slack, load, load_slack))
         splits = adjusted
-        history.append({"slacks": slack_path, "moved": moved, "unbalanced": sorted(unbalanced)})
+        label = labels[len(history)] if len(history) < len(labels) else \
+            f"unit synthesis round {len(history) + 1}"
+        history.append({"slacks": slack_path, "moved": moved, "unbalanced": sorted(unbalanced),
+                        "moves": moves, "label": label})
         rows, own, errors, short, merge_losses = build(splits)
 
     # Both sides and the wire fit in the period
@@ -373,8 +378,8 @@ def write_table(path, result, times_path, made_by, notes=()):
         "# Split times from the router's border times of the layout-size synthesis of gsn_top with its",
         f"# units kept whole (build/border/times.tsv, sha256 {digest(times_path)}).",
     ]
-    for number, step in enumerate(result["history"], 1):
-        lines.append(f"# Balanced by the port slacks of unit synthesis round {number}"
+    for step in result["history"]:
+        lines.append(f"# Balanced by the port slacks of {step['label']}"
                      f" (sha256 {digest(step['slacks'])}): {step['moved']} nets moved.")
     lines.extend(f"# {note}" for note in notes)
     lines.append(f"# Max delays in ps outside each unit port bit, for a period of {period:.1f} ps with"
@@ -406,8 +411,8 @@ def summary(result, out):
     for (module, direction), (loss, port, instance) in sorted(result["merge_losses"].items()):
         print(f"  {module} {direction}s: up to {loss:.1f} ps less than the split of {instance}"
               f" ({port})")
-    for number, step in enumerate(result["history"], 1):
-        print(f"  round {number}: {step['moved']} nets moved, {len(step['unbalanced'])} with a negative"
+    for step in result["history"]:
+        print(f"  {step['label']}: {step['moved']} nets moved, {len(step['unbalanced'])} with a negative"
               " summed slack")
 
 
