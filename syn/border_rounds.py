@@ -246,7 +246,8 @@ def main():
     except (TableError, OSError) as error:
         print(f"border_rounds.py: {error}", file=sys.stderr)
         return 1
-    print(f"border_rounds.py: table of round {number} (worst slack {lowest:.1f} ps) in {arguments.out}")
+    moved = " moved by the unit layouts" if arguments.layout_slacks else ""
+    print(f"border_rounds.py: table of round {number} (worst slack {lowest:.1f} ps){moved} in {arguments.out}")
     border_budgets.summary(result, arguments.out)
     return 0
 
