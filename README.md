@@ -230,7 +230,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
-| Border budget of the acceptance unit | Target missed after two attempts | `gsn_top_accept` misses setup at WC on its own border budget by 22.5 ps (`make pnr-check`), on the path from `sof_left` to `frame_cancel`. That path starts at the left framer's FIFO count and crosses four unit borders in one cycle, through the acceptance unit, the rectifier's `ahead_valid` and the glue back into the rectifier's look-ahead ring. Timed whole from the unit layouts it meets the clock with 296.8 ps (`make pnr-top-timing`), so the budget that the table gives this unit is tighter than the path needs. The first layout with the border budgets, with the ports on a virtual clock, missed by 36.7 ps, and the rounds of unit synthesis that balance the budgets leave this unit 50.4 ps short by the synthesis estimate. A third attempt moved every border's split by the port slacks of the finished layouts (`make border-layout-round`): the acceptance unit then met its budget by 5.2 ps, but the rectifier and the target engine, which the same path passes, missed by 12.8 and 11.3 ps, so that table was not kept |
+| Border budget of the acceptance unit | Target missed after three attempts | `gsn_top_accept` misses setup at WC on its own border budget by 22.5 ps (`make pnr-check`), on the path from `sof_left` to `frame_cancel`. That path starts at the left framer's FIFO count and crosses four unit borders in one cycle, through the acceptance unit, the rectifier's `ahead_valid` and the glue back into the rectifier's look-ahead ring. Timed whole from the unit layouts it meets the clock with 296.8 ps (`make pnr-top-timing`), so the budget that the table gives this unit is tighter than the path needs. The first layout with the border budgets, with the ports on a virtual clock, missed by 36.7 ps, and the rounds of unit synthesis that balance the budgets leave this unit 50.4 ps short by the synthesis estimate. A third attempt moved every border's split by the port slacks of the finished layouts (`make border-layout-round`): the acceptance unit then met its budget by 5.2 ps, but the rectifier and the target engine, which the same path passes, missed by 12.8 and 11.3 ps, so that table was not kept |
 | Top wires and clock tree | Weakness | The top is laid out unit by unit, and its own wires between the units are laid out in no unit: the timing of the whole top joins the units' parasitics at their ports with no wire between them, and the border budgets keep 20 ps per border for such a wire, less than one buffer at the slow corner (24 ps). Synthesis puts repeaters on 27 border nets of the flat run (`frame_cancel` and `rst_n` among them). The top's clock tree is not built either: the timing of the whole top models it as balanced, the last registers of every unit seeing the clock together at each corner, with no skew or on-chip variation of its own. The glue unit holds the reset and `pipe_en` registers of every late unit, so those nets run from one place to all of them (design review U5, U6) |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That takes the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
