@@ -529,7 +529,7 @@ row starts, so rows that leave W apart take a target every W cycles. Wherever
 a walk is shorter than W, as at full and layout size, the walks keep up and
 the queue holds four targets. Where it can be longer, as at 12 and 32
 columns, a run of such rows draws on the targets walked ahead of it, and the
-queue holds 16. The pace stress at 12 x 8 has runs of up to 14 rows W apart
+queue holds 8. The pace stress at 12 x 8 has runs of up to 14 rows W apart
 (``make test ONLY='tb_pace_stress_proof_7 tb_pace_stress_proof_22'``). A frame
 cancel restarts the walk and drops the cancelled frame's rows, which sit at
 the tail of the buffer.

@@ -958,7 +958,7 @@ B3   A frame at v = y + 3 and P = 1,024, then one at  Medium   Tail jobs start o
      found their tail words late, row 6 ended 2                buffer at one word a cycle through its ready. The  ``_13`` and ``_22``
      cycles after its deadline. In the pace stress,            stress rows waited for their targets. Where a walk
      rows W apart ended 1 to 5 cycles late with their          of the target engine is longer than W, its result
-     words in the output buffer                                queue holds 16 targets instead of 4
+     words in the output buffer                                queue holds 8 targets instead of 4
 B4   A reset of one cycle near row 0's first output   Low      The checkers take refinement's words and the read  ``tb_reset_near_first_slot``,
      slot, while reads are asked for, or during the            requests as the pacer and the DMA see them,        ``tb_reset_after_start``,
      input rows: the fill, arbiter and busy checkers           ``a_busy_pending`` judges only a fall out of       ``tb_reset_in_rows``,

@@ -706,8 +706,8 @@ module gsn_formal_engine #(
   localparam TARGET_DEPTH = 1 << $clog2(2 * (IMG_WIDTH + `GSN_LOOK_ROWS) + 16);
   localparam TARGET_ADDR_W = $clog2(TARGET_DEPTH);
   // A walk is longer than a row at one pixel a cycle at this size, so the
-  // result queue holds 16 targets
-  localparam RESULT_DEPTH = 16;
+  // result queue holds 8 targets
+  localparam RESULT_DEPTH = 8;
   localparam RESULT_ADDR_W = $clog2(RESULT_DEPTH);
   localparam ENTRY_W = 1 + 2 * ROW_W;
   localparam RESULT_W = 1 + ROW_W + 2 * TIME_W + 1 + 2 * TIME_W;

@@ -41,9 +41,9 @@ module gsn_formal_lag #(
   localparam RESULT_W = 1 + ROW_W + 2 * TIME_W;
   localparam LATE_W = 1 + 2 * TIME_W;
   // A walk is longer than a row at one pixel a cycle at this size, so the
-  // result queue holds 16 targets
-  localparam RESULT_DEPTH = 16;
-  localparam RESULT_ADDR_W = 4;
+  // result queue holds 8 targets
+  localparam RESULT_DEPTH = 8;
+  localparam RESULT_ADDR_W = 3;
   localparam [TIME_W-1:0] LAG_STEP = `GSN_LAG_STEP;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [ROW_W:0] ROWS = IMG_HEIGHT;

@@ -59,11 +59,12 @@ module gsn_top_target #(
   // Result queue
   // A walk takes its extent plus 15 cycles, and rows that leave W apart take
   // a target every W cycles. Where a walk can take longer than that, a run of
-  // such rows spends the queue's lead, so the queue then holds 16 targets
-  // instead of 4.
+  // such rows spends the queue's lead, so the queue then holds 8 targets
+  // instead of 4. At 12 x 8 that carries a run of 16 rows against walks of 22
+  // cycles, as many as the two frames that can be in flight there hold.
   localparam EXTENT_MAX = (AHEAD - 1 + CONE < IMG_HEIGHT - 1) ? AHEAD - 1 + CONE : IMG_HEIGHT - 1;
   localparam WALK_CYCLES = EXTENT_MAX + 15;
-  localparam RESULT_DEPTH = (WALK_CYCLES > IMG_WIDTH) ? 16 : 4;
+  localparam RESULT_DEPTH = (WALK_CYCLES > IMG_WIDTH) ? 8 : 4;
 
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam signed [REACH_W-1:0] LAST_REACH = IMG_HEIGHT - 1;
