@@ -193,15 +193,22 @@ Left-right check to refinement
   pixel) and ``lrc_index`` (``d*``).
 
 Refinement to output buffer
-  A ready/valid raster stream: ``out_valid``, ``out_ready``, ``out_word[31:0]``,
-  ``out_row``, ``out_col``, ``out_tag``. The vertical pass votes rows y and
-  y + 1 (y even) column by column as the pair of rows y + 8 and y + 9 goes by,
-  one column per slot pair, and each column of row y leaves as soon as its
-  vote is written. Row y + 1 follows at up to one word a cycle once row y is
-  out. A frame's bottom rows are voted by tail jobs at one column a cycle
-  after its last pair, each started once the read-out has reached the job
-  before it, and a row that is already reserved follows the row before it
-  without an idle cycle.
+  A ready/valid raster stream: ``out_valid``, ``out_ready``,
+  ``out_word[31:0]``, ``out_row``, ``out_col``, ``out_tag``. The vertical pass
+  votes rows y and y + 1 (y even) column by column as the pair of rows y + 8
+  and y + 9 goes by, one column per slot pair, and each column of row y leaves
+  as soon as its vote is written. Row y + 1 follows at up to one word a cycle
+  once row y is out. A word of the record ring holds an even column and the
+  odd column after it, and the pipeline writes the two together, in a quarter
+  of the enabled cycles. The read-out needs the RAM port only for an even
+  column and takes the odd one from the word it read, so it hands on a word
+  every cycle while the pairs run, apart from a cycle now and then to fall
+  into step with their writes. With one record a word it had only the cycles
+  between the pipeline's writes, so a run of rows due W apart emptied the
+  output buffer and then left at one pixel every 2 cycles. A frame's bottom
+  rows are voted by tail jobs at one column a cycle after its last pair, each
+  started once the read-out has reached the job before it, and a row that is
+  already reserved follows the row before it without an idle cycle.
   ``gsn_refine`` asserts ``refine_hold`` when its record ring or its vote
   slots are full, or when the next frame's pair would reach the lines of a
   tail job that has not finished.

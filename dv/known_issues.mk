@@ -5,19 +5,10 @@ KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 2,566 cycles per eye (4,503 before the floor change of this release). Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
 
-# Seams without vertical blanking at 64 and 32 columns, frame A at v = y + 4 or y + 8 and frame B at v = y - 4
-# or y - 6, P = 256 and 192: B's first rows share source row 0 and are due W apart behind A's last row. From
-# B's row 1, 2 or 4 on the rows leave at about one pixel every 2 cycles although they are behind their
-# deadlines, and end up to 59 cycles (64 x 24, row 4 at 11,425 against 11,366) and 32 cycles (32 x 160, rows
-# 2 to 6) past max(deadline(y), R(y) + 16), their words due by R(y) 300 to 900 cycles before. Every word is
-# exact. At 12 x 8 the same maps pass
-KNOWN_FAILING += tb_seam_group_down4_up4_small tb_seam_group_down4_up6_tall tb_seam_group_down8_up6_tall
-# Pace sweep seed 70 at 12 x 8: frames 0 and 1 upside down at P = 575 and 390 back to back, frame 1's rows 4 to 7
-# leave W after the row before and 3 to 6 cycles after their deadlines, their words ready about 2,300 cycles
-# before, as in pace stress seeds 7 and 22. 26 of 148 seeds of the sweep fail alike
-KNOWN_FAILING += tb_pace_sweep_proof_70
-# Newest-row waits at 32 x 160, seed 9: three frames back to back at 3 cycles a pixel with the left grid magnified
-# by 1.118 (row 0 reaches 8 rows above the image, row 159 reaches 171): a_no_freeze_output_ready fires at cycle
-# 80,229, refinement holding the pipeline with the output ready and the buffer not full. Words, rectified luma
-# and tready are right when the run goes on
-KNOWN_FAILING += tb_rect_wait_sweep_tall_9
+# Seams without vertical blanking at 32 x 160, frame A at v = y + 4 or y + 8 and frame B at v = y - 6, P = 192: B's
+# pairs 5 to 8 start up to 181 cycles after S(p) (up to 606 for pairs 1 to 8 with A at v = y + 8), because refinement
+# holds the pipeline while the output buffer is full of A's bottom rows, which leave on their targets. Its vote slots hold three jobs, and B's pair k waits for A's
+# tail job k, which starts only once the read-out has reached the job before it, with the record ring at 12 to 16
+# rows. B's row 6 ends 37 cycles past max(deadline(y), R(y) + 16) (34,859 against 34,822), and with A at v = y + 8
+# rows 4, 5 and 6 end 45, 1 and 63 cycles past. Every word is exact
+KNOWN_FAILING += tb_seam_group_down4_up6_tall tb_seam_group_down8_up6_tall

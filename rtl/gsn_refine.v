@@ -95,12 +95,16 @@ module gsn_refine #(
   wire [     VADDR_W-1:0] vote_read_addr;
   wire [   2*VALUE_W-1:0] vote_read_data;
 
-  wire                    ram_write = pipe_en & write_valid;
+  wire                    record_write = pipe_en & write_valid;
+  wire                    ram_write = record_write & write_addr[0];
   wire                    read_gate;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The read-out picks the half of a word by the column's parity itself
   wire [      ADDR_W-1:0] read_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                    ram_en = ram_write | read_gate;
-  wire [      ADDR_W-1:0] ram_addr = ram_write ? write_addr : read_addr;
-  wire [       REC_W-1:0] ram_rdata;
+  wire [      ADDR_W-2:0] ram_addr = ram_write ? write_addr[ADDR_W-1:1] : read_addr[ADDR_W-1:1];
+  wire [     2*REC_W-1:0] ram_rdata;
 
   gsn_refine_hvote #(
       .IMG_WIDTH(IMG_WIDTH),
@@ -243,15 +247,26 @@ module gsn_refine #(
   );
 
   // Record ring, written in slot order and read in raster order
+  // A ring word holds an even column and the odd one after it. The even
+  // record of each stream waits here for its partner, so the pipeline writes
+  // the ring in a quarter of the enabled cycles, and the read-out, which needs
+  // the port only for even columns, can hand on a word every cycle while pairs
+  // run.
+  reg [REC_W-1:0] even_record_reg[0:1];
+
+  always @(posedge clk) begin
+    if (record_write && !write_addr[0]) even_record_reg[slot_stream] <= write_record;
+  end
+
   gsn_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(REC_W)
+      .DEPTH(DEPTH / 2),
+      .WIDTH(2 * REC_W)
   ) u_ring_ram (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_write),
       .addr (ram_addr),
-      .wdata(write_record),
+      .wdata({write_record, even_record_reg[slot_stream]}),
       .rdata(ram_rdata)
   );
 

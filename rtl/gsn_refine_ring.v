@@ -2,8 +2,9 @@
 
 // Control of the record ring and the raster hand-off. A row takes the next of
 // the ring's rows when its first pixel arrives. Rows are read in ring order at
-// up to one word per cycle, in the cycles the pipeline does not write, and
-// each column leaves as soon as the vertical pass has written its final vote,
+// up to one word per cycle. A ring word holds two columns, so only an even
+// column needs the RAM port, in a cycle the pipeline does not write, and each
+// column leaves as soon as the vertical pass has written its final vote,
 // which is applied on the way out. A row that is already reserved follows the
 // one before it without an idle cycle.
 module gsn_refine_ring #(
@@ -12,32 +13,32 @@ module gsn_refine_ring #(
     parameter NUM_DISP   = `GSN_NUM_DISP,
     parameter RING_ROWS  = 16
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire                                    reserve,
-    input  wire [                  `GSN_ROW_W-1:0] reserve_row,
-    input  wire                                    reserve_tag,
-    output wire [           $clog2(RING_ROWS)-1:0] reserve_slot,
-    input  wire                                    ram_write,
-    output wire                                    read_gate,
-    output wire [ $clog2(RING_ROWS*IMG_WIDTH)-1:0] read_addr,
-    input  wire [`GSN_WORD_W+$clog2(NUM_DISP)-1:0] read_data,
-    input  wire [                             2:0] jobs_done,
-    input  wire [           $clog2(IMG_WIDTH)-1:0] cols_done,
-    output wire [                             2:0] jobs_emitted,
-    output wire [         $clog2(4*IMG_WIDTH)-1:0] vote_read_addr,
-    input  wire [          2*$clog2(NUM_DISP)+3:0] vote_read_data,
-    input  wire                                    refine_en_bank0,
-    input  wire                                    refine_en_bank1,
-    input  wire [               `GSN_OFFSET_W-1:0] offset_bank0,
-    input  wire [               `GSN_OFFSET_W-1:0] offset_bank1,
-    output wire                                    hold,
-    output wire                                    m_out_valid,
-    input  wire                                    m_out_ready,
-    output wire [                 `GSN_WORD_W-1:0] m_out_word,
-    output wire [                  `GSN_ROW_W-1:0] m_out_row,
-    output wire [                  `GSN_COL_W-1:0] m_out_col,
-    output wire                                    m_out_tag
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire                                        reserve,
+    input  wire [                      `GSN_ROW_W-1:0] reserve_row,
+    input  wire                                        reserve_tag,
+    output wire [               $clog2(RING_ROWS)-1:0] reserve_slot,
+    input  wire                                        ram_write,
+    output wire                                        read_gate,
+    output wire [     $clog2(RING_ROWS*IMG_WIDTH)-1:0] read_addr,
+    input  wire [2*`GSN_WORD_W+2*$clog2(NUM_DISP)-1:0] read_data,
+    input  wire [                                 2:0] jobs_done,
+    input  wire [               $clog2(IMG_WIDTH)-1:0] cols_done,
+    output wire [                                 2:0] jobs_emitted,
+    output wire [             $clog2(4*IMG_WIDTH)-1:0] vote_read_addr,
+    input  wire [              2*$clog2(NUM_DISP)+3:0] vote_read_data,
+    input  wire                                        refine_en_bank0,
+    input  wire                                        refine_en_bank1,
+    input  wire [                   `GSN_OFFSET_W-1:0] offset_bank0,
+    input  wire [                   `GSN_OFFSET_W-1:0] offset_bank1,
+    output wire                                        hold,
+    output wire                                        m_out_valid,
+    input  wire                                        m_out_ready,
+    output wire [                     `GSN_WORD_W-1:0] m_out_word,
+    output wire [                      `GSN_ROW_W-1:0] m_out_row,
+    output wire [                      `GSN_COL_W-1:0] m_out_col,
+    output wire                                        m_out_tag
 );
 
   localparam IDX_W = $clog2(NUM_DISP);
@@ -100,7 +101,7 @@ module gsn_refine_ring #(
   end
 
   // Hold
-  // A row is counted from its first pixel at the input, 70 enabled cycles
+  // A row is counted from its first pixel at the input, 74 enabled cycles
   // before its first write, so the two enabled cycles that follow a hold never
   // reach a ring row that is still being read.
   wire [COUNT_W-1:0] occupancy = reserved_reg - emitted_reg;
@@ -136,10 +137,12 @@ module gsn_refine_ring #(
   // The gate comes from registers alone, because it enables every tile of the
   // ring and vote RAMs. The vote RAM may read in a cycle where the pipeline
   // writes the ring, since its address is then a finished column and the next
-  // real read samples it again. No read in reset, where the state is still
-  // that from before it.
+  // real read samples it again. An odd column takes its record from the word
+  // that its even column read, which the RAM holds through writes, so it is
+  // read in a write cycle too. No read in reset, where the state is still that
+  // from before it.
   assign read_gate = rst_n && (state_reg == ST_READ) && credit_ok_reg && vote_ready_reg;
-  wire ram_read = read_gate && !ram_write;
+  wire ram_read = read_gate && (read_addr_reg[0] || !ram_write);
   assign read_addr = read_addr_reg;
   assign vote_read_addr = vote_addr_reg;
   assign jobs_emitted = job_reg;
@@ -304,7 +307,7 @@ module gsn_refine_ring #(
     end
     meta_offset_reg[1] <= meta_offset_reg[0];
 
-    record_reg[1] <= read_data;
+    record_reg[1] <= meta_col_reg[0][0] ? read_data[2*REC_W-1:REC_W] : read_data[REC_W-1:0];
     record_reg[2] <= record_reg[1];
     record_reg[3] <= record_reg[2];
 

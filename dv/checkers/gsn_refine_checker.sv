@@ -24,9 +24,11 @@ module gsn_refine_checker #(
     input logic [                           11:0] m_out_row,
     input logic [                           11:0] m_out_col,
     input logic                                   m_out_tag,
-    input logic                                   ram_en,
-    input logic                                   ram_write,
-    input logic [$clog2(RING_ROWS*IMG_WIDTH)-1:0] ram_addr
+    input logic                                   record_write,
+    input logic                                   record_stream,
+    input logic [$clog2(RING_ROWS*IMG_WIDTH)-1:0] write_addr,
+    input logic                                   record_read,
+    input logic [$clog2(RING_ROWS*IMG_WIDTH)-1:0] read_addr
 );
 
   // Reset seen
@@ -61,9 +63,14 @@ module gsn_refine_checker #(
   else
     $error("gsn_refine %m: output at row %0d column %0d outside the frame", m_out_row, m_out_col);
 
-  // Ring words are written once and read once
+  // Ring records are written once and read once
+  // A RAM word holds the records of an even column and the odd one after it,
+  // and is written with the odd one, the even record having waited for it in
+  // its stream's register. A record counts as written once its word is.
   bit unread[DEPTH];
   int next_complete_slot;
+  int even_addr[2];
+  bit even_held[2];
   int occupancy;
   int reserves;
   int frees;
@@ -74,23 +81,41 @@ module gsn_refine_checker #(
         unread[n] <= 1'b0;
       end
       next_complete_slot <= 0;
-    end else if (reset_seen && ram_en) begin
-      if (ram_write) begin
-        a_no_overwrite :
-        assert (!unread[ram_addr])
-        else $error("gsn_refine %m: ring word %0d overwritten before it was read", ram_addr);
-        unread[ram_addr] <= 1'b1;
-        if (int'(ram_addr) % IMG_WIDTH == IMG_WIDTH - 1) begin
-          a_complete_order :
-          assert (int'(ram_addr) == next_complete_slot * IMG_WIDTH + IMG_WIDTH - 1)
-          else $error("gsn_refine %m: row completed at word %0d out of ring order", ram_addr);
-          next_complete_slot <= (next_complete_slot + 1) % RING_ROWS;
+      even_held[0] <= 1'b0;
+      even_held[1] <= 1'b0;
+    end else if (reset_seen) begin
+      if (record_write) begin
+        if (!write_addr[0]) begin
+          a_even_taken :
+          assert (!even_held[record_stream])
+          else $error("gsn_refine %m: even record %0d of stream %0d replaced before it was written",
+                      even_addr[record_stream], record_stream);
+          even_addr[record_stream] <= int'(write_addr);
+          even_held[record_stream] <= 1'b1;
+        end else begin
+          a_pair_partner :
+          assert (even_held[record_stream] && even_addr[record_stream] == int'(write_addr) - 1)
+          else $error("gsn_refine %m: ring record %0d written without the record before it", write_addr);
+          a_no_overwrite :
+          assert (!unread[write_addr] && !unread[write_addr-1])
+          else $error("gsn_refine %m: ring word of records %0d and %0d overwritten before it was read",
+                      write_addr - 1, write_addr);
+          unread[write_addr] <= 1'b1;
+          unread[write_addr-1] <= 1'b1;
+          even_held[record_stream] <= 1'b0;
+          if (int'(write_addr) % IMG_WIDTH == IMG_WIDTH - 1) begin
+            a_complete_order :
+            assert (int'(write_addr) == next_complete_slot * IMG_WIDTH + IMG_WIDTH - 1)
+            else $error("gsn_refine %m: row completed at record %0d out of ring order", write_addr);
+            next_complete_slot <= (next_complete_slot + 1) % RING_ROWS;
+          end
         end
-      end else begin
+      end
+      if (record_read) begin
         a_read_written :
-        assert (unread[ram_addr])
-        else $error("gsn_refine %m: ring word %0d read before it was written", ram_addr);
-        unread[ram_addr] <= 1'b0;
+        assert (unread[read_addr])
+        else $error("gsn_refine %m: ring record %0d read before it was written", read_addr);
+        unread[read_addr] <= 1'b0;
       end
     end
   end
@@ -110,7 +135,7 @@ module gsn_refine_checker #(
       if (pipe_en && s_strobe && s_valid && s_first) begin
         reserves <= reserves + 1;
       end
-      if (ram_en && !ram_write && int'(ram_addr) % IMG_WIDTH == IMG_WIDTH - 1) begin
+      if (record_read && int'(read_addr) % IMG_WIDTH == IMG_WIDTH - 1) begin
         frees <= frees + 1;
       end
     end
@@ -244,29 +269,31 @@ bind gsn_refine gsn_refine_checker #(
     .IMG_HEIGHT(IMG_HEIGHT),
     .RING_ROWS (RING_ROWS)
 ) u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .pipe_en    (pipe_en),
-    .s_strobe   (s_strobe),
-    .s_slot_b   (s_slot_b),
-    .s_valid    (s_valid),
-    .s_row      (s_row),
-    .s_col      (s_col),
-    .s_first    (s_first),
-    .s_last     (s_last),
-    .s_disp     (s_disp),
-    .s_conf     (s_conf),
-    .s_ok       (s_ok),
-    .hold       (hold),
-    .m_out_valid(m_out_valid),
-    .m_out_ready(m_out_ready),
-    .m_out_word (m_out_word),
-    .m_out_row  (m_out_row),
-    .m_out_col  (m_out_col),
-    .m_out_tag  (m_out_tag),
-    .ram_en     (ram_en),
-    .ram_write  (ram_write),
-    .ram_addr   (ram_addr)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pipe_en      (pipe_en),
+    .s_strobe     (s_strobe),
+    .s_slot_b     (s_slot_b),
+    .s_valid      (s_valid),
+    .s_row        (s_row),
+    .s_col        (s_col),
+    .s_first      (s_first),
+    .s_last       (s_last),
+    .s_disp       (s_disp),
+    .s_conf       (s_conf),
+    .s_ok         (s_ok),
+    .hold         (hold),
+    .m_out_valid  (m_out_valid),
+    .m_out_ready  (m_out_ready),
+    .m_out_word   (m_out_word),
+    .m_out_row    (m_out_row),
+    .m_out_col    (m_out_col),
+    .m_out_tag    (m_out_tag),
+    .record_write (record_write),
+    .record_stream(slot_stream),
+    .write_addr   (write_addr),
+    .record_read  (u_ring.ram_read),
+    .read_addr    (read_addr)
 );
 
 // Checker for the vertical pass of gsn_refine
