@@ -972,3 +972,46 @@ B6   Unit borders gave each neighbour 30% of the      Medium   Partly fixed. The
      path, and the glue of ``gsn_top`` was laid                split at each pin from the flat synthesis were
      out in no unit                                            built but have not landed (Known issues)
 ==== ================================================ ======== ================================================== ==========================================
+
+Seams without vertical blanking at 32 and 64 columns
+----------------------------------------------------
+
+These failures were found by a verifier on legal input and traced in the
+pacer and refinement of the top-level testbench.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+E1   Frame A at v = y + 4, then frame B at v = y - 4  High     The record ring is one single-port RAM, and while  ``tb_seam_group_down4_up4_small``,
+     without vertical blanking, 64 x 24, P = 256: B's          the pairs ran the pipeline wrote it in every       ``tb_pace_sweep_proof_70`` and the 148
+     row 4 ended at 11,425, 59 cycles past                     second enabled cycle, so the read-out had half the pace sweep seeds that draw a timing,
+     max(deadline(y), R(y) + 16), at one pixel every           cycles. B's rows 0 to 3 left W apart and drained   ``tb_rect_wait_sweep_tall_9``
+     2 cycles although behind its line, with R(y) at           the output buffer from 256 words to 2. A ring word
+     11,046                                                    now holds an even column and the odd one after it,
+                                                               written together, and an odd column is read in any
+                                                               cycle from the word the RAM holds. Six macros of
+                                                               2048 x 39 at the layout size instead of five
+E2   The same seam at 32 x 160 and P = 192, A at v =  High     Open. B's pairs 5 to 8 start up to 181 cycles      ``tb_seam_group_down4_up6_tall``,
+     y + 4 or y + 8, B at v = y - 6: after E1, B's             after S(p) (606 with A at v = y + 8). The output   ``tb_seam_group_down8_up6_tall`` (known
+     row 6 ends 37 cycles past its bound (34,859               buffer is full of A's bottom rows, which leave on  issues)
+     against 34,822), and with A at v = y + 8 rows 4,          their targets P apart, so the read-out waits, A's
+     5 and 6 end 45, 1 and 63 cycles past                      tail job k starts only once the read-out has
+                                                               reached the job before it, and B's pair k waits
+                                                               for tail job k (the lines hold). Then B's pairs
+                                                               wait for vote slots, three jobs being unsent. The
+                                                               record ring holds 12 to 16 rows meanwhile. The
+                                                               pair schedule of the bound needs more vote slots
+                                                               and tail lines, or a bound that counts them
+E3   Seed 9 of the newest-row waits at 32 x 160,      Medium   The design was wrong, not the checker. With the    ``tb_rect_wait_sweep_tall_9``; seeds 26
+     three frames back to back, left grid magnified            output ready the specification lets it hold the    and 35 by hand (open)
+     by 1.118 (r(159) = 171):                                  pipeline only when the record ring is full, except
+     ``a_no_freeze_output_ready`` fired, refinement            while the lag comes back down after a late row.
+     holding the pipeline with the output ready and            The hold came from the lines of frame 0's tail job
+     its buffer not full for 64 cycles                         3, with 14 of 16 ring rows, and frame 0's rows 139
+                                                               to 159 had ended on their targets. The half-rate
+                                                               read-out of E1 made it outlast the checker's
+                                                               grace, and with E1 it ends after 60 of the 64
+                                                               cycles. Seeds 26 and 35 still stop, on the vote
+                                                               slots with 13 ring rows, and in seed 26 every row
+                                                               of frame 0 ends on its deadline (E2)
+==== ================================================ ======== ================================================== ==========================================
