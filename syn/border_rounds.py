@@ -225,10 +225,17 @@ def main():
             if lowest >= 0:
                 break
 
-        # The round with the best worst slack over all units
-        number, lowest, result, worst, unbalanced = max(measured, key=lambda item: (item[1], -item[0]))
-        notes = [f"Round {item[0]} of unit synthesis: worst unit slack {item[1]:.1f} ps,"
-                 f" {len(item[4])} border nets with a negative summed slack." for item in measured]
+        # The round in which the fewest units miss, and of those the one with
+        # the best worst slack over all units. A round that leaves one unit a
+        # little further short is worth more than one that leaves several short.
+        def missing(item):
+            return sum(1 for path in item[3].values() if path[0] < 0)
+
+        number, lowest, result, worst, unbalanced = max(
+            measured, key=lambda item: (-missing(item), item[1], -item[0]))
+        notes = [f"Round {item[0]} of unit synthesis: {missing(item)} of {len(units)} units miss, worst unit"
+                 f" slack {item[1]:.1f} ps, {len(item[4])} border nets with a negative summed slack."
+                 for item in measured]
         notes.append(f"This is the table that round {number} synthesized.")
         if arguments.layout_slacks:
             # The layout round on top of the chosen round's table
