@@ -1062,7 +1062,9 @@ Seams without vertical blanking at 32 and 64 columns
 ----------------------------------------------------
 
 These failures were found by a verifier on legal input and traced in the
-pacer and refinement of the top-level testbench.
+pacer and refinement of the top-level testbench. Rows E4 to E8 come from a
+review of the paired ring words that worked cases through the changed plan on
+paper.
 
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
@@ -1099,4 +1101,24 @@ E3   Seed 9 of the newest-row waits at 32 x 160,      Medium   The design was wr
                                                                cycles. Seeds 26 and 35 still stop, on the vote
                                                                slots with 13 ring rows, and in seed 26 every row
                                                                of frame 0 ends on its deadline (E2)
+E4   A write to the ring in the cycle between the     High     Not a fault. ``gsn_ram_sp`` holds its read data    ``refine_w640_h12_smooth`` (macro models
+     read of a word and the take of its odd record             through writes and idle cycles, and over the       at the layout width),
+     could replace the word on the RAM's read port,            macros it keeps its own copy of the last word read ``ram_macros_4state``
+     since the macros show the written address's old           (``gsn_ram_rowpick``). The macro models give
+     content or nothing after a write                          unknown read data after a write, so a take from
+                                                               the port would show in the runs on them
+E5   The even record waiting for its partner and the  Medium   Not a fault. The even record and the ring write    ``refine_w48_h20_random``,
+     paired write could update in a frozen cycle, or           are enabled by ``pipe_en`` and a valid record, and ``refine_w48_h13_stall1`` and the other
+     pair the wrong columns after a freeze or a reset          the pairing is keyed on the column's parity, bit 0 runs with random freezes, ``tb_reset_*``
+     of one cycle                                              of the write address, not on a toggle
+E6   The Late rows text of the specification and its  Medium   R(y) stays an upper bound on when a row's words    ``tb_seam_short_blank_future``,
+     example figures count the second row of a pair            are ready, so the bound holds. The example figures ``tb_out_hold_shift_down_future`` (a
+     ready 2W after the first, while the read-out now          of the specification and the README come from runs release test)
+     hands on a word every cycle                               of the named tests in CI
+E7   If the two streams write in cycles of different  Low      Open. The read-out then hands on about 8 words in  ``tb_seam_group_down4_up4_small``
+     parity, the read-out loses a cycle whenever it            9 cycles
+     falls into step with them
+E8   A width that is not a multiple of 4 leaves an    Low      The specification requires W to be a multiple of   none
+     even column without a partner at the end of a             4. No elaboration check enforces it
+     row
 ==== ================================================ ======== ================================================== ==========================================
