@@ -1375,6 +1375,12 @@ STRESS_NAME = re.compile(r"rect_stress_(small|mid|wide)_([0-9]+)$")
 STRESS_SEEDS = dict(small=(6, 12, 17, 19, 27, 33, 40), mid=(2, 9, 13, 28), wide=(3, 5, 8, 12))
 ENVELOPE_ROWS = 4
 STALL_SPACING = 61
+# Cycles from a source row's last beat at the port to a safe end of the grid hold,
+# and from the end of the trailing grid read's latency to the next row's last beat
+# (its first beat to wait for, four beats with gaps, the path to the reach unit and a
+# margin)
+HOLD_AFTER_ROW = 24
+TRAILING_READ_SLACK = 80
 
 
 def stress_grid(c, rng, outside, base=None):
@@ -1424,6 +1430,22 @@ def reach_steps(c, left, right):
     reach = np.clip(model_reach(c, left, right), 0, c.height - 1)
     stalls = np.flatnonzero(np.diff(reach) == 0)
     return bool(np.any(np.diff(reach) > 1)), bool(np.all(np.diff(stalls) >= STALL_SPACING))
+
+
+def both_grids_hold(events, held_rows, latency):
+    """End of the hold and read latency where every grid read of both eyes is held.
+
+    The grids share 3 reads, so the right eye's second grid row is asked for only
+    once a held read has completed, and it arrives a whole read latency after the
+    hold ends. Both eyes must have their grid rows between the same two source rows,
+    so the hold ends just after source row held_rows - 1 and the latency leaves room
+    for the trailing read before the next source row. At 64 columns a latency near
+    400 cycles leaves no such room, and it is cut to what fits.
+    """
+    first = int(events[held_rows - 1]) + HOLD_AFTER_ROW
+    last = int(events[held_rows]) - TRAILING_READ_SLACK
+    latency = min(latency, last - first)
+    return first + (last - first - latency) // 2, latency
 
 
 def stress_case(size, number, outdir):
@@ -1484,8 +1506,11 @@ def stress_case(size, number, outdir):
     for frame in range(frames):
         c.add_scene(random_scene(c, number * 10 + frame), edits=GRID_WAIT_EDITS)
 
-    # Grid reads of the late eyes are held to the middle of a line of frame 0, so the rows
-    # whose source row is in by then are underruns for certain and the later ones are not.
+    # Grid reads of the late eyes are held into a line of frame 0, so the rows whose source
+    # row is in by then are underruns for certain and the later ones are not. One late eye
+    # and the newest-row seeds have every held read issued before the hold ends and are held
+    # to the middle of the line. With all grid reads of both eyes held, one read trails the
+    # hold by a read latency (see both_grids_hold).
     config = dict(late_config)
     held_rows = 0
     newest = False
@@ -1499,6 +1524,11 @@ def stress_case(size, number, outdir):
         # take grid row 0 as the newest one in place of the identity. A separate draw keeps
         # the other draws of a seed as they were.
         newest = late_eyes == "both" and np.random.default_rng([number, 11, size_index]).random() < 0.5
+        if late_eyes == "both" and not newest:
+            hold, latency = both_grids_hold(events, held_rows, axi["axi_rd_latency"])
+            config["axi_rd_hold_until"] = hold
+            if latency != axi["axi_rd_latency"]:
+                axi["axi_rd_latency"] = c.cfg["axi_rd_latency"] = latency
         if newest:
             config["axi_rd_hold_from"] = -(-4 * gsn_rect.grid_shape(c.width, c.height)[0] // 64)
             c.options.grid_newest_rows = {0: ({row: 0 for row in rows}, {row: 0 for row in rows})}
