@@ -74,11 +74,9 @@ C4   A late first grid fetch reuses the previous      Medium   A grid row from a
      frame's last grid row, so row 0 waits for                 the first rows arrive the identity map is used,     read of frame 0 held until the frame has
      source row H - 1                                          pixels are flagged and underruns counted            left (needs grid rectification). Seeds
                                                                                                                    of ``tb_rect_stress_*`` hold the grid
-                                                                                                                   reads of frame 0 to the middle of a random
-                                                                                                                   line on both eyes, the late rows on the
-                                                                                                                   identity or on grid row 0, bit-exact. One
-                                                                                                                   eye alone fails
-                                                                                                                   (``tb_rect_stress_small_19``, known issue)
+                                                                                                                   reads of frame 0 into a random line on one
+                                                                                                                   eye or both, the late rows on the identity
+                                                                                                                   or on grid row 0, bit-exact
 C5   A start of frame between two register writes     Medium   Shadow registers reach a frame only through the     ``tb_shadow_split``, ``tb_shadow_mid_frame``
      takes half of a new setting                               set committed by a GO write
 ==== ================================================ ======== ================================================== ==========================================

@@ -80,9 +80,9 @@ TB_LONG := $(addprefix tb_,lag_layout_shift_down_future lag_layout_bottom_steps_
   lag_layout_crowded_steps_future lag_band_step_future)
 
 # Random grid maps, a few seeds of each size, and the mirrored maps of review S7
-TB_OWN_small += $(addprefix rect_stress_small_,6 12 17 19 27 33 40) rect_mirror_newest_small
-TB_OWN_mid := $(addprefix rect_stress_mid_,2 9 13 28) rect_mirror_newest_mid
-TB_OWN_wide := $(addprefix rect_stress_wide_,3 5 8 12) rect_mirror_newest_wide
+TB_OWN_small += $(addprefix rect_stress_small_,6 12 17 19 22 27 33 40) rect_mirror_newest_small
+TB_OWN_mid := $(addprefix rect_stress_mid_,2 4 9 13 28) rect_mirror_newest_mid
+TB_OWN_wide := $(addprefix rect_stress_wide_,3 5 8 9 12) rect_mirror_newest_wide
 TB_OWN_tall += rect_mirror_newest_tall
 TB_OWN_lag += lag_lines1to4_gap
 

@@ -1372,7 +1372,7 @@ STRESS_SIZES = dict(small=dict(width=64, height=24, num_disp=16), mid=dict(width
                     wide=dict(width=160, height=48, num_disp=32))
 STRESS_GRID_BASE = 0x00300000
 STRESS_NAME = re.compile(r"rect_stress_(small|mid|wide)_([0-9]+)$")
-STRESS_SEEDS = dict(small=(6, 12, 17, 19, 27, 33, 40), mid=(2, 9, 13, 28), wide=(3, 5, 8, 12))
+STRESS_SEEDS = dict(small=(6, 12, 17, 19, 22, 27, 33, 40), mid=(2, 4, 9, 13, 28), wide=(3, 5, 8, 9, 12))
 ENVELOPE_ROWS = 4
 STALL_SPACING = 61
 # Cycles from a source row's last beat at the port to a safe end of the grid hold,
