@@ -562,9 +562,10 @@ The pacer knows nothing of the data beyond the words in its buffer, so a row
 whose words are late simply leaves as they come. Late words come from pairs
 that fell behind their source rows, at a seam with too little blanking, after
 an output hold that froze the pipeline, or on a map outside the envelope.
-Those pairs then run back to back, 4W apart, and refinement hands on the two
-rows of a pair 2W apart, so the late rows leave 2W apart. Each new source row
-wins back ``P - 2W`` cycles of the backlog, 128 at full size with P = 3968,
+Those pairs then run back to back, 4W apart, and refinement hands on the
+second row of a pair W after the first, so the late rows leave W and 3W apart
+in turn, two rows every 4W. Each new source row wins back ``P - 2W`` cycles
+of the backlog, 128 at full size with P = 3968,
 until the words are ready by their deadlines again, and from there K takes
 the lag down at 64 cycles a row. After 20 line periods of output hold at the
 layout size that takes about 170 rows. The specification therefore bounds a
@@ -574,7 +575,7 @@ output hold by the row two above it, rather than by a lag.
 The pacer sends a row on its line, one pixel every 2 cycles ending on the
 deadline, and a row that is behind its line at one pixel a cycle until it is
 back on it. So the rows of a group can leave W apart although the pairs make
-them 2W apart. The output buffer holds four rows (7,680 words at full size)
+them 4W a pair. The output buffer holds four rows (7,680 words at full size)
 and takes a word whenever it has room for one. A tail job of refinement votes
 one column a cycle after the frame's last pair and starts once the read-out
 has emitted every job but the newest. Its votes are then done while the

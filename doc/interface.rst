@@ -614,11 +614,12 @@ with P = 1,408, where L = 16P - 64, and 37 there with P = 2,000.
 For example, an identity frame followed by a frame at v = y - 4 after one line
 period of blanking, short of the seam condition under Frame seams, sends rows
 0 to 3 of the later frame on their deadlines, W apart. The pairs are behind
-by then, so row 4 comes 3,501 cycles after row 3, and from row 5 the rows
-leave 2W apart, their lag falling by 128 cycles a row from 66,029 on row 5.
-Each of those rows ends 147 cycles before its R(y).
-Row 25 is within 16P, and K brings the lag down to L by row 34 (``make test
-ONLY=tb_seam_short_blank_future``). After 20 line periods of output
+by then, so row 4 comes 3,501 cycles after row 3, with a lag of 66,157.
+From there each odd row leaves W after the even row above it and each even
+row 3W after the odd row above it, so the lag alternates and falls by 256
+cycles every two rows: 64,110 on row 5, 65,901 on row 6, and the odd rows are
+within 16P from row 11 and the even rows from row 26. K brings the lag down
+to L by row 33 (``make test ONLY=tb_seam_short_blank_future``). After 20 line periods of output
 backpressure at the layout size with v = y + 4, the rows that were voted
 already leave W apart as soon as the output is ready, and the rows behind them
 leave 2W apart with their lag falling by 128 cycles a row
