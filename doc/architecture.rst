@@ -574,8 +574,8 @@ output hold by the row two above it, rather than by a lag.
 
 The pacer sends a row on its line, one pixel every 2 cycles ending on the
 deadline, and a row that is behind its line at one pixel a cycle until it is
-back on it. So the rows of a group can leave W apart although the pairs make
-them 4W a pair. The output buffer holds four rows (7,680 words at full size)
+back on it. So the rows of a group can leave W apart although
+the pairs come 4W apart. The output buffer holds four rows (7,680 words at full size)
 and takes a word whenever it has room for one. A tail job of refinement votes
 one column a cycle after the frame's last pair and starts once the read-out
 has emitted every job but the newest. Its votes are then done while the
