@@ -124,14 +124,12 @@ their own targets. The release tests of `make test-long` state no figure
 there, and `dv/release_tests.mk` gives the reason each of them is left out.
 
 The last run of `.ci/run` on a clean clone of this tree, with an empty HOME
-and all eight cores, ran for 33 minutes: 14 s of lint, 1,224 s of `make test
-COVERAGE=1` (352 tests passed and 2 failed, 8,636 s of user and system time in
-builds and tests), 13 s of `make coverage`, 96 s of `make quality-model`, 3 s
-of `make elab`, 233 s of `make formal` and 390 s of `make mutants`. The two
-failures were `tb_pace_stress_proof_7` and `tb_pace_stress_proof_22`, which
-were then listed in `dv/known_issues.mk` (Known issues). With that list the
-two ran again and failed as listed, and the rest of the test step was not run
-again.
+and all eight cores, passed in 16 minutes: 10 s of lint, 558 s of `make test
+COVERAGE=1` (377 tests passed, 0 failed, and the 2 known issues that it runs
+failed as listed; 3,935 s of user and system time in builds and tests), 4 s of
+`make coverage`, 23 s of `make quality-model`, 1 s of `make elab`, 230 s of
+`make formal` and 154 s of `make mutants`. The documents changed after that
+run, with the figures of the late-row cases that it ran.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), with the two
 cores to itself, passed in 92 minutes on a tree that differs from this one in
@@ -210,9 +208,9 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 40 s in all | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 94 s with eight threads (`make synth-layout` meets the clock there with 7 ps, 337,481 cells) | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 11 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,508 of 3,515) and 99.7% of branches (1,902 of 1,908) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 159 s of wall time, six tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 370 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,511 of 3,518) and 99.7% of branches (1,910 of 1,916) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 230 s of wall time, eight tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 43 rows, 22 control and 21 data, among them five that carry the faults of rows whose lines moved (`dv/mutants/README.rst`): 38 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 154 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -237,7 +235,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 59 ps of estimated slack on this tree, short of the 100 ps aimed at. Before repair the worst path runs from the right rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,214 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs within the sequencer. `make synth-layout` meets the clock at the layout size with 7 ps. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
-| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, 2W apart, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 21 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) peaks at 49,983 with 170 rows over 16P, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 37 rows over 16P, back within 16P from row 49. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
+| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) peaks at 49,983 with 170 rows over 16P on a tree before the paired ring words of refinement, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound |
 | Seams without blanking at 32 columns | Target missed | With frames back to back at 32 x 160 and P = 192, the later frame's first rows sharing source row 0 (v = y - 6) and the earlier frame at v = y + 4 or y + 8, rows 4 to 6 of the later frame end 1 to 63 cycles past the late-row bound (design review E2). The later frame's pairs start up to 606 cycles after the pair schedule of the bound, because refinement's vote slots and the lines of the earlier frame's tail jobs hold the pipeline while the output buffer holds the earlier frame's bottom rows on their targets. For the same reason seeds 26 and 35 of the newest-row waits at 32 x 160 (run by hand, magnified by 1.118, frames back to back) hold the pipeline with the output ready and 13 of 16 ring rows, which the specification does not allow (E3). Words stay exact and no input beat is refused. Tests `tb_seam_group_down4_up6_tall`, `tb_seam_group_down8_up6_tall`. The same seam at 64 x 24 passes since the record ring holds two columns a word (E1) |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
