@@ -1062,7 +1062,7 @@ U13  Chip pins such as ``rst_n`` fan out to many      Low      Open, with U5    
 Seams without vertical blanking at 32 and 64 columns
 ----------------------------------------------------
 
-These failures were found by a verifier on legal input and traced in the
+These failures were found by cases written from the specification, on legal input, and traced in the
 pacer and refinement of the top-level testbench. Rows E4 to E8 come from a
 review of the paired ring words that worked cases through the changed plan on
 paper.
