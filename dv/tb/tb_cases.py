@@ -2785,6 +2785,35 @@ def pace_stress_draw(c, rng):
     return frames
 
 
+def commit_frame_grids(c, frames, starts):
+    """Registers of frame k committed half way through frame k - 1."""
+    today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=frames[0]["base"], GRID_BASE_R=frames[0]["base"] + 0x1000)
+    for index in range(1, len(frames)):
+        c.wait_until(starts[index - 1] + 4 * frames[index - 1]["period"])
+        c.configure(GRID_BASE_L=frames[index]["base"], GRID_BASE_R=frames[index]["base"] + 0x1000)
+        c.go()
+
+
+def frames_clear_of_ends(c, starts):
+    """The accepted frames, or None where a draw puts a start of frame next to a frame end."""
+    try:
+        accepted = c.simulate(nominal=True).output_frames()
+    except gsn_model.TimingMarginError:
+        return None
+    ends = [frame.done[0] for frame in accepted]
+    if all(not 0 <= start - end < STRESS_END_MARGIN for start in starts for end in ends):
+        return accepted
+    return None
+
+
+def build_paced(c, outdir):
+    """Case files with every row held to the late-row bound and the pixel rule."""
+    info = c.build(outdir)
+    add_config(outdir, check_pace=1, check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0,
+               check_pace_step=0, check_first_pixel=1, pace_inside=-1)
+    return info
+
+
 def pace_stress_case(number, outdir):
     rng = np.random.default_rng([number, 12, 8])
     for _ in range(100):
@@ -2800,22 +2829,13 @@ def pace_stress_case(number, outdir):
             c.memory.update(gsn_rect.grid_memory(frame["right"], base + 0x1000, c.width))
             frame["base"] = base
 
-        # registers of frame k are committed half way through frame k - 1
-        today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=frames[0]["base"], GRID_BASE_R=frames[0]["base"] + 0x1000)
-        for index in range(1, len(frames)):
-            c.wait_until(starts[index - 1] + 4 * frames[index - 1]["period"])
-            c.configure(GRID_BASE_L=frames[index]["base"], GRID_BASE_R=frames[index]["base"] + 0x1000)
-            c.go()
+        commit_frame_grids(c, frames, starts)
         for index, frame in enumerate(frames):
             lines = longer_lines(frame["period"] - c.line_period, frame["blank"])
             c.add_scene(random_scene(c, number * 10 + index), edits=(lines, lines))
 
-        try:
-            accepted = c.simulate(nominal=True).output_frames()
-        except gsn_model.TimingMarginError:
-            continue
-        ends = [frame.done[0] for frame in accepted]
-        if all(not 0 <= start - end < STRESS_END_MARGIN for start in starts for end in ends):
+        accepted = frames_clear_of_ends(c, starts)
+        if accepted is not None:
             break
     else:
         raise RuntimeError(f"pace_stress_proof_{number}: no draw keeps the starts of frame clear of the frame ends")
@@ -2828,10 +2848,7 @@ def pace_stress_case(number, outdir):
                      "the others skipped. Every word against the model, tready "
                      "high, and every row ends by max(deadline(y), R(y) + 16), exactly on its deadline where "
                      "that bound is not later, with its first pixel on the pixel rule.")
-    info = c.build(outdir)
-    add_config(outdir, check_pace=1, check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0,
-               check_pace_step=0, check_first_pixel=1, pace_inside=-1)
-    return info
+    return build_paced(c, outdir)
 
 
 def register_pace_stress():
@@ -2914,11 +2931,7 @@ def pace_sweep_case(number, outdir):
                 c.memory.update(gsn_rect.grid_memory(linear_grid(c, top, slope), base + 0x1000 * eye, c.width))
             frame["base"] = base
 
-        today(c, ENABLE=RECT_ENABLE, GRID_BASE_L=frames[0]["base"], GRID_BASE_R=frames[0]["base"] + 0x1000)
-        for index in range(1, len(frames)):
-            c.wait_until(starts[index - 1] + 4 * frames[index - 1]["period"])
-            c.configure(GRID_BASE_L=frames[index]["base"], GRID_BASE_R=frames[index]["base"] + 0x1000)
-            c.go()
+        commit_frame_grids(c, frames, starts)
         for index, frame in enumerate(frames):
             line_extra = frame["period"] - c.width * (2 + frame["pixel_extra"]) - 128
             edits = [frame_timing(frame["pixel_extra"], line_extra, frame["blank"],
@@ -2926,12 +2939,8 @@ def pace_sweep_case(number, outdir):
                                   0 if eye == frame["behind"] else frame["skew"]) for eye in range(2)]
             c.add_scene(random_scene(c, number * 10 + index), edits=edits)
 
-        try:
-            accepted = c.simulate(nominal=True).output_frames()
-        except gsn_model.TimingMarginError:
-            continue
-        ends = [frame.done[0] for frame in accepted]
-        if all(not 0 <= start - end < STRESS_END_MARGIN for start in starts for end in ends):
+        accepted = frames_clear_of_ends(c, starts)
+        if accepted is not None:
             break
     else:
         raise RuntimeError(f"pace_sweep_proof_{number}: no draw keeps the starts of frame clear of the frame ends")
@@ -2950,10 +2959,7 @@ def pace_sweep_case(number, outdir):
                      "others skipped. Every word against the model, tready high, and every row ends by "
                      "max(deadline(y), R(y) + 16), exactly on its deadline where that bound is not later, with "
                      "its first pixel on the pixel rule.")
-    info = c.build(outdir)
-    add_config(outdir, check_pace=1, check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0,
-               check_pace_step=0, check_first_pixel=1, pace_inside=-1)
-    return info
+    return build_paced(c, outdir)
 
 
 def register_pace_sweep():
