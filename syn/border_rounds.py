@@ -20,6 +20,11 @@ CHOSEN_ROUND = re.compile(r"# This is the table that round (\d+) synthesized\.")
 RECORD_BASE = re.compile(r"# The unit layouts were made with the border table of sha256 (\w+)\.")
 
 
+def units_short(worst):
+    """How many units of a table of worst slacks miss their budget."""
+    return sum(1 for slack, _, _ in worst.values() if slack < 0)
+
+
 def read_worst(path):
     """Unit to (slack, start, end) from the table of worst slacks."""
     lines = Path(path).read_text().splitlines()
@@ -217,7 +222,7 @@ def main():
             measured.append((number, lowest, result, worst, unbalanced))
 
             print(f"round {number}: unit synthesis {seconds:.0f} s, worst slack {lowest:.1f} ps,"
-                  f" {sum(1 for path in worst.values() if path[0] < 0)} of {len(units)} units miss,"
+                  f" {units_short(worst)} of {len(units)} units miss,"
                   f" {len(unbalanced)} border nets with a negative summed slack")
             for unit in units:
                 slack, start, end = worst[unit]
@@ -228,12 +233,9 @@ def main():
         # The round in which the fewest units miss, and of those the one with
         # the best worst slack over all units. A round that leaves one unit a
         # little further short is worth more than one that leaves several short.
-        def missing(item):
-            return sum(1 for path in item[3].values() if path[0] < 0)
-
         number, lowest, result, worst, unbalanced = max(
-            measured, key=lambda item: (-missing(item), item[1], -item[0]))
-        notes = [f"Round {item[0]} of unit synthesis: {missing(item)} of {len(units)} units miss, worst unit"
+            measured, key=lambda item: (-units_short(item[3]), item[1], -item[0]))
+        notes = [f"Round {item[0]} of unit synthesis: {units_short(item[3])} of {len(units)} units miss, worst unit"
                  f" slack {item[1]:.1f} ps, {len(item[4])} border nets with a negative summed slack."
                  for item in measured]
         notes.append(f"This is the table that round {number} synthesized.")
