@@ -5,10 +5,9 @@
 // votes rows y and y + 1 column by column while the pair of row y + 8 goes by.
 // Every pixel's record waits in a ring of 16 rows and leaves in raster order
 // as soon as its final vote is written, on a ready/valid stream that is not
-// frozen with the pipeline. The tail rows of a frame are voted after its last
-// pair, each job once the read-out has reached the job before it. When the
-// ring or the vote slots would overflow, or the next frame would reach the
-// lines of a tail job not yet done, we ask gsn_top to freeze the pipeline.
+// frozen with the pipeline. The tail rows of a frame are voted right after its
+// last pair. When the ring would overflow we ask gsn_top to freeze the
+// pipeline, and nothing else in the unit holds it.
 module gsn_refine #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -64,7 +63,7 @@ module gsn_refine #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam REC_W = `GSN_WORD_W + IDX_W;
   localparam VALUE_W = IDX_W + 2;
-  localparam VOTE_DEPTH = 4 * IMG_WIDTH;
+  localparam VOTE_DEPTH = 8 * IMG_WIDTH;
   localparam VADDR_W = $clog2(VOTE_DEPTH);
 
   wire                    reserve = pipe_en & s_strobe & s_valid & s_first;
@@ -84,10 +83,8 @@ module gsn_refine #(
   wire                    slot_vote_valid;
   wire [       IDX_W-1:0] slot_vote;
 
-  wire                    ring_hold;
-  wire                    vote_hold;
-  wire [             2:0] jobs_done;
-  wire [             2:0] jobs_emitted;
+  wire [             3:0] jobs_done;
+  wire [             3:0] jobs_emitted;
   wire [       COL_W-1:0] cols_done;
   wire                    vote_write;
   wire [     VADDR_W-1:0] vote_write_addr;
@@ -203,7 +200,6 @@ module gsn_refine #(
       .in_vote_valid  (vertical_vote_valid_reg),
       .in_vote        (vertical_vote_reg),
       .jobs_emitted   (jobs_emitted),
-      .hold           (vote_hold),
       .run_overflow   (run_overflow),
       .vote_wr_en     (vote_write),
       .vote_wr_addr   (vote_write_addr),
@@ -237,7 +233,7 @@ module gsn_refine #(
       .refine_en_bank1(cfg_bank1[`GSN_CFG_REFINE_EN]),
       .offset_bank0   (cfg_bank0[`GSN_CFG_OFFSET]),
       .offset_bank1   (cfg_bank1[`GSN_CFG_OFFSET]),
-      .hold           (ring_hold),
+      .hold           (hold),
       .m_out_valid    (m_out_valid),
       .m_out_ready    (m_out_ready),
       .m_out_word     (m_out_word),
@@ -270,7 +266,7 @@ module gsn_refine #(
       .rdata(ram_rdata)
   );
 
-  // Vertical votes of the last four jobs, two rows to a word
+  // Vertical votes of the last eight jobs, two rows to a word
   gsn_ram_1r1w #(
       .DEPTH(VOTE_DEPTH),
       .WIDTH(2 * VALUE_W)
@@ -283,7 +279,5 @@ module gsn_refine #(
       .rd_addr(vote_read_addr),
       .rd_data(vote_read_data)
   );
-
-  assign hold = ring_hold | vote_hold;
 
 endmodule

@@ -23,10 +23,10 @@ module gsn_refine_ring #(
     output wire                                        read_gate,
     output wire [     $clog2(RING_ROWS*IMG_WIDTH)-1:0] read_addr,
     input  wire [2*`GSN_WORD_W+2*$clog2(NUM_DISP)-1:0] read_data,
-    input  wire [                                 2:0] jobs_done,
+    input  wire [                                 3:0] jobs_done,
     input  wire [               $clog2(IMG_WIDTH)-1:0] cols_done,
-    output wire [                                 2:0] jobs_emitted,
-    output wire [             $clog2(4*IMG_WIDTH)-1:0] vote_read_addr,
+    output wire [                                 3:0] jobs_emitted,
+    output wire [             $clog2(8*IMG_WIDTH)-1:0] vote_read_addr,
     input  wire [              2*$clog2(NUM_DISP)+3:0] vote_read_data,
     input  wire                                        refine_en_bank0,
     input  wire                                        refine_en_bank1,
@@ -53,8 +53,9 @@ module gsn_refine_ring #(
   localparam REC_W = WORD_W + IDX_W;
   localparam REC_VOTE = WORD_W;
   localparam VALUE_W = IDX_W + 2;
-  localparam JOB_W = 3;
-  localparam VADDR_W = $clog2(4 * IMG_WIDTH);
+  localparam JOB_W = 4;
+  localparam VOTE_SLOT_W = 3;
+  localparam VADDR_W = $clog2(8 * IMG_WIDTH);
 
   // Row counters run modulo four rings, so differences stay unambiguous
   localparam COUNT_W = SLOT_W + 2;
@@ -236,8 +237,10 @@ module gsn_refine_ring #(
   // The address register drives every tile of the vote RAM, so it is loaded
   // from a second counter one word ahead and never reads itself. A row that
   // follows at once takes the next job's slot where its row ends a job.
-  wire [VADDR_W-1:0] slot_base = SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, job_reg[1:0]};
-  wire [VADDR_W-1:0] next_base = SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, next_job[1:0]};
+  wire [VADDR_W-1:0] slot_base = SLOT_WORDS *
+      {{(VADDR_W - VOTE_SLOT_W) {1'b0}}, job_reg[VOTE_SLOT_W-1:0]};
+  wire [VADDR_W-1:0] next_base = SLOT_WORDS *
+      {{(VADDR_W - VOTE_SLOT_W) {1'b0}}, next_job[VOTE_SLOT_W-1:0]};
   wire [VADDR_W-1:0] row_base = job_end ? next_base : slot_base;
 
   always @(posedge clk) begin

@@ -6,9 +6,8 @@
 // and luma rows, and a job votes output rows y and y + 1 (y = A - 8) from the
 // 16 closed lines above the pair, decoded in parallel, and from the pair
 // itself, which reaches the vote uncompressed. After a frame's last pair, tail
-// jobs vote its bottom rows at one column a cycle, each starting once the
-// read-out has reached the job before it. The vote stages never freeze, so a
-// tail keeps going while the pipeline waits for it.
+// jobs vote its bottom rows at one column a cycle, back to back. The vote
+// stages never freeze, so a tail keeps going while the pipeline waits.
 module gsn_refine_vote #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -30,13 +29,12 @@ module gsn_refine_vote #(
     input  wire [       `GSN_LUMA8_W-1:0] in_luma,
     input  wire                           in_vote_valid,
     input  wire [   $clog2(NUM_DISP)-1:0] in_vote,
-    input  wire [                    2:0] jobs_emitted,
-    output wire                           hold,
+    input  wire [                    3:0] jobs_emitted,
     output wire                           run_overflow,
     output wire                           vote_wr_en,
-    output wire [$clog2(4*IMG_WIDTH)-1:0] vote_wr_addr,
+    output wire [$clog2(8*IMG_WIDTH)-1:0] vote_wr_addr,
     output wire [ 2*$clog2(NUM_DISP)+3:0] vote_wr_data,
-    output wire [                    2:0] jobs_done,
+    output wire [                    3:0] jobs_done,
     output wire [  $clog2(IMG_WIDTH)-1:0] cols_done
 );
 
@@ -56,11 +54,13 @@ module gsn_refine_vote #(
   localparam POSITIONS = 2 * REACH + 2;
   localparam TAPS = 2 * REACH + 1;
 
-  localparam JOB_W = 3;
-  localparam VOTE_JOBS = 4;
+  // Eight vote slots, one for each pair of rows of the record ring
+  localparam JOB_W = 4;
+  localparam SLOT_W = 3;
+  localparam VOTE_JOBS = 8;
   localparam VOTE_DEPTH = VOTE_JOBS * IMG_WIDTH;
   localparam VADDR_W = $clog2(VOTE_DEPTH);
-  localparam [JOB_W-1:0] JOB_LIMIT = 3;
+  localparam [JOB_W-1:0] SLOTS = VOTE_JOBS;
 
   localparam MODE_LATENCY = $clog2(TAPS) + 2;
 
@@ -174,12 +174,12 @@ module gsn_refine_vote #(
   end
 
   // Tail jobs
-  // A job takes one column a cycle and starts once the read-out has emitted
-  // every job but the newest. Its votes are then done while the read-out
-  // hands on the newest job, so rows reach the output buffer back to back
-  // and each enters as the row it replaces leaves. At most two jobs hold vote
-  // slots, so the tail never holds the pipeline on them, and the output
-  // buffer's ready paces the read-out.
+  // A job takes one column a cycle and starts as soon as a vote slot is free,
+  // without waiting for the read-out. The slots match the ring's 16 rows, so
+  // only a frame of odd height with its last 16 rows in a full ring can make
+  // a job wait. The next frame's pair k writes the lines that tail jobs 1 to
+  // k read, and it comes 4W or more after the one before it, well after the
+  // tail job has decoded them.
   reg tail_active_reg;
   reg [COL_W-1:0] tail_col_reg;
   reg [ROW_W-1:0] tail_top_reg;
@@ -189,7 +189,7 @@ module gsn_refine_vote #(
   reg [JOB_W-1:0] jobs_started_reg;
 
   wire [JOB_W-1:0] jobs_waiting = jobs_started_reg - jobs_emitted;
-  wire newest_job_reached = jobs_waiting <= {{(JOB_W - 1) {1'b0}}, 1'b1};
+  wire slot_free = jobs_waiting < SLOTS;
   wire tail_begin = tail_col_reg == {COL_W{1'b0}};
   wire tail_step = tail_active_reg & (~tail_begin | tail_start_ok_reg);
   wire tail_row_end = tail_step & (tail_col_reg == LAST_COL);
@@ -199,7 +199,7 @@ module gsn_refine_vote #(
     if (!rst_n) begin
       tail_start_ok_reg <= 1'b0;
     end else begin
-      tail_start_ok_reg <= newest_job_reached & ~tail_step;
+      tail_start_ok_reg <= slot_free & ~tail_step;
     end
   end
 
@@ -230,42 +230,6 @@ module gsn_refine_vote #(
     end
   end
 
-  // Lines of the tail
-  // The next frame's pair k writes the lines that tail jobs 1 to k read, and
-  // its last pair starts a tail of its own. We hold the pipeline while such a
-  // pair is next in the skew delay, which is four enabled cycles or more
-  // before its first event, and let it go once those jobs have decoded their
-  // last column.
-  reg tail_owed_reg;
-  reg [JOB_W-1:0] tail_freed_reg;
-  reg [1:0] tail_done_pipe_reg;
-
-  wire             next_pair_first = delay_present_reg[SKEW-1] & delay_first_reg[SKEW-1] &
-      (delay_tag_reg[SKEW-1] != tail_tag_reg);
-  wire [ROW_W-1:0] next_pair_row = delay_row_reg[SKEW-1];
-  wire [ROW_W-1:0] tail_freed_rows = {{(ROW_W - JOB_W - 1) {1'b0}}, tail_freed_reg, 1'b0};
-  wire             lines_hold = tail_owed_reg & next_pair_first &
-      ((next_pair_row > tail_freed_rows) | delay_bottom_reg[SKEW-1]);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tail_owed_reg      <= 1'b0;
-      tail_freed_reg     <= {JOB_W{1'b0}};
-      tail_done_pipe_reg <= 2'b00;
-    end else begin
-      tail_done_pipe_reg <= {tail_done_pipe_reg[0], tail_row_end};
-      if (frame_end) begin
-        tail_owed_reg  <= 1'b1;
-        tail_freed_reg <= {JOB_W{1'b0}};
-      end else if (tail_done_pipe_reg[1]) begin
-        tail_freed_reg <= tail_freed_reg + 1'b1;
-        if (!tail_active_reg) begin
-          tail_owed_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
   // Job of this cycle: output rows top and top + 1 at one column
   wire              job_tail = tail_step;
   wire              job_valid = event_job | job_tail;
@@ -274,7 +238,8 @@ module gsn_refine_vote #(
   wire [PAIR_W-1:0] job_pair = event_job ? event_pair : tail_pair_reg;
   wire              job_tag = event_job ? event_tag : tail_tag_reg;
   wire              job_first = event_job ? event_first : tail_begin;
-  wire [       1:0] job_slot = job_first ? jobs_started_reg[1:0] : jobs_started_reg[1:0] - 1'b1;
+  wire [SLOT_W-1:0] job_slot = job_first ? jobs_started_reg[SLOT_W-1:0] :
+      jobs_started_reg[SLOT_W-1:0] - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -283,10 +248,6 @@ module gsn_refine_vote #(
       jobs_started_reg <= jobs_started_reg + 1'b1;
     end
   end
-
-  // A fifth job would reuse the vote slot of one not yet emitted. The hold
-  // reaches pipe_en within two cycles, and pair jobs start a row apart.
-  assign hold = (jobs_waiting >= JOB_LIMIT) | lines_hold;
 
   // Line ports
   wire [        LINES-1:0] enc_tick;
@@ -308,7 +269,7 @@ module gsn_refine_vote #(
   reg  [        ROW_W-1:0] s0_top_reg;
   reg  [       PAIR_W-1:0] s0_pair_reg;
   reg                      s0_tag_reg;
-  reg  [              1:0] s0_job_reg;
+  reg  [       SLOT_W-1:0] s0_job_reg;
   reg  [       LUMA_W-1:0] s0_luma_reg        [0:1];
   reg  [      VALUE_W-1:0] s0_value_reg       [0:1];
   reg  [              1:0] s0_overflow_reg;
@@ -423,7 +384,7 @@ module gsn_refine_vote #(
   reg [  ROW_W-1:0] s1_top_reg;
   reg [ PAIR_W-1:0] s1_pair_reg;
   reg               s1_tag_reg;
-  reg [        1:0] s1_job_reg;
+  reg [ SLOT_W-1:0] s1_job_reg;
   reg [ LUMA_W-1:0] s1_luma_reg     [0:1];
   reg [VALUE_W-1:0] s1_value_reg    [0:1];
   reg [        1:0] s1_overflow_reg;
@@ -500,7 +461,7 @@ module gsn_refine_vote #(
   reg                         s2_valid_reg;
   reg [            COL_W-1:0] s2_col_reg;
   reg                         s2_tag_reg;
-  reg [                  1:0] s2_job_reg;
+  reg [           SLOT_W-1:0] s2_job_reg;
   reg [ POSITIONS*LUMA_W-1:0] s2_luma_reg;
   reg [POSITIONS*VALUE_W-1:0] s2_value_reg;
   reg [        POSITIONS-1:0] s2_overflow_reg;
@@ -548,7 +509,7 @@ module gsn_refine_vote #(
 
   reg                         s3_valid_reg;
   reg [            COL_W-1:0] s3_col_reg;
-  reg [                  1:0] s3_job_reg;
+  reg [           SLOT_W-1:0] s3_job_reg;
   reg [POSITIONS*VALUE_W-1:0] s3_value_reg;
   reg [        POSITIONS-1:0] s3_overflow_reg;
 
@@ -610,7 +571,7 @@ module gsn_refine_vote #(
     for (i = 0; i < POSITIONS; i = i + 1) begin
       s4_index_next[i*IDX_W+:IDX_W] = s3_value_reg[i*VALUE_W+:IDX_W];
     end
-    slot_base = SLOT_WORDS * {{(VADDR_W - 2) {1'b0}}, s3_job_reg};
+    slot_base = SLOT_WORDS * {{(VADDR_W - SLOT_W) {1'b0}}, s3_job_reg};
   end
 
   always @(posedge clk) begin

@@ -319,7 +319,7 @@ module gsn_refine_vote_checker #(
     input logic [$clog2(IMG_WIDTH)-1:0] job_col,
     input logic [            LINES-1:0] enc_tick,
     input logic [            LINES-1:0] dec_tick,
-    input logic [                  2:0] jobs_waiting
+    input logic [                  3:0] jobs_waiting
 );
 
   // Reset seen
@@ -355,12 +355,12 @@ module gsn_refine_vote_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pipe_en |-> (enc_tick & dec_tick) == '0)
   else $error("gsn_refine %m: lines %b written and decoded at once", enc_tick & dec_tick);
 
-  // A tail job starts only once the read-out has reached the newest job, so
-  // the tail holds at most two vote slots
-  a_tail_start :
+  // Every job starts with a vote slot free. Pair jobs have no guard of their
+  // own, since the record ring fills first.
+  a_job_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      job_tail && job_col == '0 |-> jobs_waiting <= 3'd1)
-  else $error("gsn_refine %m: tail job started with %0d jobs waiting", jobs_waiting);
+      (job_tail || event_job) && job_col == '0 |-> jobs_waiting <= 4'd7)
+  else $error("gsn_refine %m: job started with %0d jobs waiting", jobs_waiting);
 
   // The next frame's pair k writes the lines of tail jobs 1 to k, so its first
   // event must follow their last decoded column
@@ -397,9 +397,9 @@ module gsn_refine_vote_checker #(
     end
   end
 
-  // Four vote slots
+  // Eight vote slots
   a_vote_slots :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jobs_waiting <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jobs_waiting <= 4'd8)
   else $error("gsn_refine %m: %0d jobs hold vote slots", jobs_waiting);
 
 endmodule
@@ -439,8 +439,8 @@ module gsn_refine_ring_checker #(
     input logic                ram_read,
     input logic [CREDIT_W-1:0] credit_reg,
     input logic                credit_ok_reg,
-    input logic [         2:0] job_reg,
-    input logic [         2:0] jobs_done,
+    input logic [         3:0] job_reg,
+    input logic [         3:0] jobs_done,
     input logic [   COL_W-1:0] read_col,
     input logic [   COL_W-1:0] cols_done
 );

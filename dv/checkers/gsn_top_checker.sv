@@ -65,6 +65,7 @@ module gsn_top_checker #(
 
     input logic frame_paired,
     input logic frame_done,
+    input logic refine_row_in,
     input logic refine_hold
 );
 
@@ -72,28 +73,34 @@ module gsn_top_checker #(
 
   // Output never held back
   // Until the output first refuses a beat, gsn_refine may hold the pipeline
-  // only while the output buffer is full, or for two rows' time after, while
-  // its record ring hands on the row that waited for the room.
-  localparam int FULL_GRACE = 2 * IMG_WIDTH;
+  // only with all 16 rows of its record ring taken. A row is counted from its
+  // first pixel into refinement to its last word out of it.
+  localparam int RING_ROWS = 16;
 
   logic refused_seen;
-  int   since_full;
+  int   refine_rows;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refused_seen <= 1'b0;
-      since_full   <= FULL_GRACE;
+    end else if (m_axis_out_tvalid && !m_axis_out_tready) begin
+      refused_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refine_rows <= 0;
     end else begin
-      if (m_axis_out_tvalid && !m_axis_out_tready) refused_seen <= 1'b1;
-      if (!out_ready) since_full <= 0;
-      else if (since_full < FULL_GRACE) since_full <= since_full + 1;
+      refine_rows <= refine_rows + int'(refine_row_in) -
+          int'(out_valid && out_ready && int'(out_col) == IMG_WIDTH - 1);
     end
   end
 
   a_no_freeze_output_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !refused_seen && since_full >= FULL_GRACE |-> !refine_hold)
-  else $error("gsn_top: pipeline held with the output ready and the output buffer not full");
+      !refused_seen && refine_hold |-> refine_rows >= RING_ROWS)
+  else $error("gsn_top: pipeline held with the output ready and %0d rows in refinement", refine_rows);
 
   // Reset
   a_left_ready_reset :
@@ -527,6 +534,7 @@ bind gsn_top gsn_top_checker #(
     .out_tag            (out_tag),
     .frame_paired       (frame_paired),
     .frame_done         (frame_done),
+    .refine_row_in      (refine_pipe_en & lrc_strobe & lrc_valid & lrc_first),
     .refine_hold        (refine_hold & refine_rst_n)
 );
 
