@@ -568,8 +568,8 @@ that the row reads, and then walks one pixel a cycle. With faster lines it
 therefore completes about as many cycles after its newest source row as that
 lead is in columns, and its pair and rows may come later than the bound says.
 
-Refinement hands on the words of the second row of a pair 2W after those of
-the first, so the words of row y are ready by::
+Refinement hands on the words of the second row of a pair at most 2W after
+those of the first, so the words of row y are ready by::
 
     R(y) = S(p) + PACE_FLOOR                         for y = 2p - 8
     R(y) = S(p) + PACE_FLOOR + 2W                    for y = 2p - 7
