@@ -20,7 +20,7 @@ FRAMER_LATENCY = 4      # a row pulse comes this long after its last beat at the
 SEQ_LATENCY = 8         # row event to the start of a rectified row
 PIPE_LATENCY = 712      # census, aggregation, select, left-right delay and refine
 REFINE_LATENCY = 100    # a pixel's entry into gsn_refine to its vote
-TAIL_CYCLES = 2         # cycles a column of a tail job after the frame's last pair
+TAIL_CYCLES = 2         # cycles a column of a tail job, where gsn_refine takes one
 TAIL_ROWS = 8           # output rows voted by tail jobs, two a job
 LATE_SLACK = 8          # pacer latency from a word's arrival to its beat
 
@@ -71,9 +71,9 @@ class Datapath:
     otherwise. Pairs start once row 2p + 4 is complete (or, past the frame,
     once the event of source row Rc(2p) + 4 has passed) and issue 4W apart. A
     word of row y is voted once row y + 8 has passed its column, and the last
-    eight rows are voted by tail jobs of two rows after the last pair, at
-    TAIL_CYCLES a column, each started only once the output buffer has begun
-    taking the job before it (the testbench holds the job back until then)."""
+    eight rows are voted by tail jobs of two rows that run back to back right
+    after the last pair, at TAIL_CYCLES a column. Voted words wait in
+    gsn_refine until the output buffer takes them."""
 
     def __init__(self, width, height, rect_cycles):
         self.width = width
@@ -114,24 +114,21 @@ class Datapath:
         def column_time(row, col):
             return pairs[row // 2] + 16 + 4 * col + (32 if row % 2 else 0) + PIPE_LATENCY
 
-        # First word, word spacing, the cycle the row takes a row of the
-        # record ring of gsn_refine, and for the tail rows the cycle its job
-        # may start and whether it is the job's first row. Rows y and y + 1
-        # are voted column by column while the pair of row y + 8 goes by.
+        # First word, word spacing and the cycle the row takes a row of the
+        # record ring of gsn_refine. Rows y and y + 1 are voted column by
+        # column while the pair of row y + 8 goes by, and the two rows of a
+        # tail job column by column as the job runs.
         words = []
         tail_first = height - TAIL_ROWS
         tail_start = column_time(height - 1, width - 1) - REFINE_LATENCY + 4
         for row in range(height):
             reserve = column_time(row, 0) - REFINE_LATENCY
             if row < tail_first:
-                words.append((column_time(row + 8, 0), 4, reserve, -1, 0))
+                words.append((column_time(row + 8, 0), 4, reserve))
                 continue
             job = (row - tail_first) // 2
             start = tail_start + job * TAIL_CYCLES * width
-            if (row - tail_first) % 2 == 0:
-                words.append((start + REFINE_LATENCY, TAIL_CYCLES, reserve, start, 1))
-            else:
-                words.append((start + REFINE_LATENCY + TAIL_CYCLES * width, 1, reserve, start, 2))
+            words.append((start + REFINE_LATENCY, TAIL_CYCLES, reserve))
         return starts, words
 
 
@@ -305,7 +302,6 @@ def check(args):
     held_rows = set()
     recovered = None
     extra = []
-    shifts = {}
     with open(Path(args.out) / "rows.log") as log:
         for line in log:
             fields = line.split()
@@ -318,8 +314,6 @@ def check(args):
                 freezes = int(fields[1])
             elif fields[0] == "freeze_run":
                 freeze_runs.append((int(fields[1]), int(fields[2])))
-            elif fields[0] == "shift":
-                shifts[int(fields[1]), int(fields[2])] = int(fields[3])
             else:
                 extra.append(" ".join(fields))
     failures = []
@@ -356,7 +350,7 @@ def check(args):
                                caps[y])
                     deadline = max(deadline, late)
             first_word, step = rows[index * height + y][2:4]
-            data_end = first_word + step * (width - 1) + LATE_SLACK + shifts.get((index, y), 0)
+            data_end = first_word + step * (width - 1) + LATE_SLACK
             lag = leave - frame["events"][reach[y]]
             frame_lags.append(lag)
             if lags[index, y] != lag:
@@ -448,9 +442,9 @@ def generate(args):
             handle.write(f"{cycle} {tag} {row} {reach}\n")
         handle.write("-1 0 0 0\n")
     with open(out / "words.txt", "w") as handle:
-        for tag, row, first_word, step, reserve, job, gate in rows:
-            handle.write(f"{tag} {row} {first_word} {step} {reserve} {job} {gate}\n")
-        handle.write("-1 0 0 0 0 0 0\n")
+        for tag, row, first_word, step, reserve in rows:
+            handle.write(f"{tag} {row} {first_word} {step} {reserve}\n")
+        handle.write("-1 0 0 0 0\n")
     last = rows[-1][2] + 4 * args.width + 40 * args.period
     hold = hold_window(args, frames, args.width, args.disp)
     with open(out / "plusargs", "w") as handle:

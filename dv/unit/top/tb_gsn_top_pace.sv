@@ -193,10 +193,9 @@ module tb_gsn_top_pace;
   int sched_when[$], sched_kind[$], sched_tag[$], sched_row[$], sched_reach[$];
   int ahead_when[$], ahead_tag_list[$], ahead_row_list[$], ahead_reach_list[$];
   int word_tag[$], word_row[$], word_first[$], word_step[$], word_reserve[$];
-  int word_job[$], word_gate[$], word_shift[$], job_rows[$];
 
   task automatic load_stimulus();
-    int file, when, kind, tag, row, reach, first, step, reserve, job, gate;
+    int file, when, kind, tag, row, reach, first, step, reserve;
     file = $fopen({dir, "/schedule.txt"}, "r");
     if (file == 0) $fatal(1, "tb_gsn_top_pace: cannot open the schedule");
     forever begin
@@ -225,13 +224,8 @@ module tb_gsn_top_pace;
     file = $fopen({dir, "/words.txt"}, "r");
     if (file == 0) $fatal(1, "tb_gsn_top_pace: cannot open the word schedule");
     forever begin
-      if ($fscanf(file, "%d %d %d %d %d %d %d", tag, row, first, step, reserve, job, gate) != 7)
-        $fatal(1, "bad word line");
+      if ($fscanf(file, "%d %d %d %d %d", tag, row, first, step, reserve) != 5) $fatal(1, "bad word line");
       if (tag < 0) break;
-      if (gate == 1) job_rows.push_back(word_job.size());
-      word_job.push_back(job);
-      word_gate.push_back(gate);
-      word_shift.push_back(0);
       word_tag.push_back(tag);
       word_row.push_back(row);
       word_first.push_back(first);
@@ -315,11 +309,7 @@ module tb_gsn_top_pace;
   // holds a row of the record ring of gsn_refine from its reserve cycle until
   // its last word is in the buffer, and gsn_refine freezes the pipeline when
   // more than RING_ROWS rows are held. Cycles in which a word waits on the
-  // buffer are counted as well, but only the freeze fails the test. A tail
-  // job of two rows starts no earlier than its cycle and only once the
-  // buffer has begun taking the job before it, as gsn_refine starts it once
-  // its read-out has reached that job, and every later tail job of the frame
-  // is held back as long.
+  // buffer are counted as well, but only the freeze fails the test.
   localparam int RING_ROWS = 16;
 
   int waits = 0;
@@ -330,10 +320,6 @@ module tb_gsn_top_pace;
   int word_index = 0;
   int word_col = 0;
   int reserved = 0;
-  int tail_shift = 0;
-  int tail_frame = -1;
-  int job_next = 0;
-  int job_started = -1;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -343,8 +329,6 @@ module tb_gsn_top_pace;
       if (out_valid && !out_ready && out_tready) waits++;
       if (out_valid && out_ready) begin
         if (col == W - 1) begin
-          if (word_gate[index] != 0)
-            $fdisplay(log_file, "shift %0d %0d %0d", index / H, word_row[index], word_shift[index]);
           col = 0;
           index++;
         end else begin
@@ -354,32 +338,8 @@ module tb_gsn_top_pace;
       word_index <= index;
       word_col <= col;
 
-      // Next tail job
-      if (job_next < job_rows.size()) begin
-        int first;
-        first = job_rows[job_next];
-        if (tail_frame != first / H) begin
-          tail_frame = first / H;
-          tail_shift = 0;
-        end
-        if (word_job[first] + tail_shift <= int'(cycle) + 1) begin
-          if (index >= first - 2) begin
-            word_shift[first] = tail_shift;
-            if (first + 1 < word_shift.size()) word_shift[first+1] = tail_shift;
-            job_started = first;
-            job_next++;
-          end else begin
-            tail_shift++;
-          end
-        end
-      end
-
       if (index < word_tag.size()) begin
-        logic started;
-        started = word_gate[index] == 0 ||
-            (word_gate[index] == 1 ? index : index - 1) <= job_started;
-        out_valid <= started &&
-            word_first[index] + word_shift[index] + word_step[index] * col <= int'(cycle) + 1;
+        out_valid <= word_first[index] + word_step[index] * col <= int'(cycle) + 1;
         out_word <= word_of(word_tag[index], word_row[index], col);
       end else begin
         out_valid <= 1'b0;
