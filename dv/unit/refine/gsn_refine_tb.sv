@@ -20,6 +20,7 @@ module gsn_refine_tb #(
   int    frames;
   int    seed;
   int    gap_max;
+  int    blank;
   int    ready_mode;
   int    pack;
   int    freeze_pct;
@@ -29,6 +30,7 @@ module gsn_refine_tb #(
   int    withhold_mode;
   int    max_hold;
   int    tail_max;
+  int    min_slot_wait;
 
   logic [40:0] stim_mem[MAX_FRAMES*PIXELS];
   logic [31:0] expect_mem[MAX_FRAMES*PIXELS];
@@ -235,7 +237,7 @@ module gsn_refine_tb #(
           if (src_active) begin
             if (src_count == (pack != 0 ? PACK_SLOTS : PAIR_SLOTS) - 1) begin
               src_active <= 1'b0;
-              src_gap <= pick(gap_max + 1);
+              src_gap <= pick(gap_max + 1) + ((pack != 0 || src_pair == PAIRS - 1) ? blank : 0);
               src_count <= 0;
               if (pack != 0 || src_pair == PAIRS - 1) begin
                 src_pair  <= 0;
@@ -326,7 +328,8 @@ module gsn_refine_tb #(
 
   // Output withheld on top of the ready pattern: never, in random stretches,
   // or for a long while from each frame's last row on, so the tail waits on
-  // the read-out
+  // the read-out, or from the read-out of each frame's last 16 rows on, so
+  // they fill the ring
   int withhold_left;
 
   always @(posedge clk) begin
@@ -344,8 +347,18 @@ module gsn_refine_tb #(
             withhold_left <= 1 + pick(out_open ? 400 : 100);
           end
         end
-        default: begin
+        2: begin
           if (pipe_en && s_strobe && s_valid && s_first && int'(s_row) == IMG_HEIGHT - 1) begin
+            out_open <= 1'b0;
+            withhold_left <= 1000 + pick(4000);
+          end else if (withhold_left > 0) begin
+            withhold_left <= withhold_left - 1;
+          end else begin
+            out_open <= 1'b1;
+          end
+        end
+        default: begin
+          if (m_out_valid && m_out_ready && out_index == (IMG_HEIGHT - 16) * IMG_WIDTH - 1) begin
             out_open <= 1'b0;
             withhold_left <= 1000 + pick(4000);
           end else if (withhold_left > 0) begin
@@ -359,6 +372,21 @@ module gsn_refine_tb #(
   end
 
   assign m_out_ready = ready_pick & out_open;
+
+  // Tail jobs held back at their first column with every vote slot taken
+  int  slot_waits;
+  wire slot_wait = dut.u_vote.tail_active_reg && dut.u_vote.tail_begin && !dut.u_vote.slot_free;
+  bit  slot_wait_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_waits <= 0;
+      slot_wait_prev <= 1'b0;
+    end else begin
+      slot_wait_prev <= slot_wait;
+      if (slot_wait && !slot_wait_prev) slot_waits <= slot_waits + 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -432,6 +460,7 @@ module gsn_refine_tb #(
     if (frames > MAX_FRAMES) $fatal(1, "%0d frames, at most %0d", frames, MAX_FRAMES);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gap=%d", gap_max)) gap_max = 0;
+    if (!$value$plusargs("blank=%d", blank)) blank = 0;
     if (!$value$plusargs("ready=%d", ready_mode)) ready_mode = 0;
     if (!$value$plusargs("pack=%d", pack)) pack = 0;
     if (!$value$plusargs("freeze=%d", freeze_pct)) freeze_pct = 0;
@@ -441,6 +470,8 @@ module gsn_refine_tb #(
     if (!$value$plusargs("withhold=%d", withhold_mode)) withhold_mode = 0;
     if (!$value$plusargs("max_hold=%d", max_hold)) max_hold = -1;
     if (!$value$plusargs("tail_max=%d", tail_max)) tail_max = 0;
+    if (!$value$plusargs("min_slot_wait=%d", min_slot_wait)) min_slot_wait = 0;
+    if (withhold_mode == 3 && IMG_HEIGHT <= 16) $fatal(1, "+withhold=3 needs more than 16 rows");
     rand_state = 32'h9E37_79B9 ^ seed;
     foreach (stim_mem[n]) stim_mem[n] = 'x;
     foreach (expect_mem[n]) expect_mem[n] = 'x;
@@ -494,12 +525,17 @@ module gsn_refine_tb #(
     if (max_hold >= 0 && hold_cycles > max_hold) begin
       $fatal(1, "hold was high %0d cycles, the test allows %0d", hold_cycles, max_hold);
     end
+    if (slot_waits < min_slot_wait) begin
+      $fatal(1, "%0d tail jobs waited for a vote slot, the test needs at least %0d", slot_waits,
+             min_slot_wait);
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (overflows != int'(overflow_mem[0])) begin
       $fatal(1, "run_overflow counted %0d rows, expected %0d", overflows, overflow_mem[0]);
     end
-    $display("PASS %0d frames of %0dx%0d, %0d cycles, hold %0d cycles, %0d run overflows%s%s",
-             frames, IMG_WIDTH, IMG_HEIGHT, cycle, hold_cycles, overflows, ready_mode == 0 ?
+    $display("PASS %0d frames of %0dx%0d, %0d cycles, hold %0d cycles, %0d run overflows, %0d slot waits%s%s",
+             frames, IMG_WIDTH, IMG_HEIGHT, cycle, hold_cycles, overflows, slot_waits,
+             ready_mode == 0 ?
              $sformatf(", row end after row y + 8 ends %0d to %0d cycles", lag_min, lag_max) : "",
              ready_mode == 0 && withhold_mode == 0 ? $sformatf(
              ", last word after last pixel %0d to %0d cycles, %0d in the last frame", tail_min,

@@ -17,11 +17,12 @@ REFINE_SOURCES := +incdir+rtl $(filter-out %.vh,$(REFINE_FILES))
 # Size: width, height, disparities, frames, golden seed, the least number of
 # hold cycles that the stall runs must see, and whether the RAM uses macros.
 # Two frames of eight rows fit the ring, so the smallest size never holds.
-REFINE_SIZES := w48_h20 w48_h13 w12_h8 w24_h11
+REFINE_SIZES := w48_h20 w48_h13 w12_h8 w24_h11 w16_h19
 REFINE_w48_h20 := 48 20 32 8 11 1 0
 REFINE_w48_h13 := 48 13 16 8 12 1 1
 REFINE_w12_h8 := 12 8 8 10 13 0 0
 REFINE_w24_h11 := 24 11 128 8 14 1 0
+REFINE_w16_h19 := 16 19 16 8 17 1 0
 REFINE_FOUR_STATE := w48_h13
 
 # The full width and the layout width, run with the output always ready, for
@@ -44,6 +45,17 @@ REFINE_packed := +ready=2 +gap=0 +pack=1 +hold_delay=2
 REFINE_tail_withheld := +ready=0 +gap=0 +pack=1 +withhold=2 +hold_delay=2
 REFINE_tail_busy := +ready=1 +gap=0 +pack=1 +withhold=1 +freeze=5
 REFINE_tail_packed := +ready=0 +gap=0 +pack=1
+
+# Vote slots: in a frame of odd height over 16 rows, the output is withheld
+# once the row above the frame's last 16 has left, so those rows fill the
+# ring. The oldest job then has one row left, and with seven full jobs it
+# takes all eight slots, so the single-row job at the bottom must wait for
+# the read-out. Frames are 100 slot pairs apart, because a next frame that
+# came at once would find the ring full and freeze the last pair in the
+# pipeline, before the tail starts. Every frame's bottom job must wait, and
+# the next frame must find the ring full.
+REFINE_SLOT_SIZES := w16_h19
+REFINE_slot_wait := +ready=0 +gap=0 +blank=100 +withhold=3 +hold_delay=2 +min_slot_wait=8 +min_hold=1
 
 # With the output always ready, a frame's last word must leave within the
 # words of row H-9 and of the eight tail rows at one a cycle, plus the
@@ -98,4 +110,5 @@ endef
 $(foreach size,$(REFINE_SIZES) $(REFINE_WIDE_SIZES),$(eval $(call REFINE_SIZE,$(size))))
 $(foreach size,$(REFINE_SIZES),$(foreach run,$(REFINE_RUNS),$(eval $(call REFINE_RUN,$(size),$(run)))))
 $(foreach size,$(REFINE_WIDE_SIZES),$(eval $(call REFINE_RUN,$(size),smooth)))
+$(foreach size,$(REFINE_SLOT_SIZES),$(eval $(call REFINE_RUN,$(size),slot_wait)))
 $(foreach size,$(REFINE_FOUR_STATE),$(eval $(call REFINE_FOUR_STATE_SIZE,$(size))))
