@@ -45,7 +45,8 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 # the cover points of the checkers, and every run of them writes its own file to
 # COVERAGE_DATA (see dv/verilator_build.sh). make coverage merges them. These
 # are the top-level builds of the error, control and corner cases and the unit
-# builds of the units whose error and corner paths the top level reaches least.
+# builds of the units whose error and corner paths the top level reaches least,
+# among them the refinement build whose frames take every vote slot.
 # The other builds stay plain, because the instrumentation costs a build 70%
 # more compile time at 64 columns and 120% more at 1920. Their RTL runs
 # instrumented in the builds above, and the merged report was the same with and
@@ -54,7 +55,8 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 # A change of COVERAGE rebuilds the shared builds, through COVERAGE_STAMP.
 COVERAGE ?= 0
 COVERAGE_BUILDS := tb_sim_small tb_sim_odd tb_sim_short tb_sim_tall \
-  rect/sampler_% rect/unit_% rect/pair% rect/ahead_% rect/floor_% dma_% cost_temporal_% ram_macros
+  rect/sampler_% rect/unit_% rect/pair% rect/ahead_% rect/floor_% dma_% cost_temporal_% ram_macros \
+  refine/w16_h19
 COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data

@@ -126,3 +126,12 @@ bind gsn_top_target gsn_cover_target u_cover_target (
     .offset_reg     (offset_reg),
     .lower_reg      (lower_reg)
 );
+
+bind gsn_refine_vote gsn_cover_refine u_cover_refine (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tail_active (tail_active_reg),
+    .tail_begin  (tail_begin),
+    .slot_free   (slot_free),
+    .jobs_waiting(jobs_waiting)
+);

@@ -10,7 +10,7 @@ REFINE_PYTHON ?= python3
 
 REFINE_FILES := rtl/gsn_defs.vh rtl/gsn_refine.v rtl/gsn_refine_hvote.v rtl/gsn_refine_ring.v \
   rtl/gsn_refine_vote.v rtl/gsn_refine_rlc.v rtl/gsn_refine_mode.v rtl/gsn_ram_sp.v rtl/gsn_ram_rowpick.v rtl/gsn_ram_1r1w.v dv/checkers/gsn_refine_checker.sv dv/checkers/gsn_formal_rlc_checker.sv \
-  dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv \
+  dv/checkers/gsn_ram_sp_checker.sv dv/checkers/gsn_ram_1r1w_checker.sv dv/checkers/gsn_cover_refine.sv \
   dv/checkers/gsn_binds.sv $(REFINE_DIR)/gsn_refine_tb.sv
 REFINE_SOURCES := +incdir+rtl $(filter-out %.vh,$(REFINE_FILES))
 
