@@ -175,9 +175,9 @@ module gsn_refine_vote #(
 
   // Tail jobs
   // A job takes one column a cycle and starts as soon as a vote slot is free,
-  // without waiting for the read-out. The slots match the ring's 16 rows, so
-  // only a frame of odd height with its last 16 rows in a full ring can make
-  // a job wait. The next frame's pair k writes the lines that tail jobs 1 to
+  // without waiting for the read-out. The slots match the ring's 16 rows, and
+  // a job waits only where one-row jobs of odd frames leave nine jobs in 15 or
+  // 16 ring rows. The next frame's pair k writes the lines that tail jobs 1 to
   // k read, and it comes 4W or more after the one before it, well after the
   // tail job has decoded them.
   reg tail_active_reg;
