@@ -41,7 +41,7 @@ gsn_agg        Four path recurrences on the two-row wavefront, 10-bit sums      
 gsn_select     WTA, uniqueness, subpixel fit, right-view running minimum               Diagonal minima per row stream
 gsn_lrc        Left-right check, confidence                                            Delay line and right ring per row stream
 gsn_refine     Cross arms, horizontal vote, run-length lines, vertical vote, overflow  Record ring, 18 run-length lines of W // 8
-               rule, raster hand-off column by column                                  runs, 18 luma rows, votes of four jobs
+               rule, raster hand-off column by column                                  runs, 18 luma rows, votes of eight jobs
 gsn_dma        AXI4 master, map write combining, read arbiter and R routing            Write buffer, open-read count
 ============== ======================================================================= ==========================================
 
@@ -62,10 +62,10 @@ of that part updates under ``pipe_en``, and every RAM of it is enabled only
 under it, so a freeze is exact and loses nothing. ``gsn_top_glue`` drives
 ``pipe_en`` from a register, one copy per frozen unit to split the fanout, and
 a unit that needs a freeze asserts its hold request early enough to absorb two
-more enabled cycles. Only ``gsn_refine``
-requests a freeze, when its record ring cannot take another row or its vote
-slots hold three jobs not yet sent, both because the output buffer is full. The input framers, the cache write side, the output
-buffer, the output stream and the DMA never freeze.
+more enabled cycles. Only ``gsn_refine`` requests a freeze, when its record
+ring cannot take another row because the output buffer is full. The input
+framers, the cache write side, the output buffer, the output stream and the
+DMA never freeze.
 
 Reset distribution
 ------------------
@@ -206,12 +206,21 @@ Refinement to output buffer
   into step with their writes. With one record a word it had only the cycles
   between the pipeline's writes, so a run of rows due W apart emptied the
   output buffer and then left at one pixel every 2 cycles. A frame's bottom
-  rows are voted by tail jobs at one column a cycle after its last pair, each
-  started once the read-out has reached the job before it, and a row that is
-  already reserved follows the row before it without an idle cycle.
-  ``gsn_refine`` asserts ``refine_hold`` when its record ring or its vote
-  slots are full, or when the next frame's pair would reach the lines of a
-  tail job that has not finished.
+  rows are voted by tail jobs at one column a cycle right after its last
+  pair, and a row that is already reserved follows the row before it without
+  an idle cycle. ``gsn_refine`` asserts ``refine_hold`` only when its record
+  ring is full.
+
+  The votes of a job wait in one of eight slots of the vote RAM until its
+  last row has been read out. Waiting jobs cover rows that are still in the
+  ring, two rows each but for the oldest and the one-row last job of a frame
+  of odd height, so eight slots run out only with 15 or 16 ring rows taken
+  and a frame of odd height among them. A tail job starts once a slot is
+  free, which delays it only there.
+  A pair job needs no guard, because when pair p starts its job, rows 2p - 8
+  to 2p + 1 are in the ring besides the rows of the waiting jobs. The next frame's pair k overwrites the lines that tail jobs 1 to k
+  read, and it comes at least 4W after the pair before it, while tail job k
+  is done about k(W + 2) cycles after the last pair's final column.
 
 Output buffer to DMA
   ``map_valid``, ``map_word``, ``map_row``, ``map_col``, ``map_tag`` in the
@@ -576,15 +585,14 @@ The pacer sends a row on its line, one pixel every 2 cycles ending on the
 deadline, and a row that is behind its line at one pixel a cycle until it is
 back on it. So the rows of a group can leave W apart although
 the pairs come 4W apart. The output buffer holds four rows (7,680 words at full size)
-and takes a word whenever it has room for one. A tail job of refinement votes
-one column a cycle after the frame's last pair and starts once the read-out
-has emitted every job but the newest. Its votes are then done while the
-read-out hands on that newest job, about 14 cycles after the start, so the
-tail rows reach the buffer at one word a cycle without gaps and each word
-enters as a word of the row it replaces leaves. The tail keeps the output's
-pace through the buffer's ready, and at most two jobs hold vote slots, so it
-never holds the pipeline. For example, at 12 columns, with a frame at v = y + 3
-and P = 1,024 followed at once by one at P = 152, the later frame's rows leave
+and takes a word whenever it has room for one. Refinement's tail jobs vote
+one column a cycle right after the frame's last pair, and the read-out hands
+their rows on as the buffer takes them, so the tail keeps the output's pace
+through the buffer's ready. While the buffer holds the bottom rows of a frame
+on their targets, the rows behind them wait in the record ring, and the next
+frame's pairs go on until that ring is full. For example, at 12 columns,
+with a frame at v = y + 3 and P = 1,024 followed at once by one at P = 152,
+the later frame's rows leave
 W apart after the earlier frame's last row, and the buffer stays at 47 or 48
 words until the last of them (``make test ONLY=tb_tail_rows_after_slow_frame``).
 ``make test ONLY='pace_identity_p3968 pace_identity_p6666'`` runs the pacer on

@@ -396,12 +396,14 @@ K6   At the 60 fps seam (P = 6,666, 800 cycles of     Medium   After a late row 
      blanking) row 4 of a v = y - 4 frame left at L +          cycles a row (term K of the deadline)              2,134, back at L by row 38) and
      2,134 and row 5, capped at L, dropped by 2,134                                                               ``tb_seam_p6666_future`` (1920 x 72, every
                                                                                                                   row on the model's deadline)
-K7   With the identity map the fast tail voted rows H Medium   A tail job starts only once the read-out has       ``refine_*_tail_withheld``, ``_tail_busy``,
-     - 8 to H - 1 long before the output took them,            reached the job before it, so the tail holds at    ``_tail_packed``, ``pace_identity_p3968``,
-     so the pipeline froze with the output ready               most two vote slots, and its words enter the       ``pace_identity_p6666`` (no frozen cycle),
-                                                               output buffer through the buffer's ready           ``tb_lag_back_to_back``,
-                                                                                                                  ``tb_lag_back_to_back_slow``, the
-                                                                                                                  checker's ``a_no_freeze_output_ready``
+K7   With the identity map the fast tail voted rows H Medium   Tail jobs start as soon as one of the eight vote   ``refine_*_tail_withheld``,
+     - 8 to H - 1 long before the output took them,            slots is free, one slot for each pair of rows of   ``_tail_busy``, ``_tail_packed``,
+     so the pipeline froze with the output ready               the record ring, and no vote slot or tail line     ``pace_identity_p3968``,
+                                                               holds the pipeline. The tail's votes wait in their ``pace_identity_p6666`` (no frozen cycle),
+                                                               slots and its words enter the output buffer        ``tb_lag_back_to_back``,
+                                                               through the buffer's ready, so the pipeline        ``tb_lag_back_to_back_slow``, the top
+                                                               freezes with the output ready only when the ring   checker's ``a_no_freeze_output_ready``
+                                                               is full
 K8   Steps of two at rows 604, 608 and 612 put the    Medium   The envelope bounds the cone, (Rc(y + 12) -        ``pace_crowd`` (row 600 on its floor),
      data of row 600 at 15P + 2W + 4D + 240 = 64,112,          Rc(y))P + PACE_FLOOR <= 16P; outside it the floor  ``tb_lag_layout_crowded_steps_future``
      past 16P for any schedule                                 wins and rows leave when ready                     (release test, outside the envelope)
@@ -1079,17 +1081,19 @@ E1   Frame A at v = y + 4, then frame B at v = y - 4  High     The record ring i
                                                                written together, and an odd column is read in any
                                                                cycle from the word the RAM holds. Six macros of
                                                                2048 x 39 at the layout size instead of five
-E2   The same seam at 32 x 160 and P = 192, A at v =  High     Open. B's pairs 5 to 8 start up to 181 cycles      ``tb_seam_group_down4_up6_tall``,
-     y + 4 or y + 8, B at v = y - 6: after E1, B's             after S(p) (606 with A at v = y + 8). The output   ``tb_seam_group_down8_up6_tall`` (known
-     row 6 ends 37 cycles past its bound (34,859               buffer is full of A's bottom rows, which leave on  issues)
-     against 34,822), and with A at v = y + 8 rows 4,          their targets P apart, so the read-out waits, A's
-     5 and 6 end 45, 1 and 63 cycles past                      tail job k starts only once the read-out has
-                                                               reached the job before it, and B's pair k waits
-                                                               for tail job k (the lines hold). Then B's pairs
-                                                               wait for vote slots, three jobs being unsent. The
-                                                               record ring holds 12 to 16 rows meanwhile. The
-                                                               pair schedule of the bound needs more vote slots
-                                                               and tail lines, or a bound that counts them
+E2   The same seam at 32 x 160 and P = 192, A at v =  High     B's pairs 5 to 8 started up to 181 cycles after    ``tb_seam_group_down4_up6_tall``,
+     y + 4 or y + 8, B at v = y - 6: after E1, B's             S(p) (606 with A at v = y + 8). The output buffer  ``tb_seam_group_down8_up6_tall``
+     row 6 ends 37 cycles past its bound (34,859               was full of A's bottom rows, which leave on their
+     against 34,822), and with A at v = y + 8 rows 4,          targets P apart, and A's tail job k started only
+     5 and 6 end 45, 1 and 63 cycles past                      once the read-out had reached the job before it,
+                                                               so B's pair k waited for the lines of tail job k
+                                                               and then for vote slots, three of four being
+                                                               unsent, with 12 to 16 ring rows taken. The vote
+                                                               RAM now holds eight jobs, one for each pair of
+                                                               ring rows, and a tail job starts as soon as a slot
+                                                               is free. Neither the slots nor the tail's lines
+                                                               hold the pipeline any more, and every row of B
+                                                               ends on its deadline
 E3   Seed 9 of the newest-row waits at 32 x 160,      Medium   The design was wrong, not the checker. With the    ``tb_rect_wait_sweep_tall_9``; seeds 26
      three frames back to back, left grid magnified            output ready the specification lets it hold the    and 35 by hand (open)
      by 1.118 (r(159) = 171):                                  pipeline only when the record ring is full, except
