@@ -4,3 +4,15 @@
 KNOWN_FAILING += tb_gate_seam_full_span
 # The same seam inside the map envelope, v = y + 4 with the first 32 columns of rows 65 to 71 reaching up to 62 rows higher (review G2): words bit-exact, but the write gate holds both inputs from beat 140,676 for 2,566 cycles per eye (4,503 before the floor change of this release). Row 71 reads source row 9, so a gate on true spans must hold here too, where plain v = y + 4 is no longer held
 KNOWN_FAILING += tb_gate_seam_full_span_down4
+
+# A flat band at 32 x 160, rows 0 to 32 on source row 8 at P = 192 with tready high: the band's first rows wait in
+# refinement for their deadlines, 17 rows fill it and it holds the pipeline for 485 cycles, so the band's pairs fall
+# behind the pair schedule and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16). Every
+# word is exact
+KNOWN_FAILING += tb_flat_band_top_tall
+
+# Output held for 30 line periods from frame A's row 3 at a seam without blanking at 64 x 25: A's last pairs are
+# held with the pipeline, and after the release frame B's row 0 waits for A's remaining pairs, A's tail and B's
+# pairs 0 to 4 while A's voted rows leave W apart, so it ends 372 cycles past leave(y - 2) + 4W + 16. Every word
+# is exact
+KNOWN_FAILING += tb_seam_hold_odd_row3

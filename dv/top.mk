@@ -54,6 +54,9 @@ TB_OWN_small := shadow_split map_bresp_error map_drop lag_latency400 burst_full_
   rect_left_grid_late rect_right_grid_late rect_seam_grid_late rect_left_grid_underrun \
   rect_left_grid_row1
 TB_OWN_odd := backpressure_odd
+# Output holds across a seam of two 25-row frames, from a row where the odd frame's last tail job
+# then waits for a vote slot and from one where the frame's last pairs are held too
+TB_OWN_odd += seam_hold_odd_row7 seam_hold_odd_row3
 TB_OWN_tall := tall_rate_max tall_no_blanking tall_port_events rect_zoom_roll_future out_hold_release gate_floor_drop \
   gate_hold_lag gate_floor_drop_backpressure gate_mirror_release
 TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_future lag_split_future \
@@ -132,6 +135,10 @@ TB_OWN_proof += $(addprefix pace_stress_proof_,1 2 3 4 5 6 7 8 9 10 11 12 13 14 
 # source row 0 and its own pairs vote them behind the earlier frame's last pairs
 TB_OWN_small += seam_group_down4_up4_small
 TB_OWN_tall += seam_group_down4_up6_tall seam_group_down8_up6_tall
+
+# A flat band of 33 rows on one source row at 32 columns, whose pairs run back to back while the
+# band's first rows wait in refinement for their deadlines
+TB_OWN_tall += flat_band_top_tall
 
 # Random newest-row waits (rolled, magnified and mirrored maps, 1 to 8 cycles a pixel, one eye behind,
 # lines paused where samples read), the pace sweep (slower pixels, one eye behind, maps whose reach

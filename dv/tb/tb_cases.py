@@ -2719,6 +2719,65 @@ def seam_group_down8_up6_tall(seed, outdir):
                            "R(y) + 16).", "tall", 8.0, -6.0, 0)
 
 
+# A flat band at the top of a 32 x 160 frame. Rows 0 to 32 all read source row 8, so their pairs
+# run back to back from E(8) while the rows are due W apart from about E(8) + L - 31W. The words
+# of the first rows are ready long before their deadlines and wait in refinement, and the last
+# rows of the band are due by R(y) + 16.
+def flat_top_grid(c, row, rows):
+    """Grid of v = row down to output row rows and v = y - rows + row below it, at u = x."""
+    grid = map_grid(c)
+    grid[..., 1] = np.rint(16 * np.maximum(row, node_rows(c) - rows + row))[:, None]
+    return grid
+
+
+@case("flat_band_top_tall")
+def flat_band_top_tall(seed, outdir):
+    c = Case("flat_band_top_tall", "32 x 160 x 8, both eyes at v = 8 down to row 32 and v = y - 24 below, lines "
+             "at P = 192 with reads answered after one cycle: rows 0 to 32 share source row 8, and every row "
+             "ends by max(deadline(y), R(y) + 16) with tready high.", future=True, pixel_gap=2, line_blank=128,
+             **FAST_READS, **TALL)
+    grid = flat_top_grid(c, 8, 32)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    return pair_checks(c, outdir, inside=-1, check_pace_limit=0, check_pace_step=0, check_lag_limit=0,
+                       check_lag_step=0)
+
+
+# Output hold across a seam of two 25-row frames without vertical blanking. The hold lasts 30
+# line periods from the first pixel of one of frame A's rows. From row 7 on, A's last pairs have
+# passed, the jobs of A's last rows hold all eight vote slots and A's single-row tail job waits
+# for one while B's pairs are held. From row 3 on, A's last pairs are held as well, and after the
+# release B's row 0 waits for A's remaining pairs, A's tail and B's pairs 0 to 4.
+SEAM_HOLD_LINES = 30
+
+
+def seam_hold_case(seed, outdir, name, row):
+    c = Case(name, f"64 x 25 x 16, two identity frames without vertical blanking at P = 256, m_axis_out_tready "
+             f"low for {SEAM_HOLD_LINES} line periods from the first pixel of frame A's row {row}: every word "
+             "bit-exact, no input beat refused, and every row after the release within the bound on late rows.",
+             height=25, line_blank=128, frame_blank=0, check_lag=0, check_tready=0)
+    c.done_slack = SEAM_HOLD_LINES * c.line_period + 20000
+    today(c)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    start = int(c.simulate().output_frames()[0].deadline[row]) - 2 * c.width
+    info = c.build(outdir)
+    add_config(outdir, out_hold_start=start, out_hold_cycles=SEAM_HOLD_LINES * c.line_period, check_pace=1,
+               check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0, check_pace_step=0,
+               pace_inside=-1)
+    return info
+
+
+@case("seam_hold_odd_row7")
+def seam_hold_odd_row7(seed, outdir):
+    return seam_hold_case(seed, outdir, "seam_hold_odd_row7", 7)
+
+
+@case("seam_hold_odd_row3")
+def seam_hold_odd_row3(seed, outdir):
+    return seam_hold_case(seed, outdir, "seam_hold_odd_row3", 3)
+
+
 # Tail rows after a slow frame. Frame 2's rows follow frame 1's last row, so each is due W after
 # the row before it, and their words are ready long before.
 def slow_frame_case(seed, outdir, name, description, first_rows, first_enable):

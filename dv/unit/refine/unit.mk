@@ -17,11 +17,15 @@ REFINE_SOURCES := +incdir+rtl $(filter-out %.vh,$(REFINE_FILES))
 # Size: width, height, disparities, frames, golden seed, the least number of
 # hold cycles that the stall runs must see, and whether the RAM uses macros.
 # Two frames of eight rows fit the ring, so the smallest size never holds.
-REFINE_SIZES := w48_h20 w48_h13 w12_h8 w24_h11
+REFINE_SIZES := w48_h20 w48_h13 w12_h8 w24_h11 w12_h9 w12_h15
 REFINE_w48_h20 := 48 20 32 8 11 1 0
 REFINE_w48_h13 := 48 13 16 8 12 1 1
 REFINE_w12_h8 := 12 8 8 10 13 0 0
 REFINE_w24_h11 := 24 11 128 8 14 1 0
+# Odd heights at the narrowest width, where a frame's last single-row tail job can find every
+# vote slot taken while the next frame's pairs come at 4W
+REFINE_w12_h9 := 12 9 8 10 17 1 0
+REFINE_w12_h15 := 12 15 8 10 18 1 0
 REFINE_FOUR_STATE := w48_h13
 
 # The full width and the layout width, run with the output always ready, for
