@@ -1127,3 +1127,50 @@ E8   A width that is not a multiple of 4 leaves an    Low      The specification
      even column without a partner at the end of a             4. No elaboration check enforces it
      row
 ==== ================================================ ======== ================================================== ==========================================
+
+Eight vote slots
+----------------
+
+These findings come from a review of refinement's eight vote slots and its tail
+that starts on a free slot, which worked the plan through on paper and ran
+the cases named here, and from the unit runs written for the slots.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+V1   A frame of odd height whose last 16 rows fill    High     A tail job starts only once a slot is free, so the ``refine_w16_h19_slot_wait`` (every
+     the ring under output backpressure: the oldest            one-row job waits for the read-out. A pair job     frame's last job waits),
+     job with one row left, seven full jobs and the            needs no guard, because when pair p starts its job ``refine_w12_h9_*``, ``refine_w12_h15_*``,
+     one-row last job make nine jobs for eight slots           rows 2p - 8 to 2p + 1 are in the ring besides the  ``tb_seam_hold_odd_row7``, ``a_job_slot``,
+                                                               waiting jobs' rows, which leaves room for six jobs ``a_vote_slots``, cover point
+                                                               at most                                            ``c_tail_waits_for_slot``, mutant M53
+V2   The last two rows of a frame of odd height and   Low      Not a fault. The tail job waits for a slot there   ``refine_w48_h13_tail_busy``,
+     all 13 rows of the next at 48 x 13: two one-row           too, which needs 15 or 16 ring rows and never      ``refine_w24_h11_tail_busy`` (up to six
+     jobs and the partly read oldest job make nine             holds the pipeline                                 waits a run)
+     jobs in 15 ring rows
+V3   Nothing holds the next frame's pair k off the    Medium   Not a fault. Tail job k ends about k(W + 2) cycles ``a_tail_lines`` in every run,
+     lines that tail jobs 1 to k of the frame before           after the last pair's final column and pair k      ``refine_w12_h9_tail_packed``,
+     still read                                                comes at least 4Wk after it, k(3W - 2) cycles      ``tb_seam_hold_odd_row7``
+                                                               later, 34 at W = 12. Where tail job 4 waits for a
+                                                               slot, the frame has 15 rows left in the ring, and
+                                                               the next frame's pair 4 needs it down to 6, so at
+                                                               least 9W more
+V4   A flat band at 32 x 160, rows 0 to 32 on source  High     Open. The band's pairs run 4W apart while its      ``tb_flat_band_top_tall`` (known issue)
+     row 8, then v = y - 24, P = 192,                          deadlines come W apart, so rows 0 to 25 wait in
+     ``m_axis_out_tready`` high: 19 rows from row 18           refinement, 17 rows fill the ring, and it holds
+     on end up to 63 cycles past max(deadline(y),              the pipeline for 485 cycles, which the
+     R(y) + 16)                                                specification allows with the output ready. The
+                                                               pairs then fall behind S(p), which counts no hold.
+                                                               The tree before the eight vote slots missed the
+                                                               same bound on 26 rows. A larger ring or a bound
+                                                               that counts a full ring would mend it
+V5   Output held for 30 line periods from row 3 of    Medium   Open. The bound after an output hold takes two     ``tb_seam_hold_odd_row3`` (known issue),
+     frame A, two identity frames of 25 rows at 64 x           rows every 4W, but across a seam B's pairs 0 to 3  ``tb_seam_hold_odd_row7``
+     25 without blanking: frame B's row 0 ends 372             vote nothing, so B's row 0 waits for A's held
+     cycles past leave(y - 2) + 4W + 16                        pairs, A's tail and B's pairs 0 to 4 while A's
+                                                               voted rows leave W apart. Before the eight vote
+                                                               slots it ended 607 cycles past, and with the hold
+                                                               from row 7 557 cycles past, which now passes
+V6   A reset while a tail job waits for a vote slot   Low      Not run. The reset sweeps run at 12 x 8, where two none
+                                                               frames fit the ring and no job waits
+==== ================================================ ======== ================================================== ==========================================
