@@ -139,6 +139,10 @@ TB_OWN_tall += seam_group_down4_up6_tall seam_group_down8_up6_tall
 TB_OWN_proof += $(addprefix rect_wait_sweep_proof_,2 8 16 45) $(addprefix pace_sweep_proof_,1 2 3 4 70)
 TB_OWN_tall += $(addprefix rect_wait_sweep_tall_,1 2 9)
 
+# Newest-row waits on magnified maps (1.09 to 1.13) with frames back to back, where refinement may hold
+# the pipeline with the output ready only once its record ring is full
+TB_OWN_tall += $(addprefix rect_wait_sweep_tall_,26 35)
+
 # $(call tb_test,TEST,GENERATOR,CASE,SIZE,CHECK)
 # The test writes the case, runs it and, with CHECK set, checks quality, tolerances, lag and input holds.
 # The case checker also runs after a failed run, so that a known failure still reports its holds.

@@ -2521,7 +2521,7 @@ def rect_wait_line_pause(seed, outdir):
 # columns that samples of the newest row read.
 WAIT_SWEEP_NAME = re.compile(r"rect_wait_sweep_(proof|tall)_([0-9]+)$")
 WAIT_SWEEP_SIZES = dict(proof=PROOF, tall=TALL)
-WAIT_SWEEP_SEEDS = dict(proof=(2, 8, 16, 45), tall=(1, 2, 9))
+WAIT_SWEEP_SEEDS = dict(proof=(2, 8, 16, 45), tall=(1, 2, 9, 26, 35))
 WAIT_SWEEP_GRID_PAUSE = 100
 
 
