@@ -537,13 +537,13 @@ V6   With the floor counted from the complete newest  Low      Fixed in the spec
      above the ramp ahead of the bottom group, and K                                                              model-envelope``
      then brings row 1199 to L + 192 = 63,104, while
      the specification quoted 55,232 to 62,912
-V7   Behind an output hold the bound on late rows     Low      Open in the specification text. The checker ends   ``tb_out_hold_shift_down_future`` and
-     runs "up to the first row that ends on its                the bound from the row two above at the first row  ``tb_out_hold_p6666``
-     deadline after it". The rows already voted leave          on a deadline set by its own target or K
-     W apart right after the hold, each on its
-     deadline ``leave(y-1) + W``, so read literally
-     the bound ends at once, and the rows behind
-     them, 2W apart, fail the bound R(y) + 16
+V7   Behind an output hold the bound on late rows     Medium   Open in the specification text. The checker ends   ``tb_out_hold_shift_down_future`` (a
+     runs "up to the first row that ends on its                the bound from the row two above at the first row  release test, known issue) and
+     deadline after it". The rows already voted leave          on a deadline set by its own target or K. At the   ``tb_out_hold_p6666``
+     W apart right after the hold, each on its                 layout size after 20 line periods of hold, row 417
+     deadline ``leave(y-1) + W``, so read literally            ends on its target while the even rows still come
+     the bound ends at once, and the rows behind               4W apart, so row 418 ends 339 cycles past R(y) +
+     them, 2W apart, fail the bound R(y) + 16                  16 and row 420 83 cycles past
 V8   A cancel took back every reach answer of the     Medium   Fixed. A rectifier withdraws its answer only for   ``tb_gate_pair_far`` runs past the cancel
      rectifiers for four cycles, while the                     a cancel of the frame it is asked about, which is  of frame 1 without a checker error
      sequencer starts a row from an answer three               never the frame the sequencer is in
@@ -1094,18 +1094,18 @@ E2   The same seam at 32 x 160 and P = 192, A at v =  High     B's pairs 5 to 8 
                                                                is free. Neither the slots nor the tail's lines
                                                                hold the pipeline any more, and every row of B
                                                                ends on its deadline
-E3   Seed 9 of the newest-row waits at 32 x 160,      Medium   The design was wrong, not the checker. With the    ``tb_rect_wait_sweep_tall_9``; seeds 26
-     three frames back to back, left grid magnified            output ready the specification lets it hold the    and 35 by hand (open)
-     by 1.118 (r(159) = 171):                                  pipeline only when the record ring is full, except
-     ``a_no_freeze_output_ready`` fired, refinement            while the lag comes back down after a late row.
-     holding the pipeline with the output ready and            The hold came from the lines of frame 0's tail job
-     its buffer not full for 64 cycles                         3, with 14 of 16 ring rows, and frame 0's rows 139
-                                                               to 159 had ended on their targets. The half-rate
-                                                               read-out of E1 made it outlast the checker's
-                                                               grace, and with E1 it ends after 60 of the 64
-                                                               cycles. Seeds 26 and 35 still stop, on the vote
-                                                               slots with 13 ring rows, and in seed 26 every row
-                                                               of frame 0 ends on its deadline (E2)
+E3   Seed 9 of the newest-row waits at 32 x 160,      Medium   The design was wrong, not the checker. With the    ``tb_rect_wait_sweep_tall_9``, ``_26``,
+     three frames back to back, left grid magnified            output ready the specification lets it hold the    ``_35``
+     by 1.118 (r(159) = 171):                                  pipeline only when the record ring is full. The
+     ``a_no_freeze_output_ready`` fired, refinement            hold came from the lines of frame 0's tail job 3,
+     holding the pipeline with the output ready and            with 14 of 16 ring rows, and frame 0's rows 139 to
+     its buffer not full for 64 cycles                         159 had ended on their targets. Seeds 26 and 35
+                                                               stopped on the vote slots with 13 ring rows. Since
+                                                               the eight vote slots (E2) only a full ring holds
+                                                               the pipeline, and the top checker allows a hold
+                                                               with the output ready only with 16 rows inside
+                                                               refinement, counted at its ports. Seeds 1 to 60
+                                                               pass
 E4   A write to the ring in the cycle between the     High     Not a fault. ``gsn_ram_sp`` holds its read data    ``refine_w640_h12_smooth`` (macro models
      read of a word and the take of its odd record             through writes and idle cycles, and over the       at the layout width),
      could replace the word on the RAM's read port,            macros it keeps its own copy of the last word read ``ram_macros_4state``
@@ -1138,24 +1138,24 @@ the cases named here, and from the unit runs written for the slots.
 ==== ================================================ ======== ================================================== ==========================================
 ID   Failing case                                     Severity Fix or reason                                      Covered by
 ==== ================================================ ======== ================================================== ==========================================
-V1   A frame of odd height whose last 16 rows fill    High     A tail job starts only once a slot is free, so the ``refine_w16_h19_slot_wait`` (every
+T1   A frame of odd height whose last 16 rows fill    High     A tail job starts only once a slot is free, so the ``refine_w16_h19_slot_wait`` (every
      the ring under output backpressure: the oldest            one-row job waits for the read-out. A pair job     frame's last job waits),
      job with one row left, seven full jobs and the            needs no guard, because when pair p starts its job ``refine_w12_h9_*``, ``refine_w12_h15_*``,
      one-row last job make nine jobs for eight slots           rows 2p - 8 to 2p + 1 are in the ring besides the  ``tb_seam_hold_odd_row7``, ``a_job_slot``,
                                                                waiting jobs' rows, which leaves room for six jobs ``a_vote_slots``, cover point
                                                                at most                                            ``c_tail_waits_for_slot``, mutant M53
-V2   The last two rows of a frame of odd height and   Low      Not a fault. The tail job waits for a slot there   ``refine_w48_h13_tail_busy``,
+T2   The last two rows of a frame of odd height and   Low      Not a fault. The tail job waits for a slot there   ``refine_w48_h13_tail_busy``,
      all 13 rows of the next at 48 x 13: two one-row           too, which needs 15 or 16 ring rows and never      ``refine_w24_h11_tail_busy`` (up to six
      jobs and the partly read oldest job make nine             holds the pipeline                                 waits a run)
      jobs in 15 ring rows
-V3   Nothing holds the next frame's pair k off the    Medium   Not a fault. Tail job k ends about k(W + 2) cycles ``a_tail_lines`` in every run,
+T3   Nothing holds the next frame's pair k off the    Medium   Not a fault. Tail job k ends about k(W + 2) cycles ``a_tail_lines`` in every run,
      lines that tail jobs 1 to k of the frame before           after the last pair's final column and pair k      ``refine_w12_h9_tail_packed``,
      still read                                                comes at least 4Wk after it, k(3W - 2) cycles      ``tb_seam_hold_odd_row7``
                                                                later, 34 at W = 12. Where tail job 4 waits for a
                                                                slot, the frame has 15 rows left in the ring, and
                                                                the next frame's pair 4 needs it down to 6, so at
                                                                least 9W more
-V4   A flat band at 32 x 160, rows 0 to 32 on source  High     Open. The band's pairs run 4W apart while its      ``tb_flat_band_top_tall`` (known issue)
+T4   A flat band at 32 x 160, rows 0 to 32 on source  High     Open. The band's pairs run 4W apart while its      ``tb_flat_band_top_tall`` (known issue)
      row 8, then v = y - 24, P = 192,                          deadlines come W apart, so rows 0 to 25 wait in
      ``m_axis_out_tready`` high: 19 rows from row 18           refinement, 17 rows fill the ring, and it holds
      on end up to 63 cycles past max(deadline(y),              the pipeline for 485 cycles, which the
@@ -1164,13 +1164,13 @@ V4   A flat band at 32 x 160, rows 0 to 32 on source  High     Open. The band's 
                                                                The tree before the eight vote slots missed the
                                                                same bound on 26 rows. A larger ring or a bound
                                                                that counts a full ring would mend it
-V5   Output held for 30 line periods from row 3 of    Medium   Open. The bound after an output hold takes two     ``tb_seam_hold_odd_row3`` (known issue),
+T5   Output held for 30 line periods from row 3 of    Medium   Open. The bound after an output hold takes two     ``tb_seam_hold_odd_row3`` (known issue),
      frame A, two identity frames of 25 rows at 64 x           rows every 4W, but across a seam B's pairs 0 to 3  ``tb_seam_hold_odd_row7``
      25 without blanking: frame B's row 0 ends 372             vote nothing, so B's row 0 waits for A's held
      cycles past leave(y - 2) + 4W + 16                        pairs, A's tail and B's pairs 0 to 4 while A's
                                                                voted rows leave W apart. Before the eight vote
                                                                slots it ended 607 cycles past, and with the hold
                                                                from row 7 557 cycles past, which now passes
-V6   A reset while a tail job waits for a vote slot   Low      Not run. The reset sweeps run at 12 x 8, where two none
+T6   A reset while a tail job waits for a vote slot   Low      Not run. The reset sweeps run at 12 x 8, where two none
                                                                frames fit the ring and no job waits
 ==== ================================================ ======== ================================================== ==========================================

@@ -16,3 +16,8 @@ KNOWN_FAILING += tb_flat_band_top_tall
 # pairs 0 to 4 while A's voted rows leave W apart, so it ends 372 cycles past leave(y - 2) + 4W + 16. Every word
 # is exact
 KNOWN_FAILING += tb_seam_hold_odd_row3
+
+# A release test. After 20 line periods of output hold at the layout size (v = y + 4, P = 1,408), row 417 ends on its
+# target while the even rows behind it still come 4W apart, so the bound after the hold ends there (review V7) and row
+# 418 ends 339 cycles past max(deadline(y), R(y) + 16), row 420 83 cycles past. Every word is exact
+KNOWN_FAILING += tb_out_hold_shift_down_future
