@@ -204,9 +204,9 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` |
 | Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +15 ps estimated after repair, 456 ps of headroom; the latest path after repair runs within the events unit, from the right eye's row tag to the line period of a frame tag (`u_events.right_tag_reg` to `u_events.line_gap_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode, 1,643 ps short (design review C18) | `make synth` |
 | Cells and area, full size | | 668,319 cells (160,467 registers), 1,207,701 um2 of which 1,810 macros take 1,107,404 (same run) | `make synth` |
-| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation and meet hold at both corners with at least +18.4 ps of BC hold slack (refinement); 14 meet setup at both corners with at least +36.7 ps of WC setup slack (framer); `gsn_top_accept`, `gsn_rect` and `gsn_top_target` miss WC setup on their own border budgets by 38.6, 20.5 and 17.1 ps, all on the start-of-frame path (Known issues). Each port is timed against its share of the committed border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. A fresh `make border-check` no longer gives that table on this tree (Known issues). 11 min 59 s for the 17 units, two at a time, on a machine shared with other jobs (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
-| Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +178.2 ps at WC and +550.8 ps at BC, worst hold slack +42.0 ps at WC and +18.4 ps at BC over all paths; across unit borders +296.2 ps setup (WC) and +50.5 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
-| Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 56 s in all, three at a time | `make eqcheck` |
+| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation and meet hold at both corners with at least +15.6 ps of BC hold slack (refinement); 15 meet setup at both corners with at least +12.9 ps of WC setup slack (target engine); `gsn_top_accept` and `gsn_rect` miss WC setup on their own border budgets by 45.0 and 7.6 ps, both on the start-of-frame path (Known issues). Each port is timed against its share of the committed border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. 12 min 11 s for the 17 units, two at a time, on a machine shared with other jobs (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
+| Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +166.2 ps at WC and +541.2 ps at BC, worst hold slack +35.0 ps at WC and +15.6 ps at BC over all paths; across unit borders +254.9 ps setup (WC) and +49.6 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
+| Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 57 s in all, three at a time | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 185 s with four threads (`make synth-layout` meets the clock there with 30 ps, 337,278 cells) | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 14 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on the tree before refinement's eight vote slots, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`), and was not run on this tree | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,511 of 3,518) and 99.7% of branches (1,910 of 1,916) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
@@ -229,8 +229,8 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
-| Border budgets on the start of frame | Target missed after three attempts | Three unit layouts miss setup at WC on their own border budgets (`make pnr-check`): `gsn_top_accept` by 38.6 ps (`sof_left` to `frame_cancel`), `gsn_rect` by 20.5 ps and `gsn_top_target` by 17.1 ps (`frame_cancel` to `ahead_valid` and `s_ahead_ready`). They are segments of one path, from a framer's FIFO count through the acceptance unit, the rectifiers and the target engine into the glue, which crosses four unit borders in one cycle. Timed whole from the unit layouts, every path between units meets the clock by at least 296.2 ps at WC (`make pnr-top-timing`), so the budgets given to these units are tighter than the path needs. On the tree before the paired ring words only `gsn_top_accept` missed, by 22.5 ps (36.7 ps with the ports on a virtual clock), and one round that moved the budgets by the layouts' own port slacks (`make border-layout-round`) made that unit meet but left the rectifier and the target engine 12.8 and 11.3 ps short, so it was not kept. Registering the start of frame between the framers and the acceptance unit would cut the path, but changes the acceptance timing at the ports and was not done. The layouts use the committed table, which `make border-check` no longer gives on this tree. A fresh run gives 5,776 of the 9,620 port bits another budget, by up to 132.5 ps, and leaves four units short in its last round of unit synthesis, the framer by 0.1 ps besides these three. The table has not been regenerated |
-| Top wires and clock tree | Weakness | The top is laid out unit by unit, and its own wires between the units are laid out in no unit: the timing of the whole top joins the units' parasitics at their ports with no wire between them, and the border budgets keep 20 ps per border for such a wire, less than one buffer at the slow corner (24 ps). Synthesis puts repeaters on 27 border nets of the flat run (`frame_cancel` and `rst_n` among them). The top's clock tree is not built either: the timing of the whole top models it as balanced, the last registers of every unit seeing the clock together at each corner, with no skew or on-chip variation of its own. The glue unit holds the reset and `pipe_en` registers of every late unit, so those nets run from one place to all of them (design review U5, U6) |
+| Border budgets on the start of frame | Target missed after three attempts | Two unit layouts miss setup at WC on their own border budgets (`make pnr-check`): `gsn_top_accept` by 45.0 ps (`sof_right` to `frame_cancel`) and `gsn_rect` by 7.6 ps (`frame_cancel` to `ahead_valid`), while `gsn_top_target` meets on the same path (`frame_cancel` to `s_ahead_ready`) with 12.9 ps. They are segments of one path, from a framer's FIFO count through the acceptance unit, the rectifiers and the target engine into the glue, which crosses four unit borders in one cycle. Timed whole from the unit layouts, every path between units meets the clock by at least 254.9 ps at WC, and this path is the worst of them (`make pnr-top-timing`), so the budgets given to these units are tighter than the path needs. The last round of unit synthesis in `make border-budgets` also leaves the framer 0.1 ps short by its estimate, and its layout meets with 32.5 ps. On the tree before the paired ring words only `gsn_top_accept` missed, by 22.5 ps (36.7 ps with the ports on a virtual clock), and one round that moved the budgets by the layouts' own port slacks (`make border-layout-round`) made that unit meet but left the rectifier and the target engine 12.8 and 11.3 ps short, so it was not kept. Registering the start of frame between the framers and the acceptance unit would cut the path, but changes the acceptance timing at the ports and was not done |
+| Top wires and clock tree | Weakness | The top is laid out unit by unit, and its own wires between the units are laid out in no unit: the timing of the whole top joins the units' parasitics at their ports with no wire between them, and the border budgets keep 20 ps per border for such a wire, less than one buffer at the slow corner (24 ps). Synthesis puts repeaters on 43 border nets of the flat run (`frame_cancel` and `rst_n` among them). The top's clock tree is not built either: the timing of the whole top models it as balanced, the last registers of every unit seeing the clock together at each corner, with no skew or on-chip variation of its own. The glue unit holds the reset and `pipe_en` registers of every late unit, so those nets run from one place to all of them (design review U5, U6) |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That took the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 when it was made. With refinement's vote RAM of eight jobs the full size holds 1,810 macros in 1,107,404 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
