@@ -991,15 +991,15 @@ U1   The first timing of the whole top from the unit  High     Border budgets fr
      count through the acceptance unit, the                    unit synthesis; the two sides and 20 ps for the
      rectifier's ``ahead_valid`` and the glue back             wire add up to the period on every border net.
      into the rectifier's look-ahead ring crosses              Every path between units now meets the clock by at
-     four borders in one cycle and failed setup at WC          least 296.2 ps at WC
+     four borders in one cycle and failed setup at WC          least 254.9 ps at WC
      by 539.7 ps with the top's tree modelled as
      balanced
 U2   The unit layouts timed their ports on a virtual  High     The port delays count from the clock's arrival at  ``make pnr-check``
      clock that follows the unit's tree, which the             a clock pin of the unit, timed at each corner from
      router gives one latency range over both corners          its own tree; a hook after the clock tree moves
      (272 to 622 ps on ``gsn_refine``). Setup took             that pin to the one the tree reaches last and
-     the early end and hold the late one, so every             repairs timing again. Three units still miss on
-     port lost about 350 ps, and with the border               one path (U11)
+     the early end and hold the late one, so every             repairs timing again. Two units still miss on one
+     port lost about 350 ps, and with the border               path (U11)
      budgets 16 of 17 units failed 18 port checks
 U3   A path from one unit through the top into        Medium   ``make pnr-top-timing`` links every unit layout    ``make pnr-top-timing``
      another was never timed whole after layout, and           with its parasitics under the top and models a
@@ -1027,7 +1027,7 @@ U6   Neither the unit layouts nor the whole-top       High     Open. The whole-t
                                                                is ideal (Known issues)
 U7   The minimum delays of the two sides of a border  Medium   The whole-top timing checks hold on every border   ``make pnr-top-timing``
      do not meet: an input assumes 35 ps of                    with both units' trees and parasitics; the worst
-     clock-to-Q, an output only keeps 10 ps                    border path holds by 48.5 ps at BC
+     clock-to-Q, an output only keeps 10 ps                    border path holds by 49.6 ps at BC
 U8   The whole-top timing could pass with nets that   Medium   It fails on a register that no unit's clock        ``make pnr-top-timing``
      lack parasitics, or with endpoints that no clock          reaches, on a missing layout or parasitics file
      reaches                                                   and on a corner without its report. Drivers
@@ -1046,13 +1046,13 @@ U10  A split time per net could be infeasible if the  Low      Not a fault. Ever
                                                                meets; the generator fails if the two sides and
                                                                the wire add up to more than the period
 U11  A short side of a border, such as a register     Medium   Rounds of unit synthesis move each split towards   ``make pnr-check``, ``make
-     driving an output, or a unit that a path only             the side short of slack. ``gsn_top_accept``,       pnr-top-timing``, ``make
-     passes through, gets little of the period for             ``gsn_rect`` and ``gsn_top_target`` still miss     border-layout-round``
-     port buffers and layout                                   their budgets on the start-of-frame path by 38.6,
-                                                               20.5 and 17.1 ps in layout, while every path
-                                                               between units meets the clock by 296.2 ps or more
-                                                               (Known issues). A round moved by the layouts' own
-                                                               port slacks was tried and not kept
+     driving an output, or a unit that a path only             the side short of slack. ``gsn_top_accept`` and    pnr-top-timing``, ``make
+     passes through, gets little of the period for             ``gsn_rect`` still miss their budgets on the       border-layout-round``
+     port buffers and layout                                   start-of-frame path by 45.0 and 7.6 ps in layout,
+                                                               while every path between units meets the clock by
+                                                               254.9 ps or more (Known issues). A round moved by
+                                                               the layouts' own port slacks was tried and not
+                                                               kept
 U12  A unit held twice takes the larger delay of its  Low      Open; it can only fail a path that would pass,     ``make pnr-top-timing``
      two instances on each port, which on the nets             never pass one that fails
      between the two rectifiers costs a path the
