@@ -209,7 +209,7 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +166.2 ps at WC and +541.2 ps at BC, worst hold slack +35.0 ps at WC and +15.6 ps at BC over all paths; across unit borders +254.9 ps setup (WC) and +49.6 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
 | Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 57 s in all, three at a time | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 185 s with four threads (`make synth-layout` meets the clock there with 30 ps, 337,278 cells) | `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 14 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on the tree before refinement's eight vote slots, with every word equal to the model's, in a run of 423 s on a machine shared with a CI run (`make gate-level-rtl`), and was not run on this tree | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 14 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in a run of 118 s (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,498 of 3,505) and 99.7% of branches (1,903 of 1,909) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 295 s of wall time, eight tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 175 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
@@ -238,7 +238,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 15 ps of estimated slack on this tree, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,643 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs within the events unit. `make synth-layout` meets the clock at the layout size with 30 ps. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 117 rows over 16P (rows 300 to 416), and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. In `tb_out_hold_shift_down_future` rows 418 and 420 end 339 and 83 cycles past their bound, where the bound after the hold hands over to R(y) + 16 while the even rows still come 4W apart (design review V7, a known issue) |
-| A full record ring with the output ready | Target missed | With a flat band at 32 x 160 (rows 0 to 32 on source row 8, then v = y - 24, P = 192, `m_axis_out_tready` high), the band's first rows wait in refinement for their deadlines, 17 rows fill its record ring, and it holds the pipeline for 485 cycles, as the specification allows with the output ready. The pairs then fall behind the pair schedule of the late-row bound, which counts no hold, and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16) (design review T4). Words stay exact. The tree before refinement's eight vote slots missed the bound on 26 rows. A larger ring or a bound that counts a full ring would mend it. Test `tb_flat_band_top_tall` |
+| A full record ring with the output ready | Target missed | With a flat band at 32 x 160 (rows 0 to 32 on source row 8, then v = y - 24, P = 192, `m_axis_out_tready` high), the band's first rows wait in refinement for their deadlines, 17 rows fill its record ring, and it holds the pipeline for 485 cycles, as the specification allows with the output ready. The pairs then fall behind the pair schedule of the late-row bound, which counts no hold, and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16) (design review T4). Words stay exact. A larger ring or a bound that counts a full ring would mend it. Test `tb_flat_band_top_tall` |
 | Output hold across a seam | Target missed | Two identity frames of 25 rows at 64 x 25 without blanking, the output held for 30 line periods from frame A's row 3: frame B's row 0 ends 372 cycles past the specification's bound after an output hold, leave(y - 2) + 4W + 16 (design review T5). That bound takes two rows every 4W, but B's pairs 0 to 3 vote nothing, so B's row 0 waits for A's held pairs, A's tail and B's pairs 0 to 4. With the hold from row 7 the same seam passes (`tb_seam_hold_odd_row7`). Words stay exact. Test `tb_seam_hold_odd_row3` |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
