@@ -332,6 +332,10 @@ module gsn_refine_tb #(
   // they fill the ring
   int withhold_left;
 
+  wire withhold_start = (withhold_mode == 2) ?
+      pipe_en && s_strobe && s_valid && s_first && int'(s_row) == IMG_HEIGHT - 1 :
+      m_out_valid && m_out_ready && out_index == (IMG_HEIGHT - 16) * IMG_WIDTH - 1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_open <= 1'b0;
@@ -347,18 +351,8 @@ module gsn_refine_tb #(
             withhold_left <= 1 + pick(out_open ? 400 : 100);
           end
         end
-        2: begin
-          if (pipe_en && s_strobe && s_valid && s_first && int'(s_row) == IMG_HEIGHT - 1) begin
-            out_open <= 1'b0;
-            withhold_left <= 1000 + pick(4000);
-          end else if (withhold_left > 0) begin
-            withhold_left <= withhold_left - 1;
-          end else begin
-            out_open <= 1'b1;
-          end
-        end
         default: begin
-          if (m_out_valid && m_out_ready && out_index == (IMG_HEIGHT - 16) * IMG_WIDTH - 1) begin
+          if (withhold_start) begin
             out_open <= 1'b0;
             withhold_left <= 1000 + pick(4000);
           end else if (withhold_left > 0) begin
