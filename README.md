@@ -125,13 +125,13 @@ their own targets. The release tests of `make test-long` state no figure
 there, and `dv/release_tests.mk` gives the reason each of them is left out.
 
 The last run of `.ci/run` on a clean clone of this tree, with an empty HOME
-and all eight cores, on a machine that was laying out units at the same time,
-passed in 22 minutes: 12 s of lint, 821 s of `make test COVERAGE=1` (407 tests
-passed, 0 failed, and the 2 known issues that it runs failed as listed; 4,275
-s of user and system time in builds and tests), 6 s of `make coverage`, 29 s
-of `make quality-model`, 1 s of `make elab`, 295 s of `make formal` and 175 s
-of `make mutants`. After that run the border table was generated again, the
-units were laid out with it, and the documents took the figures.
+and six of the eight cores (`taskset -c 0-5`, the other two running the
+two-core run below), passed in 22 minutes: 14 s of lint, 807 s of `make test
+COVERAGE=1` (407 tests passed, 0 failed, and the 2 known issues that it runs
+failed as listed; 4,330 s of user and system time in builds and tests), 5 s of
+`make coverage`, 29 s of `make quality-model`, 1 s of `make elab`, 289 s of
+`make formal` and 198 s of `make mutants`. Only the documents changed after
+that run.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), with the two
 cores to itself, passed in 92 minutes on a tree that differs from this one in
@@ -211,8 +211,8 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 185 s with four threads (`make synth-layout` meets the clock there with 30 ps, 337,278 cells) | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 14 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in a run of 118 s (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,498 of 3,505) and 99.7% of branches (1,903 of 1,909) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 295 s of wall time, eight tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 175 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 289 s of wall time, six tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 198 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
