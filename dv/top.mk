@@ -57,6 +57,9 @@ TB_OWN_odd := backpressure_odd
 # Output holds across a seam of two 25-row frames, from a row where the odd frame's last tail job
 # then waits for a vote slot and from one where the frame's last pairs are held too
 TB_OWN_odd += seam_hold_odd_row7 seam_hold_odd_row3
+# The row-7 hold cut by a reset while A's last jobs hold all eight vote slots and its tail is unfinished.
+# The cut frames leave fewer words than the model's, so check_case.py does not run on it (below).
+TB_RESET_odd := seam_hold_odd_reset
 TB_OWN_tall := tall_rate_max tall_no_blanking tall_port_events rect_zoom_roll_future out_hold_release gate_floor_drop \
   gate_hold_lag gate_floor_drop_backpressure gate_mirror_release
 TB_OWN_lag := lag_identity lag_identity_slow lag_shift_up_future lag_shift_down_future lag_split_future \
@@ -261,6 +264,7 @@ TB_LATE_CASES := late_row_pause_small late_row_hold_last_beat late_row_hold_afte
 $(eval $(call tb_test,tb_reset_mid_frame,$(TB_OWN_CASES),reset_mid_frame,small,))
 $(eval $(call tb_test,tb_reset_near_first_slot,$(TB_OWN_CASES),reset_near_first_slot,proof,))
 $(eval $(call tb_test,tb_reset_in_output_hold,$(TB_OWN_CASES),reset_in_output_hold,tall,))
+$(foreach name,$(TB_RESET_odd),$(eval $(call tb_test,tb_$(name),$(TB_OWN_CASES),$(name),odd,)))
 $(foreach seed,1 2 3 8,$(eval $(call tb_test,tb_reset_sweep_proof_$(seed),$(TB_OWN_CASES),reset_sweep_proof_$(seed),proof,)))
 # Counters across resets of 1 to 3 cycles that cut frames while they count underruns and overflows
 $(foreach name,grid prev run,$(eval $(call tb_test,tb_reset_count_$(name),$(TB_OWN_CASES),reset_count_$(name),proof,)))
@@ -290,7 +294,7 @@ tb_case_list:
 	{ python3 $(TB_MAKE_CASE) --list; python3 $(TB_OWN_CASES) --list; } | sort > $(BUILD)/$@/cases.txt
 	echo $(strip $(foreach size,$(TB_SIZES),$(TB_CASES_$(size)) $(TB_OWN_$(size)) $(TB_TWO_RUN_$(size)) \
 	  $(TB_THREE_RUN_$(size))) \
-	  $(TB_LATE_CASES) reset_mid_frame reset_near_first_slot reset_in_output_hold \
+	  $(TB_LATE_CASES) reset_mid_frame reset_near_first_slot reset_in_output_hold $(TB_RESET_odd) \
 	  $(addprefix reset_sweep_proof_,1 2 3 8) $(addprefix reset_count_,grid prev run)) | tr ' ' '\n' \
 	  | sort > $(BUILD)/$@/targets.txt
 	diff $(BUILD)/$@/cases.txt $(BUILD)/$@/targets.txt || \

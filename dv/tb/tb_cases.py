@@ -2778,6 +2778,82 @@ def seam_hold_odd_row3(seed, outdir):
     return seam_hold_case(seed, outdir, "seam_hold_odd_row3", 3)
 
 
+# The same hold from row 7, cut by a reset while A's last jobs hold all eight vote slots and A's
+# tail is unfinished. A probe of refinement found that stretch at cycles 8,973 to 9,035 of the
+# run. The reset lands in source row 6 of frame B, whose beats the design drops from then on, so
+# the streams offer none of them after it. A beat refused in the reset would delay every later
+# beat of its eye, frame C's included, by a few cycles the model does not know of.
+SEAM_RESET_CYCLE = 9010
+SEAM_RESET_LENGTH = 2
+SEAM_RESET_PAUSE = 34000
+SEAM_RESET_READS = ("FRAME_COUNT", "ERROR_STATUS", "IRQ_STATUS", "MAX_ROW_LAG", "GRID_UNDERRUNS", "PREV_UNDERRUNS",
+                    "MAP_DROPS")
+
+
+def stop_streams(outdir, c, cycle):
+    """Replace every beat offered from cycle on up to the next start of frame by a pause."""
+    gap, blank = c.cfg["pixel_gap"], c.cfg["line_blank"]
+    for name in ("left.txt", "right.txt"):
+        path = os.path.join(outdir, name)
+        with open(path) as source:
+            lines = [line for line in source.read().split("\n") if line]
+        now, cut, kept = 0, None, []
+        for line in lines:
+            fields = line.split()
+            if fields[0] == "GAP":
+                now += int(fields[1])
+                if cut is None or cut < 0:
+                    kept.append(line)
+                continue
+            user = int(fields[1], 16)
+            if user and now:
+                now += c.cfg["frame_blank"]
+            if user and cut is not None and now > cut:
+                kept.append(f"GAP {now - cut}")
+                cut = -1
+            if cut is None and now >= cycle:
+                cut = now
+            if cut is None or cut < 0:
+                kept.append(line)
+            now += gap + (blank if int(fields[2], 16) else 0)
+        if cut is None or cut >= 0:
+            raise RuntimeError(f"{name}: no beat from cycle {cycle} on, or no start of frame after it")
+        with open(path, "w") as out:
+            out.write("\n".join(kept) + "\n")
+
+
+@case("seam_hold_odd_reset")
+def seam_hold_odd_reset(seed, outdir):
+    c = Case("seam_hold_odd_reset", f"64 x 25 x 16, two identity frames A and B without vertical blanking at "
+             f"P = 256, m_axis_out_tready low for {SEAM_HOLD_LINES} line periods from the first pixel of A's row 7, "
+             f"a reset of {SEAM_RESET_LENGTH} cycles at cycle {SEAM_RESET_CYCLE} while A's last jobs hold all eight "
+             "vote slots and A's tail is unfinished, then frame C: every word of A before the reset and every word "
+             "of C bit-exact, and every counter read 0 after the reset.",
+             height=25, line_blank=128, frame_blank=0, check_lag=0, check_tready=0)
+    c.done_slack = SEAM_HOLD_LINES * c.line_period + 20000
+    today(c)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    start = int(c.simulate().output_frames()[0].deadline[7]) - 2 * c.width
+    c.idle(SEAM_RESET_PAUSE)
+    c.wait_until(c.frame_start(2) - 1000)
+    c.reset(SEAM_RESET_LENGTH)
+    for register in SEAM_RESET_READS:
+        c.read(register)
+    today(c)
+    c.wait_until(c.frame_start(2) - 500)
+    c.add_scene(random_scene(c, seed + 2))
+    info = c.build(outdir)
+    if start >= SEAM_RESET_CYCLE:
+        raise RuntimeError(f"the output hold starts at {start}, after the reset")
+    add_config(outdir, out_hold_start=start, out_hold_cycles=SEAM_HOLD_LINES * c.line_period)
+    move_resets(outdir, [SEAM_RESET_CYCLE], cuts_frames=False)
+    set_waitframe(outdir, 1)
+    drop_frames(outdir, {1}, c.width * c.height)
+    stop_streams(outdir, c, SEAM_RESET_CYCLE - 1)
+    return info
+
+
 # Tail rows after a slow frame. Frame 2's rows follow frame 1's last row, so each is due W after
 # the row before it, and their words are ready long before.
 def slow_frame_case(seed, outdir, name, description, first_rows, first_enable):
