@@ -1141,9 +1141,9 @@ ID   Failing case                                     Severity Fix or reason    
 T1   A frame of odd height whose last 16 rows fill    High     A tail job starts only once a slot is free, so the ``refine_w16_h19_slot_wait`` (every
      the ring under output backpressure: the oldest            one-row job waits for the read-out. A pair job     frame's last job waits),
      job with one row left, seven full jobs and the            needs no guard, because when pair p starts its job ``refine_w12_h9_*``, ``refine_w12_h15_*``,
-     one-row last job make nine jobs for eight slots           rows 2p - 8 to 2p + 1 are in the ring besides the  ``tb_seam_hold_odd_row7``, ``a_job_slot``,
-                                                               waiting jobs' rows, which leaves room for six jobs ``a_vote_slots``, cover point
-                                                               at most                                            ``c_tail_waits_for_slot``, mutant M53
+     one-row last job make nine jobs for eight slots           rows 2p - 8 to 2p + 1 are in the ring besides the  ``a_job_slot``, ``a_vote_slots``, cover
+                                                               waiting jobs' rows, which leaves room for six jobs point ``c_tail_waits_for_slot``, mutant
+                                                               at most                                            M53
 T2   The last two rows of a frame of odd height and   Low      Not a fault. The tail job waits for a slot there   ``refine_w48_h13_tail_busy``,
      all 13 rows of the next at 48 x 13: two one-row           too, which needs 15 or 16 ring rows and never      ``refine_w24_h11_tail_busy`` (up to six
      jobs and the partly read oldest job make nine             holds the pipeline                                 waits a run)
@@ -1171,6 +1171,13 @@ T5   Output held for 30 line periods from row 3 of    Medium   Open. The bound a
                                                                voted rows leave W apart. Before the eight vote
                                                                slots it ended 607 cycles past, and with the hold
                                                                from row 7 557 cycles past, which now passes
-T6   A reset while a tail job waits for a vote slot   Low      Not run. The reset sweeps run at 12 x 8, where two none
-                                                               frames fit the ring and no job waits
+T6   A reset while a tail job waits for a vote slot   Low      Run with all eight slots taken and the frame's     ``tb_seam_hold_odd_reset``
+                                                               one-row tail job still voting, a reset of 2 cycles
+                                                               in an output hold across a seam of two 25-row
+                                                               frames, after which a whole frame is exact and the
+                                                               counters read 0 (all but the run overflows, which
+                                                               the case does not read). A reset inside a tail
+                                                               job's wait for a slot was not run, as the reset
+                                                               sweeps run at 12 x 8, where two frames fit the
+                                                               ring
 ==== ================================================ ======== ================================================== ==========================================

@@ -54,8 +54,8 @@ TB_OWN_small := shadow_split map_bresp_error map_drop lag_latency400 burst_full_
   rect_left_grid_late rect_right_grid_late rect_seam_grid_late rect_left_grid_underrun \
   rect_left_grid_row1
 TB_OWN_odd := backpressure_odd
-# Output holds across a seam of two 25-row frames, from a row where the odd frame's last tail job
-# then waits for a vote slot and from one where the frame's last pairs are held too
+# Output holds across a seam of two 25-row frames, from a row where the odd frame's last jobs then
+# take all eight vote slots and from one where the frame's last pairs are held too
 TB_OWN_odd += seam_hold_odd_row7 seam_hold_odd_row3
 # The row-7 hold cut by a reset while A's last jobs hold all eight vote slots and its tail is unfinished.
 # The cut frames leave fewer words than the model's, so check_case.py does not run on it (below).

@@ -2745,8 +2745,8 @@ def flat_band_top_tall(seed, outdir):
 
 # Output hold across a seam of two 25-row frames without vertical blanking. The hold lasts 30
 # line periods from the first pixel of one of frame A's rows. From row 7 on, A's last pairs have
-# passed, the jobs of A's last rows hold all eight vote slots and A's single-row tail job waits
-# for one while B's pairs are held. From row 3 on, A's last pairs are held as well, and after the
+# passed, and the jobs of A's last rows, its single-row tail job the last of them, take all eight
+# vote slots while B's pairs are held. From row 3 on, A's last pairs are held as well, and after the
 # release B's row 0 waits for A's remaining pairs, A's tail and B's pairs 0 to 4.
 SEAM_HOLD_LINES = 30
 
