@@ -126,22 +126,20 @@ there, and `dv/release_tests.mk` gives the reason each of them is left out.
 
 The last run of `.ci/run` on a clean clone of this tree, with an empty HOME
 and six of the eight cores (`taskset -c 0-5`, the other two running the
-two-core run below), passed in 22 minutes: 14 s of lint, 807 s of `make test
-COVERAGE=1` (407 tests passed, 0 failed, and the 2 known issues that it runs
-failed as listed; 4,330 s of user and system time in builds and tests), 5 s of
-`make coverage`, 29 s of `make quality-model`, 1 s of `make elab`, 289 s of
-`make formal` and 198 s of `make mutants`. Only the documents changed after
+two-core run below), passed in 22 minutes: 15 s of lint, 811 s of `make test
+COVERAGE=1` (408 tests passed, 0 failed, and the 2 known issues that it runs
+failed as listed; 4,397 s of user and system time in builds and tests), 5 s of
+`make coverage`, 23 s of `make quality-model`, 2 s of `make elab`, 253 s of
+`make formal` and 190 s of `make mutants`. Only the documents changed after
 that run.
 
-A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), with the two
-cores to itself, passed in 92 minutes on a tree that differs from this one in
-the read side's grid cap (now in every cycle, with its unit and top-level
-cases), the five drain tasks (then in `make formal-long`, about 210 s of
-processor time) and documents: 35 s of lint, 3,743 s of `make test
-COVERAGE=1` (333 tests passed, the 2 then listed known issues failing as
-listed, 7,328 s of user and system time), 10 s of `make coverage`, 172 s of
-`make quality-model`, 4 s of `make elab`, 451 s of `make formal` and 1,103 s
-of `make mutants` (Known issues).
+A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), while the other
+six ran other work, passed in 51 minutes on a tree that differs from this one
+in documents, a shared branch of the refine unit bench and the case
+`tb_seam_hold_odd_reset`: 16 s of lint, 2,127 s of `make test COVERAGE=1`
+(407 tests passed, the 2 listed known issues failing as listed, 4,183 s of
+user and system time), 4 s of `make coverage`, 67 s of `make quality-model`,
+2 s of `make elab`, 282 s of `make formal` and 587 s of `make mutants`.
 
 Top-level tests take their stimulus and expected words from the NumPy
 reference model in `dv/model`, through the case generator in `dv/tests/cases`.
@@ -211,8 +209,8 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 185 s with four threads (`make synth-layout` meets the clock there with 30 ps, 337,278 cells) | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 14 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in a run of 118 s (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,498 of 3,505) and 99.7% of branches (1,903 of 1,909) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 289 s of wall time, six tasks at a time, in the last CI run on this tree, and 451 s two at a time in the run on two cores, before the five drain tasks joined (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 198 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 253 s of wall time, six tasks at a time, in the last CI run on this tree, and 282 s two at a time in the run on two cores (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 190 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -249,4 +247,3 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | First pixel of a row | Weakness | The port checks judge most rows by their last pixel, and `a_engine_late_first_wait` lets a first pixel wait 2 or 3 cycles, so a first pixel a few cycles late passes where its row has slack. The case checker holds every first pixel to the rule (`check_first_pixel`) only in the late-row cases of the pacer review (`tb_late_row_*`, `tb_late_short*`, `tb_late_seam_pause_small`); the 1920-column lag cases don't set it (design review P5) |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
-| CI time on two cores | Inside the limit, not well inside it | `.ci/run` restricted to two cores passed in 92 minutes on a tree just before this one (Build and test), 28 minutes inside the limit of 120. The test step took 62 of them, mutants 18, formal 8 and `make quality-model` 3. The drain tasks since added to `make formal` add about two minutes there. Much of the time of the top-level tests is spent outside the simulator, in the case generator and the reference model's per-beat loop (`tb_gate_pair_cancel` spent about 100 s of its 165 s outside its three simulator runs in an earlier run on eight cores), which is not yet made faster |
