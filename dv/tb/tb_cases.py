@@ -2751,16 +2751,21 @@ def flat_band_top_tall(seed, outdir):
 SEAM_HOLD_LINES = 30
 
 
-def seam_hold_case(seed, outdir, name, row):
-    c = Case(name, f"64 x 25 x 16, two identity frames without vertical blanking at P = 256, m_axis_out_tready "
-             f"low for {SEAM_HOLD_LINES} line periods from the first pixel of frame A's row {row}: every word "
-             "bit-exact, no input beat refused, and every row after the release within the bound on late rows.",
-             height=25, line_blank=128, frame_blank=0, check_lag=0, check_tready=0)
+def seam_hold_frames(seed, name, description, row):
+    """Frames A and B of a seam hold, and the cycle the hold starts, 2W before row's deadline."""
+    c = Case(name, description, height=25, line_blank=128, frame_blank=0, check_lag=0, check_tready=0)
     c.done_slack = SEAM_HOLD_LINES * c.line_period + 20000
     today(c)
     for k in range(2):
         c.add_scene(random_scene(c, seed + k))
-    start = int(c.simulate().output_frames()[0].deadline[row]) - 2 * c.width
+    return c, int(c.simulate().output_frames()[0].deadline[row]) - 2 * c.width
+
+
+def seam_hold_case(seed, outdir, name, row):
+    c, start = seam_hold_frames(
+        seed, name, f"64 x 25 x 16, two identity frames without vertical blanking at P = 256, m_axis_out_tready "
+        f"low for {SEAM_HOLD_LINES} line periods from the first pixel of frame A's row {row}: every word "
+        "bit-exact, no input beat refused, and every row after the release within the bound on late rows.", row)
     info = c.build(outdir)
     add_config(outdir, out_hold_start=start, out_hold_cycles=SEAM_HOLD_LINES * c.line_period, check_pace=1,
                check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0, check_pace_step=0,
@@ -2824,17 +2829,12 @@ def stop_streams(outdir, c, cycle):
 
 @case("seam_hold_odd_reset")
 def seam_hold_odd_reset(seed, outdir):
-    c = Case("seam_hold_odd_reset", f"64 x 25 x 16, two identity frames A and B without vertical blanking at "
-             f"P = 256, m_axis_out_tready low for {SEAM_HOLD_LINES} line periods from the first pixel of A's row 7, "
-             f"a reset of {SEAM_RESET_LENGTH} cycles at cycle {SEAM_RESET_CYCLE} while A's last jobs hold all eight "
-             "vote slots and A's tail is unfinished, then frame C: every word of A before the reset and every word "
-             "of C bit-exact, and every counter read 0 after the reset.",
-             height=25, line_blank=128, frame_blank=0, check_lag=0, check_tready=0)
-    c.done_slack = SEAM_HOLD_LINES * c.line_period + 20000
-    today(c)
-    for k in range(2):
-        c.add_scene(random_scene(c, seed + k))
-    start = int(c.simulate().output_frames()[0].deadline[7]) - 2 * c.width
+    c, start = seam_hold_frames(
+        seed, "seam_hold_odd_reset", f"64 x 25 x 16, two identity frames A and B without vertical blanking at "
+        f"P = 256, m_axis_out_tready low for {SEAM_HOLD_LINES} line periods from the first pixel of A's row 7, "
+        f"a reset of {SEAM_RESET_LENGTH} cycles at cycle {SEAM_RESET_CYCLE} while A's last jobs hold all eight "
+        "vote slots and A's tail is unfinished, then frame C: every word of A before the reset and every word "
+        "of C bit-exact, and every counter read 0 after the reset.", 7)
     c.idle(SEAM_RESET_PAUSE)
     c.wait_until(c.frame_start(2) - 1000)
     c.reset(SEAM_RESET_LENGTH)
