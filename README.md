@@ -130,8 +130,8 @@ two-core run below), passed in 22 minutes: 15 s of lint, 811 s of `make test
 COVERAGE=1` (408 tests passed, 0 failed, and the 2 known issues that it runs
 failed as listed; 4,397 s of user and system time in builds and tests), 5 s of
 `make coverage`, 23 s of `make quality-model`, 2 s of `make elab`, 253 s of
-`make formal` and 190 s of `make mutants`. Only the documents changed after
-that run.
+`make formal` and 190 s of `make mutants`. After that run only the documents
+changed, and the case generator, which writes the same cases byte for byte.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), while the other
 six ran other work, passed in 51 minutes on a tree that differs from this one
