@@ -479,10 +479,11 @@ Deadlines
 
 The deadline of row y, the cycle in which its last pixel is to leave, is::
 
-    deadline(y) = max(target(y), leave(y-1) + W, K(y))
+    deadline(y) = max(min(max(target(y), K(y)), N(y)), leave(y-1) + W)
     K(y) = min(leave(y-1) - Ev(y-1) + Ev(y) - 64, U16(y))
                                                      where y > 0 and the reach advances by one at y
     K(y) = minus infinity                            otherwise
+    N(y) = S(p) + 4W                                 p the pair that makes rectified row y + 16
 
 ``leave(y-1)`` is the cycle in which the last pixel of the row before it left,
 the last row of the previous frame for y = 0, and minus infinity for the first
@@ -498,6 +499,21 @@ reach advances by one. U16 bounds that hold so that the rows after row y,
 spaced at least as U spaces them, can still meet 16P - 64. A bound of ``Ev(y) + 16P`` alone would keep row y itself within the
 limit but not the group of rows that share source row H - 1 behind it.
 Where U16 is the smaller term the lag falls faster than 64 cycles a row.
+
+N makes room in refinement. A row whose words are ready before its deadline
+waits in refinement's record ring of 16 rows and then in the four-row output
+buffer, and rectified row y + 20 can enter the ring only once row y has left.
+N(y) sends row y early enough that the pair of row y + 20 finds room even when
+it starts on its bound S (see Late rows), so rows that wait for their
+deadlines never hold a pair past S(p). For y + 16 > H - 1 the pair is the one
+that makes row y + 16 - H of the next frame, and N(y) has no bound while that
+frame has not begun. N decides a deadline only where the pairs run back to
+back while the rows they make wait, in a group of many rows on few source
+rows, or where the next frame's pairs follow the last rows of a frame closely.
+With the identity map N(y) lies at least ``7P + 4W - PACE_CONST`` after the
+target. Rows that leave on N leave 2W apart on average, as the pairs make
+them, and their lag then varies by more than 64 cycles, which the Map envelope
+promises only for maps without such groups.
 
 For example, take r(y) = y + 6 down to row 1182, rows 1183 to 1185 on reach
 1189 and r(y) = y + 4 from row 1185 on, so r(H - 1) = H + 3. The map is inside
