@@ -483,7 +483,8 @@ The deadline of row y, the cycle in which its last pixel is to leave, is::
     K(y) = min(leave(y-1) - Ev(y-1) + Ev(y) - 64, U16(y))
                                                      where y > 0 and the reach advances by one at y
     K(y) = minus infinity                            otherwise
-    N(y) = S(p) + 4W                                 p the pair that makes rectified row y + 16
+    N(y) = max(S(p - 2) + 4W, A(p) - W)              p the pair that makes rectified row y + 20
+    A(p) = max(E(s - 2), E(0) + 4Wp) + 4W - 4        s the newest source row of pair p
 
 ``leave(y-1)`` is the cycle in which the last pixel of the row before it left,
 the last row of the previous frame for y = 0, and minus infinity for the first
@@ -500,21 +501,6 @@ spaced at least as U spaces them, can still meet 16P - 64. A bound of ``Ev(y) + 
 limit but not the group of rows that share source row H - 1 behind it.
 Where U16 is the smaller term the lag falls faster than 64 cycles a row.
 
-N makes room in refinement. A row whose words are ready before its deadline
-waits in refinement's record ring of 16 rows and then in the four-row output
-buffer, and rectified row y + 20 can enter the ring only once row y has left.
-N(y) sends row y early enough that the pair of row y + 20 finds room even when
-it starts on its bound S (see Late rows), so rows that wait for their
-deadlines never hold a pair past S(p). For y + 16 > H - 1 the pair is the one
-that makes row y + 16 - H of the next frame, and N(y) has no bound while that
-frame has not begun. N decides a deadline only where the pairs run back to
-back while the rows they make wait, in a group of many rows on few source
-rows, or where the next frame's pairs follow the last rows of a frame closely.
-With the identity map N(y) lies at least ``7P + 4W - PACE_CONST`` after the
-target. Rows that leave on N leave 2W apart on average, as the pairs make
-them, and their lag then varies by more than 64 cycles, which the Map envelope
-promises only for maps without such groups.
-
 For example, take r(y) = y + 6 down to row 1182, rows 1183 to 1185 on reach
 1189 and r(y) = y + 4 from row 1185 on, so r(H - 1) = H + 3. The map is inside
 the envelope, but the pair of rows 1184 and 1185 waits for both of them as
@@ -528,6 +514,34 @@ at rows 1150, 1152 and 1158 of r(y) = y + 7 put that map outside the
 envelope, with the data bound of row 1158 at 65,408 cycles. Row 1158 leaves
 65,128 cycles after its source row, and row 1199 again at 63,424
 (``make pace_bottom_stalls``).
+
+N makes room in refinement. A row whose words are ready before its deadline
+waits in refinement's record ring of 16 rows and then in the four-row output
+buffer, and rectified row y + 20 can enter the ring only once row y has left.
+N(y) sends row y early enough that pair p, which makes row y + 20, finds room
+even when it starts on its bound S(p) (see Late rows), so rows that wait for
+their deadlines never hold a pair past its bound. Pairs are counted on across
+frames: for y + 20 > H - 1, p makes row y + 20 - H of the next frame, p - 2
+may lie in the frame before p, and S(p - 2) of the first frame after reset is
+minus infinity. N(y) has no bound where the frame of pair p never begins.
+
+A(p) bounds S(p) from the events of its own frame up to two source rows
+before its newest one, s = Rc(2p + 4), or the virtual row
+``max(Rc(2p) + 4, H - 1)`` where 2p + 4 > H - 1. E(0) is that frame's. A sensor
+line takes at least 2W cycles, so ``S(p) >= G(p) >= E(s - 2) + 4W``, and
+``S(p) >= S(0) + 4Wp >= E(0) + 4W(p + 1)``. The term E(s - 2) is left out where
+s < 2. The recursion of S gives ``S(p) >= S(p - 2) + 8W``. Either way ``N(y) + W <= S(p)``, so the two rows
+that wait on pair p have both left when it starts. Both terms are known before
+they can decide a deadline, which N needs because the first pixel of a row on
+N leaves at N(y) - 2(W - 1): S(p - 2) is known 2W + 2 cycles before that, once
+pair p - 2 could start, and A(p) W - 2 cycles before it.
+
+N decides a deadline only where the pairs run back to back while the rows they
+make wait, as in a group of many rows on few source rows, or where a frame's
+first pairs closely follow the last rows of the frame before. With the
+identity map N(y) lies at least ``9P + 3W - 4 - PACE_CONST`` after the
+target. Rows that leave on N leave about 2W apart, as the pairs make them, and
+their lag falls by more than 64 cycles a row.
 
 Pixel k of the row (0 to W - 1) leaves in the first cycle that is no earlier
 than ``deadline(y) - 2(W - 1 - k)`` and later than the cycle in which pixel
