@@ -15,6 +15,9 @@ PACE_MARGIN = 1344
 LINE_BLANK_MIN = 128
 # Refinement to the port, on top of a pair's 4W for the rows two apart
 PIPE_CYCLES = 16
+# The room bound of row y follows the pair of rectified row y + 16
+ROOM_ROWS = 16
+NO_BOUND = np.iinfo(np.int64).max
 
 
 def pace_const(width, num_disp):
@@ -173,18 +176,14 @@ def targets(events, reach, width, num_disp):
     return np.maximum(*schedules(events, reach, width, num_disp))
 
 
-def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=False):
-    """R(y), the cycle by which the words of each row are ready, and S of the frame's last pair.
+def pair_starts(events, reach, width, previous_start=None):
+    """S(p) of every pair of a frame, the cycle by which pair p starts at the latest.
 
-    Pair p makes rectified rows 2p and 2p + 1 and votes output rows 2p - 8 and
-    2p - 7. It starts no later than S(p) = max(G(p), S(p - 1) + 4W), with G(p)
-    the event of its newest census row, E(Rc(2p + 4)), or past the frame the
-    virtual event E(max(Rc(2p) + 4, H - 1)). Rows 0 to 4 cost the rectifier W
-    each before pair 0. The second row of a pair is ready 2W after the first,
-    and the tail jobs after the last pair q give two rows a job.
-    previous_start is S of the frame before's last pair, None after reset.
-    whole_rows is set for a map whose rows read their newest source row right
-    to left, which can't stream, so their words come W later.
+    Pair p makes rectified rows 2p and 2p + 1. S(p) = max(G(p), S(p - 1) + 4W),
+    with G(p) the event of its newest census row, E(Rc(2p + 4)), or past the
+    frame the virtual event E(max(Rc(2p) + 4, H - 1)). Rows 0 to 4 cost the
+    rectifier W each before pair 0. previous_start is S of the frame before's
+    last pair, None after reset.
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
@@ -206,6 +205,51 @@ def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=
             ready = event(max(int(rc[2 * pair]) + EDGE_ROWS, height - 1))
         start[pair] = ready if before is None else max(ready, before + 4 * width)
         before = int(start[pair])
+    return start
+
+
+def run_starts(frames, width, previous_start=None):
+    """Pair starts of consecutive frames, each frame's chain going on from the last pair before it.
+
+    frames holds (events, reach) of each frame in order.
+    """
+    starts = []
+    for events, reach in frames:
+        starts.append(pair_starts(events, reach, width, previous_start))
+        previous_start = int(starts[-1][-1])
+    return starts
+
+
+def room_bounds(starts, width, height):
+    """N(y) = S(p) + 4W, p the pair that makes rectified row y + 16.
+
+    starts holds the pair starts of this frame and of the frames that follow it
+    in the run. Past the frame's last row, rectified row y + 16 is row
+    y + 16 - H of the next frame, and rows beyond that frame fall to the one
+    after it. A row whose pair lies in no frame of the run has no bound
+    (NO_BOUND).
+    """
+    room = np.full(height, NO_BOUND, dtype=np.int64)
+    for y in range(height):
+        ahead, row = divmod(y + ROOM_ROWS, height)
+        if ahead < len(starts):
+            room[y] = int(starts[ahead][row // 2]) + 4 * width
+    return room
+
+
+def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=False):
+    """R(y), the cycle by which the words of each row are ready, and S of the frame's last pair.
+
+    Pair p votes output rows 2p - 8 and 2p - 7 and starts by S(p) (pair_starts).
+    The second row of a pair is ready 2W after the first, and the tail jobs
+    after the last pair q give two rows a job. previous_start is S of the frame
+    before's last pair, None after reset. whole_rows is set for a map whose
+    rows read their newest source row right to left, which can't stream, so
+    their words come W later.
+    """
+    height = len(events)
+    start = pair_starts(events, reach, width, previous_start)
+    pairs = len(start)
     floor = pace_floor(width, num_disp) + (width if whole_rows else 0)
     ready = np.zeros(height, dtype=np.int64)
     last = pairs - 1
@@ -230,13 +274,14 @@ def late_bound(due, leave, width, previous=(None, None)):
     return np.maximum(np.asarray(due, dtype=np.int64), two_above + 4 * width + PIPE_CYCLES)
 
 
-def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, plan=None):
-    """deadline(y) = max(target(y), leave(y - 1) + W, K(y)).
+def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, plan=None, room=None):
+    """deadline(y) = max(min(max(target(y), K(y)), N(y)), leave(y - 1) + W).
 
     leave holds the cycles the rows actually left; without it every row leaves
     on its deadline. previous_leave is the cycle the last row of the frame
     before left, None for the first frame after reset. plan holds U and Lo from
-    schedules, to be reused over calls.
+    schedules, to be reused over calls. room holds N(y) from room_bounds; None
+    leaves every row without it.
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
@@ -252,11 +297,15 @@ def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, p
     for y in range(height):
         before = previous_leave if y == 0 else int(left[y - 1])
         value = int(target[y])
-        if before is not None:
-            value = max(value, int(before) + width)
+
         # K: after a late row the lag falls by at most 64 cycles a row, down to U16
         if y > 0 and rc[y] == rc[y - 1] + 1:
             value = max(value, min(int(left[y - 1]) - int(ev[y - 1]) + int(ev[y]) - LAG_STEP,
                                    int(cap[y])))
+
+        if room is not None:
+            value = min(value, int(room[y]))
+        if before is not None:
+            value = max(value, int(before) + width)
         due[y] = value
     return due

@@ -249,6 +249,102 @@ class SmallFrameTest(unittest.TestCase):
         self.assertTrue(gsn_pace.step_promised(gsn_pace.envelope(reach, 3968, W, D)))
 
 
+class RoomTest(unittest.TestCase):
+    # W 64, D 16 as in SmallFrameTest, so L = 12P + 960 and 4W = 256.
+    WIDTH, DISP = 64, 16
+
+    def test_band_hand_worked(self):
+        # P 400, H 48, rows 0 to 24 on source row 8 and r(y) = y - 16 below. G(0) = E(8) + 4W
+        # = 4456, and pairs 0 to 15 run back to back from it, 4W apart. Row 0 is made by pair 8
+        # (rectified row 16), so N(0) = S(8) + 4W = 4456 + 8 x 256 + 256 = 6760, against a
+        # target of 8424 (row 24 on E(8) + L = 9960, the rows above it W apart). Rows 0 to 17
+        # leave in twos, N for the even row and W behind it for the odd one. Pair 17 waits for
+        # E(Rc(38)) = E(22) = 9800, so N(18) = 10056 lies past the target 9576 and the rows are
+        # back on their targets. Rows 32 on are made by rows of a next frame, which this run lacks.
+        period, height = 400, 48
+        e = 1000 + period * np.arange(height)
+        reach = np.where(np.arange(height) <= 24, 8, np.arange(height) - 16)
+        starts = gsn_pace.pair_starts(e, reach, self.WIDTH)
+        self.assertEqual(starts[:17].tolist(), [4456 + 256 * p for p in range(16)] + [9000])
+        self.assertEqual(int(starts[17]), 9800)
+        room = gsn_pace.room_bounds([starts], self.WIDTH, height)
+        self.assertEqual([int(room[y]) for y in (0, 1, 2, 16, 18)], [6760, 6760, 7016, 9256, 10056])
+        self.assertTrue((room[32:] == gsn_pace.NO_BOUND).all())
+        plain = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP)
+        self.assertEqual(plain[[0, 16, 18, 24]].tolist(), [8424, 9448, 9576, 9960])
+        due = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP, room=room)
+        self.assertEqual(due[:5].tolist(), [6760, 6824, 7016, 7080, 7272])
+        self.assertEqual(due[14:19].tolist(), [8552, 8616, 9256, 9320, 9576])
+        np.testing.assert_array_equal(due[18:], plain[18:])
+
+    def test_words_ready_uses_pair_starts(self):
+        e = 1000 + 400 * np.arange(40)
+        reach = np.arange(40)
+        starts = gsn_pace.pair_starts(e, reach, self.WIDTH, previous_start=500)
+        ready, last = gsn_pace.words_ready(e, reach, self.WIDTH, self.DISP, previous_start=500)
+        self.assertEqual(last, int(starts[-1]))
+        self.assertEqual(int(ready[0]), int(starts[4]) + gsn_pace.pace_floor(self.WIDTH, self.DISP))
+
+    def next_frame_run(self):
+        # P 256, H 32: frame A on the identity map, then frame B without vertical blanking with
+        # rows 0 to 20 on source row 0. A's last pairs wait for the virtual events E(32) and
+        # E(34), so S_A(15) = E_A(31) + 768, and B's pair 0 follows it 4W later, at E_A(31) +
+        # 1024, ahead of its own G(0) = E_B(0) + 4W = E_A(31) + 512. B's pairs then run back
+        # to back.
+        period, height = 256, 32
+        first = 1000 + period * np.arange(height)
+        second = first[-1] + period * (1 + np.arange(height))
+        band = np.where(np.arange(height) <= 20, 0, np.arange(height) - 20)
+        frames = [(first, np.arange(height)), (second, band)]
+        return first, frames, gsn_pace.run_starts(frames, self.WIDTH)
+
+    def test_next_frame(self):
+        # Row y of A from row 16 on is made by B's pair (y - 16) // 2, so N(y) = E_A(31) + 1024
+        # + 256 (y - 16) // 2 + 256. It lies below the target E_A(y) + L from row 25 on, and
+        # rows 25 to 31 leave in twos on N, row 31 at E_A(31) + 3136 against L = 4032.
+        first, frames, (own, following) = self.next_frame_run()
+        end = int(first[-1])
+        self.assertEqual((own[-2:] - end).tolist(), [256, 768])
+        self.assertEqual((following[:4] - end).tolist(), [1024, 1280, 1536, 1792])
+        room = gsn_pace.room_bounds([own, following], self.WIDTH, 32)
+        self.assertEqual((room[16:] - end).tolist(), [1280 + 256 * (k // 2) for k in range(16)])
+        self.assertEqual(int(room[15]), int(own[15]) + 256)
+        plain = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP)
+        due = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP, room=room)
+        np.testing.assert_array_equal(due[:25], plain[:25])
+        self.assertEqual((due[24:] - end).tolist(), [2240, 2304, 2560, 2624, 2816, 2880, 3072, 3136])
+        self.assertEqual(int(plain[-1] - end), 4032)
+
+    def test_no_next_frame(self):
+        # Without B in the run, A's rows from 16 on have no bound and keep the plain rule.
+        first, frames, (own, _) = self.next_frame_run()
+        room = gsn_pace.room_bounds([own], self.WIDTH, 32)
+        self.assertTrue((room[16:] == gsn_pace.NO_BOUND).all())
+        self.assertTrue((room[:16] < gsn_pace.NO_BOUND).all())
+        np.testing.assert_array_equal(gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP, room=room),
+                                      gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP))
+
+    def test_odd_height(self):
+        # H 33: rectified row 32 = H - 1 is the first row of this frame's last pair 16, whose
+        # second row lies past the frame. Row 16 takes that pair, and row 17 the next frame's
+        # pair 0, which makes its rows 0 and 1 (y + 16 - H = 0 and 1 for rows 17 and 18), and row 32
+        # its pair 7 (row 15).
+        height = 33
+        own = 1000 * np.arange(17)
+        following = 100000 + 1000 * np.arange(17)
+        room = gsn_pace.room_bounds([own, following], self.WIDTH, height)
+        self.assertEqual([int(room[y]) - 256 for y in (0, 1, 15, 16, 17, 18, 19, 32)],
+                         [8000, 8000, 15000, 16000, 100000, 100000, 101000, 107000])
+
+    def test_short_frames_reach_two_ahead(self):
+        # At H 8 rectified row y + 16 is row y of the frame after the next.
+        own, following, later = (base + 100 * np.arange(4) for base in (0, 1000, 2000))
+        room = gsn_pace.room_bounds([own, following, later], self.WIDTH, 8)
+        self.assertEqual((room - 256).tolist(), [2000, 2000, 2100, 2100, 2200, 2200, 2300, 2300])
+        room = gsn_pace.room_bounds([own, following], self.WIDTH, 8)
+        self.assertTrue((room == gsn_pace.NO_BOUND).all())
+
+
 class TargetTest(unittest.TestCase):
     def test_against_loops(self):
         rng = np.random.default_rng(5)
