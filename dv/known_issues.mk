@@ -11,6 +11,12 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 # word is exact
 KNOWN_FAILING += tb_flat_band_top_tall
 
+# Groups of 14 and 15 rows on source rows 3 and 4 at the top of two 32 x 160 frames back to back at P = 192: the
+# design has no room bound N yet, so row 0 of each frame ends 832 cycles past its deadline under N and rows 1 to 21
+# up to 96 cycles past it, and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. Every word is exact and
+# the inputs are never held
+KNOWN_FAILING += tb_band_groups_top_tall
+
 # Output held for 30 line periods from frame A's row 3 at a seam without blanking at 64 x 25: A's last pairs are
 # held with the pipeline, and after the release frame B's row 0 waits for A's remaining pairs, A's tail and B's
 # pairs 0 to 4 while A's voted rows leave W apart, so it ends 372 cycles past leave(y - 2) + 4W + 16. Every word

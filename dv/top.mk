@@ -143,6 +143,10 @@ TB_OWN_tall += seam_group_down4_up6_tall seam_group_down8_up6_tall
 # band's first rows wait in refinement for their deadlines
 TB_OWN_tall += flat_band_top_tall
 
+# Groups of 14 and 15 rows on one source row at the top of two 32 x 160 frames back to back, whose
+# first rows leave on the room bound N
+TB_OWN_tall += band_groups_top_tall
+
 # Random newest-row waits (rolled, magnified and mirrored maps, 1 to 8 cycles a pixel, one eye behind,
 # lines paused where samples read), the pace sweep (slower pixels, one eye behind, maps whose reach
 # falls at the bottom) and resets around the events of a frame, each on a few fixed seeds

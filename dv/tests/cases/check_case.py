@@ -593,7 +593,9 @@ class Checker:
     def check_deadlines(self):
         """Every row's last pixel against the deadline rule and the bounds on late rows.
 
-        No row may end before its deadline, nor after max(deadline(y), R(y) + 16),
+        The deadline takes N(y) from the pair starts of this frame and the next,
+        and the last rows of the run's last frame have none. No row may end
+        before its deadline, nor after max(deadline(y), R(y) + 16),
         R(y) being the cycle by which the pair schedule has its words ready, from
         the port events. Behind an output hold the bound is max(deadline(y),
         leave(y - 2) + 4W + 16), from the first row whose row y - 2 ended after
@@ -614,21 +616,38 @@ class Checker:
         on_deadline = self.config.get("pace_deadline_frames", 0)
         if late_grid:
             self.notes.append("late grid rows: no bound on late rows, deadlines checked as the earliest end only")
-        previous, started = (None, None), None
-        phase = "before" if hold_end > hold_start else "none"
-        for frame in sorted(self.pace):
-            entry = self.pace[frame]
+        order = sorted(self.pace)
+        for frame in order:
             if frame > 0 and frame - 1 not in self.pace:
                 raise CaseError(f"frame {frame}: the frame before it has no rows, no deadline")
+
+        # Pair starts of every frame first, since N of a frame's last rows comes from the next one
+        starts = gsn_pace.run_starts([(self.pace[frame]["events"], self.model[f"reach_{frame}"])
+                                      for frame in order], width)
+        previous = (None, None)
+        phase = "before" if hold_end > hold_start else "none"
+        for index, frame in enumerate(order):
+            entry = self.pace[frame]
             leave = entry["leave"]
             reach = self.model[f"reach_{frame}"]
+            room = gsn_pace.room_bounds(starts[index:], width, len(leave))
+            plan = gsn_pace.schedules(entry["events"], reach, width, num_disp)
             due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
-                                     previous_leave=previous[1])
+                                     previous_leave=previous[1], plan=plan, room=room)
+            plain = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
+                                       previous_leave=previous[1], plan=plan)
+            moved = np.flatnonzero(due != plain)
+            where = (f" (row {int(moved[0])})" if moved.size == 1 else
+                     f" (rows {int(moved[0])} to {int(moved[-1])})" if moved.size else "")
+            self.notes.append(f"frame {frame}: N moves {moved.size} deadline{'' if moved.size == 1 else 's'}{where}"
+                              + (f" by up to {int((plain - due).max())} cycles" if moved.size else "")
+                              + ("" if index + 1 < len(order) else ", no next frame for the last rows"))
             whole = bool(self.model[f"whole_rows_{frame}"].any()) if f"whole_rows_{frame}" in self.model else False
             if whole:
                 self.notes.append(f"frame {frame}: rows read their newest source row right to left, so R(y) "
                                   f"takes PACE_FLOOR + W")
-            ready, started = gsn_pace.words_ready(entry["events"], reach, width, num_disp, started, whole)
+            before = int(starts[index - 1][-1]) if index else None
+            ready, _ = gsn_pace.words_ready(entry["events"], reach, width, num_disp, before, whole)
             bound = np.maximum(due, ready + gsn_pace.PIPE_CYCLES)
             behind = gsn_pace.late_bound(due, leave, width, previous)
             two_above = np.concatenate(([-1 if value is None else value for value in previous], leave))
