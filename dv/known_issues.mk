@@ -12,8 +12,9 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 KNOWN_FAILING += tb_flat_band_top_tall
 
 # Groups of 14 and 15 rows on source rows 3 and 4 at the top of two 32 x 160 frames back to back at P = 192: the
-# design has no room bound N yet, so row 0 of each frame ends 832 cycles past its deadline under N and rows 1 to 21
-# up to 96 cycles past it, and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. Every word is exact and
+# design has no room bound N yet, so in each frame row 0 ends 832 cycles past its deadline under N and rows 1 and 15
+# 96 cycles past it. As in tb_flat_band_top_tall the pairs then fall behind, rows 20 to 34 end up to 63 cycles past
+# max(deadline(y), R(y) + 16) and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. Every word is exact and
 # the inputs are never held
 KNOWN_FAILING += tb_band_groups_top_tall
 
