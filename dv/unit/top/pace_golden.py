@@ -23,6 +23,8 @@ REFINE_LATENCY = 100    # a pixel's entry into gsn_refine to its vote
 TAIL_CYCLES = 2         # cycles a column of a tail job, where gsn_refine takes one
 TAIL_ROWS = 8           # output rows voted by tail jobs, two a job
 LATE_SLACK = 8          # pacer latency from a word's arrival to its beat
+ROOM_ROWS = 16          # N(y) follows the pair of rectified row y + 16
+EDGE_ROWS = 4
 
 
 def reach_of(kind, row):
@@ -241,6 +243,52 @@ def targets(frame, width, disp):
     return result, caps, lag, reach, floor
 
 
+def pair_bounds(frames, width):
+    """S(p) of every pair of every frame, the latest start the specification
+    gives it from the port events, chained across frames from reset: the
+    event of the pair's newest census row, virtual past the frame, and 4W
+    after the pair before it. Rows 0 to 4 cost the rectifier W each before
+    pair 0."""
+    result = []
+    before = None
+    for frame in frames:
+        events = frame["events"]
+        height = len(events)
+        period = line_period(events)
+        reach = [clamp(r, height) for r in frame["reaches"]]
+
+        def event(row):
+            if row <= height - 1:
+                return events[row]
+            return events[height - 1] + (row - height + 1) * period
+
+        starts = []
+        for pair in range((height + 1) // 2):
+            if pair == 0:
+                ready = max(event(reach[k]) + (EDGE_ROWS - k) * width
+                            for k in range(min(EDGE_ROWS, height - 1) + 1))
+            elif 2 * pair + EDGE_ROWS <= height - 1:
+                ready = event(reach[2 * pair + EDGE_ROWS])
+            else:
+                ready = event(max(reach[2 * pair] + EDGE_ROWS, height - 1))
+            if before is not None:
+                ready = max(ready, before + 4 * width)
+            starts.append(ready)
+            before = ready
+        result.append(starts)
+    return result
+
+
+def room_bound(bounds, index, row, width, height):
+    """N(y) = S(p) + 4W for row y of frame index, p the pair of rectified row
+    y + 16, counted on into the frames after it. None where that frame is not
+    in the run."""
+    ahead, rectified = divmod(row + ROOM_ROWS, height)
+    if index + ahead >= len(bounds):
+        return None
+    return bounds[index + ahead][rectified // 2] + 4 * width
+
+
 def envelope(frame, width, disp, caps, floors, lag):
     """Whether a frame's map lies inside the envelope of the specification,
     and whether the 64-cycle promise is made for it."""
@@ -329,7 +377,9 @@ def check(args):
     worst_late = 0
     tightest = None
     summary = []
+    bounds = pair_bounds(frames, width)
     for index, frame in enumerate(frames):
+        roomed = []
         target, caps, lag_target, reach, floors = targets(frame, width, disp)
         limit = 16 * frame["period"]
         frame_lags = []
@@ -343,12 +393,15 @@ def check(args):
                 break
             leave = leaves[index, y]
             deadline = target[y]
+            if y > 0 and reach[y] == reach[y - 1] + 1:
+                late = min(previous_leave - events[reach[y - 1]] + events[reach[y]] - LAG_STEP, caps[y])
+                deadline = max(deadline, late)
+            room = room_bound(bounds, index, y, width, height)
+            if room is not None and room < deadline:
+                deadline = room
+                roomed.append(y)
             if previous_leave is not None:
                 deadline = max(deadline, previous_leave + width)
-                if y > 0 and reach[y] == reach[y - 1] + 1:
-                    late = min(previous_leave - events[reach[y - 1]] + events[reach[y]] - LAG_STEP,
-                               caps[y])
-                    deadline = max(deadline, late)
             first_word, step = rows[index * height + y][2:4]
             data_end = first_word + step * (width - 1) + LATE_SLACK
             lag = leave - frame["events"][reach[y]]
@@ -389,7 +442,9 @@ def check(args):
                      if reach[y] == reach[y - 1] + 1]
             summary.append(f"frame {index}: P {frame['period']}, L {lag_target}, lag "
                            f"{min(frame_lags)} to {max(frame_lags)}, limit {limit}, largest change "
-                           f"{max(steps, default=0)} where the reach advances by one")
+                           f"{max(steps, default=0)} where the reach advances by one, N below the "
+                           f"target or K on {len(roomed)} rows" +
+                           (f" ({roomed[0]} to {roomed[-1]})" if roomed else ""))
     for line in summary:
         print("pace_golden: " + line)
     print(f"pace_golden: {late_rows} rows with late data, worst by {worst_late} cycles")
