@@ -15,8 +15,8 @@ PACE_MARGIN = 1344
 LINE_BLANK_MIN = 128
 # Refinement to the port, on top of a pair's 4W for the rows two apart
 PIPE_CYCLES = 16
-# The room bound of row y follows the pair of rectified row y + 16
-ROOM_ROWS = 16
+# The room bound of row y follows the pair of rectified row y + 20
+ROOM_ROWS = 20
 NO_BOUND = np.iinfo(np.int64).max
 
 
@@ -220,20 +220,64 @@ def run_starts(frames, width, previous_start=None):
     return starts
 
 
-def room_bounds(starts, width, height):
-    """N(y) = S(p) + 4W, p the pair that makes rectified row y + 16.
+def newest_source(reach, pair):
+    """s of pair p, Rc(2p + 4), or past the frame the virtual row max(Rc(2p) + 4, H - 1)."""
+    height = len(reach)
+    rc = clamped_reach(reach, height)
+    if 2 * pair + EDGE_ROWS <= height - 1:
+        return int(rc[2 * pair + EDGE_ROWS])
+    return max(int(rc[2 * pair]) + EDGE_ROWS, height - 1)
 
-    starts holds the pair starts of this frame and of the frames that follow it
-    in the run. Past the frame's last row, rectified row y + 16 is row
-    y + 16 - H of the next frame, and rows beyond that frame fall to the one
-    after it. A row whose pair lies in no frame of the run has no bound
-    (NO_BOUND).
+
+def start_floors(events, reach, width):
+    """A(p) = max(E(s - 2), E(0) + 4Wp) + 4W - 4 of every pair of a frame, from its own events.
+
+    The E(s - 2) term is left out where s < 2, and s - 2 past H - 1 takes the
+    virtual event E(H - 1) + (s - H + 1) P.
     """
+    events = np.asarray(events, dtype=np.int64)
+    height = len(events)
+    period = line_period(events)
+    bound = np.zeros(-(-height // 2), dtype=np.int64)
+    for pair in range(len(bound)):
+        value = int(events[0]) + 4 * width * pair
+        row = newest_source(reach, pair) - 2
+        if row >= 0:
+            value = max(value, int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period)
+        bound[pair] = value + 4 * width - 4
+    return bound
+
+
+def room_bounds(frames, starts, index, width):
+    """N(y) = max(S(p - 2) + 4W, A(p) - W) of every row of frame index, p the pair of rectified row y + 20.
+
+    frames holds (events, reach) of every frame of the run from reset and
+    starts their pair starts (run_starts). Past the frame's last row, rectified
+    row y + 20 lies in the next frame, or for short frames in one after it, and
+    pair p - 2 may lie in the frame before p. S(p - 2) before the run's first
+    pair is minus infinity. A row whose pair lies in no frame of the run has no
+    bound (NO_BOUND).
+    """
+    offsets = np.cumsum([0] + [len(chain) for chain in starts])
+    flat = np.concatenate([np.asarray(chain, dtype=np.int64) for chain in starts])
+    floors_by_frame = {}
+    height = len(frames[index][0])
     room = np.full(height, NO_BOUND, dtype=np.int64)
     for y in range(height):
-        ahead, row = divmod(y + ROOM_ROWS, height)
-        if ahead < len(starts):
-            room[y] = int(starts[ahead][row // 2]) + 4 * width
+        frame, row = index, y + ROOM_ROWS
+        while frame < len(frames) and row > len(frames[frame][0]) - 1:
+            row -= len(frames[frame][0])
+            frame += 1
+        if frame >= len(frames):
+            continue
+        if frame not in floors_by_frame:
+            floors_by_frame[frame] = start_floors(*frames[frame], width)
+        pair = row // 2
+        value = int(floors_by_frame[frame][pair]) - width
+        earlier = int(offsets[frame]) + pair - 2
+        if earlier >= 0:
+            value = max(value, int(flat[earlier]) + 4 * width)
+        room[y] = value
     return room
 
 

@@ -250,32 +250,35 @@ class SmallFrameTest(unittest.TestCase):
 
 
 class RoomTest(unittest.TestCase):
-    # W 64, D 16 as in SmallFrameTest, so L = 12P + 960 and 4W = 256.
+    # W 64, D 16 as in SmallFrameTest, so L = 12P + 960, 4W = 256 and A(p) - W = max(...) + 188.
     WIDTH, DISP = 64, 16
 
     def test_band_hand_worked(self):
         # P 400, H 48, rows 0 to 24 on source row 8 and r(y) = y - 16 below. G(0) = E(8) + 4W
-        # = 4456, and pairs 0 to 15 run back to back from it, 4W apart. Row 0 is made by pair 8
-        # (rectified row 16), so N(0) = S(8) + 4W = 4456 + 8 x 256 + 256 = 6760, against a
-        # target of 8424 (row 24 on E(8) + L = 9960, the rows above it W apart). Rows 0 to 17
-        # leave in twos, N for the even row and W behind it for the odd one. Pair 17 waits for
-        # E(Rc(38)) = E(22) = 9800, so N(18) = 10056 lies past the target 9576 and the rows are
-        # back on their targets. Rows 32 on are made by rows of a next frame, which this run lacks.
+        # = 4456, and pairs 0 to 15 run back to back from it, 4W apart. Row 0 takes pair 10
+        # (rectified row 20): S(8) + 4W = 6504 + 256 = 6760, and A(10) has s = Rc(24) = 8, so
+        # max(E(6), E(0) + 40W) + 252 = 3560 + 252 = 3812, and N(0) = 6760 against a target of
+        # 8424 (row 24 on E(8) + L = 9960, the rows above it W apart). Row 12 takes pair 16,
+        # s = Rc(36) = 20, and A(16) - W = E(18) + 188 = 8388 lies past S(14) + 4W = 8296.
+        # Row 16 takes pair 18, A(18) - W = E(22) + 188 = 9988, past its target 9448, so rows
+        # 0 to 15 leave in twos, on N for the even row and W behind it for the odd one. Rows 28
+        # on are made by rows of a next frame, which this run lacks.
         period, height = 400, 48
         e = 1000 + period * np.arange(height)
         reach = np.where(np.arange(height) <= 24, 8, np.arange(height) - 16)
         starts = gsn_pace.pair_starts(e, reach, self.WIDTH)
         self.assertEqual(starts[:17].tolist(), [4456 + 256 * p for p in range(16)] + [9000])
-        self.assertEqual(int(starts[17]), 9800)
-        room = gsn_pace.room_bounds([starts], self.WIDTH, height)
-        self.assertEqual([int(room[y]) for y in (0, 1, 2, 16, 18)], [6760, 6760, 7016, 9256, 10056])
-        self.assertTrue((room[32:] == gsn_pace.NO_BOUND).all())
+        floors = gsn_pace.start_floors(e, reach, self.WIDTH)
+        self.assertEqual(floors[[10, 16, 18]].tolist(), [3812, 8452, 10052])
+        room = gsn_pace.room_bounds([(e, reach)], [starts], 0, self.WIDTH)
+        self.assertEqual([int(room[y]) for y in (0, 1, 2, 12, 14, 16)], [6760, 6760, 7016, 8388, 9188, 9988])
+        self.assertTrue((room[28:] == gsn_pace.NO_BOUND).all())
         plain = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP)
-        self.assertEqual(plain[[0, 16, 18, 24]].tolist(), [8424, 9448, 9576, 9960])
+        self.assertEqual(plain[[0, 12, 16, 24]].tolist(), [8424, 9192, 9448, 9960])
         due = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP, room=room)
         self.assertEqual(due[:5].tolist(), [6760, 6824, 7016, 7080, 7272])
-        self.assertEqual(due[14:19].tolist(), [8552, 8616, 9256, 9320, 9576])
-        np.testing.assert_array_equal(due[18:], plain[18:])
+        self.assertEqual(due[12:17].tolist(), [8388, 8452, 9188, 9252, 9448])
+        np.testing.assert_array_equal(due[16:], plain[16:])
 
     def test_words_ready_uses_pair_starts(self):
         e = 1000 + 400 * np.arange(40)
@@ -285,13 +288,24 @@ class RoomTest(unittest.TestCase):
         self.assertEqual(last, int(starts[-1]))
         self.assertEqual(int(ready[0]), int(starts[4]) + gsn_pace.pace_floor(self.WIDTH, self.DISP))
 
-    def next_frame_run(self):
-        # P 256, H 32: frame A on the identity map, then frame B without vertical blanking with
-        # rows 0 to 20 on source row 0. A's last pairs wait for the virtual events E(32) and
-        # E(34), so S_A(15) = E_A(31) + 768, and B's pair 0 follows it 4W later, at E_A(31) +
-        # 1024, ahead of its own G(0) = E_B(0) + 4W = E_A(31) + 512. B's pairs then run back
-        # to back.
-        period, height = 256, 32
+    def test_identity_far_from_target(self):
+        # On the identity map A(p) - W = E(y + 21 or y + 22) + 3W - 4, at least
+        # 9P + 3W - 4 - PACE_CONST past the target, so N never binds.
+        period, height = 256, 64
+        e = 1000 + period * np.arange(height)
+        frames = [(e, np.arange(height))] * 2
+        starts = gsn_pace.run_starts(frames, self.WIDTH)
+        room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
+        plain = gsn_pace.deadlines(e, np.arange(height), self.WIDTH, self.DISP)
+        gap = 9 * period + 3 * self.WIDTH - 4 - gsn_pace.pace_const(self.WIDTH, self.DISP)
+        self.assertGreaterEqual(int((room[:44] - plain[:44]).min()), gap)
+
+    def next_frame_run(self, height=32):
+        # P 256: frame A on the identity map, then frame B without vertical blanking with rows 0
+        # to 20 on source row 0. A's last pairs wait for the virtual events past its last row, and
+        # B's pair 0 follows A's last one 4W later, ahead of its own G(0) = E_B(0) + 4W. B's
+        # pairs then run back to back.
+        period = 256
         first = 1000 + period * np.arange(height)
         second = first[-1] + period * (1 + np.arange(height))
         band = np.where(np.arange(height) <= 20, 0, np.arange(height) - 20)
@@ -299,16 +313,21 @@ class RoomTest(unittest.TestCase):
         return first, frames, gsn_pace.run_starts(frames, self.WIDTH)
 
     def test_next_frame(self):
-        # Row y of A from row 16 on is made by B's pair (y - 16) // 2, so N(y) = E_A(31) + 1024
-        # + 256 (y - 16) // 2 + 256. It lies below the target E_A(y) + L from row 25 on, and
-        # rows 25 to 31 leave in twos on N, row 31 at E_A(31) + 3136 against L = 4032.
+        # H 32. S_A(14) = E_A(32) = E_A(31) + 256, S_A(15) = E_A(34) = E_A(31) + 768 and
+        # S_B(0) = S_A(15) + 4W. Row 12 takes B's pair 0, whose pair p - 2 is A's pair 14, so
+        # S_A(14) + 4W = E_A(31) + 512, past A_B(0) - W = E_B(0) + 188. Row 14 takes B's pair 1
+        # and S_A(15) + 4W, and row y from 16 on B's pair (y - 12) // 2 and S_B((y - 16) // 2)
+        # + 4W. From row 25 on N lies below the target E_A(y) + L, and rows 25 to 31 leave in
+        # twos on N, row 31 at E_A(31) + 3136 against L = 4032.
         first, frames, (own, following) = self.next_frame_run()
         end = int(first[-1])
         self.assertEqual((own[-2:] - end).tolist(), [256, 768])
         self.assertEqual((following[:4] - end).tolist(), [1024, 1280, 1536, 1792])
-        room = gsn_pace.room_bounds([own, following], self.WIDTH, 32)
+        room = gsn_pace.room_bounds(frames, [own, following], 0, self.WIDTH)
+        self.assertEqual((room[12:16] - end).tolist(), [512, 512, 1024, 1024])
         self.assertEqual((room[16:] - end).tolist(), [1280 + 256 * (k // 2) for k in range(16)])
-        self.assertEqual(int(room[15]), int(own[15]) + 256)
+        # Row 10 takes A's own last pair, s = 34 virtual: A(15) - W = E_A(32) + 188
+        self.assertEqual(int(room[10] - end), 444)
         plain = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP)
         due = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP, room=room)
         np.testing.assert_array_equal(due[:25], plain[:25])
@@ -316,32 +335,46 @@ class RoomTest(unittest.TestCase):
         self.assertEqual(int(plain[-1] - end), 4032)
 
     def test_no_next_frame(self):
-        # Without B in the run, A's rows from 16 on have no bound and keep the plain rule.
+        # Without B in the run, A's rows from 12 on have no bound and keep the plain rule.
         first, frames, (own, _) = self.next_frame_run()
-        room = gsn_pace.room_bounds([own], self.WIDTH, 32)
-        self.assertTrue((room[16:] == gsn_pace.NO_BOUND).all())
-        self.assertTrue((room[:16] < gsn_pace.NO_BOUND).all())
+        room = gsn_pace.room_bounds(frames[:1], [own], 0, self.WIDTH)
+        self.assertTrue((room[12:] == gsn_pace.NO_BOUND).all())
+        self.assertTrue((room[:12] < gsn_pace.NO_BOUND).all())
         np.testing.assert_array_equal(gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP, room=room),
                                       gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP))
 
     def test_odd_height(self):
-        # H 33: rectified row 32 = H - 1 is the first row of this frame's last pair 16, whose
-        # second row lies past the frame. Row 16 takes that pair, and row 17 the next frame's
-        # pair 0, which makes its rows 0 and 1 (y + 16 - H = 0 and 1 for rows 17 and 18), and row 32
-        # its pair 7 (row 15).
-        height = 33
-        own = 1000 * np.arange(17)
-        following = 100000 + 1000 * np.arange(17)
-        room = gsn_pace.room_bounds([own, following], self.WIDTH, height)
-        self.assertEqual([int(room[y]) - 256 for y in (0, 1, 15, 16, 17, 18, 19, 32)],
-                         [8000, 8000, 15000, 16000, 100000, 100000, 101000, 107000])
+        # H 33: rectified row 32 = H - 1 is the first row of A's last pair 16, whose second row
+        # lies past the frame. S_A(14) = E_A(32), S_A(15) = E_A(32) + 512, S_A(16) = E_A(32) +
+        # 1024 and S_B(0) = E_A(32) + 1280. Row 12 takes A's pair 16 with s = 36 virtual, so
+        # A(16) - W = E_A(34) + 188 = E_A(32) + 700, past S_A(14) + 4W. Row 13 takes B's pair 0,
+        # made of B's rows 0 and 1 (y + 20 - H = 0 and 1 for rows 13 and 14), whose pair p - 2
+        # is A's pair 15 of 17, so N = E_A(32) + 768. Rows 15 and 16 take B's pair 1 and
+        # S_A(16) + 4W, and row 32 B's pair 9 and S_B(7) + 4W.
+        first, frames, (own, following) = self.next_frame_run(33)
+        end = int(first[-1])
+        self.assertEqual(len(own), 17)
+        self.assertEqual((own[14:] - end).tolist(), [0, 512, 1024])
+        self.assertEqual(int(following[0] - end), 1280)
+        room = gsn_pace.room_bounds(frames, [own, following], 0, self.WIDTH)
+        self.assertEqual([int(room[y]) - end for y in (11, 12, 13, 14, 15, 16, 32)],
+                         [188, 700, 768, 768, 1280, 1280, 3328])
 
     def test_short_frames_reach_two_ahead(self):
-        # At H 8 rectified row y + 16 is row y of the frame after the next.
-        own, following, later = (base + 100 * np.arange(4) for base in (0, 1000, 2000))
-        room = gsn_pace.room_bounds([own, following, later], self.WIDTH, 8)
-        self.assertEqual((room - 256).tolist(), [2000, 2000, 2100, 2100, 2200, 2200, 2300, 2300])
-        room = gsn_pace.room_bounds([own, following], self.WIDTH, 8)
+        # At H 8 rectified row y + 20 of row y lies two frames on for rows 0 to 3 and three for
+        # rows 4 to 7. Row 0 takes pair 2 of frame 2, s = max(Rc(4) + 4, 7) = 8 virtual, so
+        # A(2) - W = E_2(6) + 188 = 8388, past S_2(0) + 4W = 8056. Row 4 takes pair 0 of frame 3,
+        # whose pair p - 2 is pair 2 of frame 2, and A(0) - W = E_3(2) + 188 = 10588 against
+        # S_2(2) + 4W = 8856.
+        frames = [(3000 * k + 1000 + 200 * np.arange(8), np.arange(8)) for k in range(4)]
+        starts = gsn_pace.run_starts(frames, self.WIDTH)
+        self.assertEqual(starts[2].tolist(), [7800, 8200, 8600, 9000])
+        room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
+        self.assertEqual(room.tolist(), [8388, 8388, 8788, 8788, 10588, 10588, 10988, 10988])
+        room = gsn_pace.room_bounds(frames[:3], starts[:3], 0, self.WIDTH)
+        self.assertEqual(room[:4].tolist(), [8388, 8388, 8788, 8788])
+        self.assertTrue((room[4:] == gsn_pace.NO_BOUND).all())
+        room = gsn_pace.room_bounds(frames[:2], starts[:2], 0, self.WIDTH)
         self.assertTrue((room == gsn_pace.NO_BOUND).all())
 
 
