@@ -593,8 +593,8 @@ class Checker:
     def check_deadlines(self):
         """Every row's last pixel against the deadline rule and the bounds on late rows.
 
-        The deadline takes N(y) from the pair starts of this frame and the next,
-        and the last rows of the run's last frame have none. No row may end
+        The deadline takes N(y) from the pair starts and events of the run's
+        frames, and the last rows of the run's last frame have none. No row may end
         before its deadline, nor after max(deadline(y), R(y) + 16),
         R(y) being the cycle by which the pair schedule has its words ready, from
         the port events. Behind an output hold the bound is max(deadline(y),
@@ -622,15 +622,15 @@ class Checker:
                 raise CaseError(f"frame {frame}: the frame before it has no rows, no deadline")
 
         # Pair starts of every frame first, since N of a frame's last rows comes from the next one
-        starts = gsn_pace.run_starts([(self.pace[frame]["events"], self.model[f"reach_{frame}"])
-                                      for frame in order], width)
+        frames = [(self.pace[frame]["events"], self.model[f"reach_{frame}"]) for frame in order]
+        starts = gsn_pace.run_starts(frames, width)
         previous = (None, None)
         phase = "before" if hold_end > hold_start else "none"
         for index, frame in enumerate(order):
             entry = self.pace[frame]
             leave = entry["leave"]
             reach = self.model[f"reach_{frame}"]
-            room = gsn_pace.room_bounds(starts[index:], width, len(leave))
+            room = gsn_pace.room_bounds(frames, starts, index, width)
             plan = gsn_pace.schedules(entry["events"], reach, width, num_disp)
             due = gsn_pace.deadlines(entry["events"], reach, width, num_disp, leave=leave,
                                      previous_leave=previous[1], plan=plan, room=room)

@@ -23,7 +23,7 @@ REFINE_LATENCY = 100    # a pixel's entry into gsn_refine to its vote
 TAIL_CYCLES = 2         # cycles a column of a tail job, where gsn_refine takes one
 TAIL_ROWS = 8           # output rows voted by tail jobs, two a job
 LATE_SLACK = 8          # pacer latency from a word's arrival to its beat
-ROOM_ROWS = 16          # N(y) follows the pair of rectified row y + 16
+ROOM_ROWS = 20          # N(y) follows the pair of rectified row y + 20
 EDGE_ROWS = 4
 
 
@@ -279,14 +279,41 @@ def pair_bounds(frames, width):
     return result
 
 
-def room_bound(bounds, index, row, width, height):
-    """N(y) = S(p) + 4W for row y of frame index, p the pair of rectified row
-    y + 16, counted on into the frames after it. None where that frame is not
-    in the run."""
-    ahead, rectified = divmod(row + ROOM_ROWS, height)
-    if index + ahead >= len(bounds):
+def room_bound(frames, bounds, index, row, width):
+    """N(y) = max(S(p - 2) + 4W, A(p) - W) for row y of frame index, p the
+    pair of rectified row y + 20, counted on into the frames after it, and
+    p - 2 back into the frame before it. A(p) = max(E(s - 2), E(0) + 4Wp) +
+    4W - 4 from the events of p's own frame, s being its newest source row.
+    None where the frame of p is not in the run."""
+    rectified = row + ROOM_ROWS
+    while index < len(frames) and rectified >= len(frames[index]["events"]):
+        rectified -= len(frames[index]["events"])
+        index += 1
+    if index >= len(frames):
         return None
-    return bounds[index + ahead][rectified // 2] + 4 * width
+    events = frames[index]["events"]
+    height = len(events)
+    reach = [clamp(r, height) for r in frames[index]["reaches"]]
+    pair = rectified // 2
+    if 2 * pair + EDGE_ROWS <= height - 1:
+        source = reach[2 * pair + EDGE_ROWS]
+    else:
+        source = max(reach[2 * pair] + EDGE_ROWS, height - 1)
+    floor = events[0] + 4 * width * pair
+    if source >= 2:
+        before = source - 2
+        floor = max(floor, events[before] if before <= height - 1 else
+                    events[height - 1] + (before - height + 1) * line_period(events))
+    room = floor + 4 * width - 4 - width
+
+    # S(p - 2), back across the frames before p's
+    earlier, frame = pair - 2, index
+    while earlier < 0 and frame > 0:
+        frame -= 1
+        earlier += len(bounds[frame])
+    if earlier >= 0:
+        room = max(room, bounds[frame][earlier] + 4 * width)
+    return room
 
 
 def envelope(frame, width, disp, caps, floors, lag):
@@ -396,7 +423,7 @@ def check(args):
             if y > 0 and reach[y] == reach[y - 1] + 1:
                 late = min(previous_leave - events[reach[y - 1]] + events[reach[y]] - LAG_STEP, caps[y])
                 deadline = max(deadline, late)
-            room = room_bound(bounds, index, y, width, height)
+            room = room_bound(frames, bounds, index, y, width)
             if room is not None and room < deadline:
                 deadline = room
                 roomed.append(y)
