@@ -7,8 +7,8 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 
 # A flat band at 32 x 160, rows 0 to 32 on source row 8 at P = 192 with tready high: the band's first rows wait in
 # refinement for their deadlines, 17 rows fill it and it holds the pipeline for 485 cycles, so the band's pairs fall
-# behind the pair schedule and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16). Every
-# word is exact
+# behind the pair schedule and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16). The
+# design has no room bound N yet, so row 0 also ends 736 cycles past its deadline under N. Every word is exact
 KNOWN_FAILING += tb_flat_band_top_tall
 
 # Groups of 14 and 15 rows on source rows 3 and 4 at the top of two 32 x 160 frames back to back at P = 192: the

@@ -237,7 +237,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 117 rows over 16P (rows 300 to 416), and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. In `tb_out_hold_shift_down_future` rows 418 and 420 end 339 and 83 cycles past their bound, where the bound after the hold hands over to R(y) + 16 while the even rows still come 4W apart (design review V7, a known issue) |
 | A full record ring with the output ready | Target missed | With a flat band at 32 x 160 (rows 0 to 32 on source row 8, then v = y - 24, P = 192, `m_axis_out_tready` high), the band's first rows wait in refinement for their deadlines, 17 rows fill its record ring, and it holds the pipeline for 485 cycles, as the specification allows with the output ready. The pairs then fall behind the pair schedule of the late-row bound, which counts no hold, and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16) (design review T4). Words stay exact. A larger ring or a bound that counts a full ring would mend it. Test `tb_flat_band_top_tall` |
-| Room bound N in the design | Target missed | The specification now bounds each deadline by N(y) = S(p) + 4W, p the pair that makes rectified row y + 16, so that rows waiting for their deadlines leave refinement room. The model and the case checker follow it, the design does not yet. With groups of 14 and 15 rows on source rows 3 and 4 at the top of two 32 x 160 frames back to back (P = 192, `m_axis_out_tready` high), row 0 of each frame ends 832 cycles past its deadline under N and rows 1 and 15 96 cycles past it, rows 20 to 34 end up to 63 cycles past max(deadline(y), R(y) + 16) and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. Words stay exact. Test `tb_band_groups_top_tall` |
+| Room bound N in the design | Target missed | The specification now bounds each deadline by N(y) = max(S(p - 2) + 4W, A(p) - W), p the pair that makes rectified row y + 20 and A(p) a bound on its start from its own frame's events, so that rows waiting for their deadlines leave refinement room. The model and the case checker follow it, the design does not yet. With groups of 14 and 15 rows on source rows 3 and 4 at the top of two 32 x 160 frames back to back (P = 192, `m_axis_out_tready` high), row 0 of each frame ends 832 cycles past its deadline under N and rows 1 and 15 96 cycles past it, rows 20 to 34 end up to 63 cycles past max(deadline(y), R(y) + 16) and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. At seams without vertical blanking whose later frame starts with rows on source row 0, the earlier frame's last rows end up to 192 cycles past their deadlines under N (rows 13 to 19 of `tb_seam_group_down4_up4_small`, 147 to 155 of `tb_seam_group_down4_up6_tall`, 139 to 151 of `tb_seam_group_down8_up6_tall`). In `tb_flat_band_top_tall` row 0 ends 736 cycles past its deadline under N. Words stay exact. Tests `tb_band_groups_top_tall`, the three seam cases |
 | Output hold across a seam | Target missed | Two identity frames of 25 rows at 64 x 25 without blanking, the output held for 30 line periods from frame A's row 3: frame B's row 0 ends 372 cycles past the specification's bound after an output hold, leave(y - 2) + 4W + 16 (design review T5). That bound takes two rows every 4W, but B's pairs 0 to 3 vote nothing, so B's row 0 waits for A's held pairs, A's tail and B's pairs 0 to 4. With the hold from row 7 the same seam passes (`tb_seam_hold_odd_row7`). Words stay exact. Test `tb_seam_hold_odd_row3` |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
