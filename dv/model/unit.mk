@@ -19,7 +19,7 @@ model-selftest:
 
 model-cases: export PYTHONDONTWRITEBYTECODE = 1
 model-cases:
-	python3 $(GSN_MODEL_DIR)/../cases/cases.py $(GSN_MODEL_BUILD)/cases
+	python3 $(GSN_MODEL_DIR)/../tests/cases/cases.py $(GSN_MODEL_BUILD)/cases
 
 model-envelope: export PYTHONDONTWRITEBYTECODE = 1
 model-envelope:
