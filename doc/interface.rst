@@ -602,17 +602,25 @@ waits for its words leaves as they come, so every row ends by::
 The 16 cycles cover the path from refinement to the port. The bound holds
 with ``m_axis_out_tready`` high, in every frame whose grid rows arrive in
 time, including frames outside the envelope below. An output hold freezes the
-pairs while it lasts, so R does not bound the rows behind it. For them the
-pipeline's own rate gives the bound instead, two rows every 4W::
+pairs while it lasts, so R does not bound the rows behind it. After the hold
+the pairs run back to back, two rows every 4W, and a pair that waits for its
+newest source row still starts by S(p). From the first row y whose row y - 2
+ended after the hold, the words of row y are therefore ready by X(y)::
 
-    leave(y) <= max(deadline(y), leave(y-2) + 4W + 16)
+    X(y) = max(R(y), min(X(y-2), leave(y-2)) + 4W)
+    leave(y) <= max(deadline(y), X(y) + 16)
 
-from the first row y whose row y - 2 ended after the hold up to the first
-row after it that ends on a deadline later than ``leave(y-1) + W``, that is
-on its target or on K, ``leave(y-2)`` being taken across a frame seam as
-``leave(y-1)`` is. The rows before that leave as the hold allows. The rows
-that were voted already leave W apart on their deadlines when the hold ends,
-but the pairs are still behind. With the deadline rule these bounds give each row's latest end. A row
+X(y-2) is left out for the first two such rows. Across a frame seam, rows 0
+and 1 take rows H - 2 and H - 1 of the earlier frame as y - 2 and 20W in
+place of 4W, because the later frame's pairs 0 to 3 come before the pair that
+votes row 0 and vote no row. Counting from the end of the earlier frame's
+tail rather than from its last pair also covers the later frame's rows 0 to 4,
+which the rectifier makes at W each before pair 0, since the tail rows leave
+at least W apart. The rows before the first such row leave as the hold
+allows. The rows that were voted already leave W apart on their deadlines
+when the hold ends, but the pairs are still behind. Once X(y) = R(y) on two
+rows in a row the pairs are back on S, and R(y) + 16 bounds the rows again.
+With the deadline rule these bounds give each row's latest end. A row
 never ends before its deadline, and it ends exactly on its deadline wherever
 its bound is not later.
 
@@ -640,6 +648,11 @@ backpressure at the layout size with v = y + 4, the rows that were voted
 already leave W apart as soon as the output is ready, and the rows behind them
 leave 2W apart with their lag falling by 128 cycles a row
 (``make test ONLY=tb_out_hold_shift_down_future``).
+At 32 x 160 with frames sent back to back at P = 192 and the output held for
+26 line periods from frame A's row 136, A's rows 136 to 159 leave W apart
+after the hold, row 159 at cycle 35,877. Frame B's row 0 waits for B's pairs 0
+to 3 and ends at 36,203, 294 cycles after its deadline, against
+``X(0) + 16 = 36,501`` (``make test ONLY=tb_seam_hold_tall``).
 
 Output backpressure holds the output and, once the engine's buffers are full,
 the whole pipeline, and finally the inputs. It never loses or reorders data.
