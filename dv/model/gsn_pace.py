@@ -218,16 +218,34 @@ def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=
     return ready, int(start[last])
 
 
-def late_bound(due, leave, width, previous=(None, None)):
-    """max(deadline(y), leave(y - 2) + 4W + 16), the bound on late rows behind an output hold.
+def late_bound(ready, leave, width, first, previous=None):
+    """X(y), the cycle by which the words of a row behind an output hold are ready.
 
-    previous holds the cycles the last two rows of the frame before left, None
-    after reset.
+    After the hold the pairs run back to back until they are back on S, so from
+    row first on X(y) = max(R(y), min(X(y - 2), leave(y - 2)) + 4W), with
+    X(y - 2) left out where row y - 2 came before first. Rows 0 and 1 take rows
+    H - 2 and H - 1 of the frame before and 20W, because pairs 0 to 3 vote no
+    row. previous holds (leave, X) of those two rows, X None where it is left
+    out, and is None after reset. Returns X, zero before first, and the row
+    after the first two rows in a row on which X is R again, or the height.
     """
+    ready = np.asarray(ready, dtype=np.int64)
     leave = np.asarray(leave, dtype=np.int64)
-    before = [np.iinfo(np.int64).min // 2 if value is None else int(value) for value in previous]
-    two_above = np.concatenate((np.array(before, dtype=np.int64), leave))[:len(leave)]
-    return np.maximum(np.asarray(due, dtype=np.int64), two_above + 4 * width + PIPE_CYCLES)
+    height = len(ready)
+    above = [(None, None), (None, None)] if previous is None else list(previous)
+    rows = above + [(int(leave[y]), None) for y in range(height)]
+    ready_by = np.zeros(height, dtype=np.int64)
+    for y in range(first, height):
+        left, x = rows[y]
+        step = (5 if y < 2 else 1) * 4 * width
+        value = int(ready[y])
+        if left is not None:
+            value = max(value, (left if x is None else min(left, x)) + step)
+        ready_by[y] = value
+        rows[y + 2] = (rows[y + 2][0], value)
+        if y > first and value == ready[y] and ready_by[y - 1] == ready[y - 1]:
+            return ready_by, y + 1
+    return ready_by, height
 
 
 def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, plan=None):

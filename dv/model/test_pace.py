@@ -176,15 +176,48 @@ class SmallFrameTest(unittest.TestCase):
         self.assertEqual((whole - ready).tolist(), [self.WIDTH] * 40)
         self.assertEqual(whole_start, start)
 
-    def test_late_bound(self):
-        # Each row is bounded by its deadline or 4W + 16 after the row two above it, whichever
-        # is later, and rows 0 and 1 by the last two rows of the frame before.
-        step = 4 * self.WIDTH + 16
-        due = np.array([100, 200, 300, 400])
-        leave = np.array([100, 900, 950, 1300])
-        self.assertEqual(gsn_pace.late_bound(due, leave, self.WIDTH).tolist(), [100, 200, 372, 900 + step])
-        self.assertEqual(gsn_pace.late_bound(due, leave, self.WIDTH, (-200, 50)).tolist(),
-                         [100, 50 + step, 372, 900 + step])
+    def test_late_bound_chain(self):
+        # W = 64: the first two rows take 4W after the rows two above them, the later rows
+        # the earlier of X and leave two rows up, and row 4 waits for its source row, so R.
+        step = 4 * self.WIDTH
+        ready = np.array([0, 0, 0, 0, 3000, 0])
+        leave = np.array([100, 900, 950, 1300, 3100, 3200])
+        x, end = gsn_pace.late_bound(ready, leave, self.WIDTH, 2, ((40, None), (60, None)))
+        self.assertEqual(x.tolist(), [0, 0, 100 + step, 900 + step, 3000, 900 + 2 * step])
+        self.assertEqual(end, 6)
+        x, _ = gsn_pace.late_bound(ready, np.array([100, 900, 950, 1000, 1500, 1600]), self.WIDTH, 2)
+        self.assertEqual(x[4:].tolist(), [3000, 1000 + step])
+
+    def test_late_bound_seam(self):
+        # Rows 0 and 1 count 20W from rows H - 2 and H - 1 of the frame before, taking X there
+        # where it is the earlier.
+        x, _ = gsn_pace.late_bound(np.zeros(4), np.array([5000, 5100, 5200, 5300]), self.WIDTH, 0,
+                                   ((4000, 3900), (4100, None)))
+        self.assertEqual(x.tolist(), [3900 + 20 * self.WIDTH, 4100 + 20 * self.WIDTH, 5256, 5356])
+
+    def test_late_bound_ends_on_schedule(self):
+        # X meets R on rows 3 and 4, so the bound hands over to R(y) + 16 from row 5.
+        ready = np.array([0, 0, 200, 2000, 2300, 2400, 2500])
+        leave = np.array([100, 200, 300, 400, 2100, 2400, 2600])
+        x, end = gsn_pace.late_bound(ready, leave, self.WIDTH, 2)
+        self.assertEqual(x[:5].tolist(), [0, 0, 356, 2000, 2300])
+        self.assertEqual(end, 5)
+
+    def test_late_bound_tall_seam(self):
+        # 32 columns at P = 192, output held across a seam: the earlier frame's rows 139 to 159
+        # leave W apart from 34,415 to 35,055 and the later frame's row 0 ends at 35,325.
+        # 4W + 16 from row 158 gives 35,167, but pairs 0 to 3 add 16W, so X(0) + 16 is 35,679.
+        width = 32
+        x, _ = gsn_pace.late_bound(np.zeros(1), np.array([35325]), width, 0, ((35023, None), (35055, None)))
+        self.assertEqual(int(x[0]) + gsn_pace.PIPE_CYCLES, 35679)
+        self.assertLess(35023 + 4 * width + gsn_pace.PIPE_CYCLES, 35325)
+        self.assertLessEqual(35325, int(x[0]) + gsn_pace.PIPE_CYCLES)
+
+    def test_late_bound_pair_waits(self):
+        # Rows 144 to 146 of the same build behind a short hold. The pair of row 146 waits for
+        # source row 158, so R(146) = 31,150 bounds it, 319 cycles past leave(144) + 4W.
+        x, _ = gsn_pace.late_bound(np.array([30500, 30600, 31150]), np.array([30703, 30798, 30967]), 32, 2)
+        self.assertEqual(int(x[2]), 31150)
 
     def test_group_past_look_ahead(self):
         # Rows 59 to 99 share reach 59, and the look-ahead is 64 rows. From row 28 on the

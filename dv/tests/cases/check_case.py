@@ -548,7 +548,10 @@ class Checker:
             checked = np.ones(height, dtype=bool)
             hold_row = self.config.get("pace_hold_row")
             if hold_row is not None and frame == 0:
-                back = np.flatnonzero((np.arange(height) > hold_row) & (lag <= limit))
+                # The pairs carry the delay, so the rows are back once both rows of a pair are
+                rows = np.arange(height - 1)
+                back = np.flatnonzero((rows > hold_row) & (rows % 2 == 0) & (lag[:-1] <= limit) &
+                                      (lag[1:] <= limit))
                 late = np.flatnonzero((np.arange(height) >= hold_row) & (lag > limit))
                 if not late.size:
                     raise CaseError(f"frame 0: no row from row {hold_row} on leaves over 16P, the output "
@@ -558,8 +561,9 @@ class Checker:
                     self.fail(f"frame 0: the rows from row {late[0]} never come back within 16P")
                     continue
                 checked[hold_row:back[0]] = False
-                self.notes.append(f"frame 0: rows {late[0]} to {back[0] - 1} over 16P after the output "
-                                  f"hold, up to {int(lag[hold_row:back[0]].max())} cycles; checked from "
+                over = int((lag[hold_row:back[0]] > limit).sum())
+                self.notes.append(f"frame 0: {over} of rows {late[0]} to {back[0] - 1} over 16P after the "
+                                  f"output hold, up to {int(lag[hold_row:back[0]].max())} cycles; checked from "
                                   f"row {back[0]} on")
             if check_limit:
                 for row in np.flatnonzero(checked & (lag > limit))[:5]:
@@ -595,10 +599,10 @@ class Checker:
 
         No row may end before its deadline, nor after max(deadline(y), R(y) + 16),
         R(y) being the cycle by which the pair schedule has its words ready, from
-        the port events. Behind an output hold the bound is max(deadline(y),
-        leave(y - 2) + 4W + 16), from the first row whose row y - 2 ended after
-        the hold up to the first row back on its deadline, and the rows before
-        those leave as the hold allows. A case with late grid rows has no bound.
+        the port events. Behind an output hold R(y) gives way to X(y) from the
+        first row whose row y - 2 ended after the hold, up to the first two rows
+        in a row on which X is R again, and the rows before those leave as the
+        hold allows. A case with late grid rows has no bound.
         A frame named by pace_deadline_frames must have R(y) + 16 at or before
         the deadline of every row, so that each of its rows is held to end
         exactly on it.
@@ -614,7 +618,7 @@ class Checker:
         on_deadline = self.config.get("pace_deadline_frames", 0)
         if late_grid:
             self.notes.append("late grid rows: no bound on late rows, deadlines checked as the earliest end only")
-        previous, started = (None, None), None
+        previous, started, behind = (None, None), None, None
         phase = "before" if hold_end > hold_start else "none"
         for frame in sorted(self.pace):
             entry = self.pace[frame]
@@ -629,26 +633,31 @@ class Checker:
                 self.notes.append(f"frame {frame}: rows read their newest source row right to left, so R(y) "
                                   f"takes PACE_FLOOR + W")
             ready, started = gsn_pace.words_ready(entry["events"], reach, width, num_disp, started, whole)
-            bound = np.maximum(due, ready + gsn_pace.PIPE_CYCLES)
-            behind = gsn_pace.late_bound(due, leave, width, previous)
             two_above = np.concatenate(([-1 if value is None else value for value in previous], leave))
 
-            # Rows the hold lets go as it allows, then rows bounded by the row two above
+            # Rows the hold lets go as it allows, then rows behind it up to their pairs' catching up
             free = np.zeros(len(due), dtype=bool)
+            first = 0 if phase == "behind" else None
             for row in range(len(due)):
                 if phase == "before" and leave[row] >= hold_start:
                     phase = "held"
                 if phase == "held" and two_above[row] >= hold_end:
-                    phase = "behind"
-                elif phase == "behind" and leave[row] == due[row] and due[row] > two_above[row + 1] + width:
-                    # A row that leaves W behind the row before it is on its deadline only through
-                    # that row, so the rows are back on the rule at the first row whose own target
-                    # or K sets its deadline.
-                    phase = "after"
+                    phase, first = "behind", row
                 if phase == "held":
                     free[row] = True
-                elif phase == "behind":
-                    bound[row] = behind[row]
+            words = ready.copy()
+            if phase == "behind":
+                if behind is None and previous[0] is not None:
+                    behind = ((previous[0], None), (previous[1], None))
+                caught, end = gsn_pace.late_bound(ready, leave, width, first, behind)
+                words[first:end] = caught[first:end]
+                if end < len(due):
+                    phase, behind = "after", None
+                    self.notes.append(f"frame {frame}: X(y) is R(y) again from row {end} on, after the output hold")
+                else:
+                    behind = tuple((int(leave[row]), int(caught[row]) if row >= first else None)
+                                   for row in (len(due) - 2, len(due) - 1))
+            bound = np.maximum(due, words + gsn_pace.PIPE_CYCLES)
             bound[free] = np.iinfo(np.int64).max
             if late_grid:
                 bound[:] = np.iinfo(np.int64).max
@@ -660,7 +669,7 @@ class Checker:
                     row = int(loose[0])
                     raise CaseError(f"frame {frame}: the case expects every row on its deadline, but row {row} "
                                     f"may end up to {int(bound[row] - due[row])} cycles later (words ready by "
-                                    f"{int(ready[row])}, deadline {int(due[row])})")
+                                    f"{int(words[row])}, deadline {int(due[row])})")
 
             late = leave - due
             early = np.flatnonzero(late < 0)
@@ -681,7 +690,7 @@ class Checker:
             for row in over[:5]:
                 self.fail(f"frame {frame} row {row}: last pixel at {leave[row]}, {leave[row] - bound[row]} "
                           f"cycles after its bound {bound[row]} (deadline {due[row]}, words ready by "
-                          f"{ready[row]})")
+                          f"{words[row]})")
             if early.size + over.size > 10:
                 self.fail(f"frame {frame}: {early.size} rows early and {over.size} past their bound in all")
 
