@@ -139,6 +139,10 @@ TB_OWN_proof += $(addprefix pace_stress_proof_,1 2 3 4 5 6 7 8 9 10 11 12 13 14 
 TB_OWN_small += seam_group_down4_up4_small
 TB_OWN_tall += seam_group_down4_up6_tall seam_group_down8_up6_tall
 
+# Output holds on 160-row frames back to back, one that ends among the earlier frame's last rows
+# and a short one inside it
+TB_OWN_tall += seam_hold_tall out_hold_short_tall
+
 # A flat band of 33 rows on one source row at 32 columns, whose pairs run back to back while the
 # band's first rows wait in refinement for their deadlines
 TB_OWN_tall += flat_band_top_tall

@@ -2783,6 +2783,40 @@ def seam_hold_odd_row3(seed, outdir):
     return seam_hold_case(seed, outdir, "seam_hold_odd_row3", 3)
 
 
+# Output holds at 32 x 160 with frames back to back, from the first pixel of frame A's row 136. A
+# hold of 26 line periods ends among A's last rows, and B's row 0 then waits for B's pairs 0 to 3
+# after A's last pair. A hold of 6 line periods ends while A's rows are still due W apart.
+TALL_HOLD_ROW = 136
+
+
+def tall_hold_case(seed, outdir, name, lines):
+    c = Case(name, f"32 x 160 x 8, two identity frames without vertical blanking at P = 192, reads answered "
+             f"after one cycle, m_axis_out_tready low for {lines} line periods from the first pixel of frame A's "
+             f"row {TALL_HOLD_ROW}: every word bit-exact, no input beat refused, and every row after the release "
+             "within the bound on late rows.", line_blank=128, frame_blank=0, check_lag=0, check_tready=0,
+             **FAST_READS, **TALL)
+    c.done_slack = lines * c.line_period + 20000
+    today(c)
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    start = int(c.simulate().output_frames()[0].deadline[TALL_HOLD_ROW]) - 2 * c.width
+    info = c.build(outdir)
+    add_config(outdir, out_hold_start=start, out_hold_cycles=lines * c.line_period, check_pace=1,
+               check_lag_rule=0, check_lag_limit=0, check_lag_step=0, check_pace_limit=0, check_pace_step=0,
+               pace_inside=-1)
+    return info
+
+
+@case("seam_hold_tall")
+def seam_hold_tall(seed, outdir):
+    return tall_hold_case(seed, outdir, "seam_hold_tall", 26)
+
+
+@case("out_hold_short_tall")
+def out_hold_short_tall(seed, outdir):
+    return tall_hold_case(seed, outdir, "out_hold_short_tall", 6)
+
+
 # The same hold from row 7, cut by a reset while A's last jobs hold all eight vote slots and A's
 # tail is unfinished. A probe of refinement found that stretch at cycles 8,973 to 9,035 of the
 # run. The reset lands in source row 6 of frame B, whose beats the design drops from then on, so
