@@ -427,11 +427,11 @@ K12  With the lag held near 16P after a late row, at  Low      The specification
      fills (4.1 and 4.5 rows) and the output holds             holds the pipeline
      the pipeline although it is ready
 K13  After a late row the specification had the next  High     The specification bounds a late row by its words'  ``tb_seam_short_blank_future`` and
-     rows ready near their floors and leaving on               time R(y), from the pair schedule S(p) on the port ``tb_out_hold_shift_down_future`` once the
-     deadlines that fall by 64 cycles a row. After a           events, leave(y) <= max(deadline(y), R(y) + 16),   case checker applies the bound (known
-     backlog the pairs run 4W apart and the lag falls          and after an output hold by leave(y - 2) + 4W +    issues until then). A scratch check of
-     by only P - 2W a row:                                     16, and states the drain of P - 2W a row. No RTL   both on their ports finds no row past the
-     ``tb_seam_short_blank_future`` kept frame 1 rows          change                                             bound (0 of 144 and 0 of 1,200)
+     rows ready near their floors and leaving on               time R(y), from the pair schedule S(p) on the port ``tb_out_hold_shift_down_future``. A
+     deadlines that fall by 64 cycles a row. After a           events, leave(y) <= max(deadline(y), R(y) + 16),   scratch check of both on their ports finds
+     backlog the pairs run 4W apart and the lag falls          and after an output hold by the pairs 4W apart     no row past the bound (0 of 144 and 0 of
+     by only P - 2W a row:                                     (Late rows), and states the drain of P - 2W a row. 1,200)
+     ``tb_seam_short_blank_future`` kept frame 1 rows          No RTL change
      5 to 24 over 16P (row 5 at 66,029),
      ``tb_out_hold_shift_down_future`` rows 300 to
      469, with 161 rows after their deadlines
@@ -537,13 +537,13 @@ V6   With the floor counted from the complete newest  Low      Fixed in the spec
      above the ramp ahead of the bottom group, and K                                                              model-envelope``
      then brings row 1199 to L + 192 = 63,104, while
      the specification quoted 55,232 to 62,912
-V7   Behind an output hold the bound on late rows     Medium   Open in the specification text. The checker ends   ``tb_out_hold_shift_down_future`` (a
-     runs "up to the first row that ends on its                the bound from the row two above at the first row  release test, known issue) and
-     deadline after it". The rows already voted leave          on a deadline set by its own target or K. At the   ``tb_out_hold_p6666``
-     W apart right after the hold, each on its                 layout size after 20 line periods of hold, row 417
-     deadline ``leave(y-1) + W``, so read literally            ends on its target while the even rows still come
-     the bound ends at once, and the rows behind               4W apart, so row 418 ends 339 cycles past R(y) +
-     them, 2W apart, fail the bound R(y) + 16                  16 and row 420 83 cycles past
+V7   Behind an output hold the bound on late rows     Medium   Fixed in the specification. Behind a hold the      ``tb_out_hold_shift_down_future`` (a
+     runs "up to the first row that ends on its                bound follows the pairs, X(y) = max(R(y),          release test) and ``tb_out_hold_p6666``
+     deadline after it". The rows already voted leave          min(X(y-2), leave(y-2)) + 4W), and hands over to
+     W apart right after the hold, each on its                 R(y) + 16 only once X(y) = R(y) on two rows in a
+     deadline ``leave(y-1) + W``, so read literally            row. At the layout size that is row 443, and rows
+     the bound ends at once, and the rows behind               418 and 420 end 16 cycles inside the bound
+     them, 2W apart, fail the bound R(y) + 16
 V8   A cancel took back every reach answer of the     Medium   Fixed. A rectifier withdraws its answer only for   ``tb_gate_pair_far`` runs past the cancel
      rectifiers for four cycles, while the                     a cancel of the frame it is asked about, which is  of frame 1 without a checker error
      sequencer starts a row from an answer three               never the frame the sequencer is in
@@ -1164,13 +1164,13 @@ T4   A flat band at 32 x 160, rows 0 to 32 on source  High     Open. The band's 
                                                                The tree before the eight vote slots missed the
                                                                same bound on 26 rows. A larger ring or a bound
                                                                that counts a full ring would mend it
-T5   Output held for 30 line periods from row 3 of    Medium   Open. The bound after an output hold takes two     ``tb_seam_hold_odd_row3`` (known issue),
-     frame A, two identity frames of 25 rows at 64 x           rows every 4W, but across a seam B's pairs 0 to 3  ``tb_seam_hold_odd_row7``
-     25 without blanking: frame B's row 0 ends 372             vote nothing, so B's row 0 waits for A's held
-     cycles past leave(y - 2) + 4W + 16                        pairs, A's tail and B's pairs 0 to 4 while A's
-                                                               voted rows leave W apart. Before the eight vote
-                                                               slots it ended 607 cycles past, and with the hold
-                                                               from row 7 557 cycles past, which now passes
+T5   Output held for 30 line periods from row 3 of    Medium   Fixed in the specification. Across a seam the      ``tb_seam_hold_odd_row3``,
+     frame A, two identity frames of 25 rows at 64 x           bound counts 20W from rows H - 2 and H - 1 of the  ``tb_seam_hold_odd_row7``,
+     25 without blanking: frame B's row 0 ends 372             earlier frame, for B's pairs 0 to 3 and the pair   ``tb_seam_hold_tall``
+     cycles past leave(y - 2) + 4W + 16                        of row 0, and B's row 0 ends 652 cycles inside it.
+                                                               Before the eight vote slots it ended 607 cycles
+                                                               past the old bound, and with the hold from row 7
+                                                               557 cycles past
 T6   A reset while a tail job waits for a vote slot   Low      Run with all eight slots taken and the frame's     ``tb_seam_hold_odd_reset``
                                                                one-row tail job still voting, a reset of 2 cycles
                                                                in an output hold across a seam of two 25-row

@@ -10,14 +10,3 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 # behind the pair schedule and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16). Every
 # word is exact
 KNOWN_FAILING += tb_flat_band_top_tall
-
-# Output held for 30 line periods from frame A's row 3 at a seam without blanking at 64 x 25: A's last pairs are
-# held with the pipeline, and after the release frame B's row 0 waits for A's remaining pairs, A's tail and B's
-# pairs 0 to 4 while A's voted rows leave W apart, so it ends 372 cycles past leave(y - 2) + 4W + 16. Every word
-# is exact
-KNOWN_FAILING += tb_seam_hold_odd_row3
-
-# A release test. After 20 line periods of output hold at the layout size (v = y + 4, P = 1,408), row 417 ends on its
-# target while the even rows behind it still come 4W apart, so the bound after the hold ends there (review V7) and row
-# 418 ends 339 cycles past max(deadline(y), R(y) + 16), row 420 83 cycles past. Every word is exact
-KNOWN_FAILING += tb_out_hold_shift_down_future

@@ -130,8 +130,13 @@ two-core run below), passed in 22 minutes: 15 s of lint, 811 s of `make test
 COVERAGE=1` (408 tests passed, 0 failed, and the 2 known issues that it runs
 failed as listed; 4,397 s of user and system time in builds and tests), 5 s of
 `make coverage`, 23 s of `make quality-model`, 2 s of `make elab`, 253 s of
-`make formal` and 190 s of `make mutants`. After that run only the documents
+`make formal` and 190 s of `make mutants`. After that run the documents
 changed, and the case generator, which writes the same cases byte for byte.
+The case checker and the reference model then took the specification's new
+bound on rows behind an output hold, and two cases of such holds at 32 x 160
+were added (`tb_seam_hold_tall`, `tb_out_hold_short_tall`). Only the model's
+self-test, `pace_hold_p6666` and the 17 top-level tests with an output hold
+were run on that tree, and `tb_seam_hold_odd_row3` now passes.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), while the other
 six ran other work, passed in 51 minutes on a tree that differs from this one
@@ -188,7 +193,7 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | Seam at 60 frames per second, P = 6,666, 800 cycles of blanking | at most 16P | at most 97,422 (frame 1 row 4), change 64, at 1920 x 72 | `make test ONLY=tb_seam_p6666_future` |
 | Back-to-back identity frames, P = 3,968 and 6,666 | `tready` never low, lag at most 16P | never low, 62,912 on every row (1920 x 72); 95,288 on every row at 6,666 (stub datapath) | `make test ONLY='tb_lag_back_to_back pace_identity_p6666'` |
 | Output held for 10 line periods, stub datapath, P = 6,666 | once the rows are back on their deadlines, the pipeline never held while the output is ready | at 6,666, from row 312 on (back on its deadline) no frozen cycle, the record ring at most 10 of 16 rows and the output buffer full at row ends; before that, while the rows recover, 1,290 cycles frozen with the output ready, which the specification excepts | `make test ONLY=pace_hold_p6666` |
-| Rows after a late row (outside the lag target's conditions) | the specification's late-row bound | every row within it; peaks and rows over 16P in Known issues | `make test ONLY='tb_out_hold_p6666 tb_lag_line_pause tb_lag_line_pause_mirror tb_seam_short_blank_future'` |
+| Rows after a late row (outside the lag target's conditions) | the specification's late-row bound | every row within it; peaks and rows over 16P in Known issues | `make test ONLY='tb_out_hold_p6666 tb_lag_line_pause tb_lag_line_pause_mirror tb_seam_short_blank_future tb_seam_hold_odd_row3 tb_seam_hold_tall'` |
 | Grid row 0 at read latency 400 | no underrun, within 1 LSB of the floating-point sampler | no underrun row, every rectified pixel within 1 LSB | `make test ONLY=rect_grid_latency400` |
 | Pair pitch, back-to-back pairs | 4W | exactly 4W at W = 12, 24, 32 and 640 | `make test ONLY='census_unit_w12 census_unit_w24 census_unit_w32 census_unit_w640'` |
 | Rectifier rate with rows waiting and room in the census | one pixel per cycle per eye | one pixel every cycle on both eyes in lockstep | `make test ONLY=rect_rate` |
@@ -235,9 +240,8 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
 | Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 15 ps of estimated slack on this tree, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,643 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs within the events unit. `make synth-layout` meets the clock at the layout size with 30 ps. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
-| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 117 rows over 16P (rows 300 to 416), and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. In `tb_out_hold_shift_down_future` rows 418 and 420 end 339 and 83 cycles past their bound, where the bound after the hold hands over to R(y) + 16 while the even rows still come 4W apart (design review V7, a known issue) |
+| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 119 rows over 16P (rows 300 to 420), and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. Across a seam without blanking the rows of the later frame come behind its pairs 0 to 3, and the bound counts them: after 30 line periods of hold from row 3 at 64 x 25 (`tb_seam_hold_odd_row3`) frame B's row 0 ends 516 cycles after its deadline |
 | A full record ring with the output ready | Target missed | With a flat band at 32 x 160 (rows 0 to 32 on source row 8, then v = y - 24, P = 192, `m_axis_out_tready` high), the band's first rows wait in refinement for their deadlines, 17 rows fill its record ring, and it holds the pipeline for 485 cycles, as the specification allows with the output ready. The pairs then fall behind the pair schedule of the late-row bound, which counts no hold, and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16) (design review T4). Words stay exact. A larger ring or a bound that counts a full ring would mend it. Test `tb_flat_band_top_tall` |
-| Output hold across a seam | Target missed | Two identity frames of 25 rows at 64 x 25 without blanking, the output held for 30 line periods from frame A's row 3: frame B's row 0 ends 372 cycles past the specification's bound after an output hold, leave(y - 2) + 4W + 16 (design review T5). That bound takes two rows every 4W, but B's pairs 0 to 3 vote nothing, so B's row 0 waits for A's held pairs, A's tail and B's pairs 0 to 4. With the hold from row 7 the same seam passes (`tb_seam_hold_odd_row7`). Words stay exact. Test `tb_seam_hold_odd_row3` |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Previous map short of reads | Weakness | The grids hold at most 2 reads each and 3 together in every cycle, so reads that the memory holds for the grids leave the previous map 13, and `tb_read_left_held_prev` and `tb_read_grids_held_prev` now have no late word (design review L1, L2). Note that 13 reads carry a read latency of at most 416 cycles at the fastest pixel rate. Beyond that the in-order prefetch falls behind and nearly every word after the first late one is late too (79,178 of 92,160 in the seam testbench at latency 450, run by hand). A skip-ahead after a late word helped there but lost the rest of a frame behind a memory stall, so it was taken out again (design review L5) |
