@@ -17,14 +17,3 @@ KNOWN_FAILING += tb_flat_band_top_tall
 # max(deadline(y), R(y) + 16) and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. Every word is exact and
 # the inputs are never held
 KNOWN_FAILING += tb_band_groups_top_tall
-
-# Output held for 30 line periods from frame A's row 3 at a seam without blanking at 64 x 25: A's last pairs are
-# held with the pipeline, and after the release frame B's row 0 waits for A's remaining pairs, A's tail and B's
-# pairs 0 to 4 while A's voted rows leave W apart, so it ends 372 cycles past leave(y - 2) + 4W + 16. Every word
-# is exact
-KNOWN_FAILING += tb_seam_hold_odd_row3
-
-# A release test. After 20 line periods of output hold at the layout size (v = y + 4, P = 1,408), row 417 ends on its
-# target while the even rows behind it still come 4W apart, so the bound after the hold ends there (review V7) and row
-# 418 ends 339 cycles past max(deadline(y), R(y) + 16), row 420 83 cycles past. Every word is exact
-KNOWN_FAILING += tb_out_hold_shift_down_future
