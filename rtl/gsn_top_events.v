@@ -118,8 +118,8 @@ module gsn_top_events #(
 
   // Stamps of one row lie close together, so the later one is found by the
   // wrap-around compare, which holds across a wrap of the counter.
-  wire [TIME_W-1:0] together_stamp = `GSN_WRAP_BEFORE(left_stamp_reg, right_stamp_reg, TIME_W) ?
-      right_stamp_reg : left_stamp_reg;
+  wire together_right = `GSN_WRAP_BEFORE(left_stamp_reg, right_stamp_reg, TIME_W);
+  wire [TIME_W-1:0] together_stamp = together_right ? right_stamp_reg : left_stamp_reg;
 
   genvar tag;
   generate
@@ -181,26 +181,36 @@ module gsn_top_events #(
       );
 
       // Event of the row completed now
-      // Each candidate's gap to the newest event is taken beside the compare,
-      // so the gap is ready with the event. An event committed this cycle is
-      // the newest one already.
+      // Every candidate's gap is taken to both possible newest events, and the
+      // eye and event_now only pick among the finished differences, so neither
+      // the row compares nor the clear input sit in front of a 32-bit subtract.
+      // An event committed this cycle is the newest one already.
       wire left_done = left_second & (left_tag_reg == tag);
       wire right_done = right_second & (right_tag_reg == tag);
       wire together_done = together & (left_tag_reg == tag);
-      wire [TIME_W-1:0] second_stamp = left_done ? left_stamp_reg : right_stamp_reg;
-      wire second_later = ~`GSN_WRAP_BEFORE(second_stamp, first_data[tag], TIME_W);
-      wire [TIME_W-1:0] newest = event_now[tag] ? event_stamp_reg[tag] : prev_event_reg[tag];
-      wire [TIME_W-1:0] second_gap = second_stamp - newest;
-      wire [TIME_W-1:0] first_gap = first_data[tag] - newest;
-      wire [TIME_W-1:0] together_gap = together_stamp - newest;
+      wire left_later = ~`GSN_WRAP_BEFORE(left_stamp_reg, first_data[tag], TIME_W);
+      wire right_later = ~`GSN_WRAP_BEFORE(right_stamp_reg, first_data[tag], TIME_W);
+      wire [TIME_W-1:0] left_gap_event = left_stamp_reg - event_stamp_reg[tag];
+      wire [TIME_W-1:0] left_gap_prev = left_stamp_reg - prev_event_reg[tag];
+      wire [TIME_W-1:0] right_gap_event = right_stamp_reg - event_stamp_reg[tag];
+      wire [TIME_W-1:0] right_gap_prev = right_stamp_reg - prev_event_reg[tag];
+      wire [TIME_W-1:0] first_gap_event = first_data[tag] - event_stamp_reg[tag];
+      wire [TIME_W-1:0] first_gap_prev = first_data[tag] - prev_event_reg[tag];
+      wire [TIME_W-1:0] left_gap = event_now[tag] ? left_gap_event : left_gap_prev;
+      wire [TIME_W-1:0] right_gap = event_now[tag] ? right_gap_event : right_gap_prev;
+      wire [TIME_W-1:0] first_gap = event_now[tag] ? first_gap_event : first_gap_prev;
+      wire [TIME_W-1:0] together_gap = together_right ? right_gap : left_gap;
 
       always @(posedge clk) begin
         if (together_done) begin
           event_stamp_reg[tag] <= together_stamp;
           line_gap_reg[tag] <= together_gap;
-        end else if (left_done || right_done) begin
-          event_stamp_reg[tag] <= second_later ? second_stamp : first_data[tag];
-          line_gap_reg[tag] <= second_later ? second_gap : first_gap;
+        end else if (left_done) begin
+          event_stamp_reg[tag] <= left_later ? left_stamp_reg : first_data[tag];
+          line_gap_reg[tag] <= left_later ? left_gap : first_gap;
+        end else if (right_done) begin
+          event_stamp_reg[tag] <= right_later ? right_stamp_reg : first_data[tag];
+          line_gap_reg[tag] <= right_later ? right_gap : first_gap;
         end
       end
 
