@@ -66,7 +66,17 @@ module gsn_top_accept (
   wire                partner = partner_left | partner_right;
   wire                same_eye = pending_reg & (pending_eye_reg ? sof_right : sof_left);
   wire                unpaired = pending_reg & ~partner & (timeout | same_eye);
-  wire                cancel = unpaired & pending_accept_reg;
+
+  // Cancel
+  // The same as unpaired & pending_accept_reg, written out so that the SOF
+  // inputs come in next to the output: the window's end, or the pending eye's
+  // own SOF without the partner's.
+  wire                pending_live = pending_reg & pending_accept_reg;
+  wire                cancel_timeout = pending_live & timeout;
+  wire                cancel_left_arm = pending_live & ~pending_eye_reg;
+  wire                cancel_right_arm = pending_live & pending_eye_reg;
+  wire                cancel = cancel_timeout | (cancel_left_arm & sof_left & ~sof_right) |
+      (cancel_right_arm & sof_right & ~sof_left);
 
   // Decision on a first SOF
   wire                new_left = sof_left & ~partner_left;
