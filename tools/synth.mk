@@ -33,11 +33,12 @@ define synth_run
   { tail -n 30 $(4)/synth.log >&2; echo "$(1): synthesis failed, log in $(4)/synth.log" >&2; exit 1; }
 endef
 
-# $(call synth_report,TABLE,DIRS)
+# $(call synth_report,TABLE,DIRS[,MARGIN])
 # Prints a line per run and writes them to TABLE. A missed clock, or a run
 # whose result cannot be read, fails; a missed run also shows its worst paths.
+# MARGIN is the ps that the constraints held back, which count as slack.
 define synth_report
-@python3 tools/synth_report.py --out $(1) --macros '$(MACRO_CELLS)' $(2)
+@python3 tools/synth_report.py --out $(1) --macros '$(MACRO_CELLS)' $(if $(3),--margin $(3)) $(2)
 endef
 
 # Worst slack and port slacks of unit runs, for the border rounds

@@ -33,7 +33,7 @@ def register(pin):
     return re.sub(r"\$[^/]*", "", pin).rsplit("/", 1)[0]
 
 
-def summarize(folder, macros):
+def summarize(folder, macros, margin=0.0):
     record = json.loads(read(folder / "run.json"))
     if record.get("end") != "pass" or record.get("exit_code") != 0:
         raise RunError(f"{folder}: run ended {record.get('end')}, exit code {record.get('exit_code')}")
@@ -43,7 +43,8 @@ def summarize(folder, macros):
     if not found:
         raise RunError(f"{folder}/synth.log: no result line (FLOW-040) in a form this script reads")
     cells, registers, area, period, spare, missed = found.groups()
-    slack = float(spare) if spare is not None else -float(missed)
+    # The margin held back by the constraints counts as slack against the clock
+    slack = (float(spare) if spare is not None else -float(missed)) + margin
 
     latest = LATEST.search(log)
     if not latest:
@@ -72,6 +73,7 @@ def summarize(folder, macros):
         "macro_area": macro_area,
         "period": float(period),
         "slack": slack,
+        "margin": margin,
         "relaxed": "[FLOW-042]" in log,
         "headroom": int(headroom.group(1)) if headroom else None,
         "ideal_wns": float(ideal["worst slack"]),
@@ -83,7 +85,7 @@ def summarize(folder, macros):
 
 
 def table(runs):
-    head = ("Run", "Clock", "Cells", "Regs", "Area um2", "Macros", "Macro um2", "Slack ps", "Headroom ps", "Ideal WNS", "Ideal TNS", "Latest path")
+    head = ("Run", "Clock", "Cells", "Regs", "Area um2", "Macros", "Macro um2", "Slack ps", "Margin ps", "Headroom ps", "Ideal WNS", "Ideal TNS", "Latest path")
     rows = [head]
     for run in runs:
         rows.append((
@@ -95,6 +97,7 @@ def table(runs):
             str(run["macros"]),
             f"{run['macro_area']:.0f}",
             f"{run['slack']:.0f}" + (" (FLOW-042)" if run["relaxed"] else ""),
+            f"{run['margin']:.0f}",
             "" if run["headroom"] is None else str(run["headroom"]),
             f"{run['ideal_wns']:.0f}",
             f"{run['ideal_tns']:.0f}",
@@ -109,7 +112,7 @@ def table(runs):
             f"{sum(run['area'] for run in runs):.0f}",
             str(sum(run["macros"] for run in runs)),
             f"{sum(run['macro_area'] for run in runs):.0f}",
-            "", "", "", "", "",
+            "", "", "", "", "", "",
         ))
     widths = [max(len(row[column]) for row in rows) for column in range(len(head))]
     lines = []
@@ -133,6 +136,8 @@ def main():
     parser.add_argument("--out", required=True, type=Path, help="table to write")
     parser.add_argument("--macros", required=True, help="macro cell names, blank-separated")
     parser.add_argument("--paths", type=int, default=2, help="worst paths to print per missed run")
+    parser.add_argument("--margin", type=float, default=0.0,
+                        help="ps of the period that the constraints held back from the runs")
     parser.add_argument("folders", nargs="+", type=Path)
     arguments = parser.parse_args()
 
@@ -141,7 +146,7 @@ def main():
     errors = []
     for folder in arguments.folders:
         try:
-            runs.append(summarize(folder, macros))
+            runs.append(summarize(folder, macros, arguments.margin))
         except (RunError, ValueError, KeyError) as error:
             errors.append(str(error))
 
@@ -153,6 +158,8 @@ def main():
     for run in missed:
         print(f"\n{run['name']} misses the clock by {-run['slack']:.0f} ps; worst paths of the estimate "
               f"({run['folder']}/estimate.txt):\n")
+        if run["margin"]:
+            print(f"Slack in the estimate counts from the clock less the margin of {run['margin']:.0f} ps.\n")
         if run["relaxed"]:
             print("The clock is out of reach (FLOW-042), so the other paths were built for the period in "
                   "reach and may miss by as much. Mend the worst path first.\n")
