@@ -413,9 +413,14 @@ SYNTH_UNITS := gsn_regs gsn_top_accept gsn_top_framer gsn_top_events gsn_top_seq
   gsn_top_queue gsn_rect gsn_census gsn_cost gsn_agg gsn_select gsn_lrc gsn_refine \
   gsn_top_pacer gsn_top_target gsn_dma gsn_top_glue
 
+# The full-size build holds SYNTH_MARGIN ps of the period back from
+# synthesis (syn/gsn_synth.sdc), and its slack is reported against the clock.
+SYNTH_MARGIN := 100
+
+synth: export GSN_SYNTH_MARGIN := $(SYNTH_MARGIN)
 synth:
-	$(call synth_run,$(TOP),rtl/gsn_full.f,syn/gsn.sdc,$(SYNTH_DIR)/full)
-	$(call synth_report,$(SYNTH_DIR)/full.txt,$(SYNTH_DIR)/full)
+	$(call synth_run,$(TOP),rtl/gsn_full.f,syn/gsn_synth.sdc,$(SYNTH_DIR)/full)
+	$(call synth_report,$(SYNTH_DIR)/full.txt,$(SYNTH_DIR)/full,$(SYNTH_MARGIN))
 
 synth-layout:
 	$(call synth_run,$(TOP),rtl/gsn_pnr.f,syn/gsn.sdc,$(SYNTH_DIR)/layout,$(SYNTH_DIR)/layout/stages)
