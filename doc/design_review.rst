@@ -991,7 +991,7 @@ U1   The first timing of the whole top from the unit  High     Border budgets fr
      count through the acceptance unit, the                    unit synthesis; the two sides and 20 ps for the
      rectifier's ``ahead_valid`` and the glue back             wire add up to the period on every border net.
      into the rectifier's look-ahead ring crosses              Every path between units now meets the clock by at
-     four borders in one cycle and failed setup at WC          least 254.9 ps at WC
+     four borders in one cycle and failed setup at WC          least 302.5 ps at WC
      by 539.7 ps with the top's tree modelled as
      balanced
 U2   The unit layouts timed their ports on a virtual  High     The port delays count from the clock's arrival at  ``make pnr-check``
@@ -1046,11 +1046,11 @@ U10  A split time per net could be infeasible if the  Low      Not a fault. Ever
                                                                meets; the generator fails if the two sides and
                                                                the wire add up to more than the period
 U11  A short side of a border, such as a register     Medium   Rounds of unit synthesis move each split towards   ``make pnr-check``, ``make
-     driving an output, or a unit that a path only             the side short of slack. ``gsn_top_accept`` and    pnr-top-timing``, ``make
-     passes through, gets little of the period for             ``gsn_rect`` still miss their budgets on the       border-layout-round``
-     port buffers and layout                                   start-of-frame path by 45.0 and 7.6 ps in layout,
-                                                               while every path between units meets the clock by
-                                                               254.9 ps or more (Known issues). A round moved by
+     driving an output, or a unit that a path only             the side short of slack. ``gsn_top_accept``        pnr-top-timing``, ``make
+     passes through, gets little of the period for             still misses its budget on the                     border-layout-round``
+     port buffers and layout                                   start-of-frame path by 29.3 ps in layout, while
+                                                               every path between units meets the clock by
+                                                               302.5 ps or more (Known issues). A round moved by
                                                                the layouts' own port slacks was tried and not
                                                                kept
 U12  A unit held twice takes the larger delay of its  Low      Open; it can only fail a path that would pass,     ``make pnr-top-timing``

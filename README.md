@@ -130,8 +130,13 @@ two-core run below), passed in 22 minutes: 15 s of lint, 811 s of `make test
 COVERAGE=1` (408 tests passed, 0 failed, and the 2 known issues that it runs
 failed as listed; 4,397 s of user and system time in builds and tests), 5 s of
 `make coverage`, 23 s of `make quality-model`, 2 s of `make elab`, 253 s of
-`make formal` and 190 s of `make mutants`. After that run only the documents
-changed, and the case generator, which writes the same cases byte for byte.
+`make formal` and 190 s of `make mutants`. After that run the documents
+changed, the case generator, which writes the same cases byte for byte, and
+the events and acceptance units, whose new RTL was proven equal to the old by
+hand (Yosys `equiv_simple` at the proof size) and passed a set of 26 top-level
+tests, the four events proofs of `make formal` and `make lint`. The border
+budgets, the full-size synthesis constraints and the figures of synthesis and
+layout changed with them. `.ci/run` was not run again.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), while the other
 six ran other work, passed in 51 minutes on a tree that differs from this one
@@ -164,10 +169,12 @@ between consecutive rows whose reach advances by one. A figure marked "make
 test" or "make quality-model" was measured by the last run of `.ci/run` on
 this tree (Build and test), and the others name their own run.
 
-Every slack figure below, of synthesis and of layout, is taken with no clock
-uncertainty: no margin is set aside for jitter or for skew between the clock
-trees of different units, so the slack is all the margin there is. Synthesis
-times with ideal clocks, and each unit layout times its own clock tree.
+Every slack figure below, of synthesis and of layout, counts against the bare
+clock: no margin is set aside for jitter or for skew between the clock trees
+of different units, so the slack is all the margin there is. The full-size
+synthesis is built with 100 ps held back from the synthesis tool, and its
+slack is still counted against 2083 ps. Synthesis times with ideal clocks,
+and each unit layout times its own clock tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -201,13 +208,13 @@ times with ideal clocks, and each unit layout times its own clock tree.
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (model, same run) | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel (same run) | `make quality-model` |
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` |
-| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +15 ps estimated after repair, 456 ps of headroom; the latest path after repair runs within the events unit, from the right eye's row tag to the line period of a frame tag (`u_events.right_tag_reg` to `u_events.line_gap_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode, 1,643 ps short (design review C18) | `make synth` |
-| Cells and area, full size | | 668,319 cells (160,467 registers), 1,207,701 um2 of which 1,810 macros take 1,107,404 (same run) | `make synth` |
-| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation and meet hold at both corners with at least +15.6 ps of BC hold slack (refinement); 15 meet setup at both corners with at least +12.9 ps of WC setup slack (target engine); `gsn_top_accept` and `gsn_rect` miss WC setup on their own border budgets by 45.0 and 7.6 ps, both on the start-of-frame path (Known issues). Each port is timed against its share of the committed border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. 12 min 11 s for the 17 units, two at a time, on a machine shared with other jobs (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
-| Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +166.2 ps at WC and +541.2 ps at BC, worst hold slack +35.0 ps at WC and +15.6 ps at BC over all paths; across unit borders +254.9 ps setup (WC) and +49.6 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
-| Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 57 s in all, three at a time | `make eqcheck` |
-| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 185 s with four threads (`make synth-layout` meets the clock there with 30 ps, 337,278 cells) | `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 14 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in a run of 118 s (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
+| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +95 ps estimated after repair, built with 100 ps held back from synthesis, which it missed by 5 ps; the latest path after repair runs within the target engine, from its next row event to its line gap (`u_target.event_next_reg` to `u_target.gap_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the right rectifier grid's ring tail to the write data of its look-ahead ring, 1,330 ps short (design review C18) | `make synth` |
+| Cells and area, full size | | 669,075 cells (160,467 registers), 1,207,764 um2 of which 1,810 macros take 1,107,404 (same run) | `make synth` |
+| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation and meet hold at both corners with at least +20.8 ps of BC hold slack (rectifier); 16 meet setup at both corners with at least +22.5 ps of WC setup slack (rectifier); `gsn_top_accept` misses WC setup on its own border budgets by 29.3 ps, on the start-of-frame path (Known issues). Each port is timed against its share of the committed border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. 12 min 12 s for the 17 units, two at a time with two router threads each, on a machine shared with other jobs (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
+| Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +132.7 ps at WC and +541.6 ps at BC, worst hold slack +44.8 ps at WC and +20.8 ps at BC over all paths; across unit borders +302.5 ps setup (WC) and +47.7 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
+| Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 96 s in all, two at a time | `make eqcheck` |
+| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 128 s with four threads (`make synth-layout` meets the clock there with 16 ps, 337,766 cells) | `make eqcheck-synth` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 12 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in a run of 108 s (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,498 of 3,505) and 99.7% of branches (1,903 of 1,909) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 253 s of wall time, six tasks at a time, in the last CI run on this tree, and 282 s two at a time in the run on two cores (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 190 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
@@ -228,12 +235,12 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
-| Border budgets on the start of frame | Target missed after three attempts | Two unit layouts miss setup at WC on their own border budgets (`make pnr-check`): `gsn_top_accept` by 45.0 ps (`sof_right` to `frame_cancel`) and `gsn_rect` by 7.6 ps (`frame_cancel` to `ahead_valid`), while `gsn_top_target` meets on the same path (`frame_cancel` to `s_ahead_ready`) with 12.9 ps. They are segments of one path, from a framer's FIFO count through the acceptance unit, the rectifiers and the target engine into the glue, which crosses four unit borders in one cycle. Timed whole from the unit layouts, every path between units meets the clock by at least 254.9 ps at WC, and this path is the worst of them (`make pnr-top-timing`), so the budgets given to these units are tighter than the path needs. The last round of unit synthesis in `make border-budgets` also leaves the framer 0.1 ps short by its estimate, and its layout meets with 32.5 ps. On the tree before the paired ring words only `gsn_top_accept` missed, by 22.5 ps (36.7 ps with the ports on a virtual clock), and one round that moved the budgets by the layouts' own port slacks (`make border-layout-round`) made that unit meet but left the rectifier and the target engine 12.8 and 11.3 ps short, so it was not kept. Registering the start of frame between the framers and the acceptance unit would cut the path, but changes the acceptance timing at the ports and was not done |
+| Border budgets on the start of frame | Target missed after four attempts | One unit layout misses setup at WC on its own border budgets (`make pnr-check`): `gsn_top_accept` by 29.3 ps, from `sof_right` to `frame_cancel`, while `gsn_rect` (`frame_cancel` to `ahead_valid`) and `gsn_top_target` (`frame_cancel` to `s_ahead_ready`) meet on the same path with 22.5 and 34.1 ps. The path runs from a framer's AXI input through the acceptance unit, the rectifiers and the target engine into the glue, and crosses four unit borders in one cycle. Its budget leaves the acceptance unit 73.5 ps, and the unit's port buffers alone take 50.9 ps of that, beside 48.4 ps in its gates. Timed whole from the unit layouts, every path between units meets the clock by at least 302.5 ps at WC, and the start of frame is not among the ten worst of them (`make pnr-top-timing`), so the budget given to the acceptance unit is tighter than the path needs. Writing the cancel out so that the SOF inputs come in next to the output took the miss from 45.0 to 35.4 ps on the previous table, and the regenerated table to 29.3 ps, with `gsn_rect` from 7.6 ps short to 22.5 ps to spare. On the tree before the paired ring words only `gsn_top_accept` missed, by 22.5 ps (36.7 ps with the ports on a virtual clock), and one round that moved the budgets by the layouts' own port slacks (`make border-layout-round`) made that unit meet but left the rectifier and the target engine 12.8 and 11.3 ps short, so it was not kept. Registering the start of frame between the framers and the acceptance unit would cut the path, but changes the acceptance timing at the ports and was not done |
 | Top wires and clock tree | Weakness | The top is laid out unit by unit, and its own wires between the units are laid out in no unit: the timing of the whole top joins the units' parasitics at their ports with no wire between them, and the border budgets keep 20 ps per border for such a wire, less than one buffer at the slow corner (24 ps). Synthesis puts repeaters on 43 border nets of the flat run (`frame_cancel` and `rst_n` among them). The top's clock tree is not built either: the timing of the whole top models it as balanced, the last registers of every unit seeing the clock together at each corner, with no skew or on-chip variation of its own. The glue unit holds the reset and `pipe_en` registers of every late unit, so those nets run from one place to all of them (design review U5, U6) |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That took the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 when it was made. With refinement's vote RAM of eight jobs the full size holds 1,810 macros in 1,107,404 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
-| Timing margin | Target missed after two attempts | `make synth` meets 2083 ps with 15 ps of estimated slack on this tree, short of the 100 ps aimed at. Before repair the worst path runs from the left rectifier grid's ring tail into its bound unit's reach decode through a carry chain (1,643 ps short with ideal clocks and unbuffered nets, design review C18), and the latest path after repair runs within the events unit. `make synth-layout` meets the clock at the layout size with 30 ps. Earlier runs with 100 ps reserved gave 106, 101 and 89 ps, none on the final RTL |
+| Timing margin | Target missed after three attempts | `make synth` builds the full size with 100 ps held back from synthesis and meets 2083 ps with 95 ps of estimated slack on this tree, 5 ps short of the 100 ps aimed at. The latest path runs within the target engine, from `event_next_reg` to `gap_reg`, and the next ones from the sequencer's `rect_row_reg` into the right rectifier's `rest_gate_reg`. Without the margin, synthesis spends the spare time on area: nine builds of this RTL, of the RTL before its events and acceptance changes and of that with the events change alone, with the tool's default seed and seeds 1 to 3 set by hand, gave from 11 ps short of the clock to 57 ps, and this tree with the default seed missed by 11 ps on that target engine path, built as a ripple chain of 31 full adders (`syn/README.rst`, Reading the figures). `make synth-layout` meets the clock at the layout size with 16 ps, without a margin. Before repair the worst path runs from the right rectifier grid's ring tail to the write data of its look-ahead ring (1,330 ps short with ideal clocks and unbuffered nets, design review C18) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 117 rows over 16P (rows 300 to 416), and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. In `tb_out_hold_shift_down_future` rows 418 and 420 end 339 and 83 cycles past their bound, where the bound after the hold hands over to R(y) + 16 while the even rows still come 4W apart (design review V7, a known issue) |
 | A full record ring with the output ready | Target missed | With a flat band at 32 x 160 (rows 0 to 32 on source row 8, then v = y - 24, P = 192, `m_axis_out_tready` high), the band's first rows wait in refinement for their deadlines, 17 rows fill its record ring, and it holds the pipeline for 485 cycles, as the specification allows with the output ready. The pairs then fall behind the pair schedule of the late-row bound, which counts no hold, and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16) (design review T4). Words stay exact. A larger ring or a bound that counts a full ring would mend it. Test `tb_flat_band_top_tall` |
