@@ -484,7 +484,7 @@ The deadline of row y, the cycle in which its last pixel is to leave, is::
                                                      where y > 0 and the reach advances by one at y
     K(y) = minus infinity                            otherwise
     N(y) = max(S(p - 2) + 4W, A(p) - W)              p the pair that makes rectified row y + 20
-    A(p) = max(E(s - 2), E(0) + 4Wp) + 4W - 4        s the newest source row of pair p
+    A(p) = max(E(s - 3) + 6W, E(0) + 4W(p + 1)) - 4  s the newest source row of pair p
 
 ``leave(y-1)`` is the cycle in which the last pixel of the row before it left,
 the last row of the previous frame for y = 0, and minus infinity for the first
@@ -525,16 +525,17 @@ frames: for y + 20 > H - 1, p makes row y + 20 - H of the next frame, p - 2
 may lie in the frame before p, and S(p - 2) of the first frame after reset is
 minus infinity. N(y) has no bound where the frame of pair p never begins.
 
-A(p) bounds S(p) from the events of its own frame up to two source rows
+A(p) bounds S(p) from the events of its own frame up to three source rows
 before its newest one, s = Rc(2p + 4), or the virtual row
 ``max(Rc(2p) + 4, H - 1)`` where 2p + 4 > H - 1. E(0) is that frame's. A sensor
-line takes at least 2W cycles, so ``S(p) >= G(p) >= E(s - 2) + 4W``, and
-``S(p) >= S(0) + 4Wp >= E(0) + 4W(p + 1)``. The term E(s - 2) is left out where
-s < 2. The recursion of S gives ``S(p) >= S(p - 2) + 8W``. Either way ``N(y) + W <= S(p)``, so the two rows
+line takes at least 2W cycles, so ``S(p) >= G(p) >= E(s - 3) + 6W``, and
+``S(p) >= S(0) + 4Wp >= E(0) + 4W(p + 1)``. The term E(s - 3) is left out where
+s < 3. The recursion of S gives ``S(p) >= S(p - 2) + 8W``. Either way ``N(y) + W <= S(p)``, so the two rows
 that wait on pair p have both left when it starts. Both terms are known before
 they can decide a deadline, which N needs because the first pixel of a row on
 N leaves at N(y) - 2(W - 1): S(p - 2) is known 2W + 2 cycles before that, once
-pair p - 2 could start, and A(p) W - 2 cycles before it.
+pair p - 2 could start, and A(p) 3W - 2 cycles before it, or W - 2 where the
+E(0) term of pair 0 decides.
 
 N decides a deadline only where the pairs run back to back while the rows they
 make wait, as in a group of many rows on few source rows, or where a frame's
