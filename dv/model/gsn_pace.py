@@ -230,21 +230,21 @@ def newest_source(reach, pair):
 
 
 def start_floors(events, reach, width):
-    """A(p) = max(E(s - 2), E(0) + 4Wp) + 4W - 4 of every pair of a frame, from its own events.
+    """A(p) = max(E(s - 3) + 6W, E(0) + 4W(p + 1)) - 4 of every pair of a frame, from its own events.
 
-    The E(s - 2) term is left out where s < 2, and s - 2 past H - 1 takes the
-    virtual event E(H - 1) + (s - H + 1) P.
+    The E(s - 3) term is left out where s < 3, and s - 3 past H - 1 takes the
+    virtual event E(H - 1) + (s - 3 - H + 1) P.
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
     period = line_period(events)
     bound = np.zeros(-(-height // 2), dtype=np.int64)
     for pair in range(len(bound)):
-        value = int(events[0]) + 4 * width * pair
-        row = newest_source(reach, pair) - 2
+        value = int(events[0]) + 4 * width * (pair + 1)
+        row = newest_source(reach, pair) - 3
         if row >= 0:
-            value = max(value, int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period)
-        bound[pair] = value + 4 * width - 4
+            value = max(value, int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period + 6 * width)
+        bound[pair] = value - 4
     return bound
 
 

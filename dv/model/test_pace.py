@@ -283,34 +283,36 @@ class SmallFrameTest(unittest.TestCase):
 
 
 class RoomTest(unittest.TestCase):
-    # W 64, D 16 as in SmallFrameTest, so L = 12P + 960, 4W = 256 and A(p) - W = max(...) + 188.
+    # W 64, D 16 as in SmallFrameTest, so L = 12P + 960, 4W = 256 and
+    # A(p) - W = max(E(s - 3) + 384, E(0) + 256(p + 1)) - 68.
     WIDTH, DISP = 64, 16
 
     def test_band_hand_worked(self):
         # P 400, H 48, rows 0 to 24 on source row 8 and r(y) = y - 16 below. G(0) = E(8) + 4W
         # = 4456, and pairs 0 to 15 run back to back from it, 4W apart. Row 0 takes pair 10
         # (rectified row 20): S(8) + 4W = 6504 + 256 = 6760, and A(10) has s = Rc(24) = 8, so
-        # max(E(6), E(0) + 40W) + 252 = 3560 + 252 = 3812, and N(0) = 6760 against a target of
+        # max(E(5) + 6W, E(0) + 44W) - 4 = 3816 - 4 = 3812, and N(0) = 6760 against a target of
         # 8424 (row 24 on E(8) + L = 9960, the rows above it W apart). Row 12 takes pair 16,
-        # s = Rc(36) = 20, and A(16) - W = E(18) + 188 = 8388 lies past S(14) + 4W = 8296.
-        # Row 16 takes pair 18, A(18) - W = E(22) + 188 = 9988, past its target 9448, so rows
-        # 0 to 15 leave in twos, on N for the even row and W behind it for the odd one. Rows 28
-        # on are made by rows of a next frame, which this run lacks.
+        # s = Rc(36) = 20, and A(16) - W = E(17) + 316 = 8116 lies below S(14) + 4W = 8296.
+        # Row 14 takes pair 17, A(17) - W = E(19) + 316 = 8916, past S(15) + 4W = 8552. Row 16
+        # takes pair 18, A(18) - W = E(21) + 316 = 9716, past its target 9448, so rows 0 to 15
+        # leave in twos, on N for the even row and W behind it for the odd one. Rows 28 on are
+        # made by rows of a next frame, which this run lacks.
         period, height = 400, 48
         e = 1000 + period * np.arange(height)
         reach = np.where(np.arange(height) <= 24, 8, np.arange(height) - 16)
         starts = gsn_pace.pair_starts(e, reach, self.WIDTH)
         self.assertEqual(starts[:17].tolist(), [4456 + 256 * p for p in range(16)] + [9000])
         floors = gsn_pace.start_floors(e, reach, self.WIDTH)
-        self.assertEqual(floors[[10, 16, 18]].tolist(), [3812, 8452, 10052])
+        self.assertEqual(floors[[10, 16, 18]].tolist(), [3812, 8180, 9780])
         room = gsn_pace.room_bounds([(e, reach)], [starts], 0, self.WIDTH)
-        self.assertEqual([int(room[y]) for y in (0, 1, 2, 12, 14, 16)], [6760, 6760, 7016, 8388, 9188, 9988])
+        self.assertEqual([int(room[y]) for y in (0, 1, 2, 12, 14, 16)], [6760, 6760, 7016, 8296, 8916, 9716])
         self.assertTrue((room[28:] == gsn_pace.NO_BOUND).all())
         plain = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP)
         self.assertEqual(plain[[0, 12, 16, 24]].tolist(), [8424, 9192, 9448, 9960])
         due = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP, room=room)
         self.assertEqual(due[:5].tolist(), [6760, 6824, 7016, 7080, 7272])
-        self.assertEqual(due[12:17].tolist(), [8388, 8452, 9188, 9252, 9448])
+        self.assertEqual(due[12:17].tolist(), [8296, 8360, 8916, 8980, 9448])
         np.testing.assert_array_equal(due[16:], plain[16:])
 
     def test_words_ready_uses_pair_starts(self):
@@ -322,15 +324,15 @@ class RoomTest(unittest.TestCase):
         self.assertEqual(int(ready[0]), int(starts[4]) + gsn_pace.pace_floor(self.WIDTH, self.DISP))
 
     def test_identity_far_from_target(self):
-        # On the identity map A(p) - W = E(y + 21 or y + 22) + 3W - 4, at least
-        # 9P + 3W - 4 - PACE_CONST past the target, so N never binds.
+        # On the identity map A(p) - W = E(y + 21 or y + 20) + 5W - 4, for even and odd
+        # rows, at least 8P + 5W - 4 - PACE_CONST past the target, so N never binds.
         period, height = 256, 64
         e = 1000 + period * np.arange(height)
         frames = [(e, np.arange(height))] * 2
         starts = gsn_pace.run_starts(frames, self.WIDTH)
         room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
         plain = gsn_pace.deadlines(e, np.arange(height), self.WIDTH, self.DISP)
-        gap = 9 * period + 3 * self.WIDTH - 4 - gsn_pace.pace_const(self.WIDTH, self.DISP)
+        gap = 8 * period + 5 * self.WIDTH - 4 - gsn_pace.pace_const(self.WIDTH, self.DISP)
         self.assertGreaterEqual(int((room[:44] - plain[:44]).min()), gap)
 
     def next_frame_run(self, height=32):
@@ -359,8 +361,8 @@ class RoomTest(unittest.TestCase):
         room = gsn_pace.room_bounds(frames, [own, following], 0, self.WIDTH)
         self.assertEqual((room[12:16] - end).tolist(), [512, 512, 1024, 1024])
         self.assertEqual((room[16:] - end).tolist(), [1280 + 256 * (k // 2) for k in range(16)])
-        # Row 10 takes A's own last pair, s = 34 virtual: A(15) - W = E_A(32) + 188
-        self.assertEqual(int(room[10] - end), 444)
+        # Row 10 takes A's own last pair, s = 34 virtual: A(15) - W = E_A(31) + 316
+        self.assertEqual(int(room[10] - end), 316)
         plain = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP)
         due = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP, room=room)
         np.testing.assert_array_equal(due[:25], plain[:25])
@@ -379,8 +381,9 @@ class RoomTest(unittest.TestCase):
     def test_odd_height(self):
         # H 33: rectified row 32 = H - 1 is the first row of A's last pair 16, whose second row
         # lies past the frame. S_A(14) = E_A(32), S_A(15) = E_A(32) + 512, S_A(16) = E_A(32) +
-        # 1024 and S_B(0) = E_A(32) + 1280. Row 12 takes A's pair 16 with s = 36 virtual, so
-        # A(16) - W = E_A(34) + 188 = E_A(32) + 700, past S_A(14) + 4W. Row 13 takes B's pair 0,
+        # 1024 and S_B(0) = E_A(32) + 1280. Row 11 takes A's pair 15 with s = 34 virtual, so
+        # A(15) - W = E_A(31) + 316 = E_A(32) + 60. Row 12 takes A's pair 16 with s = 36
+        # virtual, so A(16) - W = E_A(33) + 316 = E_A(32) + 572, past S_A(14) + 4W. Row 13 takes B's pair 0,
         # made of B's rows 0 and 1 (y + 20 - H = 0 and 1 for rows 13 and 14), whose pair p - 2
         # is A's pair 15 of 17, so N = E_A(32) + 768. Rows 15 and 16 take B's pair 1 and
         # S_A(16) + 4W, and row 32 B's pair 9 and S_B(7) + 4W.
@@ -391,21 +394,21 @@ class RoomTest(unittest.TestCase):
         self.assertEqual(int(following[0] - end), 1280)
         room = gsn_pace.room_bounds(frames, [own, following], 0, self.WIDTH)
         self.assertEqual([int(room[y]) - end for y in (11, 12, 13, 14, 15, 16, 32)],
-                         [188, 700, 768, 768, 1280, 1280, 3328])
+                         [60, 572, 768, 768, 1280, 1280, 3328])
 
     def test_short_frames_reach_two_ahead(self):
         # At H 8 rectified row y + 20 of row y lies two frames on for rows 0 to 3 and three for
         # rows 4 to 7. Row 0 takes pair 2 of frame 2, s = max(Rc(4) + 4, 7) = 8 virtual, so
-        # A(2) - W = E_2(6) + 188 = 8388, past S_2(0) + 4W = 8056. Row 4 takes pair 0 of frame 3,
-        # whose pair p - 2 is pair 2 of frame 2, and A(0) - W = E_3(2) + 188 = 10588 against
+        # A(2) - W = E_2(5) + 316 = 8316, past S_2(0) + 4W = 8056. Row 4 takes pair 0 of frame 3,
+        # whose pair p - 2 is pair 2 of frame 2, and A(0) - W = E_3(1) + 316 = 10516 against
         # S_2(2) + 4W = 8856.
         frames = [(3000 * k + 1000 + 200 * np.arange(8), np.arange(8)) for k in range(4)]
         starts = gsn_pace.run_starts(frames, self.WIDTH)
         self.assertEqual(starts[2].tolist(), [7800, 8200, 8600, 9000])
         room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
-        self.assertEqual(room.tolist(), [8388, 8388, 8788, 8788, 10588, 10588, 10988, 10988])
+        self.assertEqual(room.tolist(), [8316, 8316, 8716, 8716, 10516, 10516, 10916, 10916])
         room = gsn_pace.room_bounds(frames[:3], starts[:3], 0, self.WIDTH)
-        self.assertEqual(room[:4].tolist(), [8388, 8388, 8788, 8788])
+        self.assertEqual(room[:4].tolist(), [8316, 8316, 8716, 8716])
         self.assertTrue((room[4:] == gsn_pace.NO_BOUND).all())
         room = gsn_pace.room_bounds(frames[:2], starts[:2], 0, self.WIDTH)
         self.assertTrue((room == gsn_pace.NO_BOUND).all())

@@ -282,8 +282,9 @@ def pair_bounds(frames, width):
 def room_bound(frames, bounds, index, row, width):
     """N(y) = max(S(p - 2) + 4W, A(p) - W) for row y of frame index, p the
     pair of rectified row y + 20, counted on into the frames after it, and
-    p - 2 back into the frame before it. A(p) = max(E(s - 2), E(0) + 4Wp) +
-    4W - 4 from the events of p's own frame, s being its newest source row.
+    p - 2 back into the frame before it. A(p) = max(E(s - 3) + 6W,
+    E(0) + 4W(p + 1)) - 4 from the events of p's own frame, s being its
+    newest source row.
     None where the frame of p is not in the run."""
     rectified = row + ROOM_ROWS
     while index < len(frames) and rectified >= len(frames[index]["events"]):
@@ -299,12 +300,12 @@ def room_bound(frames, bounds, index, row, width):
         source = reach[2 * pair + EDGE_ROWS]
     else:
         source = max(reach[2 * pair] + EDGE_ROWS, height - 1)
-    floor = events[0] + 4 * width * pair
-    if source >= 2:
-        before = source - 2
-        floor = max(floor, events[before] if before <= height - 1 else
-                    events[height - 1] + (before - height + 1) * line_period(events))
-    room = floor + 4 * width - 4 - width
+    floor = events[0] + 4 * width * (pair + 1)
+    if source >= 3:
+        before = source - 3
+        floor = max(floor, 6 * width + (events[before] if before <= height - 1 else
+                    events[height - 1] + (before - height + 1) * line_period(events)))
+    room = floor - 4 - width
 
     # S(p - 2), back across the frames before p's
     earlier, frame = pair - 2, index
