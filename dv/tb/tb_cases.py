@@ -2758,7 +2758,7 @@ BAND_GROUP_ROWS = (2.0,) + (67 / 16 - 32,) * 5
 def band_groups_top_tall(seed, outdir):
     c = Case("band_groups_top_tall", "32 x 160 x 8, both eyes at v = 2 on grid row 0 and v = 4.1875 + 32(j - 1) "
              "on grid row j below, two frames back to back at P = 192 with reads answered after one cycle: rows "
-             "1 to 14 share source row 3 and rows 15 to 29 source row 4, N sets the deadlines of rows 0 to 23 "
+             "1 to 14 share source row 3 and rows 15 to 29 source row 4, N sets the deadlines of rows 0 to 25 "
              "of each frame, and every row of both frames ends by max(deadline(y), R(y) + 16), on its deadline "
              "wherever its words are ready by it, within 16P and with tready high.",
              future=True, pixel_gap=2, line_blank=128, frame_blank=0, **FAST_READS, **TALL)
