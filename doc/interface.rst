@@ -540,7 +540,7 @@ E(0) term of pair 0 decides.
 N decides a deadline only where the pairs run back to back while the rows they
 make wait, as in a group of many rows on few source rows, or where a frame's
 first pairs closely follow the last rows of the frame before. With the
-identity map N(y) lies at least ``9P + 3W - 4 - PACE_CONST`` after the
+identity map N(y) lies at least ``8P + 5W - 4 - PACE_CONST`` after the
 target. Rows that leave on N leave about 2W apart, as the pairs make them, and
 their lag falls by more than 64 cycles a row.
 
