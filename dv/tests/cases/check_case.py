@@ -523,7 +523,16 @@ class Checker:
             rc = gsn_pace.clamped_reach(reach, height)
             left_at = np.array([out[row] for row in range(height)], dtype=np.int64)
             lag = gsn_pace.port_lags(e, left_at, reach)
-            report = gsn_pace.envelope(reach, period, width, num_disp)
+            # A reach at or past H - 1 waits for the same source row, so a case may judge its map
+            # with the reach limited to pace_reach_cap rows below the image. Rc is unchanged.
+            cap = self.config.get("pace_reach_cap")
+            if cap is not None and cap < 0:
+                raise CaseError(f"pace_reach_cap {cap} would change Rc")
+            judged = reach if cap is None else np.minimum(reach, height - 1 + cap)
+            if cap is not None and (judged != reach).any():
+                self.notes.append(f"frame {frame}: envelope judged with the reach limited to H - 1 + {cap} on "
+                                  f"{int((judged != reach).sum())} rows")
+            report = gsn_pace.envelope(judged, period, width, num_disp)
             self.pace[frame] = dict(events=e, leave=left_at, lag=lag, period=period, envelope=report)
             where = "inside" if report["inside"] else "outside (" + "; ".join(report["reasons"]) + ")"
             self.notes.append(f"frame {frame}: P {period}, map {where}, backlog {report['backlog']}, data bound "
