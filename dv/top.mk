@@ -17,7 +17,9 @@ TB_SIZE_layout := 640 1200 32
 TB_SIZE_proof := 12 8 8
 TB_SIZE_mid := 96 40 32
 TB_SIZE_wide := 160 48 32
-TB_SIZES := small odd short tall full lag band layout proof mid wide
+TB_SIZE_narrow12 := 12 80 8
+TB_SIZE_narrow24 := 24 80 8
+TB_SIZES := small odd short tall full lag band layout proof mid wide narrow12 narrow24
 
 tb_defines = -DGSN_IMG_WIDTH=$(word 1,$(TB_SIZE_$(1))) -DGSN_IMG_HEIGHT=$(word 2,$(TB_SIZE_$(1))) \
   -DGSN_NUM_DISP=$(word 3,$(TB_SIZE_$(1)))
@@ -30,7 +32,7 @@ $(BUILD)/tb_sim_%/sim: $(TB_DEPENDS)
 	$(call verilator_build,tb_sim_$*,tb_gsn_top,$(call tb_sources,$*))
 
 # The cases of these sizes run for seconds each.
-$(foreach size,small odd short proof mid wide,$(eval $(call tb_sim,$(size)): VERILATOR_OPT := -O1))
+$(foreach size,small odd short proof mid wide narrow12 narrow24,$(eval $(call tb_sim,$(size)): VERILATOR_OPT := -O1))
 
 # Cases of the reference model, by build
 TB_CASES_small := regs random_texture planes steps slanted offset_mid offset_width offset_clamp \
@@ -150,6 +152,12 @@ TB_OWN_tall += flat_band_top_tall
 # Groups of 14 and 15 rows on one source row at the top of two 32 x 160 frames back to back, whose
 # first rows leave on the room bound N
 TB_OWN_tall += band_groups_top_tall
+
+# A group of 13 rows on source row H - 1 at the bottom of a 32 x 160 frame, followed by an identity frame,
+# and the flat band of flat_band_top_tall at 12 and 24 columns, where N lies before the band's words are ready
+TB_OWN_tall += bottom_group13_tall
+TB_OWN_narrow12 := flat_band_w12
+TB_OWN_narrow24 := flat_band_w24
 
 # Random newest-row waits (rolled, magnified and mirrored maps, 1 to 8 cycles a pixel, one eye behind,
 # lines paused where samples read), the pace sweep (slower pixels, one eye behind, maps whose reach

@@ -2769,6 +2769,65 @@ def band_groups_top_tall(seed, outdir):
     return pair_checks(c, outdir, check_lag_step=0)
 
 
+# A group of 13 rows on source row H - 1 at the bottom of a 32 x 160 frame, followed by an identity
+# frame after 4 line periods of blanking. The grid is v = y + 12, so r(H - 1) = H + 11, but the
+# reach a row is judged on can only bend at a grid row and r(y) = min(y + 12, H + 3) bends at row
+# 151. Both maps have the same Rc on every row and clamp the same samples, so the ports can't tell
+# them apart, and we judge the envelope with the reach limited to H + 3. That map is inside and
+# the 64-cycle step is promised. The pairs of B, though, run close behind A's last rows, and N
+# sets the deadlines of A's rows 135 to 147 up to 672 cycles before their targets, which moves
+# the lag by up to 316 cycles a row there. The step checks are therefore off.
+@case("bottom_group13_tall")
+def bottom_group13_tall(seed, outdir):
+    c = Case("bottom_group13_tall", "32 x 160 x 8, frame A with both eyes at v = y + 12, then frame B on the "
+             "identity map after 4 line periods of vertical blanking, lines at P = 192 with reads answered after "
+             "one cycle: rows 147 to 159 of A share source row H - 1, the envelope is judged with the reach "
+             "limited to H + 3, N sets the deadlines of A's rows 135 to 147, and every row of both frames ends "
+             "by max(deadline(y), R(y) + 16), on its deadline wherever its words are ready by it, within 16P "
+             "and with tready high.", future=True, pixel_gap=2, line_blank=128, **FAST_READS, **TALL)
+    c.cfg["frame_blank"] = 4 * c.line_period
+    group = map_grid(c, offset=12.0)
+    set_grids(c, group, group)
+    identity = map_grid(c)
+    place_grid(c, identity, PAIR_GRID_L)
+    place_grid(c, identity, PAIR_GRID_R)
+    c.wait_until(c.frame_start(0) + c.frame_period // 2)
+    c.configure(GRID_BASE_L=PAIR_GRID_L, GRID_BASE_R=PAIR_GRID_R)
+    c.go()
+    for k in range(2):
+        c.add_scene(random_scene(c, seed + k))
+    return pair_checks(c, outdir, reads=2, pace_reach_cap=gsn_pace.EDGE_ROWS, check_pace_step=0, check_lag_step=0)
+
+
+# The flat band of flat_band_top_tall at 12 and 24 columns, where 2W is small against P. N then
+# lies before the words of the band's first rows are ready, so they leave as their words come,
+# and the band may still fill refinement's record ring. The map is inside the envelope, with the
+# reach stalls of the band too close for the 64-cycle step.
+def flat_band_case(seed, outdir, name, size):
+    c = Case(name, "", future=True, pixel_gap=2, line_blank=128, **FAST_READS, **FLAT_BAND_SIZES[size])
+    c.description = (f"{c.width} x {c.height} x {c.num_disp}, both eyes at v = 8 down to row 32 and v = y - 24 "
+                     f"below, lines at P = {c.line_period} with reads answered after one cycle: rows 0 to 32 "
+                     "share source row 8, N sets the deadlines of rows 0 to 25, and every row ends by "
+                     "max(deadline(y), R(y) + 16), within 16P and with tready high.")
+    grid = flat_top_grid(c, 8, 32)
+    set_grids(c, grid, grid)
+    c.add_scene(random_scene(c, seed))
+    return pair_checks(c, outdir, check_lag_step=0)
+
+
+FLAT_BAND_SIZES = dict(narrow12=dict(width=12, height=80, num_disp=8), narrow24=dict(width=24, height=80, num_disp=8))
+
+
+@case("flat_band_w12")
+def flat_band_w12(seed, outdir):
+    return flat_band_case(seed, outdir, "flat_band_w12", "narrow12")
+
+
+@case("flat_band_w24")
+def flat_band_w24(seed, outdir):
+    return flat_band_case(seed, outdir, "flat_band_w24", "narrow24")
+
+
 # Output hold across a seam of two 25-row frames without vertical blanking. The hold lasts 30
 # line periods from the first pixel of one of frame A's rows. From row 7 on, A's last pairs have
 # passed, and the jobs of A's last rows, its single-row tail job the last of them, take all eight
