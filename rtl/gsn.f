@@ -37,6 +37,7 @@ gsn_top_events.v
 gsn_top_framer.v
 gsn_top_glue.v
 gsn_top_pacer.v
+gsn_top_pairs.v
 gsn_top_queue.v
 gsn_top_seq.v
 gsn_top_target.v

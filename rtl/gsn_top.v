@@ -105,6 +105,7 @@ module gsn_top #(
   localparam QUEUE_DEPTH = 64;
   localparam TARGET_W = 1 + ROW_W + 2 * TIME_W;
   localparam LATE_W = 1 + 2 * TIME_W;
+  localparam BOUND_W = 1 + ROW_W + TIME_W;
 
   // Unit resets and pipeline enables, from the glue
   wire events_rst_n;
@@ -351,6 +352,10 @@ module gsn_top #(
   wire ring_rd_tag;
   wire [ROW_W-1:0] ring_rd_row;
   wire [TIME_W-1:0] ring_rd_data;
+  wire pair_rd_en;
+  wire pair_rd_tag;
+  wire [ROW_W-1:0] pair_rd_row;
+  wire [TIME_W-1:0] pair_rd_data;
   wire events_clear;
   wire events_clear_tag;
 
@@ -379,7 +384,11 @@ module gsn_top #(
       .ring_rd_en          (ring_rd_en),
       .ring_rd_tag         (ring_rd_tag),
       .ring_rd_row         (ring_rd_row),
-      .ring_rd_data        (ring_rd_data)
+      .ring_rd_data        (ring_rd_data),
+      .pair_rd_en          (pair_rd_en),
+      .pair_rd_tag         (pair_rd_tag),
+      .pair_rd_row         (pair_rd_row),
+      .pair_rd_data        (pair_rd_data)
   );
 
   // Row sequencer
@@ -983,11 +992,14 @@ module gsn_top #(
       .m_out_tag   (out_tag)
   );
 
-  // Lag targets
+  // Lag targets and pair bounds
   wire target_pop;
   wire target_empty;
   wire [TARGET_W-1:0] target_data;
   wire [LATE_W-1:0] target_late;
+  wire bound_pop;
+  wire bound_empty;
+  wire [BOUND_W-1:0] bound_data;
 
   gsn_top_target #(
       .IMG_WIDTH (IMG_WIDTH),
@@ -996,6 +1008,7 @@ module gsn_top #(
   ) u_target (
       .clk          (clk),
       .rst_n        (target_rst_n),
+      .cycle        (cycle),
       .s_ahead_valid(pace_ahead_valid),
       .s_ahead_ready(pace_ahead_ready),
       .s_ahead_row  (ahead_row_left),
@@ -1011,18 +1024,26 @@ module gsn_top #(
       .ring_rd_tag  (ring_rd_tag),
       .ring_rd_row  (ring_rd_row),
       .ring_rd_data (ring_rd_data),
+      .pair_rd_en   (pair_rd_en),
+      .pair_rd_tag  (pair_rd_tag),
+      .pair_rd_row  (pair_rd_row),
+      .pair_rd_data (pair_rd_data),
       .target_pop   (target_pop),
       .target_empty (target_empty),
       .target_data  (target_data),
-      .target_late  (target_late)
+      .target_late  (target_late),
+      .bound_pop    (bound_pop),
+      .bound_empty  (bound_empty),
+      .bound_data   (bound_data)
   );
 
   // Output pacer
-  // The refinement words, the reach queue and the target entries reach it
-  // through the glue's masks.
+  // The refinement words, the reach queue, the target entries and the pair
+  // bounds reach it through the glue's masks.
   wire pace_out_valid;
   wire pace_queue_empty;
   wire pace_target_empty;
+  wire pace_bound_empty;
   wire map_valid;
   wire [WORD_W-1:0] map_word;
   wire [ROW_W-1:0] map_row;
@@ -1048,6 +1069,9 @@ module gsn_top #(
       .target_pop       (target_pop),
       .target_data      (target_data),
       .target_late      (target_late),
+      .bound_empty      (pace_bound_empty),
+      .bound_pop        (bound_pop),
+      .bound_data       (bound_data),
       .m_axis_out_tdata (m_axis_out_tdata),
       .m_axis_out_tvalid(m_axis_out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
@@ -1178,9 +1202,11 @@ module gsn_top #(
       .out_valid            (out_valid),
       .queue_empty          (queue_empty),
       .target_empty         (target_empty),
+      .bound_empty          (bound_empty),
       .pace_out_valid       (pace_out_valid),
       .pace_queue_empty     (pace_queue_empty),
       .pace_target_empty    (pace_target_empty),
+      .pace_bound_empty     (pace_bound_empty),
       .err_left_short_line  (err_left_short_line),
       .err_left_long_line   (err_left_long_line),
       .err_left_short_frame (err_left_short_frame),

@@ -7,7 +7,8 @@
 // per tag for the other. The events are kept in a ring per tag as well. The
 // newest event, the last event and the line period of a frame, the smallest
 // E(k) - E(k - 1) for k = 1 to min(4, H - 1), are kept in registers for the
-// predicted and virtual rows.
+// predicted and virtual rows. A second copy of the event ring, written with
+// the first, gives the pair bounds a read port of their own.
 module gsn_top_events #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
@@ -38,7 +39,12 @@ module gsn_top_events #(
     input                    ring_rd_en,
     input                    ring_rd_tag,
     input  [ `GSN_ROW_W-1:0] ring_rd_row,
-    output [`GSN_TIME_W-1:0] ring_rd_data
+    output [`GSN_TIME_W-1:0] ring_rd_data,
+
+    input                    pair_rd_en,
+    input                    pair_rd_tag,
+    input  [ `GSN_ROW_W-1:0] pair_rd_row,
+    output [`GSN_TIME_W-1:0] pair_rd_data
 );
 
   localparam ROW_W = `GSN_ROW_W;
@@ -92,6 +98,7 @@ module gsn_top_events #(
 
   wire [1:0] event_now;
   wire [TIME_W-1:0] ring_data[0:1];
+  wire [TIME_W-1:0] pair_data[0:1];
   wire [TIME_W-1:0] ring_first_data[0:1];
   wire [TIME_W-1:0] first_data[0:1];
 
@@ -225,6 +232,19 @@ module gsn_top_events #(
           .rd_addr(ring_rd_row[RING_W-1:0]),
           .rd_data(ring_data[tag])
       );
+
+      gsn_ram_1r1w #(
+          .DEPTH(RING_ROWS),
+          .WIDTH(TIME_W)
+      ) u_pair_ring (
+          .clk    (clk),
+          .wr_en  (rst_n & event_now[tag]),
+          .wr_addr(both_rows_reg[tag][RING_W-1:0]),
+          .wr_data(event_stamp_reg[tag]),
+          .rd_en  (rst_n & pair_rd_en & (pair_rd_tag == tag)),
+          .rd_addr(pair_rd_row[RING_W-1:0]),
+          .rd_data(pair_data[tag])
+      );
     end
   endgenerate
 
@@ -233,6 +253,12 @@ module gsn_top_events #(
     if (ring_rd_en) ring_tag_reg <= ring_rd_tag;
   end
   assign ring_rd_data = ring_tag_reg ? ring_data[1] : ring_data[0];
+
+  reg pair_tag_reg;
+  always @(posedge clk) begin
+    if (pair_rd_en) pair_tag_reg <= pair_rd_tag;
+  end
+  assign pair_rd_data = pair_tag_reg ? pair_data[1] : pair_data[0];
 
   assign rows_done0 = both_rows_reg[0];
   assign rows_done1 = both_rows_reg[1];
@@ -243,6 +269,6 @@ module gsn_top_events #(
   assign newest_event0 = prev_event_reg[0];
   assign newest_event1 = prev_event_reg[1];
 
-  wire unused_ok = &{1'b0, ring_rd_row[ROW_W-1:RING_W]};
+  wire unused_ok = &{1'b0, ring_rd_row[ROW_W-1:RING_W], pair_rd_row[ROW_W-1:RING_W]};
 
 endmodule

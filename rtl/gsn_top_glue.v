@@ -56,9 +56,11 @@ module gsn_top_glue (
     input  out_valid,
     input  queue_empty,
     input  target_empty,
+    input  bound_empty,
     output pace_out_valid,
     output pace_queue_empty,
     output pace_target_empty,
+    output pace_bound_empty,
 
     input err_left_short_line,
     input err_left_long_line,
@@ -177,6 +179,7 @@ module gsn_top_glue (
   assign pace_out_valid = out_valid & unit_rst_n_reg[RESET_REFINE];
   assign pace_queue_empty = queue_empty | ~unit_rst_n_reg[RESET_QUEUE];
   assign pace_target_empty = target_empty | ~unit_rst_n_reg[RESET_TARGET];
+  assign pace_bound_empty = bound_empty | ~unit_rst_n_reg[RESET_TARGET];
 
   // Reach look-ahead for the pacer
   // Both eyes offer every row of a frame in order, and the pacer takes the

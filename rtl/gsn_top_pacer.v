@@ -5,7 +5,9 @@
 // and from the row before it, and pixel k of the row may leave from its line
 // time, deadline - 2 (W - 1 - k), on. A row on its line leaves one pixel every
 // two cycles and ends on its deadline, and a row behind it leaves one pixel a
-// cycle until it is back on it.
+// cycle until it is back on it. The room bound N(y) = S(p) + 4W, from the pair
+// bound of the pair that makes rectified row y + 16, gives a second line, and
+// a pixel may leave from the earlier of the two.
 module gsn_top_pacer #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
@@ -29,6 +31,10 @@ module gsn_top_pacer #(
     output                                  target_pop,
     input  [1+`GSN_ROW_W+2*`GSN_TIME_W-1:0] target_data,
     input  [         1+2*`GSN_TIME_W-1:0] target_late,
+
+    input                                 bound_empty,
+    output                                bound_pop,
+    input  [1+`GSN_ROW_W+`GSN_TIME_W-1:0] bound_data,
 
     output [`GSN_WORD_W-1:0] m_axis_out_tdata,
     output                   m_axis_out_tvalid,
@@ -247,6 +253,80 @@ module gsn_top_pacer #(
     end
   end
 
+  // Room bound
+  // Row y wants S of the pair that makes rectified row y + 16, which past
+  // the frame's last row is pair (y + 16 - H) / 2 of the next frame. In
+  // frames of fewer than 17 rows that row can lie past the next frame too,
+  // and such a row wants no pair, so every entry is older than its want.
+  // Pairs come in order, so an entry of the other tag or of an earlier pair
+  // is older than the wanted one and is dropped. An entry lands a cycle after
+  // its pop, and its first two leads, S + 4W - LEAD_OFFSET and two more, are
+  // formed there.
+  // The wanted S is known a few cycles after S, while the first pixel's line
+  // under N is S + 2W + 2, so a row that starts before its S is known never
+  // has N below its deadline. It keeps the line it started on.
+  localparam BOUND_W = 1 + ROW_W + TIME_W;
+  localparam [ROW_W:0] ROOM_ROWS = 16;
+  localparam [ROW_W:0] FRAME_ROWS = IMG_HEIGHT;
+  localparam [TIME_W-1:0] ROOM_LEAD = 4 * IMG_WIDTH - LEAD_OFFSET;
+
+  reg bound_fetch_reg;
+  reg bound_valid_reg;
+  reg bound_tag_reg;
+  reg [ROW_W-1:0] bound_pair_reg;
+  reg [TIME_W-1:0] bound_lead_reg;
+  reg [TIME_W-1:0] bound_lead2_reg;
+  reg want_valid_reg;
+  reg want_tag_reg;
+  reg [ROW_W-1:0] want_pair_reg;
+  reg room_valid_reg;
+  reg [TIME_W-1:0] room_lead_reg;
+  reg [TIME_W-1:0] room_lead2_reg;
+
+  wire [ROW_W:0] room_row = {1'b0, queue_row} + ROOM_ROWS;
+  wire room_next = (room_row > {1'b0, LAST_ROW});
+  wire [ROW_W:0] room_frame_row = room_next ? room_row - FRAME_ROWS : room_row;
+  wire room_beyond = (room_frame_row > {1'b0, LAST_ROW});
+  wire bound_tag = bound_data[BOUND_W-1];
+  wire [ROW_W-1:0] bound_pair = bound_data[BOUND_W-2-:ROW_W];
+  wire [TIME_W-1:0] bound_time = bound_data[TIME_W-1:0];
+  wire bound_known = bound_valid_reg & want_valid_reg;
+  wire bound_older = bound_known & ((bound_tag_reg != want_tag_reg) | (bound_pair_reg < want_pair_reg));
+  wire bound_match = bound_known & (bound_tag_reg == want_tag_reg) & (bound_pair_reg == want_pair_reg);
+
+  assign bound_pop = rst_n & ~bound_fetch_reg & ~bound_empty & (~bound_valid_reg | bound_older);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bound_fetch_reg <= 1'b0;
+      bound_valid_reg <= 1'b0;
+      want_valid_reg  <= 1'b0;
+      room_valid_reg  <= 1'b0;
+    end else begin
+      bound_fetch_reg <= bound_pop;
+      if (bound_pop) bound_valid_reg <= 1'b0;
+      else if (bound_fetch_reg) bound_valid_reg <= 1'b1;
+      if (take_reg) want_valid_reg <= 1'b1;
+      if (take_reg) room_valid_reg <= 1'b0;
+      else if (bound_match) room_valid_reg <= 1'b1;
+    end
+
+    if (bound_fetch_reg) begin
+      bound_tag_reg   <= bound_tag;
+      bound_pair_reg  <= bound_pair;
+      bound_lead_reg  <= bound_time + ROOM_LEAD;
+      bound_lead2_reg <= bound_time + (ROOM_LEAD + PIXEL_TIME);
+    end
+    if (take_reg) begin
+      want_tag_reg  <= queue_tag ^ room_next;
+      want_pair_reg <= room_beyond ? {ROW_W{1'b1}} : room_frame_row[ROW_W:1];
+    end
+    if (bound_match && !room_valid_reg) begin
+      room_lead_reg  <= bound_lead_reg;
+      room_lead2_reg <= bound_lead2_reg;
+    end
+  end
+
   // Late-row rule
   // Where the reach advances by one from the previous row, the first pixel
   // also waits for min(leave + gap - LAG_STEP, cap) - 2 (W - 1). We resolve
@@ -313,8 +393,23 @@ module gsn_top_pacer #(
   // lead, so we test the lead that late_resolve picks. The sum has passed
   // there exactly where gap - LAG_STEP <= 2 (W - 1) + 1 (gap_passed_reg).
   wire late_passed = late_clear | late_on_target | (sum_below_cap ? gap_passed_reg : cap_passed);
-  wire offer_after = col_last ? (sched_valid_reg & late_passed & due_row) : due_after;
-  wire offer_now = col_first ? (row_ready & due_now) : due_now;
+
+  // The room line runs beside the deadline's line with leads of its own, and
+  // a pixel is due on either, so N adds no term to the leads above.
+  reg room_head_valid_reg;
+  reg [TIME_W-1:0] room_head_lead_reg;
+  reg [TIME_W-1:0] room_head_lead2_reg;
+
+  wire room_due_row = room_valid_reg & ~`GSN_WRAP_BEFORE(cycle, room_lead_reg, TIME_W);
+  wire room_due_head = room_head_valid_reg & ~`GSN_WRAP_BEFORE(cycle, room_head_lead_reg, TIME_W);
+  wire room_valid_after = col_first ? room_valid_reg : room_head_valid_reg;
+  wire [TIME_W-1:0] room_lead_after = col_first ? room_lead2_reg : room_head_lead2_reg;
+  wire room_due_after = room_valid_after & ~`GSN_WRAP_BEFORE(cycle, room_lead_after, TIME_W);
+
+  wire offer_after = col_last ? (sched_valid_reg & ((late_passed & due_row) | room_due_row)) :
+      (due_after | room_due_after);
+  wire offer_now = col_first ? ((row_ready & due_now) | (sched_valid_reg & room_due_row)) :
+      (due_now | room_due_head);
 
   assign handshake = tvalid_reg & m_axis_out_tready;
   assign row_start = handshake & col_first;
@@ -333,6 +428,9 @@ module gsn_top_pacer #(
     if (handshake) begin
       head_lead_reg  <= lead_after;
       head_lead2_reg <= lead_after + PIXEL_TIME;
+      room_head_valid_reg <= room_valid_after;
+      room_head_lead_reg  <= room_lead_after;
+      room_head_lead2_reg <= room_lead_after + PIXEL_TIME;
     end
     if (row_start) begin
       cur_tag_reg <= sched_tag_reg;
@@ -390,6 +488,6 @@ module gsn_top_pacer #(
   end
 
   // The row and tag of both entries are compared in the checker
-  wire unused_ok = &{1'b0, queue_reach, target_data[1+ROW_W+2*TIME_W-1:2*TIME_W]};
+  wire unused_ok = &{1'b0, queue_reach, target_data[1+ROW_W+2*TIME_W-1:2*TIME_W], room_frame_row[0]};
 
 endmodule

@@ -7,7 +7,9 @@
 // and the line period. Two bounds run side by side, the latest
 // schedule under L and the earliest one over the data-ready floors, and the
 // target is the later of the two. Each finished row leaves its target, E(Rc(y))
-// and what the pacer needs for the late-row rule in a small queue.
+// and what the pacer needs for the late-row rule in a small queue. The pair
+// bounds for the pacer's room bound follow the same look-ahead in
+// gsn_top_pairs.
 module gsn_top_target #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -15,6 +17,8 @@ module gsn_top_target #(
 ) (
     input clk,
     input rst_n,
+
+    input [`GSN_TIME_W-1:0] cycle,
 
     input                          s_ahead_valid,
     output                         s_ahead_ready,
@@ -33,11 +37,19 @@ module gsn_top_target #(
     output                   ring_rd_tag,
     output [ `GSN_ROW_W-1:0] ring_rd_row,
     input  [`GSN_TIME_W-1:0] ring_rd_data,
+    output                   pair_rd_en,
+    output                   pair_rd_tag,
+    output [ `GSN_ROW_W-1:0] pair_rd_row,
+    input  [`GSN_TIME_W-1:0] pair_rd_data,
 
     input                                   target_pop,
     output                                  target_empty,
     output [1+`GSN_ROW_W+2*`GSN_TIME_W-1:0] target_data,
-    output [         1+2*`GSN_TIME_W-1:0] target_late
+    output [         1+2*`GSN_TIME_W-1:0] target_late,
+
+    input                                 bound_pop,
+    output                                bound_empty,
+    output [1+`GSN_ROW_W+`GSN_TIME_W-1:0] bound_data
 );
 
   localparam ROW_W = `GSN_ROW_W;
@@ -94,7 +106,8 @@ module gsn_top_target #(
 
   // Only the newest frame can be cancelled, and its rows sit at the tail of
   // the buffer since its last row 0. Nothing is taken in the cancel cycle.
-  assign s_ahead_ready = rst_n & ~frame_cancel & (count_reg != FULL_COUNT);
+  wire pairs_room;
+  assign s_ahead_ready = rst_n & ~frame_cancel & (count_reg != FULL_COUNT) & pairs_room;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -424,6 +437,40 @@ module gsn_top_target #(
       cap_reg <= event_next_reg + cap_offset_reg;
     end
   end
+
+  // Pair bounds
+  // About one row in two is kept there, so half of our buffer is room for
+  // every row it holds in a frame taller than the buffer. In a shorter one
+  // each frame keeps rows 1 and 3 as well, and the buffer is as deep as ours.
+  localparam PAIRS_DEPTH = (IMG_HEIGHT >= DEPTH) ? DEPTH / 2 : DEPTH;
+
+  gsn_top_pairs #(
+      .IMG_WIDTH (IMG_WIDTH),
+      .IMG_HEIGHT(IMG_HEIGHT),
+      .DEPTH     (PAIRS_DEPTH)
+  ) u_pairs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cycle       (cycle),
+      .offer_take  (take),
+      .offer_tag   (s_ahead_tag),
+      .offer_row   (s_ahead_row),
+      .offer_reach (clamped_reach),
+      .offer_room  (pairs_room),
+      .frame_cancel(frame_cancel),
+      .cancel_tag  (cancel_tag),
+      .rows_done0  (rows_done0),
+      .rows_done1  (rows_done1),
+      .period0     (period0),
+      .period1     (period1),
+      .ring_rd_en  (pair_rd_en),
+      .ring_rd_tag (pair_rd_tag),
+      .ring_rd_row (pair_rd_row),
+      .ring_rd_data(pair_rd_data),
+      .bound_pop   (bound_pop),
+      .bound_empty (bound_empty),
+      .bound_data  (bound_data)
+  );
 
   // Results in row order
   wire result_push = free_head;
