@@ -110,7 +110,8 @@ bind gsn_top_pacer gsn_cover_pacer #(
     .late_end         (late_end),
     .late_sum         (late_sum),
     .late_cap_reg     (late_cap_reg),
-    .row_lead_reg     (row_lead_reg)
+    .row_lead_reg     (row_lead_reg),
+    .room_due_row     (room_due_row)
 );
 
 bind gsn_top_target gsn_cover_target u_cover_target (

@@ -1,4 +1,4 @@
-// Cover points of the output pacer: output backpressure in each of its states and the late-row term
+// Cover points of the output pacer: output backpressure in each of its states, the late-row term and the room bound
 
 module gsn_cover_pacer #(
     parameter int IMG_WIDTH = 1920
@@ -20,7 +20,8 @@ module gsn_cover_pacer #(
     input logic [31:0] late_end,
     input logic [31:0] late_sum,
     input logic [31:0] late_cap_reg,
-    input logic [31:0] row_lead_reg
+    input logic [31:0] row_lead_reg,
+    input logic        room_due_row
 );
 
   // Offer and line of the pixel at the port
@@ -82,5 +83,9 @@ module gsn_cover_pacer #(
       late_resolve && !term_over_target[31] && term_over_target != 32'd0 &&
       !term_over_spacing[31] && term_over_spacing != 32'd0);
   c_late_row_cap : cover property (disable iff (!rst_n) late_resolve && cap_under_sum[31]);
+
+  // A row's first pixel offered on the room line ahead of its deadline's line
+  c_room_line : cover property (disable iff (!rst_n)
+      !tvalid_reg && col_first && sched_valid_reg && room_due_row && !(row_ready && due_row));
 
 endmodule

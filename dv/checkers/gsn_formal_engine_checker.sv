@@ -42,6 +42,8 @@ module gsn_formal_engine_checker #(
     input logic        target_pop,
     input logic [76:0] target_data,
     input logic [64:0] target_late,
+    input logic        bound_pop,
+    input logic [44:0] bound_data,
     input logic [31:0] cycle,
 
     input logic        ahead_valid,
@@ -352,16 +354,55 @@ module gsn_formal_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !target_held)
   else $error("%m: target taken while the previous one is unused");
 
+  // Room bound
+  // The pacer takes a pair bound a cycle after its pop and drops it at its
+  // next pop. Where the bound it holds is that of the pair that makes
+  // rectified row y + 16 (a pair of the next frame past the frame's last
+  // row, and none past the next frame), the row's line is the earlier of its
+  // target's line and S + 4W - 2(W - 1).
+  localparam logic [31:0] RoomFirst = 32'(4 * IMG_WIDTH - 2 * (IMG_WIDTH - 1));
+
+  logic        room_take;
+  logic        room_held;
+  logic        room_tag;
+  logic [11:0] room_pair;
+  logic [31:0] room_time;
+  logic        want_tag;
+  logic [11:0] want_pair;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_take <= 1'b0;
+      room_held <= 1'b0;
+    end else begin
+      room_take <= bound_pop;
+      if (bound_pop) room_held <= 1'b0;
+      else if (room_take) room_held <= 1'b1;
+    end
+    if (room_take) {room_tag, room_pair, room_time} <= bound_data;
+    if (take) begin
+      want_tag <= target_data[76] ^ (int'(target_data[75:64]) + 16 > IMG_HEIGHT - 1);
+      want_pair <= (int'(target_data[75:64]) + 16 <= IMG_HEIGHT - 1) ? 12'((int'(target_data[75:64]) + 16) / 2) :
+          (int'(target_data[75:64]) + 16 - IMG_HEIGHT <= IMG_HEIGHT - 1) ?
+          12'((int'(target_data[75:64]) + 16 - IMG_HEIGHT) / 2) : 12'hFFF;
+    end
+  end
+
+  wire room_known = target_held && room_held && room_tag == want_tag && room_pair == want_pair;
+  wire [31:0] room_line = room_time + RoomFirst;
+  wire [31:0] first_line = (room_known && cycle_before(room_line, target_time - FirstLead)) ? room_line :
+      target_time - FirstLead;
+
   a_engine_first_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat && out_col == '0 |-> target_held && !cycle_before(cycle, target_time - FirstLead))
-  else $error("%m: row %0d started at cycle %0d, before %0d", out_row, cycle, target_time - FirstLead);
+      beat && out_col == '0 |-> target_held && !cycle_before(cycle, first_line))
+  else $error("%m: row %0d started at cycle %0d, before %0d", out_row, cycle, first_line);
 
-  // Pixel k of a row never leaves before its line, target - 2 (W - 1 - k), so
+  // Pixel k of a row never leaves before its line, its first line + 2k, so
   // back-to-back beats come only from a row behind its line
   logic [31:0] row_line;
 
-  always_ff @(posedge clk) if (beat && out_col == '0) row_line <= target_time - FirstLead;
+  always_ff @(posedge clk) if (beat && out_col == '0) row_line <= first_line;
 
   a_engine_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -816,6 +857,8 @@ bind gsn_top gsn_formal_engine_checker #(
     .target_pop       (target_pop),
     .target_data      (target_data),
     .target_late      (target_late),
+    .bound_pop        (bound_pop),
+    .bound_data       (bound_data),
     .cycle            (cycle),
     .ahead_valid      (pace_ahead_valid),
     .ahead_ready      (pace_ahead_ready),

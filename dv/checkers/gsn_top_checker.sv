@@ -360,10 +360,20 @@ module gsn_top_pacer_checker #(
     input logic        handshake,
     input logic        col_last,
     input logic [31:0] lead_now,
+    input logic        room_now,
+    input logic [31:0] room_lead_now,
     input logic        take_reg,
     input logic        queue_tag,
     input logic [11:0] queue_row,
-    input logic [76:0] target_data
+    input logic [76:0] target_data,
+    input logic        sched_tag_reg,
+    input logic [11:0] sched_row_reg,
+    input logic        room_valid_reg,
+    input logic        bound_tag_reg,
+    input logic [11:0] bound_pair_reg,
+    input logic [31:0] room_lead_reg,
+    input logic [31:0] room_lead2_reg,
+    input logic        bound_match
 );
 
   localparam int BUFFER_WORDS = `GSN_OUT_BUFFER_ROWS * IMG_WIDTH;
@@ -381,9 +391,12 @@ module gsn_top_pacer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) tvalid_reg |-> skid_count_reg != 3'd0)
   else $error("gsn_top_pacer: output offered without its word");
 
-  // A pixel never leaves before its line time, which is its lead plus one
+  // A pixel never leaves before its line time, which is its lead plus one.
+  // With the room bound known the line is the earlier of the deadline's line
+  // and the room line.
   logic [31:0] line_now;
-  assign line_now = lead_now + 32'd1;
+  assign line_now = (room_now && $signed(room_lead_now - lead_now) < 0) ? room_lead_now + 32'd1 :
+      lead_now + 32'd1;
 
   a_pixel_on_line :
   assert property (@(posedge clk) disable iff (!rst_n) handshake |-> $signed(cycle - line_now) >= 0)
@@ -417,6 +430,34 @@ module gsn_top_pacer_checker #(
   else $error("gsn_top_pacer: target of row %0d taken for started row %0d", target_data[75:64],
               queue_row);
 
+  // Room bound of the row at the head: S of the pair that makes rectified
+  // row y + 16, past the frame's last row a pair of the next frame, and
+  // none where that row lies past the next frame too
+  int   room_row;
+  logic room_tag;
+  int   room_pair;
+
+  always_comb begin
+    room_row  = int'(sched_row_reg) + 16;
+    room_tag  = sched_tag_reg;
+    if (room_row > IMG_HEIGHT - 1) begin
+      room_row = room_row - IMG_HEIGHT;
+      room_tag = ~sched_tag_reg;
+    end
+    room_pair = (room_row > IMG_HEIGHT - 1) ? -1 : room_row / 2;
+  end
+
+  a_room_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_match && !take_reg |-> bound_tag_reg == room_tag && int'(bound_pair_reg) == room_pair)
+  else $error("gsn_top_pacer: bound of tag %0d pair %0d taken for row %0d of tag %0d", bound_tag_reg,
+              bound_pair_reg, sched_row_reg, sched_tag_reg);
+
+  a_room_leads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      room_valid_reg |-> room_lead2_reg == room_lead_reg + 32'd2)
+  else $error("gsn_top_pacer: room leads %0d and %0d", room_lead_reg, room_lead2_reg);
+
 endmodule
 
 // Row event lookups and look-ahead buffer of the target engine
@@ -434,7 +475,8 @@ module gsn_top_target_checker #(
     input logic [15:0] count_reg,
     input logic [15:0] newest_count_reg,
     input logic        s_ahead_valid,
-    input logic        s_ahead_ready
+    input logic        s_ahead_ready,
+    input logic        pairs_room
 );
 
   // Reset seen
@@ -464,6 +506,13 @@ module gsn_top_target_checker #(
       count_reg <= 16'(AHEAD_DEPTH) && newest_count_reg <= count_reg)
   else $error("gsn_top_target: look-ahead buffer holds %0d rows, %0d of the newest frame",
               count_reg, newest_count_reg);
+
+  // The reach buffer of the pair bounds is sized so that it never holds an
+  // offer that the look-ahead buffer would take
+  a_pairs_no_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s_ahead_valid && !pairs_room |-> count_reg == 16'(AHEAD_DEPTH))
+  else $error("gsn_top_target: offer held by the pair bounds with %0d rows in the look-ahead", count_reg);
 
   a_ahead_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -553,10 +602,20 @@ bind gsn_top_pacer gsn_top_pacer_checker #(
     .handshake     (handshake),
     .col_last      (col_last),
     .lead_now      (lead_now),
+    .room_now      (col_first ? room_valid_reg : room_head_valid_reg),
+    .room_lead_now (col_first ? room_lead_reg : room_head_lead_reg),
     .take_reg      (take_reg),
     .queue_tag     (queue_tag),
     .queue_row     (queue_row),
-    .target_data   (target_data)
+    .target_data   (target_data),
+    .sched_tag_reg (sched_tag_reg),
+    .sched_row_reg (sched_row_reg),
+    .room_valid_reg(room_valid_reg),
+    .bound_tag_reg (bound_tag_reg),
+    .bound_pair_reg(bound_pair_reg),
+    .room_lead_reg (room_lead_reg),
+    .room_lead2_reg(room_lead2_reg),
+    .bound_match   (bound_match)
 );
 
 bind gsn_top_target gsn_top_target_checker #(
@@ -573,5 +632,6 @@ bind gsn_top_target gsn_top_target_checker #(
     .count_reg       (16'(count_reg)),
     .newest_count_reg(16'(newest_count_reg)),
     .s_ahead_valid   (s_ahead_valid),
-    .s_ahead_ready   (s_ahead_ready)
+    .s_ahead_ready   (s_ahead_ready),
+    .pairs_room      (pairs_room)
 );

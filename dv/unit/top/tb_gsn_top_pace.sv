@@ -12,6 +12,7 @@ module tb_gsn_top_pace;
   localparam int QUEUE_W = 1 + ROW_W + ROW_W + 1;
   localparam int TARGET_W = 1 + ROW_W + 2 * TIME_W;
   localparam int LATE_W = 1 + 2 * TIME_W;
+  localparam int BOUND_W = 1 + ROW_W + TIME_W;
   localparam int RESET_CYCLES = 8;
 
   logic clk = 1'b0;
@@ -48,6 +49,9 @@ module tb_gsn_top_pace;
   logic ring_rd_en, ring_rd_tag;
   logic [ROW_W-1:0] ring_rd_row;
   logic [TIME_W-1:0] ring_rd_data;
+  logic pair_rd_en, pair_rd_tag;
+  logic [ROW_W-1:0] pair_rd_row;
+  logic [TIME_W-1:0] pair_rd_data;
 
   gsn_top_events #(
       .IMG_HEIGHT(H)
@@ -74,7 +78,11 @@ module tb_gsn_top_pace;
       .ring_rd_en          (ring_rd_en),
       .ring_rd_tag         (ring_rd_tag),
       .ring_rd_row         (ring_rd_row),
-      .ring_rd_data        (ring_rd_data)
+      .ring_rd_data        (ring_rd_data),
+      .pair_rd_en          (pair_rd_en),
+      .pair_rd_tag         (pair_rd_tag),
+      .pair_rd_row         (pair_rd_row),
+      .pair_rd_data        (pair_rd_data)
   );
 
   // Started rows
@@ -97,7 +105,7 @@ module tb_gsn_top_pace;
       .empty    (queue_empty)
   );
 
-  // Reach look-ahead and targets
+  // Reach look-ahead, targets and pair bounds
   logic ahead_valid = 1'b0;
   logic ahead_ready;
   logic [ROW_W-1:0] ahead_row = '0;
@@ -106,6 +114,8 @@ module tb_gsn_top_pace;
   logic target_pop, target_empty;
   logic [TARGET_W-1:0] target_data;
   logic [LATE_W-1:0] target_late;
+  logic bound_pop, bound_empty;
+  logic [BOUND_W-1:0] bound_data;
 
   gsn_top_target #(
       .IMG_WIDTH (W),
@@ -114,6 +124,7 @@ module tb_gsn_top_pace;
   ) u_target (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cycle        (cycle),
       .s_ahead_valid(ahead_valid),
       .s_ahead_ready(ahead_ready),
       .s_ahead_row  (ahead_row),
@@ -129,10 +140,17 @@ module tb_gsn_top_pace;
       .ring_rd_tag  (ring_rd_tag),
       .ring_rd_row  (ring_rd_row),
       .ring_rd_data (ring_rd_data),
+      .pair_rd_en   (pair_rd_en),
+      .pair_rd_tag  (pair_rd_tag),
+      .pair_rd_row  (pair_rd_row),
+      .pair_rd_data (pair_rd_data),
       .target_pop   (target_pop),
       .target_empty (target_empty),
       .target_data  (target_data),
-      .target_late  (target_late)
+      .target_late  (target_late),
+      .bound_pop    (bound_pop),
+      .bound_empty  (bound_empty),
+      .bound_data   (bound_data)
   );
 
   // Pacer
@@ -166,6 +184,9 @@ module tb_gsn_top_pace;
       .target_pop       (target_pop),
       .target_data      (target_data),
       .target_late      (target_late),
+      .bound_empty      (bound_empty),
+      .bound_pop        (bound_pop),
+      .bound_data       (bound_data),
       .m_axis_out_tdata (tdata),
       .m_axis_out_tvalid(tvalid),
       .m_axis_out_tready(out_tready),
@@ -412,6 +433,16 @@ module tb_gsn_top_pace;
     end
   end
 
+  // Pair bounds in the order the tracker hands them to the pacer: tag, pair
+  // and S
+  int bound_file;
+
+  always @(posedge clk) begin
+    if (rst_n && u_target.u_pairs.push_reg)
+      $fdisplay(bound_file, "bound %0d %0d %0d", u_target.u_pairs.frame_tag_reg, u_target.u_pairs.pair_reg,
+                u_target.u_pairs.bound_reg);
+  end
+
   initial begin
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "tb_gsn_top_pace: +dir= missing");
     if (!$value$plusargs("rows=%d", total_rows)) $fatal(1, "+rows= missing");
@@ -419,6 +450,7 @@ module tb_gsn_top_pace;
     void'($value$plusargs("hold_start=%d", hold_start));
     void'($value$plusargs("hold_cycles=%d", hold_cycles));
     log_file = $fopen({dir, "/rows.log"}, "w");
+    bound_file = $fopen({dir, "/bounds.log"}, "w");
 
     load_stimulus();
 
@@ -432,6 +464,7 @@ module tb_gsn_top_pace;
     $fdisplay(log_file, "ring %0d", ring_peak);
     $fdisplay(log_file, "buffer %0d", buffer_peak);
     $fclose(log_file);
+    $fclose(bound_file);
 
     if (lag_rows != total_rows) begin
       $error("tb_gsn_top_pace: %0d rows left, expected %0d", lag_rows, total_rows);
