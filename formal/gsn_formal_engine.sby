@@ -22,7 +22,7 @@ deadline: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-ports: read_slang -D GSN_FORMAL_PORTS -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_dma
+ports: read_slang -D GSN_FORMAL_PORTS -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_top_pairs --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_dma
 source: read_slang -D GSN_FORMAL_SOURCE -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_top_target --blackboxed-module gsn_dma
 deadline: read_slang -D GSN_FORMAL_DEADLINE -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_top_target --blackboxed-module gsn_dma
 cover: read_slang -F rtl/gsn_proof.f gsn_formal_engine.sv --top gsn_formal_engine --blackboxed-module gsn_rect --blackboxed-module gsn_census --blackboxed-module gsn_cost --blackboxed-module gsn_agg --blackboxed-module gsn_select --blackboxed-module gsn_lrc --blackboxed-module gsn_refine --blackboxed-module gsn_top_target --blackboxed-module gsn_dma

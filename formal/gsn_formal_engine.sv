@@ -520,11 +520,15 @@ module gsn_formal_engine #(
   wire [TIME_W-1:0] entry_cap_gap = u_top.target_late[TIME_W-1:0] - entry_time;
   wire [TIME_W-1:0] late_sum_gap = u_top.u_pacer.late_sum - u_top.u_pacer.row_lead_reg;
 
+  // No pair bound comes in. At 8 rows a frame no row has a pair 16 rows
+  // below it in the next frame, so the pacer wants none, and the room line
+  // is checked in the twin at larger sizes.
   always @(*) begin
     if (take_reg) assume (entry_cap_gap[TIME_W-1:TIME_W-3] == 3'b000 || entry_cap_gap[TIME_W-1:TIME_W-3] == 3'b111);
     if (running && u_top.u_pacer.late_resolve)
       assume (late_sum_gap[TIME_W-1:TIME_W-3] == 3'b000 || late_sum_gap[TIME_W-1:TIME_W-3] == 3'b111);
     if (running && out_col_reg != {COL_W{1'b0}}) assume (row_age[TIME_W-1:TIME_W-2] == 2'b00);
+    assume (u_top.bound_empty);
   end
 
   // Invariants for the induction
@@ -586,6 +590,8 @@ module gsn_formal_engine #(
       if (out_col_reg != {COL_W{1'b0}}) assert (cycle_before(col_lead, last_beat_reg + 2'd2));
       if (out_col_reg != {COL_W{1'b0}}) assert (cycle_before(u_top.u_pacer.head_lead_reg, last_beat_reg + 2'd2));
       if (out_col_reg != {COL_W{1'b0}}) assert (since_beat != 0 && since_beat[TIME_W-1:TIME_W-2] == 2'b00);
+      assert (!u_top.u_pacer.bound_fetch_reg && !u_top.u_pacer.bound_valid_reg && !u_top.u_pacer.room_valid_reg);
+      if (out_col_reg != {COL_W{1'b0}}) assert (!u_top.u_pacer.room_head_valid_reg);
       if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}}) assert (target_held_reg);
       if (m_axis_out_tvalid && out_col_reg == {COL_W{1'b0}})
         assert (!cycle_before(u_top.cycle, target_time_reg - FIRST_LEAD));

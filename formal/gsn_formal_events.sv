@@ -5,7 +5,8 @@
 // the port cycle that its framer stamped on the row, and with the frame
 // acceptance that clears a tag. For a watched tag and source row the event
 // is the later of the two eyes' stamps, and so is every ring read of that
-// row once the row is complete, which is the base the target engine takes.
+// row once the row is complete, which is the base the target engine takes,
+// on both read ports of the ring.
 module gsn_formal_events #(
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
 ) (
@@ -21,6 +22,9 @@ module gsn_formal_events #(
     input                  ring_rd_en,
     input                  ring_rd_tag,
     input [`GSN_ROW_W-1:0] ring_rd_row,
+    input                  pair_rd_en,
+    input                  pair_rd_tag,
+    input [`GSN_ROW_W-1:0] pair_rd_row,
 
     input                  watch_tag,
     input [`GSN_ROW_W-1:0] watch_row
@@ -155,12 +159,14 @@ module gsn_formal_events #(
     if (started_reg) assume (watch_tag == watch_tag_reg && watch_row == watch_row_reg);
     assume (watch_row <= LAST_ROW);
     assume (ring_rd_row <= LAST_ROW);
+    assume (pair_rd_row <= LAST_ROW);
   end
 
   wire [TIME_W-1:0] cycle;
   wire [ROW_W-1:0] rows_done0;
   wire [ROW_W-1:0] rows_done1;
   wire [TIME_W-1:0] ring_rd_data;
+  wire [TIME_W-1:0] pair_rd_data;
 
   gsn_top_events #(
       .IMG_HEIGHT(IMG_HEIGHT)
@@ -187,7 +193,11 @@ module gsn_formal_events #(
       .ring_rd_en          (ring_rd_en),
       .ring_rd_tag         (ring_rd_tag),
       .ring_rd_row         (ring_rd_row),
-      .ring_rd_data        (ring_rd_data)
+      .ring_rd_data        (ring_rd_data),
+      .pair_rd_en          (pair_rd_en),
+      .pair_rd_tag         (pair_rd_tag),
+      .pair_rd_row         (pair_rd_row),
+      .pair_rd_data        (pair_rd_data)
   );
 
   // Properties
@@ -197,17 +207,25 @@ module gsn_formal_events #(
   wire watch_event_now = u_events.event_now[watch_tag_reg] && watch_done == watch_row_reg;
   wire [TIME_W-1:0] watch_stamp = u_events.event_stamp_reg[watch_tag_reg];
   reg read_watched_reg;
+  reg pair_watched_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) read_watched_reg <= 1'b0;
-    else read_watched_reg <= ring_rd_en && ring_rd_tag == watch_tag_reg && ring_rd_row == watch_row_reg &&
-        watch_done > watch_row_reg;
+    if (!rst_n) begin
+      read_watched_reg <= 1'b0;
+      pair_watched_reg <= 1'b0;
+    end else begin
+      read_watched_reg <= ring_rd_en && ring_rd_tag == watch_tag_reg && ring_rd_row == watch_row_reg &&
+          watch_done > watch_row_reg;
+      pair_watched_reg <= pair_rd_en && pair_rd_tag == watch_tag_reg && pair_rd_row == watch_row_reg &&
+          watch_done > watch_row_reg;
+    end
   end
 
   always @(*) begin
     if (running) begin
       if (watch_event_now) assert (left_seen_reg && right_seen_reg && watch_stamp == watch_event);
       if (read_watched_reg) assert (ring_rd_data == watch_event);
+      if (pair_watched_reg) assert (pair_rd_data == watch_event);
     end
   end
 
@@ -216,6 +234,7 @@ module gsn_formal_events #(
     if (running) begin
       cover (watch_event_now && watch_row_reg != {ROW_W{1'b0}} && left_watch_reg != right_watch_reg);
       cover (read_watched_reg && watch_row_reg != {ROW_W{1'b0}} && accepted_reg == 2'd3);
+      cover (pair_watched_reg && watch_row_reg != {ROW_W{1'b0}} && accepted_reg == 2'd3);
     end
   end
 
@@ -270,6 +289,9 @@ module gsn_formal_events #(
   wire [TIME_W-1:0] ring_mem0 = u_events.g_tag[0].u_ring.g_array.mem[watch_row_reg[$clog2(IMG_HEIGHT)-1:0]];
   wire [TIME_W-1:0] ring_mem1 = u_events.g_tag[1].u_ring.g_array.mem[watch_row_reg[$clog2(IMG_HEIGHT)-1:0]];
   wire [TIME_W-1:0] ring_stored = watch_tag_reg ? ring_mem1 : ring_mem0;
+  wire [TIME_W-1:0] pair_mem0 = u_events.g_tag[0].u_pair_ring.g_array.mem[watch_row_reg[$clog2(IMG_HEIGHT)-1:0]];
+  wire [TIME_W-1:0] pair_mem1 = u_events.g_tag[1].u_pair_ring.g_array.mem[watch_row_reg[$clog2(IMG_HEIGHT)-1:0]];
+  wire [TIME_W-1:0] pair_stored = watch_tag_reg ? pair_mem1 : pair_mem0;
   wire [TIME_W-1:0] first_read = watch_tag_reg ? u_events.first_data[1] : u_events.first_data[0];
   wire left_first_only = watch_left > watch_row_reg && watch_right <= watch_row_reg;
   wire right_first_only = watch_right > watch_row_reg && watch_left <= watch_row_reg;
@@ -295,6 +317,7 @@ module gsn_formal_events #(
       if (left_seen_reg && right_seen_reg && !left_pending && !right_pending) begin
         if (unit_both[watch_tag_reg] == watch_row_reg) assert (watch_stamp == watch_event);
         if (unit_both[watch_tag_reg] > watch_row_reg) assert (ring_stored == watch_event);
+        if (unit_both[watch_tag_reg] > watch_row_reg) assert (pair_stored == watch_event);
       end
       if (unit_both[watch_tag_reg] > watch_row_reg) assert (left_seen_reg && right_seen_reg);
     end

@@ -13,7 +13,10 @@
 // reach advances by one at y, and the gap of every entry is its base less
 // the base of the entry before it. The value of Lo(y)
 // itself is not checked, because the products of the prediction and of the
-// floor's cone term are cut to free values.
+// floor's cone term are cut to free values. The pair bounds of
+// gsn_top_pairs are a black box here, whose outputs are free, so the engine
+// is checked with offers held back at any time and the bounds are checked in
+// simulation only.
 module gsn_formal_lag #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT,
@@ -177,6 +180,7 @@ module gsn_formal_lag #(
   ) u_target (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cycle        ({TIME_W{1'b0}}),
       .s_ahead_valid(ahead_valid),
       .s_ahead_ready(ahead_ready),
       .s_ahead_row  (offer_row_reg),
@@ -192,10 +196,17 @@ module gsn_formal_lag #(
       .ring_rd_tag  (ring_rd_tag),
       .ring_rd_row  (ring_rd_row),
       .ring_rd_data (ring_data_reg),
+      .pair_rd_en   (),
+      .pair_rd_tag  (),
+      .pair_rd_row  (),
+      .pair_rd_data (ring_other),
       .target_pop   (target_pop),
       .target_empty (target_empty),
       .target_data  (target_data),
-      .target_late  (target_late)
+      .target_late  (target_late),
+      .bound_pop    (1'b0),
+      .bound_empty  (),
+      .bound_data   ()
   );
 
   // Environment

@@ -31,6 +31,9 @@ module gsn_formal_pacer #(
     input [`GSN_TIME_W-1:0]  target_gap,
     input [`GSN_TIME_W-1:0]  target_cap,
 
+    input                                 bound_empty,
+    input [1+`GSN_ROW_W+`GSN_TIME_W-1:0]  bound_data,
+
     input [7:0] watch_index
 );
 
@@ -46,6 +49,7 @@ module gsn_formal_pacer #(
   wire s_out_ready;
   wire queue_pop;
   wire target_pop;
+  wire bound_pop;
   wire [WORD_W-1:0] m_axis_out_tdata;
   wire m_axis_out_tvalid;
   wire m_axis_out_tuser;
@@ -64,7 +68,9 @@ module gsn_formal_pacer #(
   // Rows are started in raster order, H to a frame, and paired frames take
   // tags 0, 1, 0, ... from reset. The entry shows one cycle after its pop.
   // The target of a row comes with the same row and tag, and its times and
-  // late-row term are left free, so the proof holds for any schedule.
+  // late-row term are left free, so the proof holds for any schedule. So are
+  // the pair bounds, their tags and pairs, which the pacer reads a cycle after
+  // its pop.
   reg [ROW_W-1:0] next_row_reg;
   reg next_tag_reg;
   reg [ROW_W-1:0] queue_row_reg;
@@ -103,6 +109,9 @@ module gsn_formal_pacer #(
       .target_pop       (target_pop),
       .target_data      ({queue_tag_reg, queue_row_reg, target_time, target_base}),
       .target_late      ({target_step_one, target_gap, target_cap}),
+      .bound_empty      (bound_empty),
+      .bound_pop        (bound_pop),
+      .bound_data       (bound_data),
       .m_axis_out_tdata (m_axis_out_tdata),
       .m_axis_out_tvalid(m_axis_out_tvalid),
       .m_axis_out_tready(m_axis_out_tready),
@@ -261,7 +270,10 @@ module gsn_formal_pacer #(
   // of a row has been accepted by its floor, 2(W - 1) + 4 cycles before its
   // target, and a gap is at least one line of the sensors' fastest line,
   // 2W + 128. Times compare modulo 2^32, so the times of the held entry and
-  // the previous row's end lie within 2^28 cycles of the current cycle.
+  // the previous row's end lie within 2^28 cycles of the current cycle. No
+  // pair bound comes in, so the room bound N never applies here. A room line
+  // can start a row before its words are in, and the layers below have no
+  // invariant for a row that waits for a word once it has begun.
   localparam TIME_W = `GSN_TIME_W;
   localparam [TIME_W-1:0] ROW_GAP = IMG_WIDTH;
   localparam [TIME_W-1:0] FIRST_LEAD = 2 * (IMG_WIDTH - 1);
@@ -336,6 +348,7 @@ module gsn_formal_pacer #(
   always @(*) begin
     if (started_reg && past_rst_n_reg && rst_n) assume (cycle == past_cycle_reg + 1'b1);
     assume (m_axis_out_tready);
+    assume (bound_empty);
     if (drain_take_reg) begin
       assume (take_lead > 2 * IMG_WIDTH + 8 && take_lead < WINDOW);
       assume (near(target_cap, cycle));
@@ -464,6 +477,9 @@ module gsn_formal_pacer #(
       if (prev_end_valid_reg) `GSN_ENTRY_FACT (u_pacer.leave_reg == prev_end_reg);
       if (u_pacer.tvalid_reg && out_col_reg == {COL_W{1'b0}})
         `GSN_ENTRY_FACT (u_pacer.sched_valid_reg && !`GSN_FORMAL_EARLIER(cycle - 1'b1, own_lead));
+      // No pair bound
+      `GSN_ENTRY_FACT (!u_pacer.bound_fetch_reg && !u_pacer.bound_valid_reg && !u_pacer.room_valid_reg);
+      if (out_col_reg != {COL_W{1'b0}}) `GSN_ENTRY_FACT (!u_pacer.room_head_valid_reg);
     end
   end
 
