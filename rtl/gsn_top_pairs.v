@@ -70,10 +70,10 @@ module gsn_top_pairs #(
   wire [ENTRY_W-1:0] head_data;
   wire keep = offer_take & ((offer_row <= EDGE_ROWS) | ~offer_row[0]);
   wire keep_first = keep & (offer_row == {ROW_W{1'b0}});
-  wire fetch = rst_n & ~frame_cancel & (count_reg != {(ADDR_W + 1) {1'b0}}) & (~head_valid_reg | consume);
+  wire drop_newest = frame_cancel & (newest_tag_reg == cancel_tag);
+  wire fetch = rst_n & ~drop_newest & (count_reg != {(ADDR_W + 1) {1'b0}}) & (~head_valid_reg | consume);
   wire [ADDR_W+1:0] held = {1'b0, count_reg} + {{(ADDR_W + 1) {1'b0}}, head_valid_reg};
   wire newest_freed = consume & (newest_count_reg == held);
-  wire drop_newest = frame_cancel & (newest_tag_reg == cancel_tag);
   wire head_newest = head_valid_reg & (newest_count_reg > {1'b0, count_reg});
 
   assign offer_room = (count_reg != FULL_COUNT);
@@ -87,7 +87,8 @@ module gsn_top_pairs #(
       newest_tag_reg   <= 1'b0;
       newest_count_reg <= {(ADDR_W + 2) {1'b0}};
     end else if (drop_newest) begin
-      // With the head in the dropped frame every row held is of that frame
+      // With the head in the dropped frame every row held is of that frame.
+      // A head of an earlier frame may be taken in this cycle.
       if (head_newest) begin
         wr_addr_reg <= rd_addr_reg;
         count_reg <= {(ADDR_W + 1) {1'b0}};
@@ -95,6 +96,7 @@ module gsn_top_pairs #(
       end else begin
         wr_addr_reg <= wr_addr_reg - newest_count_reg[ADDR_W-1:0];
         count_reg <= count_reg - newest_count_reg[ADDR_W:0];
+        if (consume) head_valid_reg <= 1'b0;
       end
       newest_count_reg <= {(ADDR_W + 2) {1'b0}};
     end else begin
@@ -130,6 +132,7 @@ module gsn_top_pairs #(
   wire [ROW_W-1:0] head_reach = head_data[ROW_W-1:0];
 
   // Term of the pair
+  // A cancelled frame has no events, so no term of it is ever taken.
   // Pair 0 takes rows 0 to 4, each with (4 - k) W added. A pair whose row
   // 2p + 4 lies in the frame takes that row, and a pair past it takes
   // E(H - 1), plus 1 to 4 line periods where Rc(2p) + 4 lies past H - 1.
@@ -149,8 +152,7 @@ module gsn_top_pairs #(
   wire [ROW_W-1:0] term_row = from_head ? head_reach : LAST_ROW;
   wire [ROW_W-1:0] term_rows_done = term_tag ? rows_done1 : rows_done0;
   wire term_in = (term_rows_done > term_row);
-  wire issue = rst_n & ~frame_cancel & ~busy_reg & (~from_head | head_valid_reg) & term_in &
-      (~last_term | ~bound_full);
+  wire issue = rst_n & ~busy_reg & (~from_head | head_valid_reg) & term_in & (~last_term | ~bound_full);
 
   assign consume = issue & from_head;
 

@@ -105,9 +105,10 @@ module gsn_top_target #(
   wire newest_freed = free_head & (newest_count_reg == count_reg);
 
   // Only the newest frame can be cancelled, and its rows sit at the tail of
-  // the buffer since its last row 0. Nothing is taken in the cancel cycle.
+  // the buffer since its last row 0. Nothing is taken in the cancel cycle,
+  // because the rectifiers offer nothing in it.
   wire pairs_room;
-  assign s_ahead_ready = rst_n & ~frame_cancel & (count_reg != FULL_COUNT) & pairs_room;
+  assign s_ahead_ready = rst_n & (count_reg != FULL_COUNT) & pairs_room;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -476,7 +476,8 @@ module gsn_top_target_checker #(
     input logic [15:0] newest_count_reg,
     input logic        s_ahead_valid,
     input logic        s_ahead_ready,
-    input logic        pairs_room
+    input logic        pairs_room,
+    input logic        frame_cancel
 );
 
   // Reset seen
@@ -513,6 +514,12 @@ module gsn_top_target_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_ahead_valid && !pairs_room |-> count_reg == 16'(AHEAD_DEPTH))
   else $error("gsn_top_target: offer held by the pair bounds with %0d rows in the look-ahead", count_reg);
+
+  // The engine takes an offer whenever it is ready, so the rectifiers must
+  // offer nothing in the cycle of a cancel
+  a_ahead_not_in_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frame_cancel |-> !s_ahead_valid)
+  else $error("gsn_top_target: look-ahead offer in the cycle of a frame cancel");
 
   a_ahead_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -633,5 +640,6 @@ bind gsn_top_target gsn_top_target_checker #(
     .newest_count_reg(16'(newest_count_reg)),
     .s_ahead_valid   (s_ahead_valid),
     .s_ahead_ready   (s_ahead_ready),
-    .pairs_room      (pairs_room)
+    .pairs_room      (pairs_room),
+    .frame_cancel    (frame_cancel)
 );
