@@ -24,8 +24,9 @@ Units
 Unit           Job                                                                     State it owns
 ============== ======================================================================= ==========================================
 gsn_top        Framing of both inputs, frame acceptance and tags, row sequencer,       Row-event timestamps, 1,024-row reach
-               lag targets, output pacer, output stream, lag measurement, pipeline     look-ahead, four-row output buffer,
-               freeze, unit resets and error events                                    per eye a 512-beat input FIFO and one
+               lag targets, pair bounds, output pacer, output stream, lag              look-ahead and 520 of its rows for the
+               measurement, pipeline freeze, unit resets and error events              pair bounds, four-row output buffer,
+                                                                                       per eye a 512-beat input FIFO and one
                                                                                        line for padding
 gsn_regs       APB4 slave, shadow and committed sets, two active banks, status         Registers
 gsn_rect       Source line cache, grid fetch, grid interpolation, sampler at one pixel 64-row cache in two copies of four
@@ -93,9 +94,10 @@ After a reset of one cycle the late units still show, in the first cycle,
 the state they had before it. The glue therefore holds back what they hand to
 the units on ``rst_n`` until their own reset has ended: the read requests of
 both grids and the previous map, refinement's words, the reach queue's rows
-and the target engine's entries to the pacer, and the error events of the
-grids, the previous map and the run-length overflow. The reset and ``pipe_en``
-registers are kept, because synthesis would join equal registers into one.
+and the target engine's entries and pair bounds to the pacer, and the error
+events of the grids, the previous map and the run-length overflow. The reset
+and ``pipe_en`` registers are kept, because synthesis would join equal
+registers into one.
 
 ``gsn_top`` holds only unit instances and the nets between them. Every gate
 and register between the units sits in ``gsn_top_glue``: the registers and
@@ -567,6 +569,30 @@ that has come by the time of the walk. The target then depends on the port
 events alone and not on when the walk started, which a testbench can't see.
 With a constant line period the prediction is exact.
 
+The target engine also follows the pair bounds S(p) of the late-row rule,
+for the pacer's room bound ``N(y) = S(p) + 4W``, p being the pair that makes
+rectified row y + 16. This is ``gsn_top_pairs``, inside ``gsn_top_target`` so
+that the units stay as they are. It keeps the clamped reach of rows 0 to 4 and
+of every even row as the engine takes the look-ahead, in a buffer of its own.
+That buffer holds 520 rows at full size, half the look-ahead buffer and 8 rows
+for the extra rows of the frame starts, so it is never full while the
+tracker is at or past the row the engine walks next. It holds an offer back
+only when it is full, which no test has seen. It then
+goes through the pairs in order across frames, each as soon as the events it
+reads are in. Pair 0 reads E of ``Rc(0)`` to ``Rc(4)`` and adds ``(4 - k) W``
+to each, a pair whose row 2p + 4 lies in the frame reads the event of that
+row's reach, and the pairs after it read E(H - 1) and add the line periods by
+which ``Rc(2p) + 4`` lies past H - 1. They read a second port of the event
+ring, a copy written with the first, so the walks never wait for them. Each
+term goes through the ring read and an add into a running max that starts
+from ``S(p - 1) + 4W``, and S(p) leaves with its tag and pair in a queue of
+four. The running max carries on from a frame's last pair to the next frame's
+pair 0. It starts empty after reset and is dropped once it is 2^30 cycles old,
+because after 2^31 cycles without frames the wrap-around compare would take it
+for a later time. The tracker stalls while its queue is full, and since it
+reads E from the ring its bounds stay exact when it resumes. A frame cancel
+drops the cancelled frame's reaches as the look-ahead buffer drops its rows.
+
 The pacer knows nothing of the data beyond the words in its buffer, so a row
 whose words are late simply leaves as they come. Late words come from pairs
 that fell behind their source rows, at a seam with too little blanking, after
@@ -619,6 +645,32 @@ ready with its lead as soon as the entry is. Each path is one 32-bit add or
 compare followed by a two-level select in front of a register. The add from
 the cycle count is the latest path of the pacer synthesized alone, which
 meets 2083 ps by an estimated 59 ps (``make synth-unit-gsn_top_pacer``).
+
+The pacer takes the pair bounds in order. The row it schedules wants S of
+the pair that makes its rectified row y + 16, a pair of the next frame where
+``y + 16 > H - 1``, and none where that row lies past the next frame too,
+which happens only in frames of fewer than 17 rows. An entry of the other tag
+or of an earlier pair is older than the wanted one and is dropped, one every
+two cycles. Once the wanted entry is at the head the row gets a second line,
+the room line, whose first two leads, ``S + 4W - (2W - 1)`` and two more, were
+formed as the entry landed. Each line keeps its own leads, which step by 2 a
+pixel, and a pixel is offered when either is due. So N adds only an OR of two
+registered compares to the offer and nothing to the late-row lead, which sets
+the pacer's slack.
+
+A row that starts before its bound is known keeps the line it started on,
+because N could not have decided its deadline. The first pixel on the room
+line leaves at ``N - 2(W - 1) = S + 2W + 2``, and S is known a few cycles after
+S itself. A bound set by ``S(p - 1) + 4W`` is known once S(p - 1) is, and one
+set by the event of the pair's newest source row is known 8 cycles after the
+events unit counts that row: the request, the ring read, the add, the max, the
+queue, the pacer's read and its match. Each older entry ahead of it at the
+pacer adds two cycles. The row must therefore be counted no later than
+``S + 2W - 7``, and since S is never before the row's event, up to 2W - 7
+cycles after its port stamp, 17 cycles at 12 columns. A row event that waits in a framer's FIFO, at
+the start of frame pairing window or behind the write gate, delays the bound
+by as long, and a row whose room line passed meanwhile leaves on its deadline
+as if there were no bound.
 
 For example, the last two rows of a short frame at 64 columns are padded
 and share one E, so row 23 has a gap of 0 and its K lies 64 cycles before

@@ -9,7 +9,7 @@
 module gsn_top_pairs #(
     parameter IMG_WIDTH   = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT  = `GSN_IMG_HEIGHT,
-    parameter DEPTH       = 512,  // a power of two
+    parameter DEPTH       = 520,
     parameter QUEUE_DEPTH = 4
 ) (
     input clk,
@@ -46,7 +46,9 @@ module gsn_top_pairs #(
   localparam ENTRY_W = 2 + ROW_W;
   localparam BOUND_W = 1 + ROW_W + TIME_W;
 
-  localparam [ADDR_W:0] FULL_COUNT = {1'b1, {ADDR_W{1'b0}}};
+  localparam integer ROWS_HELD = DEPTH;
+  localparam [ADDR_W:0] FULL_COUNT = ROWS_HELD[ADDR_W:0];
+  localparam [ADDR_W-1:0] LAST_ADDR = ROWS_HELD[ADDR_W-1:0] - 1'b1;
   localparam [ROW_W-1:0] EDGE_ROWS = 4;
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [ROW_W-1:0] LAST_PAIR = (IMG_HEIGHT - 1) / 2;
@@ -76,6 +78,12 @@ module gsn_top_pairs #(
   wire newest_freed = consume & (newest_count_reg == held);
   wire head_newest = head_valid_reg & (newest_count_reg > {1'b0, count_reg});
 
+  // The newest frame's rows stored, counted back from the write address
+  wire [ADDR_W:0] dropped = newest_count_reg[ADDR_W:0];
+  wire [ADDR_W:0] drop_base = ({1'b0, wr_addr_reg} < dropped) ? {1'b0, wr_addr_reg} + FULL_COUNT :
+      {1'b0, wr_addr_reg};
+  wire [ADDR_W:0] drop_addr = drop_base - dropped;
+
   assign offer_room = (count_reg != FULL_COUNT);
 
   always @(posedge clk) begin
@@ -94,14 +102,14 @@ module gsn_top_pairs #(
         count_reg <= {(ADDR_W + 1) {1'b0}};
         head_valid_reg <= 1'b0;
       end else begin
-        wr_addr_reg <= wr_addr_reg - newest_count_reg[ADDR_W-1:0];
-        count_reg <= count_reg - newest_count_reg[ADDR_W:0];
+        wr_addr_reg <= drop_addr[ADDR_W-1:0];
+        count_reg <= count_reg - dropped;
         if (consume) head_valid_reg <= 1'b0;
       end
       newest_count_reg <= {(ADDR_W + 2) {1'b0}};
     end else begin
-      if (keep) wr_addr_reg <= wr_addr_reg + 1'b1;
-      if (fetch) rd_addr_reg <= rd_addr_reg + 1'b1;
+      if (keep) wr_addr_reg <= (wr_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : wr_addr_reg + 1'b1;
+      if (fetch) rd_addr_reg <= (rd_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : rd_addr_reg + 1'b1;
       count_reg <= count_reg + {{ADDR_W{1'b0}}, keep} - {{ADDR_W{1'b0}}, fetch};
       if (fetch) head_valid_reg <= 1'b1;
       else if (consume) head_valid_reg <= 1'b0;
@@ -277,6 +285,6 @@ module gsn_top_pairs #(
       .empty    (bound_empty)
   );
 
-  wire unused_ok = &{1'b0, bound_age[TIME_W-3:0]};
+  wire unused_ok = &{1'b0, bound_age[TIME_W-3:0], drop_addr[ADDR_W]};
 
 endmodule

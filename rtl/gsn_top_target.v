@@ -440,10 +440,11 @@ module gsn_top_target #(
   end
 
   // Pair bounds
-  // About one row in two is kept there, so half of our buffer is room for
-  // every row it holds in a frame taller than the buffer. In a shorter one
-  // each frame keeps rows 1 and 3 as well, and the buffer is as deep as ours.
-  localparam PAIRS_DEPTH = (IMG_HEIGHT >= DEPTH) ? DEPTH / 2 : DEPTH;
+  // They keep rows 0 to 4 and the even rows, so in frames taller than our
+  // buffer they need half its depth and a few rows for each frame start to
+  // hold every row we hold. In shorter frames they keep fewer rows than we
+  // do.
+  localparam PAIRS_DEPTH = (IMG_HEIGHT >= DEPTH) ? DEPTH / 2 + 8 : DEPTH;
 
   gsn_top_pairs #(
       .IMG_WIDTH (IMG_WIDTH),
