@@ -577,7 +577,8 @@ of every even row as the engine takes the look-ahead, in a buffer of its own.
 That buffer holds 520 rows at full size, half the look-ahead buffer and 8 rows
 for the extra rows of the frame starts, so it is never full while the
 tracker is at or past the row the engine walks next. It holds an offer back
-only when it is full, which no test has seen. It then
+only when it is full, and the target engine's checker fails a run where it
+does. It then
 goes through the pairs in order across frames, each as soon as the events it
 reads are in. Pair 0 reads E of ``Rc(0)`` to ``Rc(4)`` and adds ``(4 - k) W``
 to each, a pair whose row 2p + 4 lies in the frame reads the event of that
