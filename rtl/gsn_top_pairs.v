@@ -53,7 +53,8 @@ module gsn_top_pairs #(
   localparam [ROW_W-1:0] LAST_ROW = IMG_HEIGHT - 1;
   localparam [ROW_W-1:0] LAST_PAIR = (IMG_HEIGHT - 1) / 2;
   // The last pair whose row 2p + 4 lies in the frame. The pairs after it
-  // read Rc(2p), the row of pair p - 2.
+  // read Rc(2p), the row of pair p - 2, which lies in frames of 7 rows or
+  // more.
   localparam [ROW_W-1:0] LAST_HEAD_PAIR = (IMG_HEIGHT - 5) / 2;
   localparam [TIME_W-1:0] ROW_TIME = IMG_WIDTH;
   localparam [TIME_W-1:0] PAIR_TIME = 4 * IMG_WIDTH;
