@@ -7,17 +7,13 @@ KNOWN_FAILING += tb_gate_seam_full_span_down4
 
 # A flat band at 32 x 160, rows 0 to 32 on source row 8 at P = 192 with tready high: the band's first rows wait in
 # refinement for their deadlines, 17 rows fill it and it holds the pipeline for 485 cycles, so the band's pairs fall
-# behind the pair schedule and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16). Every
-# word is exact
+# behind the pair schedule and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16). The
+# design has no room bound N yet, so row 0 also ends 736 cycles past its deadline under N. Every word is exact
 KNOWN_FAILING += tb_flat_band_top_tall
 
-# Output held for 30 line periods from frame A's row 3 at a seam without blanking at 64 x 25: A's last pairs are
-# held with the pipeline, and after the release frame B's row 0 waits for A's remaining pairs, A's tail and B's
-# pairs 0 to 4 while A's voted rows leave W apart, so it ends 372 cycles past leave(y - 2) + 4W + 16. Every word
-# is exact
-KNOWN_FAILING += tb_seam_hold_odd_row3
-
-# A release test. After 20 line periods of output hold at the layout size (v = y + 4, P = 1,408), row 417 ends on its
-# target while the even rows behind it still come 4W apart, so the bound after the hold ends there (review V7) and row
-# 418 ends 339 cycles past max(deadline(y), R(y) + 16), row 420 83 cycles past. Every word is exact
-KNOWN_FAILING += tb_out_hold_shift_down_future
+# Groups of 14 and 15 rows on source rows 3 and 4 at the top of two 32 x 160 frames back to back at P = 192: the
+# design has no room bound N yet, so in each frame row 0 ends 832 cycles past its deadline under N and rows 1 and 15
+# 96 cycles past it. As in tb_flat_band_top_tall the pairs then fall behind, rows 20 to 34 end up to 63 cycles past
+# max(deadline(y), R(y) + 16) and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. Every word is exact and
+# the inputs are never held
+KNOWN_FAILING += tb_band_groups_top_tall

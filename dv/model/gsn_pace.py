@@ -15,6 +15,9 @@ PACE_MARGIN = 1344
 LINE_BLANK_MIN = 128
 # Refinement to the port, on top of a pair's 4W for the rows two apart
 PIPE_CYCLES = 16
+# The room bound of row y follows the pair of rectified row y + 20
+ROOM_ROWS = 20
+NO_BOUND = np.iinfo(np.int64).max
 
 
 def pace_const(width, num_disp):
@@ -173,18 +176,14 @@ def targets(events, reach, width, num_disp):
     return np.maximum(*schedules(events, reach, width, num_disp))
 
 
-def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=False):
-    """R(y), the cycle by which the words of each row are ready, and S of the frame's last pair.
+def pair_starts(events, reach, width, previous_start=None):
+    """S(p) of every pair of a frame, the cycle by which pair p starts at the latest.
 
-    Pair p makes rectified rows 2p and 2p + 1 and votes output rows 2p - 8 and
-    2p - 7. It starts no later than S(p) = max(G(p), S(p - 1) + 4W), with G(p)
-    the event of its newest census row, E(Rc(2p + 4)), or past the frame the
-    virtual event E(max(Rc(2p) + 4, H - 1)). Rows 0 to 4 cost the rectifier W
-    each before pair 0. The second row of a pair is ready 2W after the first,
-    and the tail jobs after the last pair q give two rows a job.
-    previous_start is S of the frame before's last pair, None after reset.
-    whole_rows is set for a map whose rows read their newest source row right
-    to left, which can't stream, so their words come W later.
+    Pair p makes rectified rows 2p and 2p + 1. S(p) = max(G(p), S(p - 1) + 4W),
+    with G(p) the event of its newest census row, E(Rc(2p + 4)), or past the
+    frame the virtual event E(max(Rc(2p) + 4, H - 1)). Rows 0 to 4 cost the
+    rectifier W each before pair 0. previous_start is S of the frame before's
+    last pair, None after reset.
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
@@ -206,6 +205,95 @@ def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=
             ready = event(max(int(rc[2 * pair]) + EDGE_ROWS, height - 1))
         start[pair] = ready if before is None else max(ready, before + 4 * width)
         before = int(start[pair])
+    return start
+
+
+def run_starts(frames, width, previous_start=None):
+    """Pair starts of consecutive frames, each frame's chain going on from the last pair before it.
+
+    frames holds (events, reach) of each frame in order.
+    """
+    starts = []
+    for events, reach in frames:
+        starts.append(pair_starts(events, reach, width, previous_start))
+        previous_start = int(starts[-1][-1])
+    return starts
+
+
+def newest_source(reach, pair):
+    """s of pair p, Rc(2p + 4), or past the frame the virtual row max(Rc(2p) + 4, H - 1)."""
+    height = len(reach)
+    rc = clamped_reach(reach, height)
+    if 2 * pair + EDGE_ROWS <= height - 1:
+        return int(rc[2 * pair + EDGE_ROWS])
+    return max(int(rc[2 * pair]) + EDGE_ROWS, height - 1)
+
+
+def start_floors(events, reach, width):
+    """A(p) = max(E(s - 2), E(0) + 4Wp) + 4W - 4 of every pair of a frame, from its own events.
+
+    The E(s - 2) term is left out where s < 2, and s - 2 past H - 1 takes the
+    virtual event E(H - 1) + (s - H + 1) P.
+    """
+    events = np.asarray(events, dtype=np.int64)
+    height = len(events)
+    period = line_period(events)
+    bound = np.zeros(-(-height // 2), dtype=np.int64)
+    for pair in range(len(bound)):
+        value = int(events[0]) + 4 * width * pair
+        row = newest_source(reach, pair) - 2
+        if row >= 0:
+            value = max(value, int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period)
+        bound[pair] = value + 4 * width - 4
+    return bound
+
+
+def room_bounds(frames, starts, index, width):
+    """N(y) = max(S(p - 2) + 4W, A(p) - W) of every row of frame index, p the pair of rectified row y + 20.
+
+    frames holds (events, reach) of every frame of the run from reset and
+    starts their pair starts (run_starts). Past the frame's last row, rectified
+    row y + 20 lies in the next frame, or for short frames in one after it, and
+    pair p - 2 may lie in the frame before p. S(p - 2) before the run's first
+    pair is minus infinity. A row whose pair lies in no frame of the run has no
+    bound (NO_BOUND).
+    """
+    offsets = np.cumsum([0] + [len(chain) for chain in starts])
+    flat = np.concatenate([np.asarray(chain, dtype=np.int64) for chain in starts])
+    floors_by_frame = {}
+    height = len(frames[index][0])
+    room = np.full(height, NO_BOUND, dtype=np.int64)
+    for y in range(height):
+        frame, row = index, y + ROOM_ROWS
+        while frame < len(frames) and row > len(frames[frame][0]) - 1:
+            row -= len(frames[frame][0])
+            frame += 1
+        if frame >= len(frames):
+            continue
+        if frame not in floors_by_frame:
+            floors_by_frame[frame] = start_floors(*frames[frame], width)
+        pair = row // 2
+        value = int(floors_by_frame[frame][pair]) - width
+        earlier = int(offsets[frame]) + pair - 2
+        if earlier >= 0:
+            value = max(value, int(flat[earlier]) + 4 * width)
+        room[y] = value
+    return room
+
+
+def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=False):
+    """R(y), the cycle by which the words of each row are ready, and S of the frame's last pair.
+
+    Pair p votes output rows 2p - 8 and 2p - 7 and starts by S(p) (pair_starts).
+    The second row of a pair is ready 2W after the first, and the tail jobs
+    after the last pair q give two rows a job. previous_start is S of the frame
+    before's last pair, None after reset. whole_rows is set for a map whose
+    rows read their newest source row right to left, which can't stream, so
+    their words come W later.
+    """
+    height = len(events)
+    start = pair_starts(events, reach, width, previous_start)
+    pairs = len(start)
     floor = pace_floor(width, num_disp) + (width if whole_rows else 0)
     ready = np.zeros(height, dtype=np.int64)
     last = pairs - 1
@@ -218,25 +306,44 @@ def words_ready(events, reach, width, num_disp, previous_start=None, whole_rows=
     return ready, int(start[last])
 
 
-def late_bound(due, leave, width, previous=(None, None)):
-    """max(deadline(y), leave(y - 2) + 4W + 16), the bound on late rows behind an output hold.
+def late_bound(ready, leave, width, first, previous=None):
+    """X(y), the cycle by which the words of a row behind an output hold are ready.
 
-    previous holds the cycles the last two rows of the frame before left, None
-    after reset.
+    After the hold the pairs run back to back until they are back on S, so from
+    row first on X(y) = max(R(y), min(X(y - 2), leave(y - 2)) + 4W), with
+    X(y - 2) left out where row y - 2 came before first. Rows 0 and 1 take rows
+    H - 2 and H - 1 of the frame before and 20W, because pairs 0 to 3 vote no
+    row. previous holds (leave, X) of those two rows, X None where it is left
+    out, and is None after reset. Returns X, zero before first, and the row
+    after the first two rows in a row on which X is R again, or the height.
     """
+    ready = np.asarray(ready, dtype=np.int64)
     leave = np.asarray(leave, dtype=np.int64)
-    before = [np.iinfo(np.int64).min // 2 if value is None else int(value) for value in previous]
-    two_above = np.concatenate((np.array(before, dtype=np.int64), leave))[:len(leave)]
-    return np.maximum(np.asarray(due, dtype=np.int64), two_above + 4 * width + PIPE_CYCLES)
+    height = len(ready)
+    above = [(None, None), (None, None)] if previous is None else list(previous)
+    rows = above + [(int(leave[y]), None) for y in range(height)]
+    ready_by = np.zeros(height, dtype=np.int64)
+    for y in range(first, height):
+        left, x = rows[y]
+        step = (5 if y < 2 else 1) * 4 * width
+        value = int(ready[y])
+        if left is not None:
+            value = max(value, (left if x is None else min(left, x)) + step)
+        ready_by[y] = value
+        rows[y + 2] = (rows[y + 2][0], value)
+        if y > first and value == ready[y] and ready_by[y - 1] == ready[y - 1]:
+            return ready_by, y + 1
+    return ready_by, height
 
 
-def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, plan=None):
-    """deadline(y) = max(target(y), leave(y - 1) + W, K(y)).
+def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, plan=None, room=None):
+    """deadline(y) = max(min(max(target(y), K(y)), N(y)), leave(y - 1) + W).
 
     leave holds the cycles the rows actually left; without it every row leaves
     on its deadline. previous_leave is the cycle the last row of the frame
     before left, None for the first frame after reset. plan holds U and Lo from
-    schedules, to be reused over calls.
+    schedules, to be reused over calls. room holds N(y) from room_bounds; None
+    leaves every row without it.
     """
     events = np.asarray(events, dtype=np.int64)
     height = len(events)
@@ -252,11 +359,15 @@ def deadlines(events, reach, width, num_disp, leave=None, previous_leave=None, p
     for y in range(height):
         before = previous_leave if y == 0 else int(left[y - 1])
         value = int(target[y])
-        if before is not None:
-            value = max(value, int(before) + width)
+
         # K: after a late row the lag falls by at most 64 cycles a row, down to U16
         if y > 0 and rc[y] == rc[y - 1] + 1:
             value = max(value, min(int(left[y - 1]) - int(ev[y - 1]) + int(ev[y]) - LAG_STEP,
                                    int(cap[y])))
+
+        if room is not None:
+            value = min(value, int(room[y]))
+        if before is not None:
+            value = max(value, int(before) + width)
         due[y] = value
     return due

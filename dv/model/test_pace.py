@@ -176,15 +176,48 @@ class SmallFrameTest(unittest.TestCase):
         self.assertEqual((whole - ready).tolist(), [self.WIDTH] * 40)
         self.assertEqual(whole_start, start)
 
-    def test_late_bound(self):
-        # Each row is bounded by its deadline or 4W + 16 after the row two above it, whichever
-        # is later, and rows 0 and 1 by the last two rows of the frame before.
-        step = 4 * self.WIDTH + 16
-        due = np.array([100, 200, 300, 400])
-        leave = np.array([100, 900, 950, 1300])
-        self.assertEqual(gsn_pace.late_bound(due, leave, self.WIDTH).tolist(), [100, 200, 372, 900 + step])
-        self.assertEqual(gsn_pace.late_bound(due, leave, self.WIDTH, (-200, 50)).tolist(),
-                         [100, 50 + step, 372, 900 + step])
+    def test_late_bound_chain(self):
+        # W = 64: the first two rows take 4W after the rows two above them, the later rows
+        # the earlier of X and leave two rows up, and row 4 waits for its source row, so R.
+        step = 4 * self.WIDTH
+        ready = np.array([0, 0, 0, 0, 3000, 0])
+        leave = np.array([100, 900, 950, 1300, 3100, 3200])
+        x, end = gsn_pace.late_bound(ready, leave, self.WIDTH, 2, ((40, None), (60, None)))
+        self.assertEqual(x.tolist(), [0, 0, 100 + step, 900 + step, 3000, 900 + 2 * step])
+        self.assertEqual(end, 6)
+        x, _ = gsn_pace.late_bound(ready, np.array([100, 900, 950, 1000, 1500, 1600]), self.WIDTH, 2)
+        self.assertEqual(x[4:].tolist(), [3000, 1000 + step])
+
+    def test_late_bound_seam(self):
+        # Rows 0 and 1 count 20W from rows H - 2 and H - 1 of the frame before, taking X there
+        # where it is the earlier.
+        x, _ = gsn_pace.late_bound(np.zeros(4), np.array([5000, 5100, 5200, 5300]), self.WIDTH, 0,
+                                   ((4000, 3900), (4100, None)))
+        self.assertEqual(x.tolist(), [3900 + 20 * self.WIDTH, 4100 + 20 * self.WIDTH, 5256, 5356])
+
+    def test_late_bound_ends_on_schedule(self):
+        # X meets R on rows 3 and 4, so the bound hands over to R(y) + 16 from row 5.
+        ready = np.array([0, 0, 200, 2000, 2300, 2400, 2500])
+        leave = np.array([100, 200, 300, 400, 2100, 2400, 2600])
+        x, end = gsn_pace.late_bound(ready, leave, self.WIDTH, 2)
+        self.assertEqual(x[:5].tolist(), [0, 0, 356, 2000, 2300])
+        self.assertEqual(end, 5)
+
+    def test_late_bound_tall_seam(self):
+        # 32 columns at P = 192, output held across a seam: the earlier frame's rows 139 to 159
+        # leave W apart from 34,415 to 35,055 and the later frame's row 0 ends at 35,325.
+        # 4W + 16 from row 158 gives 35,167, but pairs 0 to 3 add 16W, so X(0) + 16 is 35,679.
+        width = 32
+        x, _ = gsn_pace.late_bound(np.zeros(1), np.array([35325]), width, 0, ((35023, None), (35055, None)))
+        self.assertEqual(int(x[0]) + gsn_pace.PIPE_CYCLES, 35679)
+        self.assertLess(35023 + 4 * width + gsn_pace.PIPE_CYCLES, 35325)
+        self.assertLessEqual(35325, int(x[0]) + gsn_pace.PIPE_CYCLES)
+
+    def test_late_bound_pair_waits(self):
+        # Rows 144 to 146 of the same build behind a short hold. The pair of row 146 waits for
+        # source row 158, so R(146) = 31,150 bounds it, 319 cycles past leave(144) + 4W.
+        x, _ = gsn_pace.late_bound(np.array([30500, 30600, 31150]), np.array([30703, 30798, 30967]), 32, 2)
+        self.assertEqual(int(x[2]), 31150)
 
     def test_group_past_look_ahead(self):
         # Rows 59 to 99 share reach 59, and the look-ahead is 64 rows. From row 28 on the
@@ -247,6 +280,135 @@ class SmallFrameTest(unittest.TestCase):
         self.assertEqual(int(lag.min()), 62912 - W)
         self.assertLessEqual(int(np.abs(lag[advance] - lag[advance - 1]).max()), 64)
         self.assertTrue(gsn_pace.step_promised(gsn_pace.envelope(reach, 3968, W, D)))
+
+
+class RoomTest(unittest.TestCase):
+    # W 64, D 16 as in SmallFrameTest, so L = 12P + 960, 4W = 256 and A(p) - W = max(...) + 188.
+    WIDTH, DISP = 64, 16
+
+    def test_band_hand_worked(self):
+        # P 400, H 48, rows 0 to 24 on source row 8 and r(y) = y - 16 below. G(0) = E(8) + 4W
+        # = 4456, and pairs 0 to 15 run back to back from it, 4W apart. Row 0 takes pair 10
+        # (rectified row 20): S(8) + 4W = 6504 + 256 = 6760, and A(10) has s = Rc(24) = 8, so
+        # max(E(6), E(0) + 40W) + 252 = 3560 + 252 = 3812, and N(0) = 6760 against a target of
+        # 8424 (row 24 on E(8) + L = 9960, the rows above it W apart). Row 12 takes pair 16,
+        # s = Rc(36) = 20, and A(16) - W = E(18) + 188 = 8388 lies past S(14) + 4W = 8296.
+        # Row 16 takes pair 18, A(18) - W = E(22) + 188 = 9988, past its target 9448, so rows
+        # 0 to 15 leave in twos, on N for the even row and W behind it for the odd one. Rows 28
+        # on are made by rows of a next frame, which this run lacks.
+        period, height = 400, 48
+        e = 1000 + period * np.arange(height)
+        reach = np.where(np.arange(height) <= 24, 8, np.arange(height) - 16)
+        starts = gsn_pace.pair_starts(e, reach, self.WIDTH)
+        self.assertEqual(starts[:17].tolist(), [4456 + 256 * p for p in range(16)] + [9000])
+        floors = gsn_pace.start_floors(e, reach, self.WIDTH)
+        self.assertEqual(floors[[10, 16, 18]].tolist(), [3812, 8452, 10052])
+        room = gsn_pace.room_bounds([(e, reach)], [starts], 0, self.WIDTH)
+        self.assertEqual([int(room[y]) for y in (0, 1, 2, 12, 14, 16)], [6760, 6760, 7016, 8388, 9188, 9988])
+        self.assertTrue((room[28:] == gsn_pace.NO_BOUND).all())
+        plain = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP)
+        self.assertEqual(plain[[0, 12, 16, 24]].tolist(), [8424, 9192, 9448, 9960])
+        due = gsn_pace.deadlines(e, reach, self.WIDTH, self.DISP, room=room)
+        self.assertEqual(due[:5].tolist(), [6760, 6824, 7016, 7080, 7272])
+        self.assertEqual(due[12:17].tolist(), [8388, 8452, 9188, 9252, 9448])
+        np.testing.assert_array_equal(due[16:], plain[16:])
+
+    def test_words_ready_uses_pair_starts(self):
+        e = 1000 + 400 * np.arange(40)
+        reach = np.arange(40)
+        starts = gsn_pace.pair_starts(e, reach, self.WIDTH, previous_start=500)
+        ready, last = gsn_pace.words_ready(e, reach, self.WIDTH, self.DISP, previous_start=500)
+        self.assertEqual(last, int(starts[-1]))
+        self.assertEqual(int(ready[0]), int(starts[4]) + gsn_pace.pace_floor(self.WIDTH, self.DISP))
+
+    def test_identity_far_from_target(self):
+        # On the identity map A(p) - W = E(y + 21 or y + 22) + 3W - 4, at least
+        # 9P + 3W - 4 - PACE_CONST past the target, so N never binds.
+        period, height = 256, 64
+        e = 1000 + period * np.arange(height)
+        frames = [(e, np.arange(height))] * 2
+        starts = gsn_pace.run_starts(frames, self.WIDTH)
+        room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
+        plain = gsn_pace.deadlines(e, np.arange(height), self.WIDTH, self.DISP)
+        gap = 9 * period + 3 * self.WIDTH - 4 - gsn_pace.pace_const(self.WIDTH, self.DISP)
+        self.assertGreaterEqual(int((room[:44] - plain[:44]).min()), gap)
+
+    def next_frame_run(self, height=32):
+        # P 256: frame A on the identity map, then frame B without vertical blanking with rows 0
+        # to 20 on source row 0. A's last pairs wait for the virtual events past its last row, and
+        # B's pair 0 follows A's last one 4W later, ahead of its own G(0) = E_B(0) + 4W. B's
+        # pairs then run back to back.
+        period = 256
+        first = 1000 + period * np.arange(height)
+        second = first[-1] + period * (1 + np.arange(height))
+        band = np.where(np.arange(height) <= 20, 0, np.arange(height) - 20)
+        frames = [(first, np.arange(height)), (second, band)]
+        return first, frames, gsn_pace.run_starts(frames, self.WIDTH)
+
+    def test_next_frame(self):
+        # H 32. S_A(14) = E_A(32) = E_A(31) + 256, S_A(15) = E_A(34) = E_A(31) + 768 and
+        # S_B(0) = S_A(15) + 4W. Row 12 takes B's pair 0, whose pair p - 2 is A's pair 14, so
+        # S_A(14) + 4W = E_A(31) + 512, past A_B(0) - W = E_B(0) + 188. Row 14 takes B's pair 1
+        # and S_A(15) + 4W, and row y from 16 on B's pair (y - 12) // 2 and S_B((y - 16) // 2)
+        # + 4W. From row 25 on N lies below the target E_A(y) + L, and rows 25 to 31 leave in
+        # twos on N, row 31 at E_A(31) + 3136 against L = 4032.
+        first, frames, (own, following) = self.next_frame_run()
+        end = int(first[-1])
+        self.assertEqual((own[-2:] - end).tolist(), [256, 768])
+        self.assertEqual((following[:4] - end).tolist(), [1024, 1280, 1536, 1792])
+        room = gsn_pace.room_bounds(frames, [own, following], 0, self.WIDTH)
+        self.assertEqual((room[12:16] - end).tolist(), [512, 512, 1024, 1024])
+        self.assertEqual((room[16:] - end).tolist(), [1280 + 256 * (k // 2) for k in range(16)])
+        # Row 10 takes A's own last pair, s = 34 virtual: A(15) - W = E_A(32) + 188
+        self.assertEqual(int(room[10] - end), 444)
+        plain = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP)
+        due = gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP, room=room)
+        np.testing.assert_array_equal(due[:25], plain[:25])
+        self.assertEqual((due[24:] - end).tolist(), [2240, 2304, 2560, 2624, 2816, 2880, 3072, 3136])
+        self.assertEqual(int(plain[-1] - end), 4032)
+
+    def test_no_next_frame(self):
+        # Without B in the run, A's rows from 12 on have no bound and keep the plain rule.
+        first, frames, (own, _) = self.next_frame_run()
+        room = gsn_pace.room_bounds(frames[:1], [own], 0, self.WIDTH)
+        self.assertTrue((room[12:] == gsn_pace.NO_BOUND).all())
+        self.assertTrue((room[:12] < gsn_pace.NO_BOUND).all())
+        np.testing.assert_array_equal(gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP, room=room),
+                                      gsn_pace.deadlines(first, np.arange(32), self.WIDTH, self.DISP))
+
+    def test_odd_height(self):
+        # H 33: rectified row 32 = H - 1 is the first row of A's last pair 16, whose second row
+        # lies past the frame. S_A(14) = E_A(32), S_A(15) = E_A(32) + 512, S_A(16) = E_A(32) +
+        # 1024 and S_B(0) = E_A(32) + 1280. Row 12 takes A's pair 16 with s = 36 virtual, so
+        # A(16) - W = E_A(34) + 188 = E_A(32) + 700, past S_A(14) + 4W. Row 13 takes B's pair 0,
+        # made of B's rows 0 and 1 (y + 20 - H = 0 and 1 for rows 13 and 14), whose pair p - 2
+        # is A's pair 15 of 17, so N = E_A(32) + 768. Rows 15 and 16 take B's pair 1 and
+        # S_A(16) + 4W, and row 32 B's pair 9 and S_B(7) + 4W.
+        first, frames, (own, following) = self.next_frame_run(33)
+        end = int(first[-1])
+        self.assertEqual(len(own), 17)
+        self.assertEqual((own[14:] - end).tolist(), [0, 512, 1024])
+        self.assertEqual(int(following[0] - end), 1280)
+        room = gsn_pace.room_bounds(frames, [own, following], 0, self.WIDTH)
+        self.assertEqual([int(room[y]) - end for y in (11, 12, 13, 14, 15, 16, 32)],
+                         [188, 700, 768, 768, 1280, 1280, 3328])
+
+    def test_short_frames_reach_two_ahead(self):
+        # At H 8 rectified row y + 20 of row y lies two frames on for rows 0 to 3 and three for
+        # rows 4 to 7. Row 0 takes pair 2 of frame 2, s = max(Rc(4) + 4, 7) = 8 virtual, so
+        # A(2) - W = E_2(6) + 188 = 8388, past S_2(0) + 4W = 8056. Row 4 takes pair 0 of frame 3,
+        # whose pair p - 2 is pair 2 of frame 2, and A(0) - W = E_3(2) + 188 = 10588 against
+        # S_2(2) + 4W = 8856.
+        frames = [(3000 * k + 1000 + 200 * np.arange(8), np.arange(8)) for k in range(4)]
+        starts = gsn_pace.run_starts(frames, self.WIDTH)
+        self.assertEqual(starts[2].tolist(), [7800, 8200, 8600, 9000])
+        room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
+        self.assertEqual(room.tolist(), [8388, 8388, 8788, 8788, 10588, 10588, 10988, 10988])
+        room = gsn_pace.room_bounds(frames[:3], starts[:3], 0, self.WIDTH)
+        self.assertEqual(room[:4].tolist(), [8388, 8388, 8788, 8788])
+        self.assertTrue((room[4:] == gsn_pace.NO_BOUND).all())
+        room = gsn_pace.room_bounds(frames[:2], starts[:2], 0, self.WIDTH)
+        self.assertTrue((room == gsn_pace.NO_BOUND).all())
 
 
 class TargetTest(unittest.TestCase):
