@@ -5,9 +5,9 @@
 // and from the row before it, and pixel k of the row may leave from its line
 // time, deadline - 2 (W - 1 - k), on. A row on its line leaves one pixel every
 // two cycles and ends on its deadline, and a row behind it leaves one pixel a
-// cycle until it is back on it. The room bound N(y) = S(p) + 4W, from the pair
-// bound of the pair that makes rectified row y + 16, gives a second line, and
-// a pixel may leave from the earlier of the two.
+// cycle until it is back on it. The room bound N(y) of the pair that makes
+// rectified row y + 20, from gsn_top_pairs, gives a second line, and a pixel
+// may leave from the earlier of the two.
 module gsn_top_pacer #(
     parameter IMG_WIDTH  = `GSN_IMG_WIDTH,
     parameter IMG_HEIGHT = `GSN_IMG_HEIGHT
@@ -254,21 +254,29 @@ module gsn_top_pacer #(
   end
 
   // Room bound
-  // Row y wants S of the pair that makes rectified row y + 16, which past
-  // the frame's last row is pair (y + 16 - H) / 2 of the next frame. In
-  // frames of fewer than 17 rows that row can lie past the next frame too,
+  // Row y wants N of the pair that makes rectified row y + 20, which past
+  // the frame's last row is pair (y + 20 - H) / 2 of the next frame. In
+  // frames of fewer than 21 rows that row can lie past the next frame too,
   // and such a row wants no pair, so every entry is older than its want.
   // Pairs come in order, so an entry of the other tag or of an earlier pair
   // is older than the wanted one and is dropped. An entry lands a cycle after
-  // its pop, and its first two leads, S + 4W - LEAD_OFFSET and two more, are
+  // its pop, and its first two leads, N - LEAD_OFFSET and two more, are
   // formed there.
-  // The wanted S is known a few cycles after S, while the first pixel's line
-  // under N is S + 2W + 2, so a row that starts before its S is known never
-  // has N below its deadline. It keeps the line it started on.
+  // From the event to the compare: the tracker issues the read of E(s - 3)
+  // in the first cycle rows_done shows that row, N enters its queue 4 cycles
+  // later, and the pop, the landing and the match put it in room_lead_reg 4
+  // cycles after that. The first pixel's lead on N is at least
+  // E(s - 3) + 3W - 3, so rows_done may follow the stamp by up to 3W - 11
+  // cycles. S(p - 2) takes 10 cycles from rows_done through the chain, its
+  // queue and the head register, against a lead of S(p - 2) + 2W + 1. The
+  // E(0) term of pair 0 leaves only W - 3 cycles, and pair 0 reaches its
+  // newest row 5 cycles after it reads E(0), so below about W = 20 a row
+  // there can start on its old line although N is earlier.
+  // A row that starts before its N is known keeps the line it started on.
   localparam BOUND_W = 1 + ROW_W + TIME_W;
-  localparam [ROW_W:0] ROOM_ROWS = 16;
+  localparam [ROW_W:0] ROOM_ROWS = 20;
   localparam [ROW_W:0] FRAME_ROWS = IMG_HEIGHT;
-  localparam [TIME_W-1:0] ROOM_LEAD = 4 * IMG_WIDTH - LEAD_OFFSET;
+  localparam [TIME_W-1:0] ROOM_LEAD = -LEAD_OFFSET;
 
   reg bound_fetch_reg;
   reg bound_valid_reg;

@@ -357,10 +357,10 @@ module gsn_formal_engine_checker #(
   // Room bound
   // The pacer takes a pair bound a cycle after its pop and drops it at its
   // next pop. Where the bound it holds is that of the pair that makes
-  // rectified row y + 16 (a pair of the next frame past the frame's last
+  // rectified row y + 20 (a pair of the next frame past the frame's last
   // row, and none past the next frame), the row's line is the earlier of its
-  // target's line and S + 4W - 2(W - 1).
-  localparam logic [31:0] RoomFirst = 32'(4 * IMG_WIDTH - 2 * (IMG_WIDTH - 1));
+  // target's line and N - 2(W - 1).
+  localparam logic [31:0] RoomFirst = 32'(-2 * (IMG_WIDTH - 1));
 
   logic        room_take;
   logic        room_held;
@@ -381,10 +381,10 @@ module gsn_formal_engine_checker #(
     end
     if (room_take) {room_tag, room_pair, room_time} <= bound_data;
     if (take) begin
-      want_tag <= target_data[76] ^ (int'(target_data[75:64]) + 16 > IMG_HEIGHT - 1);
-      want_pair <= (int'(target_data[75:64]) + 16 <= IMG_HEIGHT - 1) ? 12'((int'(target_data[75:64]) + 16) / 2) :
-          (int'(target_data[75:64]) + 16 - IMG_HEIGHT <= IMG_HEIGHT - 1) ?
-          12'((int'(target_data[75:64]) + 16 - IMG_HEIGHT) / 2) : 12'hFFF;
+      want_tag <= target_data[76] ^ (int'(target_data[75:64]) + 20 > IMG_HEIGHT - 1);
+      want_pair <= (int'(target_data[75:64]) + 20 <= IMG_HEIGHT - 1) ? 12'((int'(target_data[75:64]) + 20) / 2) :
+          (int'(target_data[75:64]) + 20 - IMG_HEIGHT <= IMG_HEIGHT - 1) ?
+          12'((int'(target_data[75:64]) + 20 - IMG_HEIGHT) / 2) : 12'hFFF;
     end
   end
 

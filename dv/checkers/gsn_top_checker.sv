@@ -430,15 +430,15 @@ module gsn_top_pacer_checker #(
   else $error("gsn_top_pacer: target of row %0d taken for started row %0d", target_data[75:64],
               queue_row);
 
-  // Room bound of the row at the head: S of the pair that makes rectified
-  // row y + 16, past the frame's last row a pair of the next frame, and
+  // Room bound of the row at the head: N of the pair that makes rectified
+  // row y + 20, past the frame's last row a pair of the next frame, and
   // none where that row lies past the next frame too
   int   room_row;
   logic room_tag;
   int   room_pair;
 
   always_comb begin
-    room_row  = int'(sched_row_reg) + 16;
+    room_row  = int'(sched_row_reg) + 20;
     room_tag  = sched_tag_reg;
     if (room_row > IMG_HEIGHT - 1) begin
       room_row = room_row - IMG_HEIGHT;

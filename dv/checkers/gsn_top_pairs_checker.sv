@@ -24,12 +24,16 @@ module gsn_top_pairs_checker #(
     input logic        head_tag,
     input logic [11:0] head_reach,
     input logic [11:0] pair_reg,
-    input logic [ 2:0] term_reg,
+    input logic [ 2:0] step_reg,
     input logic        frame_tag_reg,
-    input logic        busy_reg,
+    input logic        term_push,
+    input logic        term_full,
     input logic        push_reg,
     input logic [31:0] bound_reg,
-    input logic        bound_full
+    input logic        start_full,
+    input logic        room_take,
+    input logic        room_tag_reg,
+    input logic [11:0] room_pair_reg
 );
 
   localparam int RING_ROWS = (IMG_HEIGHT > 128) ? 128 : (1 << $clog2(IMG_HEIGHT));
@@ -60,7 +64,7 @@ module gsn_top_pairs_checker #(
   int    newest_left;
   int    want_row;
 
-  always_comb want_row = (pair_reg == 12'd0) ? int'(term_reg) : 2 * int'(pair_reg) + 4;
+  always_comb want_row = (pair_reg == 12'd0) ? int'(step_reg) - 1 : 2 * int'(pair_reg) + 4;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -74,9 +78,9 @@ module gsn_top_pairs_checker #(
       if (consume) begin
         a_pairs_head :
         assert (kept.size() != 0 && int'(kept[0].row) == want_row && kept[0].tag == head_tag &&
-            kept[0].reach == head_reach && ((pair_reg == 12'd0 && term_reg == 3'd0) || head_tag == frame_tag_reg))
-        else $error("gsn_top_pairs: pair %0d term %0d took row %0d of tag %0d, expected row %0d", pair_reg,
-                    term_reg, (kept.size() != 0) ? int'(kept[0].row) : -1, head_tag, want_row);
+            kept[0].reach == head_reach && head_tag == frame_tag_reg)
+        else $error("gsn_top_pairs: pair %0d step %0d took row %0d of tag %0d, expected row %0d", pair_reg,
+                    step_reg, (kept.size() != 0) ? int'(kept[0].row) : -1, head_tag, want_row);
         if (kept.size() != 0) begin
           if (newest_left == kept.size()) newest_left--;
           void'(kept.pop_front());
@@ -96,7 +100,7 @@ module gsn_top_pairs_checker #(
 
   a_pairs_source :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      from_head == (int'(pair_reg) <= (IMG_HEIGHT - 5) / 2))
+      from_head == (!(pair_reg == 12'd0 && step_reg == 3'd0) && int'(pair_reg) <= (IMG_HEIGHT - 5) / 2))
   else $error("gsn_top_pairs: pair %0d takes its row from the %s", pair_reg, from_head ? "head" : "pair before");
 
   // Events read on the second ring port are still in the ring
@@ -109,7 +113,8 @@ module gsn_top_pairs_checker #(
   else $error("gsn_top_pairs: event of row %0d read while not in the ring", ring_rd_row);
 
   // The events of the frame being walked are not cleared under it, and a
-  // frame whose pair 0 has begun is not cancelled
+  // frame whose pair 0 has begun is not cancelled, so no term or bound of a
+  // cancelled frame is ever formed
   logic [11:0] frame_rows_done;
   logic [11:0] frame_rows_before;
   logic        mid_frame;
@@ -117,7 +122,7 @@ module gsn_top_pairs_checker #(
   logic        frame_tag_before;
 
   assign frame_rows_done = frame_tag_reg ? rows_done1 : rows_done0;
-  assign mid_frame = (pair_reg != 12'd0) || (term_reg != 3'd0) || busy_reg;
+  assign mid_frame = (pair_reg != 12'd0) || (step_reg != 3'd0);
 
   always_ff @(posedge clk) begin
     frame_rows_before <= frame_rows_done;
@@ -133,42 +138,50 @@ module gsn_top_pairs_checker #(
 
   a_pairs_cancel :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      frame_cancel && pair_reg == 12'd0 && (term_reg != 3'd0 || busy_reg) |-> frame_tag_reg != cancel_tag)
+      frame_cancel && pair_reg == 12'd0 && step_reg != 3'd0 |-> frame_tag_reg != cancel_tag)
   else $error("gsn_top_pairs: frame of tag %0d cancelled after its pair 0 began", cancel_tag);
 
-  // Bounds in pair order, each at least 4W after the one before
-  logic        pushed_any;
+  // Room bounds in pair order, and each S at least 4W after the one before
+  logic        taken_any;
   logic        last_tag;
   logic [11:0] last_pair;
+  logic        pushed_any;
   logic [31:0] last_bound;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      taken_any  <= 1'b0;
       pushed_any <= 1'b0;
-    end else if (push_reg) begin
-      pushed_any <= 1'b1;
-      last_tag   <= frame_tag_reg;
-      last_pair  <= pair_reg;
-      last_bound <= bound_reg;
+    end else begin
+      if (room_take) begin
+        taken_any <= 1'b1;
+        last_tag  <= room_tag_reg;
+        last_pair <= room_pair_reg;
+      end
+      if (push_reg) begin
+        pushed_any <= 1'b1;
+        last_bound <= bound_reg;
+      end
     end
   end
 
   a_pairs_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push_reg |-> !bound_full)
-  else $error("gsn_top_pairs: bound of pair %0d pushed into a full queue", pair_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (push_reg |-> !start_full) and (term_push |-> !term_full))
+  else $error("gsn_top_pairs: term or S pushed into a full queue");
 
   a_pairs_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      push_reg |-> (!pushed_any && pair_reg == 12'd0) ||
-      (pushed_any && int'(last_pair) < LAST_PAIR && pair_reg == last_pair + 1'b1 && frame_tag_reg == last_tag) ||
-      (pushed_any && int'(last_pair) == LAST_PAIR && pair_reg == 12'd0 && frame_tag_reg != last_tag))
-  else $error("gsn_top_pairs: bound of tag %0d pair %0d after tag %0d pair %0d", frame_tag_reg, pair_reg,
+      room_take |-> (!taken_any && room_pair_reg == 12'd0) ||
+      (taken_any && int'(last_pair) < LAST_PAIR && room_pair_reg == last_pair + 1'b1 && room_tag_reg == last_tag) ||
+      (taken_any && int'(last_pair) == LAST_PAIR && room_pair_reg == 12'd0 && room_tag_reg != last_tag))
+  else $error("gsn_top_pairs: bound of tag %0d pair %0d after tag %0d pair %0d", room_tag_reg, room_pair_reg,
               last_tag, last_pair);
 
   a_pairs_step :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       push_reg && pushed_any |-> $signed(bound_reg - last_bound - 32'(PAIR_TIME)) >= 0)
-  else $error("gsn_top_pairs: S(%0d) = %0d less than 4W after S = %0d", pair_reg, bound_reg, last_bound);
+  else $error("gsn_top_pairs: S = %0d less than 4W after S = %0d", bound_reg, last_bound);
 
 endmodule
 
@@ -194,10 +207,36 @@ bind gsn_top_pairs gsn_top_pairs_checker #(
     .head_tag     (head_tag),
     .head_reach   (12'(head_reach)),
     .pair_reg     (12'(pair_reg)),
-    .term_reg     (term_reg),
+    .step_reg     (step_reg),
     .frame_tag_reg(frame_tag_reg),
-    .busy_reg     (busy_reg),
+    .term_push    (term_push),
+    .term_full    (term_full),
     .push_reg     (push_reg),
     .bound_reg    (bound_reg),
-    .bound_full   (bound_full)
+    .start_full   (start_full),
+    .room_take    (room_take),
+    .room_tag_reg (room_tag_reg),
+    .room_pair_reg(12'(room_pair_reg))
+);
+
+// The pacer leaves reset a cycle before the target engine, whose pair bounds
+// still show their old state in that cycle, so the glue must hide them
+module gsn_top_pairs_hold_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic target_rst_n,
+    input logic pace_bound_empty
+);
+
+  a_pairs_reset_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !target_rst_n |-> pace_bound_empty)
+  else $error("gsn_top: pair bounds shown to the pacer while the target engine is in reset");
+
+endmodule
+
+bind gsn_top gsn_top_pairs_hold_checker u_pairs_hold_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .target_rst_n    (target_rst_n),
+    .pace_bound_empty(pace_bound_empty)
 );
