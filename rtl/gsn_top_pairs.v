@@ -174,8 +174,9 @@ module gsn_top_pairs #(
       {1'b0, LAST_ROW};
   wire newest_low = (newest_row < 3);
   wire [ROW_W:0] early_row = newest_row - 3;
-  wire early_past = (early_row > {1'b0, LAST_ROW});
-  wire [ROW_W-1:0] early_read = early_past ? LAST_ROW : early_row[ROW_W-1:0];
+  // Where s < 3 the read goes to row 0, which is in, and its data is unused
+  wire early_past = ~newest_low & (early_row > {1'b0, LAST_ROW});
+  wire [ROW_W-1:0] early_read = newest_low ? {ROW_W{1'b0}} : early_past ? LAST_ROW : early_row[ROW_W-1:0];
   wire early_in = newest_low | (walk_rows_done > early_read);
   wire first_in = (walk_rows_done != {ROW_W{1'b0}});
 

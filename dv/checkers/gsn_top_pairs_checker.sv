@@ -110,7 +110,8 @@ module gsn_top_pairs_checker #(
   a_pairs_ring_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ring_rd_en |-> ring_rows_done > ring_rd_row && 32'(ring_rows_done) <= 32'(ring_rd_row) + RING_ROWS)
-  else $error("gsn_top_pairs: event of row %0d read while not in the ring", ring_rd_row);
+  else $error("gsn_top_pairs: event of row %0d of tag %0d read while not in the ring, rows done %0d", ring_rd_row,
+              ring_rd_tag, ring_rows_done);
 
   // The events of the frame being walked are not cleared under it, and a
   // frame whose pair 0 has begun is not cancelled, so no term or bound of a

@@ -433,14 +433,14 @@ module tb_gsn_top_pace;
     end
   end
 
-  // Pair bounds in the order the tracker hands them to the pacer: tag, pair
-  // and S
+  // Room bounds in the order the tracker hands them to the pacer: tag, pair,
+  // N and the cycle it was formed
   int bound_file;
 
   always @(posedge clk) begin
-    if (rst_n && u_target.u_pairs.push_reg)
-      $fdisplay(bound_file, "bound %0d %0d %0d", u_target.u_pairs.frame_tag_reg, u_target.u_pairs.pair_reg,
-                u_target.u_pairs.bound_reg);
+    if (rst_n && u_target.u_pairs.room_take)
+      $fdisplay(bound_file, "bound %0d %0d %0d %0d", u_target.u_pairs.room_tag_reg, u_target.u_pairs.room_pair_reg,
+                u_target.u_pairs.room_time, cycle);
   end
 
   initial begin
