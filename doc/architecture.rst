@@ -569,30 +569,42 @@ that has come by the time of the walk. The target then depends on the port
 events alone and not on when the walk started, which a testbench can't see.
 With a constant line period the prediction is exact.
 
-The target engine also follows the pair bounds S(p) of the late-row rule,
-for the pacer's room bound ``N(y) = S(p) + 4W``, p being the pair that makes
-rectified row y + 16. This is ``gsn_top_pairs``, inside ``gsn_top_target`` so
+The target engine also follows the pacer's room bound
+``N = max(S(p - 2) + 4W, A(p) - W)`` for every pair p, the pair that makes
+rectified row y + 20. This is ``gsn_top_pairs``, inside ``gsn_top_target`` so
 that the units stay as they are. It keeps the clamped reach of rows 0 to 4 and
 of every even row as the engine takes the look-ahead, in a buffer of its own.
 That buffer holds 520 rows at full size, half the look-ahead buffer and 8 rows
 for the extra rows of the frame starts, so it is never full while the
 tracker is at or past the row the engine walks next. It holds an offer back
 only when it is full, and the target engine's checker fails a run where it
-does. It then
-goes through the pairs in order across frames, each as soon as the events it
-reads are in. Pair 0 reads E of ``Rc(0)`` to ``Rc(4)`` and adds ``(4 - k) W``
-to each, a pair whose row 2p + 4 lies in the frame reads the event of that
-row's reach, and the pairs after it read E(H - 1) and add the line periods by
-which ``Rc(2p) + 4`` lies past H - 1. They read a second port of the event
-ring, a copy written with the first, so the walks never wait for them. Each
-term goes through the ring read and an add into a running max that starts
-from ``S(p - 1) + 4W``, and S(p) leaves with its tag and pair in a queue of
-four. The running max carries on from a frame's last pair to the next frame's
+does.
+
+We split the tracker in two, because A(p) must not wait for S(p). A walk goes
+through the pairs in order across frames and takes their rows from the
+buffer. At pair 0 of a frame it first reads E(0), which nothing of a
+cancelled frame gets past, as such a frame has no events. For each pair it
+finds the newest source row s (the reach of row 2p + 4, or the virtual row
+``max(Rc(2p) + 4, H - 1)`` past it) and forms ``A(p) - W`` as soon as E(s - 3)
+is in. The E(0) term is kept as a running floor that grows by 4W a pair. The
+walk hands the terms of S on to a chain through a queue of eight: pair 0's
+five rows with ``(4 - k) W`` added, and one row for every other pair, E(H - 1)
+plus the line periods past it for the virtual rows. The chain forms S(p) as a
+running max that starts from ``S(p - 1) + 4W``, once the event of each term is
+in. Both read a second port of the event ring, a copy written with the first,
+and the walk goes first where both want it. S(p) + 4W waits in a queue of
+four for A(p + 2), and N leaves with its tag and pair in a queue of four as
+soon as both parts are known. The first two pairs after reset take A alone,
+since S(-2) and S(-1) are minus infinity there.
+
+The running max carries on from a frame's last pair to the next frame's
 pair 0. It starts empty after reset and is dropped once it is 2^30 cycles old,
 because after 2^31 cycles without frames the wrap-around compare would take it
-for a later time. The tracker stalls while its queue is full, and since it
-reads E from the ring its bounds stay exact when it resumes. A frame cancel
-drops the cancelled frame's reaches as the look-ahead buffer drops its rows.
+for a later time. Any part stalls while the queue after it is full, and since
+every part reads E from the ring the bounds stay exact when it resumes. A
+frame cancel drops the cancelled frame's reaches as the look-ahead buffer
+drops its rows, and the tracker's checker fails a run where a frame is
+cancelled after its pair 0 began.
 
 The pacer knows nothing of the data beyond the words in its buffer, so a row
 whose words are late simply leaves as they come. Late words come from pairs
@@ -647,31 +659,34 @@ compare followed by a two-level select in front of a register. The add from
 the cycle count is the latest path of the pacer synthesized alone, which
 meets 2083 ps by an estimated 59 ps (``make synth-unit-gsn_top_pacer``).
 
-The pacer takes the pair bounds in order. The row it schedules wants S of
-the pair that makes its rectified row y + 16, a pair of the next frame where
-``y + 16 > H - 1``, and none where that row lies past the next frame too,
-which happens only in frames of fewer than 17 rows. An entry of the other tag
+The pacer takes the room bounds in order. The row it schedules wants N of
+the pair that makes its rectified row y + 20, a pair of the next frame where
+``y + 20 > H - 1``, and none where that row lies past the next frame too,
+which happens only in frames of fewer than 21 rows. An entry of the other tag
 or of an earlier pair is older than the wanted one and is dropped, one every
 two cycles. Once the wanted entry is at the head the row gets a second line,
-the room line, whose first two leads, ``S + 4W - (2W - 1)`` and two more, were
+the room line, whose first two leads, ``N - (2W - 1)`` and two more, were
 formed as the entry landed. Each line keeps its own leads, which step by 2 a
 pixel, and a pixel is offered when either is due. So N adds only an OR of two
 registered compares to the offer and nothing to the late-row lead, which sets
 the pacer's slack.
 
 A row that starts before its bound is known keeps the line it started on,
-because N could not have decided its deadline. The first pixel on the room
-line leaves at ``N - 2(W - 1) = S + 2W + 2``, and S is known a few cycles after
-S itself. A bound set by ``S(p - 1) + 4W`` is known once S(p - 1) is, and one
-set by the event of the pair's newest source row is known 8 cycles after the
-events unit counts that row: the request, the ring read, the add, the max, the
-queue, the pacer's read and its match. Each older entry ahead of it at the
-pacer adds two cycles. The row must therefore be counted no later than
-``S + 2W - 7``, and since S is never before the row's event, up to 2W - 7
-cycles after its port stamp, 17 cycles at 12 columns. A row event that waits in a framer's FIFO, at
-the start of frame pairing window or behind the write gate, delays the bound
-by as long, and a row whose room line passed meanwhile leaves on its deadline
-as if there were no bound.
+because N could not have decided its deadline. The walk issues the read of
+E(s - 3) in the first cycle that the events unit counts that row, N is in the
+pacer's queue 4 cycles later, and the pop, the landing and the match take 4
+more. The first pixel on the room line leaves at ``N - 2(W - 1)``, which is at
+least ``E(s - 3) + 3W - 2``, so a row may be counted up to 3W - 11 cycles
+after its port stamp, 25 cycles at 12 columns. S(p - 2) takes 10 cycles
+through the chain, its queue and the head register against a first pixel at
+``S(p - 2) + 2W + 2``. Each older entry ahead at the pacer adds two cycles.
+The E(0) term of pair 0 decides only where the reach of the frame's row 4 lies below
+source row 3, and it leaves W - 2 cycles, while pair 0 reaches its newest
+row 5 cycles after it reads E(0). Below about 20 columns such a row can
+therefore leave on its deadline although N is earlier. A row event that
+waits in a framer's FIFO, at the start of frame pairing window or behind the
+write gate, delays the bound by as long, and a row whose room line passed
+meanwhile leaves on its deadline as if there were no bound.
 
 For example, the last two rows of a short frame at 64 columns are padded
 and share one E, so row 23 has a gap of 0 and its K lies 64 cycles before
