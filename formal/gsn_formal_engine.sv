@@ -520,7 +520,7 @@ module gsn_formal_engine #(
   wire [TIME_W-1:0] entry_cap_gap = u_top.target_late[TIME_W-1:0] - entry_time;
   wire [TIME_W-1:0] late_sum_gap = u_top.u_pacer.late_sum - u_top.u_pacer.row_lead_reg;
 
-  // No pair bound comes in. At 8 rows a frame no row has a pair 16 rows
+  // No room bound comes in. At 8 rows a frame no row has a pair 20 rows
   // below it in the next frame, so the pacer wants none, and the room line
   // is checked in the twin at larger sizes.
   always @(*) begin
