@@ -20,7 +20,7 @@ module gsn_top_pairs #(
     input                   offer_take,
     input                   offer_tag,
     input  [`GSN_ROW_W-1:0] offer_row,
-    input  [`GSN_ROW_W-1:0] offer_reach,
+    input  signed [`GSN_ROW_W:0] offer_reach,
     output                  offer_room,
 
     input frame_cancel,
@@ -75,11 +75,30 @@ module gsn_top_pairs #(
   reg newest_tag_reg;
   reg [ADDR_W+1:0] newest_count_reg;
 
+  // A kept offer is written a cycle after its take and clamped there, because
+  // the reach arrives late in the cycle. The rectifiers offer nothing in a cancel
+  // cycle, so a row still on its way there is of the cancelled frame and is
+  // dropped with it.
+  reg keep_reg;
+  reg keep_first_reg;
+  reg keep_tag_reg;
+  reg signed [ROW_W:0] keep_reach_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) keep_reg <= 1'b0;
+    else keep_reg <= offer_take & ((offer_row <= EDGE_ROWS) | ~offer_row[0]);
+    keep_first_reg <= (offer_row == {ROW_W{1'b0}});
+    keep_tag_reg   <= offer_tag;
+    keep_reach_reg <= offer_reach;
+  end
+
   wire consume;
   wire [ENTRY_W-1:0] head_data;
-  wire keep = offer_take & ((offer_row <= EDGE_ROWS) | ~offer_row[0]);
-  wire keep_first = keep & (offer_row == {ROW_W{1'b0}});
   wire drop_newest = frame_cancel & (newest_tag_reg == cancel_tag);
+  wire keep = keep_reg & ~drop_newest & ~(frame_cancel & (keep_tag_reg == cancel_tag));
+  wire keep_first = keep & keep_first_reg;
+  wire [ROW_W-1:0] keep_clamped = (keep_reach_reg < 0) ? {ROW_W{1'b0}} :
+      (keep_reach_reg > $signed({1'b0, LAST_ROW})) ? LAST_ROW : keep_reach_reg[ROW_W-1:0];
   wire fetch = rst_n & ~drop_newest & (count_reg != {(ADDR_W + 1) {1'b0}}) & (~head_valid_reg | consume);
   wire [ADDR_W+1:0] held = {1'b0, count_reg} + {{(ADDR_W + 1) {1'b0}}, head_valid_reg};
   wire newest_freed = consume & (newest_count_reg == held);
@@ -91,7 +110,9 @@ module gsn_top_pairs #(
       {1'b0, wr_addr_reg};
   wire [ADDR_W:0] drop_addr = drop_base - dropped;
 
-  assign offer_room = (count_reg != FULL_COUNT);
+  localparam [ADDR_W:0] LAST_COUNT = FULL_COUNT - 1'b1;
+
+  assign offer_room = (count_reg != FULL_COUNT) & ~(keep_reg & (count_reg == LAST_COUNT));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -121,7 +142,7 @@ module gsn_top_pairs #(
       if (fetch) head_valid_reg <= 1'b1;
       else if (consume) head_valid_reg <= 1'b0;
       if (keep_first) begin
-        newest_tag_reg   <= offer_tag;
+        newest_tag_reg   <= keep_tag_reg;
         newest_count_reg <= {{(ADDR_W + 1) {1'b0}}, 1'b1};
       end else begin
         newest_count_reg <= newest_count_reg + {{(ADDR_W + 1) {1'b0}}, keep} -
@@ -137,7 +158,7 @@ module gsn_top_pairs #(
       .clk    (clk),
       .wr_en  (keep),
       .wr_addr(wr_addr_reg),
-      .wr_data({offer_tag, keep_first, offer_reach}),
+      .wr_data({keep_tag_reg, keep_first_reg, keep_clamped}),
       .rd_en  (fetch),
       .rd_addr(rd_addr_reg),
       .rd_data(head_data)

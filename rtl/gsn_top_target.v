@@ -457,7 +457,7 @@ module gsn_top_target #(
       .offer_take  (take),
       .offer_tag   (s_ahead_tag),
       .offer_row   (s_ahead_row),
-      .offer_reach (clamped_reach),
+      .offer_reach (s_ahead_reach),
       .offer_room  (pairs_room),
       .frame_cancel(frame_cancel),
       .cancel_tag  (cancel_tag),

@@ -10,7 +10,7 @@ module gsn_top_pairs_checker #(
     input logic        offer_take,
     input logic        offer_tag,
     input logic [11:0] offer_row,
-    input logic [11:0] offer_reach,
+    input logic signed [12:0] offer_reach,
     input logic        frame_cancel,
     input logic        cancel_tag,
     input logic [11:0] rows_done0,
@@ -87,7 +87,8 @@ module gsn_top_pairs_checker #(
         end
       end
       if (offer_take && (offer_row <= 12'd4 || !offer_row[0])) begin
-        kept.push_back('{offer_tag, offer_row, offer_reach});
+        kept.push_back('{offer_tag, offer_row, (offer_reach < 0) ? 12'd0 :
+                         (offer_reach > IMG_HEIGHT - 1) ? 12'(IMG_HEIGHT - 1) : offer_reach[11:0]});
         if (offer_row == 12'd0) begin
           newest_tag  = offer_tag;
           newest_left = 1;
@@ -195,7 +196,7 @@ bind gsn_top_pairs gsn_top_pairs_checker #(
     .offer_take   (offer_take),
     .offer_tag    (offer_tag),
     .offer_row    (12'(offer_row)),
-    .offer_reach  (12'(offer_reach)),
+    .offer_reach  (13'(offer_reach)),
     .frame_cancel (frame_cancel),
     .cancel_tag   (cancel_tag),
     .rows_done0   (12'(rows_done0)),
