@@ -523,7 +523,9 @@ even when it starts on its bound S(p) (see Late rows), so rows that wait for
 their deadlines never hold a pair past its bound. Pairs are counted on across
 frames: for y + 20 > H - 1, p makes row y + 20 - H of the next frame, p - 2
 may lie in the frame before p, and S(p - 2) of the first frame after reset is
-minus infinity. N(y) has no bound where the frame of pair p never begins.
+minus infinity. N(y) has no bound where the frame of pair p never begins, and
+in frames of fewer than 21 rows where row y + 20 lies past the next frame,
+since at most two frames are in flight.
 
 A(p) bounds S(p) from the events of its own frame up to three source rows
 before its newest one, s = Rc(2p + 4), or the virtual row

@@ -253,10 +253,10 @@ def room_bounds(frames, starts, index, width):
 
     frames holds (events, reach) of every frame of the run from reset and
     starts their pair starts (run_starts). Past the frame's last row, rectified
-    row y + 20 lies in the next frame, or for short frames in one after it, and
-    pair p - 2 may lie in the frame before p. S(p - 2) before the run's first
-    pair is minus infinity. A row whose pair lies in no frame of the run has no
-    bound (NO_BOUND).
+    row y + 20 lies in the next frame, and pair p - 2 may lie in the frame
+    before p. S(p - 2) before the run's first pair is minus infinity. A row
+    whose pair lies in no frame of the run, or past the next frame (frames of
+    fewer than 21 rows), has no bound (NO_BOUND).
     """
     offsets = np.cumsum([0] + [len(chain) for chain in starts])
     flat = np.concatenate([np.asarray(chain, dtype=np.int64) for chain in starts])
@@ -268,7 +268,8 @@ def room_bounds(frames, starts, index, width):
         while frame < len(frames) and row > len(frames[frame][0]) - 1:
             row -= len(frames[frame][0])
             frame += 1
-        if frame >= len(frames):
+        # Past the next frame: at most two frames are in flight, so no pair there can need the room
+        if frame >= len(frames) or frame > index + 1:
             continue
         if frame not in floors_by_frame:
             floors_by_frame[frame] = start_floors(*frames[frame], width)

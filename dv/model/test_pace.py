@@ -396,21 +396,21 @@ class RoomTest(unittest.TestCase):
         self.assertEqual([int(room[y]) - end for y in (11, 12, 13, 14, 15, 16, 32)],
                          [60, 572, 768, 768, 1280, 1280, 3328])
 
-    def test_short_frames_reach_two_ahead(self):
+    def test_short_frames_no_bound_past_next(self):
         # At H 8 rectified row y + 20 of row y lies two frames on for rows 0 to 3 and three for
-        # rows 4 to 7. Row 0 takes pair 2 of frame 2, s = max(Rc(4) + 4, 7) = 8 virtual, so
-        # A(2) - W = E_2(5) + 316 = 8316, past S_2(0) + 4W = 8056. Row 4 takes pair 0 of frame 3,
-        # whose pair p - 2 is pair 2 of frame 2, and A(0) - W = E_3(1) + 316 = 10516 against
-        # S_2(2) + 4W = 8856.
+        # rows 4 to 7, past the next frame, so no row has a bound although the frames are there.
         frames = [(3000 * k + 1000 + 200 * np.arange(8), np.arange(8)) for k in range(4)]
         starts = gsn_pace.run_starts(frames, self.WIDTH)
         self.assertEqual(starts[2].tolist(), [7800, 8200, 8600, 9000])
         room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
-        self.assertEqual(room.tolist(), [8316, 8316, 8716, 8716, 10516, 10516, 10916, 10916])
-        room = gsn_pace.room_bounds(frames[:3], starts[:3], 0, self.WIDTH)
-        self.assertEqual(room[:4].tolist(), [8316, 8316, 8716, 8716])
+        self.assertTrue((room == gsn_pace.NO_BOUND).all())
+        # At H 12 rows 0 to 3 reach into the next frame (rows 8 to 11) and keep their bound
+        frames = [(3000 * k + 1000 + 200 * np.arange(12), np.arange(12)) for k in range(3)]
+        starts = gsn_pace.run_starts(frames, self.WIDTH)
+        room = gsn_pace.room_bounds(frames, starts, 0, self.WIDTH)
+        self.assertTrue((room[:4] != gsn_pace.NO_BOUND).all())
         self.assertTrue((room[4:] == gsn_pace.NO_BOUND).all())
-        room = gsn_pace.room_bounds(frames[:2], starts[:2], 0, self.WIDTH)
+        room = gsn_pace.room_bounds(frames[:1], starts[:1], 0, self.WIDTH)
         self.assertTrue((room == gsn_pace.NO_BOUND).all())
 
 

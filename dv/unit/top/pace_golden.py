@@ -285,12 +285,13 @@ def room_bound(frames, bounds, index, row, width):
     p - 2 back into the frame before it. A(p) = max(E(s - 3) + 6W,
     E(0) + 4W(p + 1)) - 4 from the events of p's own frame, s being its
     newest source row.
-    None where the frame of p is not in the run."""
+    None where the frame of p is not in the run or lies past the next frame."""
     rectified = row + ROOM_ROWS
+    start = index
     while index < len(frames) and rectified >= len(frames[index]["events"]):
         rectified -= len(frames[index]["events"])
         index += 1
-    if index >= len(frames):
+    if index >= len(frames) or index > start + 1:
         return None
     events = frames[index]["events"]
     height = len(events)
