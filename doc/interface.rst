@@ -729,7 +729,8 @@ made for maps inside the envelope whose reach stalls (two rows with one reach
 inside the image) at least 31 rows apart, whose floors lie at or below U16,
 ``F(y) <= U16(y)``, and whose data bound lies at or below U wherever the
 backlog is not zero, ``B(y) <= U(y)`` where ``X(min(y + 12, H - 1)) > 0``.
-The last condition has every row's words ready by its deadline. A stall costs
+The last condition has every row's words ready by its deadline. The promise
+does not cover rows whose deadline N decides (see Deadlines). A stall costs
 the rows ahead of it W, which 30 rows at 64 cycles make up. For example, a
 reach of ``y - y // 31`` keeps every lag within L and moves it by at most 64
 cycles where the reach advances by one. A floor above U makes the target follow the floor, and K

@@ -194,6 +194,8 @@ and each unit layout times its own clock tree.
 | Row lag, about 1% and 3% magnification, stalls 31 rows apart | at most 16P, change at most 64 | at most 62,912, change 64 (1%, 1920 x 72); 60,992 to 62,912, change 64 (3% and 31-row stalls, stub datapath at 1920 x 1200) | `make test ONLY='tb_lag_stall_future pace_mag3 pace_stall31'` |
 | Row lag, isolated stalls at 1920 x 1200, stub datapath | at most 16P, change at most 64 | 60,992 to 62,912, change 64 | `make test ONLY=pace_stall` |
 | Row lag, a late bottom group, stub datapath | at most 16P | 52,544 to 63,424 | `make test ONLY=pace_bottom_late` |
+| Row lag, groups of 14 and 15 rows on one source row at the top of two 32 x 160 frames back to back, P = 192 | at most 16P | 1,280 to 3,008 against 3,072, every row on its deadline, the room bound N setting rows 0 to 25 of each frame | `make test ONLY=tb_band_groups_top_tall` |
+| Row lag, a band of 33 rows on one source row at 12, 24 and 32 columns | at most 16P, each row by max(deadline(y), R(y) + 16) | 545 to 2,368 against 2,432, 960 to 2,752 against 2,816 and 1,280 to 3,049 against 3,072, every row within its bound | `make test ONLY='tb_flat_band_w12 tb_flat_band_w24 tb_flat_band_top_tall'` |
 | Row lag, stalls close to the bottom, stub datapath | outside the envelope now, no target | 52,736 to 65,128, row 1158 past 16P | `make test ONLY=pace_bottom_stalls` |
 | Crowded reach steps (outside the envelope) | each row no earlier than its floor | row 600 at 68,096 = 15P + PACE_FLOOR at 1920 x 1200 (stub datapath) | `make test ONLY=pace_crowd` |
 | Seam, identity frame then v = y - 4, four line periods of blanking | at most 16P | at most 62,912, change 0 | `make test ONLY=tb_seam_future` |
@@ -248,8 +250,8 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Timing margin | Target missed after three attempts | `make synth` builds the full size with 100 ps held back from synthesis and meets 2083 ps with 95 ps of estimated slack on this tree, 5 ps short of the 100 ps aimed at. The latest path runs within the target engine, from `event_next_reg` to `gap_reg`, and the next ones from the sequencer's `rect_row_reg` into the right rectifier's `rest_gate_reg`. Without the margin, synthesis spends the spare time on area: nine builds of this RTL, of the RTL before its events and acceptance changes and of that with the events change alone, with the tool's default seed and seeds 1 to 3 set by hand, gave from 11 ps short of the clock to 57 ps, and this tree with the default seed missed by 11 ps on that target engine path, built as a ripple chain of 31 full adders (`syn/README.rst`, Reading the figures). `make synth-layout` meets the clock at the layout size with 16 ps, without a margin. Before repair the worst path runs from the right rectifier grid's ring tail to the write data of its look-ahead ring (1,330 ps short with ideal clocks and unbuffered nets, design review C18) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
 | Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 119 rows over 16P (rows 300 to 420), and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. Across a seam without blanking the rows of the later frame come behind its pairs 0 to 3, and the bound counts them: after 30 line periods of hold from row 3 at 64 x 25 (`tb_seam_hold_odd_row3`) frame B's row 0 ends 516 cycles after its deadline |
-| A full record ring with the output ready | Target missed | With a flat band at 32 x 160 (rows 0 to 32 on source row 8, then v = y - 24, P = 192, `m_axis_out_tready` high), the band's first rows wait in refinement for their deadlines, 17 rows fill its record ring, and it holds the pipeline for 485 cycles, as the specification allows with the output ready. The pairs then fall behind the pair schedule of the late-row bound, which counts no hold, and 19 rows from row 18 on end up to 63 cycles past max(deadline(y), R(y) + 16) (design review T4). Words stay exact. A larger ring or a bound that counts a full ring would mend it. Test `tb_flat_band_top_tall` |
-| Room bound N in the design | Target missed | The specification now bounds each deadline by N(y) = max(S(p - 2) + 4W, A(p) - W), p the pair that makes rectified row y + 20 and A(p) a bound on its start from its own frame's events, so that rows waiting for their deadlines leave refinement room. The model and the case checker follow it, the design does not yet. With groups of 14 and 15 rows on source rows 3 and 4 at the top of two 32 x 160 frames back to back (P = 192, `m_axis_out_tready` high), row 0 of each frame ends 832 cycles past its deadline under N and rows 1 and 15 96 cycles past it, rows 20 to 34 end up to 63 cycles past max(deadline(y), R(y) + 16) and rows 26 to 33 lag up to 3,308 cycles against 16P = 3,072. At seams without vertical blanking whose later frame starts with rows on source row 0, the earlier frame's last rows end up to 192 cycles past their deadlines under N (rows 13 to 19 of `tb_seam_group_down4_up4_small`, 147 to 155 of `tb_seam_group_down4_up6_tall`, 139 to 151 of `tb_seam_group_down8_up6_tall`). In `tb_flat_band_top_tall` row 0 ends 736 cycles past its deadline under N. Words stay exact. Tests `tb_band_groups_top_tall`, the three seam cases |
+| Room bound ahead of need | Target missed | The room bound N of the deadline takes a pair's start from a bound on it that the events give at least 3W ahead, up to about three line periods early, so it can send rows out before a pair needs their room. In `tb_bottom_group13_tall` (32 x 160, v = y + 12 so that 13 rows share source row H - 1, P = 192, an identity frame after 4 line periods of blanking) N sets the deadlines of rows 135 to 147, and the lag changes by up to 316 cycles between rows whose reach advances by one, although the map lies inside the envelope (design review N2). The specification's 64-cycle promise does not cover rows whose deadline N sets, and the case checks the 16-line limit, the bound on late rows and the first pixels, all met, but not the step |
+| Room bound in time | Weakness | The tracker learns an event once the events unit has counted its row. A row held in a framer's FIFO, in the start-of-frame pairing window or behind the write gate, is counted late, and a row whose room line passed meanwhile leaves on the deadline it would have without N. The E(0) term of pair 0 leaves W - 2 cycles, and the tracker needs about 9, so below about 20 columns a row whose deadline that term sets can end after it. In frames of fewer than 21 rows no row gets a bound, as the specification says. No case run so far has such a row, and the tracker has no proof of its own: the engine and lag proofs take it as a black box and the pacer proofs take free bounds (design review N4 to N6) |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
 | Input hold check | Weakness | The port check of the hold rule counts a row as needed until both rectifiers have read it, from the model's read bound. Neither late-grid case at 1920 x 72 (`tb_rect_late_grid_held_future` and `tb_rect_left_grid_underrun_held`, release tests) refuses a beat since each read client has its own limit (design review V10), so their hold is not exercised there. `tb_rect_late_grid_gate` (32 x 160, one pixel a cycle, every row of frame 0 a grid underrun) does hold each eye, for 450 cycles in rows 122 to 159, and is checked (review V11). The check refuses to judge a case whose row 0 reaches 62 rows or more, a case with a reset and a malformed frame, and fails such a case instead |
 | Previous map short of reads | Weakness | The grids hold at most 2 reads each and 3 together in every cycle, so reads that the memory holds for the grids leave the previous map 13, and `tb_read_left_held_prev` and `tb_read_grids_held_prev` now have no late word (design review L1, L2). Note that 13 reads carry a read latency of at most 416 cycles at the fastest pixel rate. Beyond that the in-order prefetch falls behind and nearly every word after the first late one is late too (79,178 of 92,160 in the seam testbench at latency 450, run by hand). A skip-ahead after a late word helped there but lost the rest of a frame behind a memory stall, so it was taken out again (design review L5) |
