@@ -1155,15 +1155,13 @@ T3   Nothing holds the next frame's pair k off the    Medium   Not a fault. Tail
                                                                slot, the frame has 15 rows left in the ring, and
                                                                the next frame's pair 4 needs it down to 6, so at
                                                                least 9W more
-T4   A flat band at 32 x 160, rows 0 to 32 on source  High     Open. The band's pairs run 4W apart while its      ``tb_flat_band_top_tall`` (known issue)
-     row 8, then v = y - 24, P = 192,                          deadlines come W apart, so rows 0 to 25 wait in
-     ``m_axis_out_tready`` high: 19 rows from row 18           refinement, 17 rows fill the ring, and it holds
-     on end up to 63 cycles past max(deadline(y),              the pipeline for 485 cycles, which the
-     R(y) + 16)                                                specification allows with the output ready. The
-                                                               pairs then fall behind S(p), which counts no hold.
-                                                               The tree before the eight vote slots missed the
-                                                               same bound on 26 rows. A larger ring or a bound
-                                                               that counts a full ring would mend it
+T4   A flat band at 32 x 160, rows 0 to 32 on source  High     Fixed. The band's pairs run 4W apart while its     ``tb_flat_band_top_tall``,
+     row 8, then v = y - 24, P = 192,                          deadlines came W apart, so rows waited in          ``tb_band_groups_top_tall``
+     ``m_axis_out_tready`` high: 19 rows from row 18           refinement until the ring was full and held the
+     on end up to 63 cycles past max(deadline(y),              pipeline, and the pairs fell behind S(p). The
+     R(y) + 16)                                                deadline now takes the room bound N (section Room
+                                                               bound), so the band's first rows leave as the
+                                                               pairs make them
 T5   Output held for 30 line periods from row 3 of    Medium   Fixed in the specification. Across a seam the      ``tb_seam_hold_odd_row3``,
      frame A, two identity frames of 25 rows at 64 x           bound counts 20W from rows H - 2 and H - 1 of the  ``tb_seam_hold_odd_row7``,
      25 without blanking: frame B's row 0 ends 372             earlier frame, for B's pairs 0 to 3 and the pair   ``tb_seam_hold_tall``
@@ -1180,4 +1178,52 @@ T6   A reset while a tail job waits for a vote slot   Low      Run with all eigh
                                                                job's wait for a slot was not run, as the reset
                                                                sweeps run at 12 x 8, where two frames fit the
                                                                ring
+==== ================================================ ======== ================================================== ==========================================
+
+Room bound
+----------
+
+These findings come from a review of the room bound N in the deadline, which
+worked the plan through on the schedule model, and from the cases written for
+them.
+
+==== ================================================ ======== ================================================== ==========================================
+ID   Failing case                                     Severity Fix or reason                                      Covered by
+==== ================================================ ======== ================================================== ==========================================
+N1   N from the pair of row y + 16: at 640 x 1200 x   High     Fixed in the specification and the design. N takes ``test_pace`` (room bound cases), every
+     32, P = 3,000, r(y) = min(y + 10, H + 3) and 40           the pair p of row y + 20 itself, the later of      ``pace_*`` run (N sets no row),
+     line periods of blanking, row 1183 takes N from           S(p - 2) + 4W and A(p) - W, A(p) a bound on S(p)   ``tb_seam_group_down4_up4_small``
+     the frame's last pair and its lag falls by 2,360          from the events of p's own frame, with no bound
+     cycles where the reach advances by one, and at            where that frame never begins
+     seams with 256 to 1,000 cycles of blanking the
+     earlier frame's last rows do the same, though
+     the ring has room
+N2   Rows that share source row H - 1: at 32 x 160,   Medium   Open. A(p) comes from the event three source rows  ``tb_bottom_group13_tall`` (16-line limit,
+     P = 192 and v = y + 12, 13 rows share it and the          before the pair's newest, so that it is known 3W   late-row bound and first pixels met, step
+     map counts as inside the envelope with the step           ahead, and it can lie three line periods before    not checked)
+     promised, but N sets rows 135 to 147 before an            the pair's start. The lag of those rows then
+     identity frame that follows after 4 line periods          changes by up to 316 cycles where the reach
+     of blanking                                               advances by one. The specification's step promise
+                                                               leaves out rows that N sets, and the README lists
+                                                               the miss
+N3   Narrow frames: N(y) lies before R(y) where W <   Medium   Not a fault where run. At 12 and 24 columns every  ``tb_flat_band_w12``, ``tb_flat_band_w24``
+     (4D + 384) / 14, and the ring also waits for the          row of the band ends within max(deadline(y),
+     vote of row y + 4, so at 12 and 24 columns a              R(y) + 16) and 16P
+     band of 33 rows on one source row might still
+     fill the ring with the output ready
+N4   At 12 x 8 the pair of row y + 20 lies two frames Medium   Not a fault of the design. The specification gives ``pacer:prove``, ``gsn_top_pairs_checker``
+     on, so N never sets a deadline in the proofs              no bound there, since at most two frames are in    in every top-level case
+                                                               flight. The pacer proofs take free pair bounds, so
+                                                               the room line is proven there, and the tracker is
+                                                               checked in simulation only
+N5   The tracker sits in the target engine, which     Low      Fixed. The glue holds the bounds back until the    ``a_pairs_reset_hold``, ``a_pairs_cancel``
+     leaves reset a cycle after the pacer, and holds           target engine's reset has ended, and a frame       in every top-level case, among them the
+     look-ahead rows of a frame that can be cancelled          cancelled after its pair 0 began fails the         reset cases
+                                                               tracker's checker
+N6   The tracker learns an event only once the events Medium   Open, listed as a weakness. A row whose room line  No case has such a row
+     unit has counted the row. A row held in a                 has passed by then leaves on the deadline it would
+     framer's FIFO (the start-of-frame pairing                 have without N
+     window, the write gate) is counted late, and the
+     E(0) term of pair 0 leaves W - 2 cycles against
+     about 9 that the tracker needs
 ==== ================================================ ======== ================================================== ==========================================
