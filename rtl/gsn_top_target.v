@@ -67,6 +67,7 @@ module gsn_top_target #(
   localparam LATE_W = 1 + 2 * TIME_W;
   localparam RESULT_W = TARGET_W + LATE_W;
   localparam HALF_W = ROW_W / 2;
+  localparam TIME_HALF = TIME_W / 2;
 
   // Result queue
   // A walk takes its extent plus 15 cycles, and rows that leave W apart take
@@ -420,6 +421,7 @@ module gsn_top_target #(
   reg [TIME_W-1:0] prev_base_reg;
   reg step_one_reg;
   reg [TIME_W-1:0] gap_reg;
+  reg [TIME_HALF:0] gap_low_reg;
   reg [TIME_W-1:0] cap_reg;
 
   always @(posedge clk) begin
@@ -431,10 +433,16 @@ module gsn_top_target #(
       prev_reach_reg <= row_reach_reg;
       prev_base_reg  <= event_next_reg;
     end
+    // The gap takes two cycles, low half first, as both events are settled
+    // once the walk has drained
+    if (walk_state_reg == WALK_PICK) begin
+      gap_low_reg <= {1'b0, event_next_reg[TIME_HALF-1:0]} - {1'b0, prev_base_reg[TIME_HALF-1:0]};
+    end
     if (walk_state_reg == WALK_SUM) begin
       step_one_reg <= prev_valid_reg & (prev_tag_reg == row_tag_reg) &
           (row_index_reg == prev_row_reg + 1'b1) & (row_reach_reg == prev_reach_reg + 1'b1);
-      gap_reg <= event_next_reg - prev_base_reg;
+      gap_reg <= {event_next_reg[TIME_W-1:TIME_HALF] - prev_base_reg[TIME_W-1:TIME_HALF] -
+                  {{(TIME_HALF - 1) {1'b0}}, gap_low_reg[TIME_HALF]}, gap_low_reg[TIME_HALF-1:0]};
       cap_reg <= event_next_reg + cap_offset_reg;
     end
   end
