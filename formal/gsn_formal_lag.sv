@@ -477,6 +477,10 @@ module gsn_formal_lag #(
       if (head_past4_reg) assert (u_target.own_reg == u_target.event_next_reg + u_target.lag_reg);
       if (head_past6_reg) assert (u_target.offset_reg == {TIME_W{1'b0}} || u_target.offset_reg[TIME_W-1]);
       if (walk_loaded) assert (u_target.late_limit_reg == walk_late_limit);
+      if (walk_state == WALK_SUM) begin
+        assert (u_target.gap_low_reg == {1'b0, u_target.event_next_reg[TIME_W/2-1:0]} -
+            {1'b0, u_target.prev_base_reg[TIME_W/2-1:0]});
+      end
       if (walk_state == WALK_SUM || walk_state == WALK_DONE) begin
         assert (u_target.pick_reg == later(u_target.lower_reg, u_target.offset_reg));
         assert (u_target.cap_offset_reg == u_target.offset_reg + u_target.late_limit_reg);

@@ -215,8 +215,8 @@ and each unit layout times its own clock tree.
 | The same with the right eye 1 to 4 rows low, corrected by its grid | at least 95% | 99.98% / 99.996% / 99.76% (model, same run) | `make quality-model` |
 | RMS error, slanted plane, 1920 x 1200, aligned / misaligned | at most 0.25 pixel | 0.173 / 0.182 pixel (same run) | `make quality-model` |
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` |
-| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +95 ps estimated after repair, built with 100 ps held back from synthesis, which it missed by 5 ps; the latest path after repair runs within the target engine, from its next row event to its line gap (`u_target.event_next_reg` to `u_target.gap_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the right rectifier grid's ring tail to the write data of its look-ahead ring, 1,330 ps short (design review C18) | `make synth` |
-| Cells and area, full size | | 669,075 cells (160,467 registers), 1,207,764 um2 of which 1,810 macros take 1,107,404 (same run) | `make synth` |
+| Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +167 ps estimated after repair, built with 100 ps held back from synthesis, which it met with 67 ps to spare; the latest path after repair runs within the left rectifier's sampler (`u_rect_left.u_sampler.k_fv_reg` to `l_high_high_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the right rectifier grid's ring tail into its bound unit's reach decode, 1,252 ps short of the clock less the margin (design review C18) | `make synth` |
+| Cells and area, full size | | 680,701 cells (162,001 registers), 1,211,647 um2 of which 1,819 macros take 1,109,468 (same run) | `make synth` |
 | Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation and meet hold at both corners with at least +20.8 ps of BC hold slack (rectifier); 16 meet setup at both corners with at least +22.5 ps of WC setup slack (rectifier); `gsn_top_accept` misses WC setup on its own border budgets by 29.3 ps, on the start-of-frame path (Known issues). Each port is timed against its share of the committed border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. 12 min 12 s for the 17 units, two at a time with two router threads each, on a machine shared with other jobs (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
 | Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +132.7 ps at WC and +541.6 ps at BC, worst hold slack +44.8 ps at WC and +20.8 ps at BC over all paths; across unit borders +302.5 ps setup (WC) and +47.7 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
 | Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 96 s in all, two at a time | `make eqcheck` |
@@ -247,9 +247,8 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That took the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 when it was made. With refinement's vote RAM of eight jobs the full size holds 1,810 macros in 1,107,404 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
-| Timing margin | Target missed after three attempts | `make synth` builds the full size with 100 ps held back from synthesis and meets 2083 ps with 95 ps of estimated slack on this tree, 5 ps short of the 100 ps aimed at. The latest path runs within the target engine, from `event_next_reg` to `gap_reg`, and the next ones from the sequencer's `rect_row_reg` into the right rectifier's `rest_gate_reg`. Without the margin, synthesis spends the spare time on area: nine builds of this RTL, of the RTL before its events and acceptance changes and of that with the events change alone, with the tool's default seed and seeds 1 to 3 set by hand, gave from 11 ps short of the clock to 57 ps, and this tree with the default seed missed by 11 ps on that target engine path, built as a ripple chain of 31 full adders (`syn/README.rst`, Reading the figures). `make synth-layout` meets the clock at the layout size with 16 ps, without a margin. Before repair the worst path runs from the right rectifier grid's ring tail to the write data of its look-ahead ring (1,330 ps short with ideal clocks and unbuffered nets, design review C18) |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
-| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 119 rows over 16P (rows 300 to 420), and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. Across a seam without blanking the rows of the later frame come behind its pairs 0 to 3, and the bound counts them: after 30 line periods of hold from row 3 at 64 x 25 (`tb_seam_hold_odd_row3`) frame B's row 0 ends 516 cycles after its deadline |
+| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 119 rows over 16P among rows 300 to 421, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. Across a seam without blanking the rows of the later frame come behind its pairs 0 to 3, and the bound counts them: after 30 line periods of hold from row 3 at 64 x 25 (`tb_seam_hold_odd_row3`) frame B's row 0 ends 516 cycles after its deadline |
 | Room bound ahead of need | Target missed | The room bound N of the deadline takes a pair's start from a bound on it that the events give at least 3W ahead, up to about three line periods early, so it can send rows out before a pair needs their room. In `tb_bottom_group13_tall` (32 x 160, v = y + 12 so that 13 rows share source row H - 1, P = 192, an identity frame after 4 line periods of blanking) N sets the deadlines of rows 135 to 147, and the lag changes by up to 316 cycles between rows whose reach advances by one, although the map lies inside the envelope (design review N2). The specification's 64-cycle promise does not cover rows whose deadline N sets, and the case checks the 16-line limit, the bound on late rows and the first pixels, all met, but not the step |
 | Room bound in time | Weakness | The tracker learns an event once the events unit has counted its row. A row held in a framer's FIFO, in the start-of-frame pairing window or behind the write gate, is counted late, and a row whose room line passed meanwhile leaves on the deadline it would have without N. The E(0) term of pair 0 leaves W - 2 cycles, and the tracker needs about 9, so below about 20 columns a row whose deadline that term sets can end after it. In frames of fewer than 21 rows no row gets a bound, as the specification says. No case run so far has such a row, and the tracker has no proof of its own: the engine and lag proofs take it as a black box and the pacer proofs take free bounds (design review N4 to N6) |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
