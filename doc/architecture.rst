@@ -657,7 +657,8 @@ cycle takes the same path from the stored end (``leave_reg``), so the row is
 ready with its lead as soon as the entry is. Each path is one 32-bit add or
 compare followed by a two-level select in front of a register. The add from
 the cycle count is the latest path of the pacer synthesized alone, which
-meets 2083 ps by an estimated 59 ps (``make synth-unit-gsn_top_pacer``).
+meets 2083 ps by an estimated 1 ps (``make synth-unit-gsn_top_pacer``), and its
+layout meets WC setup with 143.5 ps (``make pnr``).
 
 The pacer takes the room bounds in order. The row it schedules wants N of
 the pair that makes its rectified row y + 20, a pair of the next frame where

@@ -1046,11 +1046,11 @@ U10  A split time per net could be infeasible if the  Low      Not a fault. Ever
                                                                meets; the generator fails if the two sides and
                                                                the wire add up to more than the period
 U11  A short side of a border, such as a register     Medium   Rounds of unit synthesis move each split towards   ``make pnr-check``, ``make
-     driving an output, or a unit that a path only             the side short of slack. ``gsn_top_accept``        pnr-top-timing``, ``make
-     passes through, gets little of the period for             still misses its budget on the                     border-layout-round``
-     port buffers and layout                                   start-of-frame path by 29.3 ps in layout, while
-                                                               every path between units meets the clock by
-                                                               302.5 ps or more (Known issues). A round moved by
+     driving an output, or a unit that a path only             the side short of slack. ``gsn_top_accept`` and    pnr-top-timing``, ``make
+     passes through, gets little of the period for             ``gsn_rect`` still miss their budgets on the       border-layout-round``
+     port buffers and layout                                   start-of-frame path by 43.8 and 23.3 ps in layout,
+                                                               while every path between units meets the clock by
+                                                               272.1 ps or more (Known issues). A round moved by
                                                                the layouts' own port slacks was tried and not
                                                                kept
 U12  A unit held twice takes the larger delay of its  Low      Open; it can only fail a path that would pass,     ``make pnr-top-timing``

@@ -57,14 +57,18 @@ review with the test that covers each finding is in
   last pair the tail rows are voted at one column a cycle, with eight vote
   slots, one for each pair of rows of the record ring, and are handed to the
   output buffer at one word a cycle. Refinement holds the pipeline only when
-  its record ring is full.
+  its record ring is full, which the room bound leaves for pairs ahead of
+  their bounds.
 - The output pacer. Each row's deadline is the latest schedule with lag at
   most `L = 12P + PACE_CONST`, rows at least W apart, at most 64 cycles of lag
   change where the reach advances by one (with ramps ahead of a group of rows
   that share a reach), never before the row's data-ready floor, which counts
   a pair from the end of its newest rectified row, and after a late row a lag
-  that falls by at most 64 cycles a row within 16 line periods. Targets are
-  computed from the port events alone. A row on its schedule leaves at one
+  that falls by at most 64 cycles a row within 16 line periods. A room bound
+  sends a row out early where the pair that needs its place in refinement's
+  record ring could otherwise start past its bound, from a tracker of the pair
+  bounds that follows the port events. Targets are computed from the port
+  events alone. A row on its schedule leaves at one
   pixel every 2 cycles and a row behind it at one pixel a cycle. Rows whose
   words are late leave as soon as the pair schedule has them ready, within the
   specification's late-row bound. A four-row output buffer, the output stream
@@ -217,11 +221,11 @@ and each unit layout times its own clock tree.
 | RTL at 320 x 64, D = 64, occluding steps | bit-exact to the model | bit-exact | `make test ONLY=tb_quality_steps_future` |
 | Timing, full size, slow corner | 2083 ps, 100 ps of slack aimed at | met, +167 ps estimated after repair, built with 100 ps held back from synthesis, which it met with 67 ps to spare; the latest path after repair runs within the left rectifier's sampler (`u_rect_left.u_sampler.k_fv_reg` to `l_high_high_reg`). Before repair, with ideal clocks and unbuffered nets, the worst path runs from the right rectifier grid's ring tail into its bound unit's reach decode, 1,252 ps short of the clock less the margin (design review C18) | `make synth` |
 | Cells and area, full size | | 680,701 cells (162,001 registers), 1,211,647 um2 of which 1,819 macros take 1,109,468 (same run) | `make synth` |
-| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation and meet hold at both corners with at least +20.8 ps of BC hold slack (rectifier); 16 meet setup at both corners with at least +22.5 ps of WC setup slack (rectifier); `gsn_top_accept` misses WC setup on its own border budgets by 29.3 ps, on the start-of-frame path (Known issues). Each port is timed against its share of the committed border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. 12 min 12 s for the 17 units, two at a time with two router threads each, on a machine shared with other jobs (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
-| Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +132.7 ps at WC and +541.6 ps at BC, worst hold slack +44.8 ps at WC and +20.8 ps at BC over all paths; across unit borders +302.5 ps setup (WC) and +47.7 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
-| Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 96 s in all, two at a time | `make eqcheck` |
-| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in 128 s with four threads (`make synth-layout` meets the clock there with 16 ps, 337,766 cells) | `make eqcheck-synth` |
-| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 12 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in a run of 108 s (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
+| Layout, 640 x 1200 x 32, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | all 17 units (the glue of `gsn_top` among them) route every net with no DRC violation and meet hold at both corners with at least +15.1 ps of BC hold slack (aggregation); 15 meet setup at both corners with at least +23.9 ps of WC setup slack (framer); `gsn_top_accept` and `gsn_rect` miss WC setup on their own border budgets by 43.8 and 23.3 ps, on the start-of-frame path (Known issues). Each port is timed against its share of the committed border budgets, which add up to the period with 20 ps for the top's wires, no timing exception. About 17 minutes for the 17 units, two at a time with three router threads each, while CI ran on the same machine (`pnr/README.rst` has the table) | `make pnr`, `make pnr-check` |
+| Timing of the whole top from the unit layouts, 640 x 1200 x 32 | no negative setup or hold slack at WC and BC | met: worst setup slack +120.0 ps at WC and +558.5 ps at BC, worst hold slack +47.9 ps at WC and +15.1 ps at BC over all paths; across unit borders +272.1 ps setup (WC, the start of frame from the right framer's FIFO count into the rectifiers' grid rings) and +42.6 ps hold (BC). The top's wires between units are left out and its clock tree is modelled as balanced (Known issues) | `make pnr-top-timing` |
+| Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 223 s in all, one at a time | `make eqcheck` |
+| Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in about 196 s with four threads (`make synth-layout` meets the clock there with 0 ps to spare, 352,353 cells) | `make eqcheck-synth` |
+| Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 16 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in 211 s with its build (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
 | Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,498 of 3,505) and 99.7% of branches (1,903 of 1,909) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
 | Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 253 s of wall time, six tasks at a time, in the last CI run on this tree, and 282 s two at a time in the run on two cores (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 190 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
@@ -242,7 +246,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Item | Kind | Reason |
 |---|---|---|
 | Write-gate windows of one eye | Cases beyond the specification | Top-level cases of the write gate's windows found two faults, now fixed. A cancel of a later frame withdrew the reach answers of the current one (design review V8), and with the left grid's reads held the 16 outstanding reads blocked the right grid too, which left wrong words in frame 0 (V5, V10). Each read client now has a limit of its own, and `tb_rect_left_grid_underrun_held` passes bit-exact (a release test). With one eye's map far from the other's (v = y - 70, or v = y + 40 falling by 36 rows), one eye is held far longer than the other, its start of frame comes more than `SOF_WINDOW` cycles after the other's, and the specification discards the frame. The cases of those maps run two or three times and pair their frames at the cycles in which the ports took each beat (review V9). `tb_gate_pair_far` passes with frame 0 exact and frames 1 and 2 discarded as unpaired. `tb_gate_pair_fold`, `tb_gate_pair_far_seam` and `tb_gate_pair_cancel` delay the leading eye's start of a later frame by the lead a first run measured, and pass with that frame paired and exact, the first two across a seam with one eye far from the other. Every refused beat of these cases meets the hold rule |
-| Border budgets on the start of frame | Target missed after four attempts | One unit layout misses setup at WC on its own border budgets (`make pnr-check`): `gsn_top_accept` by 29.3 ps, from `sof_right` to `frame_cancel`, while `gsn_rect` (`frame_cancel` to `ahead_valid`) and `gsn_top_target` (`frame_cancel` to `s_ahead_ready`) meet on the same path with 22.5 and 34.1 ps. The path runs from a framer's AXI input through the acceptance unit, the rectifiers and the target engine into the glue, and crosses four unit borders in one cycle. Its budget leaves the acceptance unit 73.5 ps, and the unit's port buffers alone take 50.9 ps of that, beside 48.4 ps in its gates. Timed whole from the unit layouts, every path between units meets the clock by at least 302.5 ps at WC, and the start of frame is not among the ten worst of them (`make pnr-top-timing`), so the budget given to the acceptance unit is tighter than the path needs. Writing the cancel out so that the SOF inputs come in next to the output took the miss from 45.0 to 35.4 ps on the previous table, and the regenerated table to 29.3 ps, with `gsn_rect` from 7.6 ps short to 22.5 ps to spare. On the tree before the paired ring words only `gsn_top_accept` missed, by 22.5 ps (36.7 ps with the ports on a virtual clock), and one round that moved the budgets by the layouts' own port slacks (`make border-layout-round`) made that unit meet but left the rectifier and the target engine 12.8 and 11.3 ps short, so it was not kept. Registering the start of frame between the framers and the acceptance unit would cut the path, but changes the acceptance timing at the ports and was not done |
+| Border budgets on the start of frame | Target missed after five attempts | Two unit layouts miss setup at WC on their own border budgets (`make pnr-check`): `gsn_top_accept` by 43.8 ps, from `sof_right` to `frame_cancel`, and `gsn_rect` by 23.3 ps, from `frame_cancel` to `ahead_valid`. The path runs from a framer's AXI input through the acceptance unit, the rectifiers and the target engine into the glue, and crosses four unit borders in one cycle. Its budget leaves the acceptance unit 62.8 ps, against 73.5 ps before the target engine's pair bounds also took `frame_cancel`, and the unit's port buffers alone take about 51 ps. Timed whole from the unit layouts, every path between units meets the clock by at least 272.1 ps at WC, and this path is the worst of them (`make pnr-top-timing`), so the budgets given to these units are tighter than the path needs. Writing the cancel out so that the SOF inputs come in next to the output took the acceptance unit's miss from 45.0 to 35.4 ps on the previous table, and the table regenerated before the pair bounds to 29.3 ps, with `gsn_rect` 22.5 ps to spare; that is the best figure, on a tree without the pair bounds. On the tree before the paired ring words one round that moved the budgets by the layouts' own port slacks (`make border-layout-round`) made the acceptance unit meet but left the rectifier and the target engine 12.8 and 11.3 ps short, so it was not kept. Registering the start of frame between the framers and the acceptance unit would cut the path, but changes the acceptance timing at the ports and was not done |
 | Top wires and clock tree | Weakness | The top is laid out unit by unit, and its own wires between the units are laid out in no unit: the timing of the whole top joins the units' parasitics at their ports with no wire between them, and the border budgets keep 20 ps per border for such a wire, less than one buffer at the slow corner (24 ps). Synthesis puts repeaters on 43 border nets of the flat run (`frame_cancel` and `rst_n` among them). The top's clock tree is not built either: the timing of the whole top models it as balanced, the last registers of every unit seeing the clock together at each corner, with no skew or on-chip variation of its own. The glue unit holds the reset and `pipe_en` registers of every late unit, so those nets run from one place to all of them (design review U5, U6) |
 | Write gate at frame seams | Target missed | A map whose last rows, all at reach H - 1, read nearly the whole 63-row span (review G2) holds the input at a seam whatever the gate, because the next frame's first rows overwrite source rows those rows still read: with v = y + 8 and the first 32 columns of rows 65 to 71 reaching up to 62 rows higher, `tready` is low for 10,246 cycles back to back at P = 3968, and for 2,566 with such rows at v = y + 4. Words stay exact, and every refused beat meets the specification's hold rule. Tests `tb_gate_seam_full_span`, `tb_gate_seam_full_span_down4` |
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That took the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 when it was made. With refinement's vote RAM of eight jobs the full size holds 1,810 macros in 1,107,404 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
