@@ -129,28 +129,17 @@ their own targets. The release tests of `make test-long` state no figure
 there, and `dv/release_tests.mk` gives the reason each of them is left out.
 
 The last run of `.ci/run` on a clean clone of this tree, with an empty HOME
-and six of the eight cores (`taskset -c 0-5`, the other two running the
-two-core run below), passed in 22 minutes: 15 s of lint, 811 s of `make test
-COVERAGE=1` (408 tests passed, 0 failed, and the 2 known issues that it runs
-failed as listed; 4,397 s of user and system time in builds and tests), 5 s of
-`make coverage`, 23 s of `make quality-model`, 2 s of `make elab`, 253 s of
-`make formal` and 190 s of `make mutants`. After that run the documents
-changed, and the case generator, which writes the same cases byte for byte.
-The case checker and the reference model then took the specification's new
-bound on rows behind an output hold, and two cases of such holds at 32 x 160
-were added (`tb_seam_hold_tall`, `tb_out_hold_short_tall`). Only the model's
-self-test, `pace_hold_p6666` and the 17 top-level tests with an output hold
-were run on that tree, and `tb_seam_hold_odd_row3` now passes.
-The events and acceptance units, whose new RTL was proven equal to the old by
-hand (Yosys `equiv_simple` at the proof size) and passed a set of 26 top-level
-tests, the four events proofs of `make formal` and `make lint`. The border
-budgets, the full-size synthesis constraints and the figures of synthesis and
-layout changed with them. `.ci/run` was not run again.
+and all eight cores while the layouts ran beside it, passed in 22 minutes:
+20 s of lint, 914 s of `make test COVERAGE=1` (416 tests passed, 0 failed;
+5,551 s of user and system time in builds and tests), 5 s of `make coverage`,
+22 s of `make quality-model`, 1 s of `make elab`, 164 s of `make formal` and
+180 s of `make mutants`. After that run only documents changed.
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), while the other
-six ran other work, passed in 51 minutes on a tree that differs from this one
-in documents, a shared branch of the refine unit bench and the case
-`tb_seam_hold_odd_reset`: 16 s of lint, 2,127 s of `make test COVERAGE=1`
+six ran other work, passed in 51 minutes on the tree of the previous landing,
+before the room bound, the bound after an output hold and their eleven new
+cases. It was not repeated on this tree, whose test step takes about a third
+more CPU time (5,551 s against 4,183 s). That run gave 16 s of lint, 2,127 s of `make test COVERAGE=1`
 (407 tests passed, the 2 listed known issues failing as listed, 4,183 s of
 user and system time), 4 s of `make coverage`, 67 s of `make quality-model`,
 2 s of `make elab`, 282 s of `make formal` and 587 s of `make mutants`.
@@ -226,9 +215,9 @@ and each unit layout times its own clock tree.
 | Equivalence of the routed netlists with the RTL | proven | all 17 units proven against the RTL of this tree, 223 s in all, one at a time | `make eqcheck` |
 | Equivalence of the synthesized layout-size netlist | proven | proven from two reset cycles on this tree in about 196 s with four threads (`make synth-layout` meets the clock there with 0 ps to spare, 352,353 cells) | `make eqcheck-synth` |
 | Gate level, layout size | leaves reset with every control output known; one top-level case passes | leaves reset known on this tree's netlist (`make gate-reset`, 15,159 checks over 1,008 cycles, 16 s). The case `lag_layout_identity` passes on one thread on the netlist of the tree at the start of this release, but not within the hour, and `make gate-level` was not run on this tree. The binary of `make gate-level`, run by hand with its commands, sent all 768,000 words equal to the model's over 1,714,027 cycles in 4,095 s (3,997 s of CPU), and the case check passed. On four threads the testbench drops and doubles words (Known issues). The same case on the RTL with the macro models passes on this tree, all 768,000 words equal to the model's over 1,714,027 cycles, in 211 s with its build (`make gate-level-rtl`) | `make gate-reset`, `make gate-level`, `make gate-level-rtl` |
-| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,498 of 3,505) and 99.7% of branches (1,903 of 1,909) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
-| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 253 s of wall time, six tasks at a time, in the last CI run on this tree, and 282 s two at a time in the run on two cores (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 190 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
+| Line and branch coverage of the RTL | at least 90% each, every cover point hit | 99.8% of lines (3,694 of 3,701) and 99.5% of branches (2,068 of 2,078) in the last CI run, every file above 85%, every cover point of the plan hit | `make test COVERAGE=1`, then `make coverage` |
+| Proofs at 12 columns and 8 disparities | every proof unbounded or with its depth | all 26 tasks of `make formal` proven by k-induction or PDR, none bounded: map write and read paths, run-length lines, aggregation timing, skew buffer and path-row words, the census ring, the pacer and its drain time (every row ends by its deadline, five layered tasks, each assuming only those below it), the lag targets of the target engine, the engine's ports with the target engine as RTL, its source rule over any number of frames and its line rule for every row, and the port cycle through the framers to the source row events and their ring; 164 s of wall time, eight tasks at a time, in the last CI run on this tree, and 282 s two at a time in the run on two cores (Build and test). The 16-line limit at the engine's ports is proven only in links, joined by argument for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances (Known issues) | `make formal` |
+| Mutants (deliberate test bugs) | 30 or more, half in control logic, at most two waived | 45 rows, 23 control and 22 data, among them five that carry the faults of rows whose lines moved and two written for refinement's vote slots (`dv/mutants/README.rst`): 40 killed, 4 proved equivalent by eqy (M16, M19, M30, M42), 1 waived (M13), in 180 s in the last CI run (the runner prints these counts and fails on an open row or a third waiver). The four proofs passed in this release (`make mutant-proofs`), each on RTL of its unit that this tree has: M42 after the read cap, M19 and M30 after the pacer's change, and M16 at the start of the release, whose aggregation RTL is unchanged | `make mutants`, `make mutant-proofs` |
 
 The full-size quality figures come from the bit-exact model, because the RTL
 can't be simulated at 1920 x 1200 in CI. The RTL runs the same scenes at
@@ -252,7 +241,7 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | Macros of the two-port RAMs | Weakness | Detailed routing left hundreds of violations at the pins of `fakeregfile_128x64`, whose M4 supply rails start 0.024 um from them (design review C8), so the two-port RAMs are tiled from 64-word and 32-word register files. That took the full size from 965 macros to 1,689 and the macro area from 943,706 um2 to 1,076,531 um2 when it was made. With refinement's vote RAM of eight jobs the full size holds 1,810 macros in 1,107,404 um2 (`make synth`). The whole top has not been laid out flat, as an earlier flat layout did not finish detailed routing |
 | Gate-level case | Target missed after three attempts | `make gate-level` rewrites the synthesized layout-size netlist of the tree at the start of this release (before the pacer's late-row change and the read cap), 334,078 standard cells, as assigns and registers, each cell kind checked against its Liberty function, runs the reset testbench on it and builds it with the top-level testbench in Verilator. The C++ is split into functions of at most 1,000 statements and compiled at -O2. The build took 1,762 s on 8 cores shared with other jobs (verilating about 9 minutes in 4.0 GB, compiling about 20 minutes with four jobs), and the run managed about 320 cycles per second of CPU, against 118 at -O0 on an earlier tree. The target's run was stopped by hand after 260,000 cycles in 25 minutes, its 107,520 words equal to the model's. The same binary then ran the whole case by hand: all 768,000 words equal to the model's and the case check passed, in 4,095 s (3,997 s of CPU, about 430 cycles a second), which is 8 minutes over the run's limit. Built for four threads (2,428 s), the run reached 930,000 cycles in its first 9 minutes, which would finish the frame within the hour, but it did not give a valid result. On several threads the testbench samples the output stream in a race with the design's clock edge, so words were dropped or doubled from cycle 639,208 (frame 0, row 437, column 223), seven times in 533,425 words. The RTL with the same macro models shows the same on four threads in a run by hand (words dropped from cycle 26,798), while on one thread it passes (`make gate-level-rtl`, and seeds 2 and 3 by hand). When the machine became loaded, the four threads also spent most of their time waiting for each other (10,000 cycles took over a minute), and the run was stopped after 1,190,000 cycles. The target therefore runs on one thread (`GATE_LEVEL_THREADS`). A testbench that samples the outputs in an order the simulator keeps on several threads would allow the four-thread build, but that change has not been made or tried. The case's row-event check reads nets of the events unit, which the netlist does not have, so the target turns it off and every output word is still compared |
 | Proofs | Not closed | `make formal` proves every task of `FORMAL_RUNS` in CI, among them the engine's ports with the target engine as RTL, the source rule by k-induction over any number of frames, the line rule for every row, and the path of the port cycle through the framers to the row events and their ring (`events:framer`, `events:prove`), so E(s) is taken at the ports. The 16-line limit at the engine's ports is not proven as one statement. The target rule (`lag:target`), the row's own entry (`engine:ports`) and the pacer's drain time (the five `pacer:drain` tasks) are each proven unbounded in `make formal`, and the formal README (Limits, The lag bound at the ports) joins them for rows whose deadline is set by U or the late-row term and, row by row, where the reach advances. Open are rows set by the floor schedule (Lo is cut in the proof) and the W spacing of U16 within groups of rows that share a source row, whose premises are asserted in the envelope cases only. By reading we found that each walk predicts the events past its own source row, so two rows where the reach advances can come closer than W after a line shorter than P (design review C20). The drain proof assumes output ready, entries taken 2W + 8 cycles ahead and every word of a row in the buffer by its floor; the engine checker asserts these, and the premises of the argument, only in cases run with `+drain_assumptions` (`tb_lag_proof_identity`, `make formal-sva`). In `make formal-long` the cover task `pacer:drain_cover` runs into its time-out of 2,400 s. The engine proofs assume that refinement gives a row's words in raster order and only after both eyes sent its source row, which bound checkers assert in every top-level test |
-| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 119 rows over 16P among rows 300 to 421, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 35 rows over 16P, back within 16P from row 47. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. Across a seam without blanking the rows of the later frame come behind its pairs 0 to 3, and the bound counts them: after 30 line periods of hold from row 3 at 64 x 25 (`tb_seam_hold_odd_row3`) frame B's row 0 ends 516 cycles after its deadline |
+| Rows after a late row | Outside the lag target | With the output held or the blanking below the seam table, the rows after a late row leave as the pair schedule makes them ready, two rows every 4W, and the lag falls by P - 2W a row. Words stay exact, no input beat is refused and every row meets the specification's late-row bound: `tb_seam_short_blank_future` (one line period of blanking) peaks at 66,157 with 14 rows over 16P, `tb_out_hold_shift_down_future` (20 line periods of output hold, layout size, a release test of `make test-long`) has 119 rows over 16P among rows 300 to 421, and `tb_out_hold_p6666` (20 line periods of output hold at P = 6,666) peaks at 226,687 with 29 rows over 16P among rows 12 to 41, checked within 16P from row 42. Behind a source line paused by 10,000 cycles (row 40 of 72) `tb_lag_line_pause` peaks at 66,013 with 12 rows over 16P, and `tb_lag_line_pause_mirror`, whose mirrored rows can't stream, at 67,933 with 12 rows over 16P, every row within the bound. Across a seam without blanking the rows of the later frame come behind its pairs 0 to 3, and the bound counts them: after 30 line periods of hold from row 3 at 64 x 25 (`tb_seam_hold_odd_row3`) frame B's row 0 ends 516 cycles after its deadline |
 | Room bound ahead of need | Target missed | The room bound N of the deadline takes a pair's start from a bound on it that the events give at least 3W ahead, up to about three line periods early, so it can send rows out before a pair needs their room. In `tb_bottom_group13_tall` (32 x 160, v = y + 12 so that 13 rows share source row H - 1, P = 192, an identity frame after 4 line periods of blanking) N sets the deadlines of rows 135 to 147, and the lag changes by up to 316 cycles between rows whose reach advances by one, although the map lies inside the envelope (design review N2). The specification's 64-cycle promise does not cover rows whose deadline N sets, and the case checks the 16-line limit, the bound on late rows and the first pixels, all met, but not the step |
 | Room bound in time | Weakness | The tracker learns an event once the events unit has counted its row. A row held in a framer's FIFO, in the start-of-frame pairing window or behind the write gate, is counted late, and a row whose room line passed meanwhile leaves on the deadline it would have without N. The E(0) term of pair 0 leaves W - 2 cycles, and the tracker needs about 9, so below about 20 columns a row whose deadline that term sets can end after it. In frames of fewer than 21 rows no row gets a bound, as the specification says. No case run so far has such a row, and the tracker has no proof of its own: the engine and lag proofs take it as a black box and the pacer proofs take free bounds (design review N4 to N6) |
 | Late-row bound in the checker | Weakness | The case checker applies the specification's late-row bound with its extra W for maps whose rows read their newest source row right to left (review K21), and a paused source line has lag cases on the identity and on a mirrored map (review K17, `tb_lag_line_pause`, `tb_lag_line_pause_mirror`). The pacing stub hands both rows of a pair on together, where the RTL makes the second row ready 2W after the first, so its late rows and buffer figures are kinder than the RTL's |
