@@ -137,8 +137,8 @@ and all eight cores while the layouts ran beside it, passed in 22 minutes:
 
 A run of `.ci/run` restricted to two cores (`taskset -c 6,7`), while the other
 six ran other work, passed in 51 minutes on the tree of the previous landing,
-before the room bound, the bound after an output hold and their eleven new
-cases. It was not repeated on this tree, whose test step takes about a third
+before the room bound, the bound after an output hold and their new cases.
+It was not repeated on this tree, whose test step takes about a third
 more CPU time (5,551 s against 4,183 s). That run gave 16 s of lint, 2,127 s of `make test COVERAGE=1`
 (407 tests passed, the 2 listed known issues failing as listed, 4,183 s of
 user and system time), 4 s of `make coverage`, 67 s of `make quality-model`,
@@ -253,3 +253,4 @@ two-port RAMs and a gate-level case that does not finish within its hour.
 | First pixel of a row | Weakness | The port checks judge most rows by their last pixel, and `a_engine_late_first_wait` lets a first pixel wait 2 or 3 cycles, so a first pixel a few cycles late passes where its row has slack. The case checker holds every first pixel to the rule (`check_first_pixel`) only in the late-row cases of the pacer review (`tb_late_row_*`, `tb_late_short*`, `tb_late_seam_pause_small`); the 1920-column lag cases don't set it (design review P5) |
 | Checker start | Weakness | The RAM checkers have no reset of their own and skip the first two clock edges, which relies on every testbench holding reset from time 0 |
 | Coverage | Weakness | A run stopped by an assertion leaves no coverage data, so a known failing case adds nothing to the figures |
+| CI time on two cores | Not measured | `.ci/run` on two cores passed in 51 minutes on the tree of the previous landing. On this tree it was run on eight cores only (22 minutes); its test step takes about a third more CPU time than that tree's, so a two-core run should take about an hour, but that was not measured |
