@@ -679,8 +679,8 @@ are back on the rule, K holds them above their data, whose lag has fallen to
 about ``12P + PACE_FLOOR``, and their words wait in the output buffer and
 then in refinement's record ring of 16 rows. With ``m_axis_out_tready`` high,
 the output holds the pipeline only when that ring is full too, which N (see
-Deadlines) allows only while the pairs run ahead of their bounds, so the hold
-never delays a pair past S(p). On the stub datapath, after 10 line periods of output hold at
+Deadlines) leaves for pairs that run ahead of their bounds, so the hold does
+not delay a pair past S(p). On the stub datapath, after 10 line periods of output hold at
 P = 3968, 5,000 and 6,666, the buffer is full at the end of each row while K
 brings the lag down, the ring holds up to 10 rows and the pipeline is never
 held (``make test ONLY='pace_hold_p3968 pace_hold_p5000 pace_hold_p6666'``).
