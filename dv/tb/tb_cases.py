@@ -2747,7 +2747,7 @@ def flat_band_top_tall(seed, outdir):
 # row 0 lies at v = 2 and grid row 1 at v = 4.1875, with the rows below 32 rows apart, so the reach
 # is 2 on row 0, 3 on rows 1 to 14, 4 on rows 15 to 29, 5 on rows 30 to 32 and y - 27 below. The
 # pairs run back to back from E(3) while the groups' rows wait in refinement, so N sets the
-# deadlines of rows 0 to 23 of each frame, up to 928 cycles before their targets, and row 32 would
+# deadlines of rows 0 to 25 of each frame, up to 928 cycles before their targets, and row 32 would
 # otherwise leave past 16P. The frames are not named in pace_deadline_frames. S bounds the pairs of
 # the last rows by E(H - 1), 27 source rows after the rows they vote, so rows 148 to 159 have
 # R(y) + 16 past their deadlines, by up to 4,848 cycles.
