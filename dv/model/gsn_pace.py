@@ -176,6 +176,12 @@ def targets(events, reach, width, num_disp):
     return np.maximum(*schedules(events, reach, width, num_disp))
 
 
+def frame_event(events, period, row):
+    """E(row) of a frame, past H - 1 the virtual event E(H - 1) + (row - H + 1) P."""
+    height = len(events)
+    return int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period
+
+
 def pair_starts(events, reach, width, previous_start=None):
     """S(p) of every pair of a frame, the cycle by which pair p starts at the latest.
 
@@ -189,20 +195,15 @@ def pair_starts(events, reach, width, previous_start=None):
     height = len(events)
     rc = clamped_reach(reach, height)
     period = line_period(events)
-
-    def event(row):
-        return int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period
-
     pairs = -(-height // 2)
     start = np.zeros(pairs, dtype=np.int64)
     before = None if previous_start is None else int(previous_start)
     for pair in range(pairs):
         if pair == 0:
-            ready = max(event(int(rc[k])) + (EDGE_ROWS - k) * width for k in range(min(EDGE_ROWS, height - 1) + 1))
-        elif 2 * pair + EDGE_ROWS <= height - 1:
-            ready = event(int(rc[2 * pair + EDGE_ROWS]))
+            ready = max(frame_event(events, period, int(rc[k])) + (EDGE_ROWS - k) * width
+                        for k in range(min(EDGE_ROWS, height - 1) + 1))
         else:
-            ready = event(max(int(rc[2 * pair]) + EDGE_ROWS, height - 1))
+            ready = frame_event(events, period, newest_source(reach, pair))
         start[pair] = ready if before is None else max(ready, before + 4 * width)
         before = int(start[pair])
     return start
@@ -243,7 +244,7 @@ def start_floors(events, reach, width):
         value = int(events[0]) + 4 * width * (pair + 1)
         row = newest_source(reach, pair) - 3
         if row >= 0:
-            value = max(value, int(events[min(row, height - 1)]) + max(row - height + 1, 0) * period + 6 * width)
+            value = max(value, frame_event(events, period, row) + 6 * width)
         bound[pair] = value - 4
     return bound
 
